@@ -1,0 +1,39 @@
+# =============================================================================
+# tools.mk : tool commands used by the make targets
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+# usage: $(SIM) -f LIST.f harness.c $(SIM_TOP) tb $(SIM_SEED) 3 $(SIM_DEF)NAME
+SIM      ?= poppy sim --timescale 1ns/1ps
+SIM_TOP  ?= --top
+SIM_SEED ?= --seed
+SIM_DEF  ?= +define+
+
+# compile without a run, for the mutant build check
+SIM_COMPILE ?= poppy sim --lint-only --timescale 1ns/1ps
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+VLINT    ?= verilator --lint-only -Wall --timing --quiet $(THC_ROOT)/lint/verilator.vlt
+SLANG    ?= slang --quiet -f $(THC_ROOT)/lint/slang.f
+
+# -----------------------------------------------------------------------------
+# Elaboration check and synthesis
+# -----------------------------------------------------------------------------
+
+# usage: $(ELAB) TOP LOG_DIR LIST.f..
+ELAB     ?= $(THC_ROOT)/tools/elab.sh
+
+# usage: SYN_DEFINES=NAME $(SYN) TOP OUT_DIR SDC LIB_DIR LIST.f..
+SYN      ?= gatesyn $(THC_ROOT)/tools/synth.tcl
+
+# -----------------------------------------------------------------------------
+# Commands that CI needs on PATH
+# -----------------------------------------------------------------------------
+
+TOOL_COMMANDS ?= poppy gatesyn verilator slang
