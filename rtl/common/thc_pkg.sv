@@ -204,11 +204,13 @@ package thc_pkg;
     logic [7:0]          req;
   } credit_body_t;
 
-  // plane-down report with the last in-order sequence number received
+  // plane-down report, or tunnel header when tunnel is set
   typedef struct packed {
-    logic [BodyW-9-1:0] rsvd;
-    seq_t               last_good;
-    logic               plane;
+    logic [BodyW-18-1:0] rsvd;
+    seq_t                tunnel_last;  // last tunneled sequence number
+    logic                tunnel;       // tunneled flits of the plane follow
+    seq_t                last_good;
+    logic                plane;
   } pdown_body_t;
 
   typedef union packed {
@@ -249,7 +251,7 @@ package thc_pkg;
 
   typedef struct packed {
     logic [7:0]          check;        // CRC-8 (x^8+x^2+x+1) over bits 55:0
-    logic [3:0]          rsvd;
+    logic                frame;        // every sixteenth block, all lanes together
     logic                seq_valid;
     seq_t                last_good_1;  // last in-order sequence, plane 1
     seq_t                last_good_0;  // last in-order sequence, plane 0
@@ -329,6 +331,16 @@ package thc_pkg;
     ERR_REPLAY_LIMIT = 5'd12,
     ERR_UNDECODABLE  = 5'd13
   } err_code_e;
+
+  localparam int unsigned NumErrCodes = 14;
+
+  // context captured with an error
+  typedef struct packed {
+    logic        plane;
+    logic        stream;
+    logic [4:0]  mtype;
+    logic [31:0] ctx;
+  } err_info_t;
 
   // ===========================================================================
   // Helpers
