@@ -1,0 +1,1 @@
+${THC_ROOT}/rtl/top/thc_csr.sv
