@@ -1,0 +1,1200 @@
+.. ============================================================================
+.. interface.rst : thc_top interface and register datasheet
+.. ============================================================================
+
+==================================
+Thurso-CCB interface specification
+==================================
+
+1 Overview
+==========
+
+Thurso-CCB is a coherent backplane bridge. One thc_top instance joins the
+coherent fabric of its socket die to one peer socket over two planes. Each
+plane has 18 lanes in each direction, and each lane carries 64 bits per
+cycle through the PHY. On the die side the bridge speaks a four-channel
+coherent interface (request, snoop, response and data) with 64-byte lines,
+MOESI states and per-channel credits.
+
+Every line belongs to one of two streams, chosen by a hash of the line
+address. Stream s normally rides plane s, and all messages for one line
+travel in that line's stream. When a plane fails, its stream moves to the
+surviving plane without a lost or duplicated message, and moves back when the
+plane is restored.
+
+1.1 Block diagram
+-----------------
+
+The units of one instance are shown below. The units on the right of route
+exist once per plane.
+
+::
+
+   die side                                                           backplane side
+
+                +----------+   +-----------+   +-------+   +--------+   +-----+   +------+   +-------+
+   d2b_* ------>|          |-->|  out_trk  |-->|       |-->|  pack  |-->|     |-->|      |-->|       |--> phy_tx_o[p]
+                | fab_port |   |  in_trk   |   | route |   |        |   | llr |   | lane |   | train |
+   b2d_* <------|          |<--| snp_retry |<--|       |<--| unpack |<--|     |<--|      |<--|       |<-- phy_rx_i[p]
+                +----------+   +-----------+   +-------+   +--------+   +-----+   +------+   +-------+
+                                                             one chain per plane p (p = 0, 1)
+
+   APB4 ------> csr ------> irq_o            (configuration, status and counters of all units)
+
+The outbound path runs from fab_port through a tracker (out_trk for local
+requests, in_trk for answers to the peer's requests and snoops, snp_retry
+for local snoops), route, pack, link retry (llr), the lane unit and
+training. The inbound path is the reverse.
+
+1.2 Clock and reset
+-------------------
+
+The block has one clock, ``clk_i`` (480 MHz), for the die interface, the
+link logic, the PHY interface and the APB4 port. ``rst_ni`` is an
+active-low asynchronous reset, synchronized inside the block for
+deassertion. The block leaves reset two ``clk_i`` cycles after ``rst_ni``
+rises. Reset behaviour is given in section 5.10.
+
+1.3 Build sizes
+---------------
+
+Two builds exist. The reduced build is selected by the ``THC_REDUCED``
+define and is reported in VERSION.REDUCED. The sizes that differ are listed
+below. All other figures in this document hold for both builds.
+
+==========================================  ==========  =============
+Item                                        Full build  Reduced build
+==========================================  ==========  =============
+out_trk entries (local requests)            512         64
+in_trk entries                              256         32
+in_trk snoop entries, retained lines        64          8
+in_trk request entries (the rest)           192         24
+Snoop IDs                                   256         32
+Snoop credits per stream                    64          8
+==========================================  ==========  =============
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The ports of thc_top are listed below. Types come from the package thc_pkg.
+X stands for one of the channels req, snp, rsp and dat, and L for the lane
+count of that channel (ReqLanes = 2, SnpLanes = 2, RspLanes = 4,
+DatLanes = 2). The dat channel carries ``fab_dat_t`` and the others
+``fab_msg_t``.
+
+==========================  ======  =====================================  ==============================================
+Port                        Dir     Type or width                          Description
+==========================  ======  =====================================  ==============================================
+``clk_i``                   in      1                                      Clock
+``rst_ni``                  in      1                                      Asynchronous reset, active low
+``phy_tx_o``                out     ``phy_word_t [1:0]`` (2 x 18 x 64)     Lanes to the PHY, one 64-bit word per lane
+``phy_rx_i``                in      ``phy_word_t [1:0]`` (2 x 18 x 64)     Lanes from the PHY
+``d2b_X_valid_i``           in      L                                      Die to bridge, lane valid
+``d2b_X_i``                 in      ``fab_msg_t`` or ``fab_dat_t`` x L     Die to bridge, messages
+``d2b_X_crd_o``             out     3 (CrdW)                               Credits returned to the die this cycle
+``b2d_X_valid_o``           out     L                                      Bridge to die, lane valid
+``b2d_X_o``                 out     ``fab_msg_t`` or ``fab_dat_t`` x L     Bridge to die, messages
+``b2d_X_crd_i``             in      3 (CrdW)                               Credits returned by the die this cycle
+``psel_i``                  in      1                                      APB4 select
+``penable_i``               in      1                                      APB4 enable
+``pwrite_i``                in      1                                      APB4 write
+``paddr_i``                 in      12 (ApbAddrW)                          APB4 byte address
+``pwdata_i``                in      32                                     APB4 write data
+``pstrb_i``                 in      4                                      APB4 write strobes
+``pprot_i``                 in      3                                      APB4 protection, ignored
+``prdata_o``                out     32                                     APB4 read data
+``pready_o``                out     1                                      APB4 ready
+``pslverr_o``               out     1                                      APB4 error, for an unmapped address
+``irq_o``                   out     1                                      Interrupt, level, active high
+==========================  ======  =====================================  ==============================================
+
+In ``phy_word_t``, word l is physical lane l (lane 17 is the spare), and
+bit i of the word is unit interval i, sent first for i = 0.
+
+2.2 Die message format
+----------------------
+
+A ``fab_msg_t`` is 71 bits and a ``fab_dat_t`` is 583 bits. Their fields are
+listed below with bit positions inside the packed value.
+
+=========  ================  ========  ====================================================
+Bits       Field             Width     Meaning
+=========  ================  ========  ====================================================
+2:0        ``state``         3         MOESI state (``moesi_e``: I=0, S=1, E=2, O=3, M=4)
+14:3       ``ack_id``        12        Handle the receiver uses to answer (section 3.4)
+26:15      ``tag``           12        Names the receiver's transaction
+66:27      ``addr``          40        Line address (physical address bits 45:6)
+70:67      ``op``            4         Opcode (``fab_op_e``)
+=========  ================  ========  ====================================================
+
+In ``fab_dat_t`` the line occupies bits 511:0 (byte b of the line in bits
+8b+7:8b) and the ``fab_msg_t`` header bits 582:512.
+
+3 Die interface
+===============
+
+3.1 Channels and lanes
+----------------------
+
+Each direction has four channels. The request, snoop and data channels have
+two lanes and the response channel has four. A lane carries one message in a
+cycle in which its valid bit is set. In one cycle, lane j is older than lane
+j+1, and a sender fills lanes from lane 0 upward, so the valid lanes of a
+channel are always lanes 0 to n-1. The bridge obeys this on the b2d
+channels. A die that leaves a gap breaks the protocol, and the bridge's
+response to it is not specified.
+
+The opcodes allowed on each channel are listed below. The same sets hold in
+both directions.
+
+=======  ===================================================================
+Channel  Opcodes
+=======  ===================================================================
+req      RD_SHARED (0), RD_UNIQUE (1), UPGRADE (2), WB (3)
+snp      SNP_SHARED (4), SNP_INV (5)
+rsp      COMP (6), COMP_ACK (7), WB_GRANT (8), SNP_RSP (9), ERR (10)
+dat      COMP_DATA (11), SNP_DATA (12), WB_DATA (13)
+=======  ===================================================================
+
+3.2 Credits
+-----------
+
+Each channel runs on credits held by its sender. One credit allows one
+message on one lane. The receiver of a channel returns credits on the
+channel's ``crd`` port, from 0 to 4 in a cycle. The bridge does not check a
+value above 4 on ``b2d_X_crd_i`` and adds it as given.
+
+After reset the sender of a channel holds no credits. The receiver
+returns its initial credits once it is out of reset and ready, and later
+returns one credit for each message whose buffer space it has freed. No port
+therefore accepts a transfer while the logic behind it is in reset. The
+bridge returns the initial credits listed below, at no more than 4 a cycle,
+starting after it leaves reset. The cycle in which the first credit appears
+is not specified.
+
+=======  ========================  =====================================
+Channel  Bridge initial credits    Bridge credit limit for the die side
+=======  ========================  =====================================
+req      16                        255
+snp      16                        255
+rsp      32                        255
+dat      16                        255
+=======  ========================  =====================================
+
+The die may give the bridge any number of initial credits from 1 to 255 per
+b2d channel. A credit return that takes the bridge's count for a channel
+above 255 is a credit overflow (section 6), and the count stays at 255. A
+message that the die sends on a d2b channel without a credit is a credit
+overflow. It is dropped, and its credit is not returned. The bridge returns
+the credit of any other message it drops for an error.
+
+Response and data messages must always be sunk. The receiver of the rsp and
+dat channels returns their credits without waiting for progress on any
+request or snoop, and sizes its buffers so that this holds. Requests and
+snoops may wait. The bridge meets this rule on the d2b channels, and the die
+must meet it on the b2d channels. A writeback is therefore a request first,
+and its data follows only after the receiver has granted a buffer for it.
+
+3.3 Message set
+---------------
+
+The bridge sees two roles on its die. A local cache sends requests to a home
+on the peer and answers the peer's snoops. A local home answers the peer's
+requests and snoops the peer's caches. The messages are listed below with
+their senders, where d2b is die to bridge and b2d is bridge to die.
+
+============  =====  ==========================================  ==========================================
+Opcode        Chan.  d2b sender and meaning                      b2d receiver and meaning
+============  =====  ==========================================  ==========================================
+RD_SHARED     req    Cache reads a peer-homed line to share      Home receives a peer read
+RD_UNIQUE     req    Cache reads a peer-homed line to own        Home receives a peer read to own
+UPGRADE       req    Cache in S or O asks for ownership          Home receives a peer upgrade
+WB            req    Cache writes back a dirty (M or O) line     Home receives a peer writeback
+SNP_SHARED    snp    Home snoops peer caches, keep shared        Caches are snooped by a peer home
+SNP_INV       snp    Home snoops peer caches, invalidate         Caches are snooped by a peer home
+COMP          rsp    Home completes a peer UPGRADE or WB         Cache receives completion of UPGRADE or WB
+COMP_ACK      rsp    Cache acknowledges a peer completion        Home receives the peer acknowledgement
+WB_GRANT      rsp    Home grants a buffer for a peer WB          Cache may send its writeback data
+SNP_RSP       rsp    Cache answers a peer snoop without data     Home receives a peer snoop answer
+ERR           rsp    Home refuses a peer request                 Cache request or home snoop failed
+COMP_DATA     dat    Home completes a peer read with data        Cache receives read data
+SNP_DATA      dat    Cache answers a peer snoop with data        Home receives snoop data
+WB_DATA       dat    Cache sends writeback data after WB_GRANT   Home receives writeback data
+============  =====  ==========================================  ==========================================
+
+A cache writes back only dirty lines (M or O). Clean lines are dropped
+without a message. A home answers RD_SHARED and RD_UNIQUE with COMP_DATA,
+UPGRADE with COMP or COMP_DATA (when the requester's copy is gone), WB with
+WB_GRANT or with COMP (section 3.7), and any request with ERR when it
+refuses it. Completions of RD_SHARED, RD_UNIQUE and UPGRADE require a
+COMP_ACK from the requester. COMP of a writeback and ERR do not.
+
+3.4 Field use
+-------------
+
+The tag of a message names the receiver's transaction and ack_id is the
+handle that the receiver of a completion or grant uses in its answer. The
+bridge hands out its own handles: j (in_trk request entry), n (in_trk snoop
+entry), i (out_trk entry) and k (acknowledgement table entry). The die's own
+tags are t (a cache request), h (a home handle) and hs (a home snoop). The
+bridge copies die tags without change and does not interpret them. Which
+free entry the bridge allocates for a handle is not specified. The field
+use on the die is listed below. The addr field holds the line address in
+every message in both directions. Fields marked 0 are driven zero by the
+bridge and ignored by the bridge when received.
+
+=========================  =====  ==========  ==========  ===================  =====
+Message                    Dir    tag         ack_id      state                data
+=========================  =====  ==========  ==========  ===================  =====
+RD_SHARED, RD_UNIQUE       d2b    t           0           0                    no
+UPGRADE                    d2b    t           0           0                    no
+WB                         d2b    t           0           M or O (as held)     no
+RD_SHARED, RD_UNIQUE,      b2d    j           0           0                    no
+UPGRADE
+WB                         b2d    j           0           as received          no
+SNP_SHARED, SNP_INV        d2b    hs          0           0                    no
+SNP_SHARED, SNP_INV        b2d    n           0           0                    no
+COMP (for UPGRADE)         d2b    j           h           granted              no
+COMP (for WB)              d2b    j           0           0                    no
+COMP (for UPGRADE)         b2d    t           k           granted              no
+COMP (for WB)              b2d    t           0           0                    no
+COMP_DATA                  d2b    j           h           granted              yes
+COMP_DATA                  b2d    t           k           granted              yes
+COMP_ACK                   d2b    k           0           0                    no
+COMP_ACK                   b2d    h           0           0                    no
+WB_GRANT                   d2b    j           h           0                    no
+WB_GRANT                   b2d    t           i           0                    no
+WB_DATA                    d2b    i           0           0                    yes
+WB_DATA                    b2d    h           0           as in the WB         yes
+SNP_RSP                    d2b    n           0           final                no
+SNP_RSP                    b2d    hs          0           final                no
+SNP_DATA                   d2b    n           0           final                yes
+SNP_DATA                   b2d    hs          0           final                yes
+ERR (refused request)      d2b    j           0           0                    no
+ERR (failed request)       b2d    t           0           0                    no
+ERR (failed snoop)         b2d    hs          0           I                    no
+=========================  =====  ==========  ==========  ===================  =====
+
+A message whose tag names no bridge entry waiting for that opcode is an
+unknown-ID error (section 6). The opcode decides which table the tag
+indexes: COMP, COMP_DATA, WB_GRANT and ERR index the in_trk request
+entries, SNP_RSP and SNP_DATA the in_trk snoop entries and WB_DATA out_trk.
+The tag of a d2b COMP_ACK names an acknowledgement entry of the peer
+bridge, so it is checked there and not on this side.
+
+3.5 Flows
+---------
+
+The flows below use a cache C on socket A, a home H on socket B, and the
+bridges of A and B. Link messages (section 4.5) are written in capitals with
+their IDs. All messages of a flow travel in the stream of their line.
+
+**Read (RD_SHARED, RD_UNIQUE, UPGRADE).**
+
+1. C sends req RD_* or UPGRADE (tag t) to bridge A.
+2. Bridge A allocates out_trk entry i and sends the request on the link
+   with id_a = i and its current epoch.
+3. Bridge B allocates request entry j and sends req (tag j) to H.
+4. H answers dat COMP_DATA (tag j, ack_id h, state), or for UPGRADE rsp COMP
+   (tag j, ack_id h, state).
+5. Bridge B stores h in acknowledgement entry k, frees j and sends
+   COMP_DATA or COMP with id_a = i, id_b = k.
+6. Bridge A sends COMP_DATA or COMP (tag t, ack_id k, state) to C and frees
+   i.
+7. C sends rsp COMP_ACK (tag k). Bridge A sends COMP_ACK with id_a = k.
+8. Bridge B sends rsp COMP_ACK (tag h) to H and frees k.
+
+**Writeback.** The data of a writeback moves only after a buffer grant, on
+the link and on each die.
+
+1. C sends req WB (tag t, state M or O). Bridge A allocates i and sends
+   WB_REQ with id_a = i.
+2. Bridge B allocates request entry j and a write-data buffer and sends
+   WB_GRANT with id_a = i, id_b = j.
+3. Bridge A sends rsp WB_GRANT (tag t, ack_id i) to C.
+4. C sends dat WB_DATA (tag i). Bridge A sends WB_DATA with id_a = j.
+5. Bridge B copies the line into its buffer (the writeback credit returns)
+   and sends req WB (tag j) to H.
+6. H sends rsp WB_GRANT (tag j, ack_id h). Bridge B sends dat WB_DATA
+   (tag h) from the buffer.
+7. H sends rsp COMP (tag j). Bridge B frees j and sends COMP with id_a = i.
+8. Bridge A sends rsp COMP (tag t) to C and frees i.
+
+H may answer the req WB of step 5 with COMP at once, without WB_GRANT, when
+it does not need the data (the stale writeback of section 3.7). Bridge B
+then discards the buffered line and continues at step 7.
+
+**Snoop.** Here the home H is on socket A and the snooped caches are on
+socket B.
+
+1. H sends snp SNP_SHARED or SNP_INV (tag hs) to bridge A.
+2. Bridge A allocates a free snoop ID s, in no specified order, with its
+   generation bit g. The bit is 0 at the first allocation of s after reset
+   and toggles at each later one. Bridge A records its current epoch e and
+   starts the snoop timer. It sends the snoop with
+   id_a = s, gen = g, epoch = e.
+3. Bridge B looks up s in its snoop table (section 3.7 gives the outcomes
+   for a repeated ID). For a new snoop it allocates snoop entry n and sends
+   snp (tag n) to its caches.
+4. The caches answer rsp SNP_RSP (tag n, final state) or dat SNP_DATA
+   (tag n, final state, data).
+5. Bridge B frees n and sends SNP_RSP or SNP_DATA with id_a = s, gen = g and
+   the latest epoch recorded for s. It keeps the line of a SNP_DATA in its
+   retained-response buffer until step 7.
+6. Bridge A accepts the response only if s is active with generation g and
+   the epoch matches the entry. It sends rsp SNP_RSP or dat SNP_DATA
+   (tag hs, final state) to H and frees s.
+7. For a SNP_DATA only, bridge A then sends SNP_ACK with id_a = s, gen = g.
+   Bridge B frees the retained line.
+
+**Snoop retry.** If the snoop timer of s expires before a response is
+accepted, bridge A sends the snoop again with the same s and g and its
+current epoch, and the entry takes that epoch. A response that arrives in
+the same cycle as the expiry is accepted, and no retry is sent. A response
+with an older epoch is then dropped and counted (ERR_STALE_EPOCH).
+
+**Errors.** H may answer a request with rsp ERR (tag j). Bridge B frees j
+(and the write-data buffer of a writeback) and sends ERR_RSP with id_a = i.
+Bridge A sends rsp ERR (tag t) to C and frees i. The bridge also completes
+requests and snoops with ERR when the peer is lost (section 5.9).
+
+3.6 MOESI states
+----------------
+
+The bridge copies the state field of each message without checking it. The
+states a home may grant and a cache may report are listed below, for the
+reference model.
+
+============  ===================  ===============================================
+Request       Completion           Granted state
+============  ===================  ===============================================
+RD_SHARED     COMP_DATA            S, or E when no other cache holds the line
+RD_UNIQUE     COMP_DATA            E, or M when dirty data is passed to the requester
+UPGRADE       COMP or COMP_DATA    E or M
+WB            COMP                 None. The cache holds I after sending WB_DATA.
+============  ===================  ===============================================
+
+The outcome of a snoop depends on the state of the snooped line, as listed
+below. With SNP_DATA, a final state of O means the cache keeps ownership of
+the dirty line and the data is a copy. Any other final state passes the
+dirty data to the home.
+
+===========  ============  ==============================  =====================
+Snoop        Cache state   Response                        Final state
+===========  ============  ==============================  =====================
+SNP_SHARED   I             SNP_RSP                         I
+SNP_SHARED   S             SNP_RSP                         S or I
+SNP_SHARED   E             SNP_RSP or SNP_DATA             S or I
+SNP_SHARED   O or M        SNP_DATA                        O, S or I
+SNP_INV      I, S or E     SNP_RSP (E may use SNP_DATA)    I
+SNP_INV      O or M        SNP_DATA                        I
+===========  ============  ==============================  =====================
+
+3.7 Meeting on one line or one resource
+---------------------------------------
+
+The bridge does not serialize transactions per line. It forwards all
+requests and snoops, and the homes serialize. The outcome of each case in
+which two messages can meet on one line or one resource is listed below.
+
+===============================  =================================================================
+Case                             Outcome
+===============================  =================================================================
+Request on a busy line           Forwarded to the home like any other. The home serializes it.
+Writeback crossing a snoop,      The cache answers the snoop with SNP_DATA and final state I from
+snoop before the cache sent      the line it is writing back, then still sends WB_DATA after
+WB_DATA                          WB_GRANT. The home completes that writeback as stale, with COMP
+                                 and without a write.
+Writeback crossing a snoop,      The cache answers SNP_RSP with final state I. The dirty data is
+snoop after the cache sent       in the writeback, which can reach the home before or after the
+WB_DATA                          snoop response. The home must wait for the writeback.
+Read following a writeback from  The writeback's req WB reaches the home only after its data has
+the same socket                  crossed, so the read can reach the home first.
+Snoop crossing a completion      Free. A completion and a snoop for one line can pass each other.
+                                 A home must not snoop a requester for a line before it has the
+                                 requester's COMP_ACK for its read of that line.
+Retry meeting a late response    A response in the same cycle as the timer expiry wins, and no
+                                 retry is sent. A response with a stale epoch, or for an ID no
+                                 longer active or of the other generation, is dropped and
+                                 counted (ERR_STALE_EPOCH).
+Repeated snoop ID, (s, g)        Retry. Suppressed. The entry records the new epoch and answers
+active                           with it.
+Repeated snoop ID, (s, g)        Retry. Answered again from the retained line with the new epoch.
+retained
+Repeated snoop ID, (s, g)        Taken as a new snoop. The caches are snooped again and the answer
+answered without data            carries the new epoch.
+Snoop ID s retained under the    The new snoop waits at the head of its stream's snoop queue
+other generation                 until the SNP_ACK for the old generation frees the line.
+SNP_ACK for a (s, g) that is     Dropped and logged (ERR_UNKNOWN_ID).
+not retained
+Request with the requester ID    Dropped and logged (ERR_DUP_REQ). The bridge frees an entry
+of an active in_trk entry        before the completion that lets the requester reuse its ID, so
+                                 a conforming peer cannot cause this.
+Handle reuse                     A bridge handle (i, j, k, n) may be reused as soon as its
+                                 transaction step is done. The die must answer each handle
+                                 once.
+Credit overflow                  The message is dropped and logged (ERR_CREDIT_OVF).
+Unknown target ID                A link message whose id_a, or a die message whose tag, names no
+                                 entry waiting for it is dropped and logged (ERR_UNKNOWN_ID).
+Bad opcode                       A die opcode not allowed on its channel, or a link message type
+                                 outside section 4.5, is dropped and logged (ERR_BAD_OPCODE).
+===============================  =================================================================
+
+3.8 Order
+---------
+
+All messages of one line travel in one stream. On the link each class of
+each stream is a FIFO, so the order within a class and stream is kept
+across retry, failover and restore. Everything else is free. The order
+seen at the die ports is listed below.
+
+===========================================  ==========================================
+Message pair (same stream)                   Order at the receiving die
+===========================================  ==========================================
+Two requests other than WB                   Kept
+A WB and any other request                   Free (the WB waits for its data)
+Two snoops                                   Kept, except that a retried snoop whose
+                                             first copy was lost arrives late
+Two responses, or two data messages          Free
+Messages of different classes                Free
+Messages of different streams                Free
+===========================================  ==========================================
+
+4 Link format
+=============
+
+4.1 Flit geometry
+-----------------
+
+A flit is one cycle of one plane, 17 logical columns (lanes) by 64 rows
+(unit intervals). Columns 0 to 15 carry payload and column 16 carries row
+parity. Rows 0 to 62 carry payload and row 63 carries the column parities.
+The coded flit is ``code_word_t``, one 64-bit word per logical column with
+bit r in row r. Payload bit k (0 to 1007) sits in row k/16, column k%16.
+
+================  ==================================  ===========================
+Rows              Columns 0 to 15                     Column 16
+================  ==================================  ===========================
+0 to 62           16 payload bits                     Row parity r of the row
+63                Column parities c0 to c15           Overall parity u
+================  ==================================  ===========================
+
+4.2 Product code
+----------------
+
+The code is the parity product code of "An on-communication multiple-TSV
+defects detection and localization for real-time 3D-ICs", Section II.B, with
+even parity throughout.
+
+* r(i), for rows i = 0 to 62, is the XOR of the 16 payload bits of row i.
+* c(j), for columns j = 0 to 15, is the XOR of rows 0 to 62 of column j.
+* u is the XOR of all 1008 payload bits, which equals the XOR of the row
+  parities and the XOR of the column parities.
+
+All rows and columns of a coded flit then have even weight. The
+receiver forms 64 row checks (the XOR of the 17 bits of each row) and 17
+column checks (the XOR of the 64 bits of each column). The decision rule is
+given below.
+
+========================================  ====================================
+Syndrome                                  Result
+========================================  ====================================
+All checks pass                           Clean
+Exactly one row and one column fail       Correctable. The bit at that row
+                                          and column is flipped.
+Any other pattern                         Uncorrectable. The flit is not
+                                          delivered.
+========================================  ====================================
+
+The code corrects any single flipped bit and flags any double. The CRC
+(section 4.4) is checked after correction, so a miscorrected flit is not
+delivered.
+
+4.3 Payload and control field
+-----------------------------
+
+The 1008 payload bits (``payload_t``) are laid out as below. Rows 0 to 3
+hold the control field, the CRC and slot bits 0 to 7. Rows 4 to 62 hold slot
+bits only, which stay the same on every transmission of a flit.
+
+=============  ===============  =================================================
+Payload bits   Field            Contents
+=============  ===============  =================================================
+23:0           ``ctrl``         Control field, below
+55:24          ``crc``          CRC-32 (section 4.4)
+165:56         ``hdr[0]``       Header slot 0 (slot bits 109:0)
+275:166        ``hdr[1]``       Header slot 1 (slot bits 219:110)
+385:276        ``hdr[2]``       Header slot 2 (slot bits 329:220)
+495:386        ``hdr[3]``       Header slot 3 (slot bits 439:330)
+1007:496       ``data``         Data slot, one line (slot bits 951:440)
+=============  ===============  =================================================
+
+The control field (``ctrl_t``) is listed below. The control field and the
+CRC are generated again on every transmission, replays included.
+
+=======  ==============  ==================================================
+Bits     Field           Meaning
+=======  ==============  ==================================================
+7:0      ``seq``         Sequence number of a sequenced flit, or for an
+                         idle flit the next number to be assigned
+15:8     ``ack``         Last sequence number delivered in order in the
+                         reverse direction (cumulative)
+16       ``seqd``        1 for a sequenced flit, 0 for an idle flit
+17       ``nak``         Negative acknowledgement (section 5.2)
+23:18    ``lane_code``   Lane-management code (section 4.6)
+=======  ==============  ==================================================
+
+An idle flit carries no messages. Its 952 slot bits hold a fill from a
+32-bit Galois LFSR (polynomial x^32+x^22+x^2+x+1), with slot bit i equal to
+LFSR bit i%32. Each plane transmitter has its own LFSR, set to 0x00000001 by
+reset and when link retry starts from empty. An idle flit uses the current
+LFSR value, and the LFSR then steps once. It shifts left by one and, if the
+bit shifted out (bit 31) was 1, is XORed with 0x00400007. The first three
+fills are 0x00000001, 0x00000002 and 0x00000004. The receiver checks code
+and CRC of an idle flit and does not read its slots.
+
+In a sequenced flit, unused header slots and a data slot without a data
+message are zero.
+
+4.4 CRC-32
+----------
+
+The CRC is the IEEE CRC-32 as zlib's ``crc32`` computes it
+(reflected, polynomial 0x04C11DB7, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF). It covers the 122-byte message ``crc_msg_t`` = {slots, ctrl},
+976 bits with ctrl in bits 23:0. Byte b of the message is bits 8b+7:8b, so
+bytes 0 to 2 are ctrl bits 7:0, 15:8 and 23:16, and byte 3 is slot bits
+7:0. The crc field holds the resulting integer, bit j of the field equal to
+bit j of the value zlib returns. In Python the reference is
+``zlib.crc32(msg.to_bytes(122, "little"))`` for the message as an integer.
+Two values are given below for checking a model.
+
+=================================================  ============
+Message                                            CRC field
+=================================================  ============
+All 976 bits zero                                  0x2BCC01E5
+ctrl = 0x01052A (seqd, ack 0x05, seq 0x2A), slots  0xCEEA131C
+zero
+=================================================  ============
+
+4.5 Header slots and link messages
+----------------------------------
+
+A header slot (``hdr_t``, 110 bits) holds one message. Its common fields are
+listed below.
+
+========  ==============  =====================================================
+Bits      Field           Meaning
+========  ==============  =====================================================
+4:0       ``mtype``       Message type (``msg_type_e``), MSG_NONE (0) for an
+                          empty slot
+5         ``stream``      Stream of the message's line, for a credit return
+                          the stream whose space was freed, zero for a
+                          plane-down message
+6         ``has_data``    1 for a data-class message. Its line is in the
+                          flit's data slot.
+109:7     ``body``        One of the three bodies below
+========  ==============  =====================================================
+
+A transaction message uses ``txn_body_t``, whose fields sit in the header
+as below.
+
+========  ==============  =====================================================
+Bits      Field           Meaning
+========  ==============  =====================================================
+10:7      ``epoch``       Epoch of the issue (requests, snoops, snoop
+                          responses)
+11        ``gen``         Snoop ID generation bit
+21:12     ``id_a``        Names the receiver's entry
+31:22     ``id_b``        Handle for the answer
+34:32     ``state``       MOESI state
+74:35     ``addr``        Line address
+109:75    ``rsvd``        Zero
+========  ==============  =====================================================
+
+The message types, their classes and their field use are listed below.
+Fields shown as -- are zero. A transaction message carries its line
+address in addr, and its stream field equals the XOR of the 40 address
+bits.
+
+================  ====  =====  ============  ======  ==========  =======  ========
+Message           Code  Class  id_a          id_b    epoch, gen  state    has_data
+================  ====  =====  ============  ======  ==========  =======  ========
+MSG_NONE          0     --     --            --      --          --       0
+MSG_CREDIT        1     LINK   credit body   --      --          --       0
+MSG_PLANE_DOWN    2     LINK   pdown body    --      --          --       0
+MSG_RD_SHARED     4     REQ    i             --      epoch       --       0
+MSG_RD_UNIQUE     5     REQ    i             --      epoch       --       0
+MSG_UPGRADE       6     REQ    i             --      epoch       --       0
+MSG_WB_REQ        7     REQ    i             --      epoch       M, O     0
+MSG_SNP_SHARED    8     SNP    s             --      both        --       0
+MSG_SNP_INV       9     SNP    s             --      both        --       0
+MSG_COMP          12    RSP    i             k or 0  --          granted  0
+MSG_COMP_ACK      13    RSP    k             --      --          --       0
+MSG_WB_GRANT      14    RSP    i             j       --          --       0
+MSG_SNP_RSP       15    RSP    s             --      both        final    0
+MSG_SNP_ACK       16    RSP    s             --      gen         --       0
+MSG_ERR_RSP       17    RSP    i             --      --          --       0
+MSG_COMP_DATA     20    DAT    i             k       --          granted  1
+MSG_SNP_DATA      21    DAT    s             --      both        final    1
+MSG_WB_DATA       22    DAT    j             --      --          as WB    1
+================  ====  =====  ============  ======  ==========  =======  ========
+
+COMP_DATA and SNP_DATA draw on the response-data pool and WB_DATA on the
+writeback pool (section 4.9). A flit holds at most one data message. The
+receiver takes the header slots of a flit in order 0 to 3, and a lower slot
+is older. A header with a type outside the table, a has_data bit that does
+not match its class, or a second data message in one flit is dropped as a
+bad opcode.
+
+The credit return (``credit_body_t``) gives the credits freed for the
+header's stream, at most 255 per class in one message.
+
+========  ==========  ==============================================
+Bits      Field       Credits returned
+========  ==========  ==============================================
+14:7      ``req``     Request queue entries
+22:15     ``snp``     Snoop queue entries
+30:23     ``rsp``     Response queue entries
+38:31     ``rdat``    Response-data lines
+46:39     ``wdat``    Writeback lines
+109:47    ``rsvd``    Zero
+========  ==========  ==============================================
+
+The plane-down message (``pdown_body_t``) has two uses. A report tells the
+peer that this side has taken plane ``plane`` down and gives the last
+sequence number it delivered in order on that plane. A tunnel header
+announces the replay of that plane's flits over the plane that carries the
+message (section 5.6).
+
+========  ================  =============================================
+Bits      Field             Meaning
+========  ================  =============================================
+7         ``plane``         The plane that went down
+15:8      ``last_good``     Report: last in-order sequence number received
+                            on the plane. Tunnel header: the sequence number
+                            before the first tunneled flit.
+16        ``tunnel``        0 for a report, 1 for a tunnel header
+24:17     ``tunnel_last``   Tunnel header: sequence number of the last
+                            tunneled flit
+109:25    ``rsvd``          Zero
+========  ================  =============================================
+
+Link messages are not credited. They are sent only in sequenced flits, so
+link retry delivers each of them once. Credit returns and plane-down
+messages may use any up plane.
+
+4.6 Lane maps and lane-management codes
+---------------------------------------
+
+A lane map (``lane_map_t``, 12 bits) gives the physical lanes of one
+direction of a plane. Its fields are listed below.
+
+=======  ================  ===================================================
+Bits     Field             Meaning
+=======  ================  ===================================================
+4:0      ``half_bad``      Physical lane left out in half width
+5        ``half``          Half width
+10:6     ``spare_col``     Logical column carried by the spare lane
+11       ``spare_used``    The spare carries column spare_col
+=======  ================  ===================================================
+
+In full width, column c is on physical lane c, except that column spare_col
+is on lane 17 when spare_used is set. In half width, the excluded lanes are
+half_bad and, when spare_used is set, lane spare_col. The remaining
+physical lanes in ascending order are the good lanes, and half-width lane i
+(i = 0 to 8) is the i-th good lane. The straight map is all zero.
+
+A physical lane that carries no column (the unused spare, a released lane
+after its change is acknowledged, the lanes beyond the ninth good lane in
+half width) carries the per-lane check pattern. The pattern contains ones,
+zeros and transitions in every flit, and it never forms a valid training
+block. Its value is internal to the lane unit and is not part of this
+interface.
+
+The lane-management codes (``lane_code_e``) are listed below. The receiver
+of a direction asks for a change and the transmitter of that direction
+answers, both through the lane_code field of the flits they send.
+
+===========  ================  ========  ==============================================
+Code         Name              Sent by   Meaning
+===========  ================  ========  ==============================================
+0x00         LC_NOP            both      No request
+0x01-0x11    LC_SPARE(c)       receiver  Move column c = code - 0x01 onto the spare
+0x12         LC_UNSPARE        receiver  Move the spared column back to its own lane
+0x13-0x24    LC_HALF(l)        receiver  Half width without physical lane
+                                         l = code - 0x13
+0x25         LC_FULL           receiver  Leave half width
+0x30         LC_GO             transm.   The new map applies from the next sequenced
+                                         flit
+0x31         LC_ACK            receiver  The new map is in use
+Others       reserved          --        Treated as LC_NOP
+===========  ================  ========  ==============================================
+
+4.7 Half width
+--------------
+
+In half width a flit takes two cycles on nine lanes. The columns are placed
+as below, where position i is half-width lane i of the map.
+
+==========  ==================================  ===============================
+Cycle       Positions 0 to 7                    Position 8
+==========  ==================================  ===============================
+First       Columns 0 to 7                      Column 8
+Second      Columns 9 to 16                     Framing word 0xB4E19C2D7A630F58
+==========  ==================================  ===============================
+
+The framing word (``HalfFrameWord``) lets the receiver find the flit
+boundary after a switch and after a replay. The receiver keeps its
+two-cycle phase while the framing word appears where it expects the second
+cycle, and it moves to a cycle in which the word appears at position 8 in
+the other phase. The plane carries one flit every two cycles in half width.
+
+4.8 Training blocks
+-------------------
+
+While a plane trains, each lane carries one training block (``train_blk_t``)
+per cycle. The block occupies the 64-bit lane word, with bit 0 sent first.
+Its fields are listed below.
+
+=======  ================  ==========================================================
+Bits     Field             Meaning
+=======  ================  ==========================================================
+15:0     ``marker``        0xC5A3, or 0x3A5C (inverted) in the go block
+20:16    ``lane``          Sender's physical lane number
+21       ``ack_seen``      Sender will go up once it sees the peer's ack_seen
+22       ``ready``         Sender's receiver is locked, ordered and aligned
+23       ``state_kept``    Sender holds transaction state (kept), else empty
+25:24    ``rsvd_map``      Zero
+37:26    ``rx_map``        Sender's receive lane map (valid with ready)
+45:38    ``last_good_0``   Sender's last in-order receive sequence number, plane 0
+53:46    ``last_good_1``   Sender's last in-order receive sequence number, plane 1
+54       ``seq_valid``     last_good_0 and last_good_1 are valid
+55       ``frame``         Set in every sixteenth block, on all lanes in the same
+                           cycle
+63:56    ``check``         CRC-8 over bits 55:0
+=======  ================  ==========================================================
+
+The check is the CRC-8 with polynomial x^8+x^2+x+1, initial value zero and
+no final XOR, taken over bits 55 down to 0 with bit 55 first. It equals the
+common CRC-8 (poly 0x07) over the seven bytes of bits 55:0, most significant
+byte first. A block with marker 0xC5A3, lane 3 and all other fields zero is
+0x710000000003C5A3.
+
+4.9 Class credits
+-----------------
+
+Each stream has its own receive space per class, and the sender of a link
+direction holds one credit counter per stream and class. One credit covers
+one message (request, snoop, response) or one line (data). The initial
+credits per stream are listed below.
+
+======================  =========  ===============================================
+Class or pool           Credits    A credit returns when
+======================  =========  ===============================================
+REQ                     256        in_trk takes the request from the queue
+SNP                     64 (8)     in_trk takes the snoop from the queue
+RSP                     256        the response leaves the queue
+DAT, response data      256 lines  the line leaves the data store
+DAT, writeback data     128 lines  in_trk copies the line into its write buffer
+======================  =========  ===============================================
+
+The figure in parentheses is the reduced build. A sender sets its counters
+to these values when a plane links with both sides empty (section 5.3), and
+keeps them across retraining, failover and restore. A link message that
+arrives when its class has no free space, and a credit return that would
+raise a counter above its initial value, are credit overflows.
+
+5 Behaviour
+===========
+
+5.1 Streams and planes
+----------------------
+
+The stream of a line is the XOR of its 40 line-address bits. Stream s rides
+plane s while both planes are up, and both streams ride the surviving plane
+while one is up. With no plane up, the map is kept and both streams are
+held. The map is shown in STATUS.STREAM_PLANE. The epoch is 0 after reset
+and advances by one, modulo 16, at each change of the map. A flit builder on a
+plane fills its header slots in the order link management, credit returns,
+responses, snoops and requests, and places at most one data message. Each
+plane sends one flit per cycle in full width. A plane sends idle flits when
+it has nothing to send and when 255 flits are unacknowledged.
+
+Requests and snoops taken from the die while no plane is up wait in the
+trackers until a plane comes up, or until the peer is lost (section 5.9).
+
+5.2 Link retry
+--------------
+
+Each plane runs go-back-N link retry in each direction with 8-bit sequence
+numbers. The transmitter gives each new sequenced flit the next sequence
+number, starting from 0 after a link from empty, keeps its slots in a
+256-flit replay buffer, and has at most 255 flits unacknowledged. The ack
+field is 0xFF until the first flit is delivered. Each flit, idle or
+sequenced, carries the cumulative ack, the NAK flag and a lane code.
+
+The receiver delivers a flit only if its code check passes (after any
+correction), its CRC passes, seqd is set and seq is the next expected
+number. Its other cases are listed below.
+
+=====================================  ===================================================
+Received flit                          Receiver action
+=====================================  ===================================================
+Code or CRC check fails                Not delivered. A NAK is sent if none is pending.
+Good, sequenced, unexpected seq        Dropped without a NAK. Its ack, NAK and lane code
+                                       are used.
+Good, idle                             Not delivered. Its ack, NAK and lane code are used.
+Good, sequenced, expected seq          Delivered. Its ack, NAK and lane code are used.
+=====================================  ===================================================
+
+The ack, NAK flag and lane code of a flit are used only when its code and
+CRC checks pass. A NAK is the nak bit set in one transmitted flit. After a
+NAK, the receiver sends no other NAK until it delivers a flit in order. If
+the replay that follows also fails, the ack time-out of the transmitter
+starts the next one.
+
+The transmitter starts a replay from the oldest unacknowledged flit when it
+receives a NAK, or when ACK_TIMEOUT cycles pass without the ack advancing
+while flits are outstanding. A replay sends the unacknowledged flits again
+in order before any new flit. A NAK or time-out during a replay restarts it.
+A NAK with nothing outstanding is ignored. An ack outside the window of
+unacknowledged flits is ignored.
+
+A plane goes down on any of the conditions below.
+
+====================================================  ===================
+Condition                                             Error code
+====================================================  ===================
+A replay is due after REPLAY_LIMIT consecutive        ERR_REPLAY_LIMIT
+replays without the ack advancing
+UNDEC_LIMIT consecutive received flits that fail the  ERR_UNDECODABLE
+code check
+A plane-down report from the peer for this plane      ERR_LINK_DOWN
+====================================================  ===================
+
+A replay that delivers a flit advances the ack and so restarts the replay
+count. A peer that retrains sends training blocks, which fail the code
+check, so the plane goes down through the undecodable run. A plane that goes
+down retrains at once if it is enabled. CTRL.RETRAIN takes a plane down in
+the same way and retrains it, and clearing its PLANE_EN bit takes it down
+and keeps it down. Neither logs an error. A plane-down, whatever its cause,
+starts a failover when the other plane is up (section 5.6).
+
+5.3 Training
+------------
+
+An enabled plane that is down sends training blocks on all lanes. The
+receiver of a plane trains in the steps below.
+
+1. Block lock. For each lane, the receiver finds the 64-bit block boundary
+   at any bit offset. A lane locks after four consecutive blocks with a good
+   marker and check at one offset, and loses lock after four consecutive bad
+   blocks.
+2. Lane failures. The lanes are evaluated 64 cycles after the first lane
+   locks, or as soon as all lanes have locked. A lane that has not locked
+   then has failed. The failed lanes are shown in Pp_LOCK_FAIL.
+3. Lane order. The lane fields tell the order. The peer lanes must arrive
+   straight (receive lane r carries peer lane r) or reversed (receive lane
+   r carries peer lane 17 - r), and the order that more locked lanes agree
+   with is taken. A locked lane that does not fit that order has failed too.
+4. Receive map. The lanes to exclude are those excluded by the receive map
+   held before training (straight after reset) together with the failed
+   lanes. With none excluded the map is straight, and a held map that
+   already excludes every failed lane is kept as it is. With one excluded
+   lane l below 17, column l moves to the spare. A failed spare lane alone
+   leaves the straight map. With two excluded lanes, the plane trains in
+   half width without them. If one of them is the spare lane, half_bad is
+   the other and spare_used is clear. Otherwise spare_col is the lower and
+   half_bad the higher. More than two is a training error. A newly failed
+   lane that is enabled is reported as localized (ERR_LANE_FAULT).
+5. Deskew. Lanes are aligned on their frame blocks. At least four cycles of
+   skew between lanes are absorbed. If the frame blocks of the used lanes do
+   not line up within 64 cycles, training fails with a training error.
+6. Ready. The receiver sets ready in its blocks and advertises its receive
+   map. A side takes the rx_map of the peer's ready blocks as its transmit
+   map.
+
+A used lane that loses lock before the plane is up restarts training. The
+plane then comes up through the handshake below.
+
+1. A side sets ack_seen once it is ready, sees the peer's blocks with ready
+   set and the same state_kept value as its own, and has no peer-lost
+   cleanup in progress.
+2. When it has sent ack_seen for at least four cycles and sees ack_seen from
+   the peer, it sends one go block (marker 0x3A5C, other fields as before) on
+   all lanes, and flits from the next cycle on.
+3. The receiver takes the cycle after the peer's go block as the first flit.
+
+A training error logs ERR_TRAIN and training starts again. Training runs
+without a time limit while the plane is enabled. The peer-lost time of
+section 5.9 bounds the time with both planes down.
+
+When both sides are kept, the training blocks carry seq_valid and both
+last_good values, and link retry on the plane resumes from them. The
+transmitter treats the flits up to the peer's last_good of the plane as
+acknowledged and replays the rest. When both sides are empty, both
+directions start from sequence number 0 with empty replay buffers and full
+class credits, and both sides become kept.
+
+5.4 Lane health
+---------------
+
+The lane unit follows the on-communication test of "An on-communication
+multiple-TSV defects detection and localization for real-time 3D-ICs",
+Section II, applied to backplane lanes. The receiver of each direction
+counts errors per lane over a window of DET_WINDOW flits. A corrected or
+uncorrectable flit adds one to the count of each failing column (greedy
+localization, Section II.C of that paper). The receiver also keeps the raw
+code bits of the last flit that failed decode. When the same sequence
+number is later delivered clean, rows 4 to 62 of the two copies are compared
+and one is added to each column that differs. This finds a lane that flips
+each one it carries, whose column check does not fail.
+
+At the end of a window, lanes with a count of at least DET_THRESHOLD are
+suspects. The suspect with the highest count (the lowest lane on a tie) is
+isolated. In full width with the spare free, the receiver asks LC_SPARE for
+its column. With the spare already taken, it asks LC_HALF for its lane. In
+half width no further lane is isolated. The detector and the check pause
+from request to acknowledgement.
+
+After the change is acknowledged, the isolated lane carries the check
+pattern. The receiver skips 16 flits, which can have left the transmitter
+before the lane was released, and then checks the pattern for CHECK_LEN
+flits. Errors in the pattern confirm the lane as faulty. It stays isolated
+and ERR_LANE_FAULT is logged. A clean check returns the lane with LC_UNSPARE
+or LC_FULL.
+
+5.5 Lane-change handshake
+-------------------------
+
+A change of a lane map in one direction runs the handshake below. The
+receiver is the receiving side of that direction and sends its codes in the
+flits of the opposite direction.
+
+1. The receiver sends the request code in every flit until it receives
+   LC_GO.
+2. The transmitter answers with LC_GO in every flit it sends, replays
+   included, until it receives LC_ACK, and ignores other requests until
+   then. S-1 is the lowest-numbered sequenced flit that it has sent with
+   LC_GO. A replay that sends an older flit with LC_GO therefore moves S-1
+   back to that flit. Without traffic, an empty sequenced flit carries
+   LC_GO.
+3. The transmitter sends flits numbered S-1 or lower under the old map, and
+   later flits, idle ones included, under the new map. During a spare
+   change, the columns of both maps are driven until the ACK.
+4. The receiver decodes each flit with the map of its expected sequence
+   number, so it changes map when it delivers the first flit with LC_GO,
+   which is S-1. It then sends LC_ACK in every flit until it receives a
+   code other than LC_GO. Flits that arrive under the other map fail
+   decode and are replayed.
+5. After the first LC_ACK, the transmitter drives the check pattern on the
+   released lane.
+
+One lane_code field carries both handshakes of a side, the one it runs as
+receiver and the one it runs as transmitter. When more than one code is
+due in a flit, LC_ACK is sent first, then LC_GO, then a request. The codes
+that are not sent follow in later flits.
+
+5.6 Failover
+------------
+
+A side that takes plane p down while plane q is up fails over. The steps are
+listed below, from the view of each side.
+
+1. The side freezes its plane-p receiver at the last in-order sequence
+   number g and sends a plane-down report (plane p, last_good g) on plane q.
+   A side that receives a report for an up plane takes the plane down
+   (ERR_LINK_DOWN) and sends its own report.
+2. The map moves stream p to plane q and the epoch advances (section 5.1).
+   Stream p is held from the moment plane p goes down.
+3. On receiving the peer's report with g, the side sends on plane q a tunnel
+   header (plane p, last_good g, tunnel_last equal to its last sequence
+   number on plane p), followed at once by its plane-p flits g+1 to
+   tunnel_last, in order, one per plane-q flit. These tunneled flits are
+   sequenced on plane q and go ahead of all new traffic on plane q. The
+   number of tunneled flits is tunnel_last - g modulo 256, and can be zero.
+4. The receiver takes the tunneled flits that follow a tunnel header as
+   plane-p flits g+1 to tunnel_last. It delivers one only if its plane-p
+   number is the next expected on plane p, so each plane-p flit is
+   delivered once. Its receive count for plane p advances with each.
+5. After the last tunneled flit, new stream-p traffic is released on
+   plane q.
+6. The trackers count their entries issued in an older epoch. Recovery is
+   complete when the count reaches zero (INT_STATUS.RECOVERY_DONE). If
+   entries are still open RECOVERY_TIMEOUT cycles after the handoff,
+   ERR_RECOVERY_TMO is logged and the entries stay open.
+
+The tunneled flits carry their original messages with their stream fields,
+so requests, responses, data and credit returns all reach the same stream
+queues behind everything delivered before on plane p. The time limit for
+the handoff is target 2 of section 8.
+
+5.7 Restore
+-----------
+
+When plane p is up again while stream p runs on plane q, the side stops new
+stream-p traffic, waits until the plane-q ack covers the last flit that
+carried a stream-p message, and then moves stream p back to plane p, which
+advances the epoch. The drain keeps stream-p order across the move. Recovery complete
+and its time-out work as in section 5.6.
+
+5.8 Outage of both planes
+-------------------------
+
+When both planes are down and the peer is not lost, both streams are held.
+The first plane to come back trains with both sides kept, and the training
+blocks carry the last_good of both planes. That plane then replays first
+the replay buffer of the plane that failed last, from the peer's last_good
+of that plane plus one, and then the flits of the other plane's buffer that
+have not been tunneled yet (above the highest tunneled sequence number), as
+tunneled flits under a tunnel header. Both streams stay held until then. The
+receive count of each plane advances for its flits delivered directly or
+tunneled, so no flit is lost or delivered twice.
+
+5.9 Peer lost
+-------------
+
+The peer is lost when both planes have been down for PEER_LOST_TIME cycles,
+counted from reset as well, or when a side that is kept and has no plane up
+sees the peer report empty in its training blocks. The second condition is
+not applied while a plane is up, because a plane can come up on one side a
+few cycles before the other side becomes kept. The side then runs the
+cleanup below, with STATUS.CLEANUP set and training held.
+
+* Each open out_trk entry completes to the die with rsp ERR (tag t). A
+  writeback entry that has sent WB_GRANT first waits for its WB_DATA from
+  the die and discards it.
+* Each open snp_retry entry completes to its home with rsp ERR (tag hs,
+  state I).
+* in_trk finishes its entries with the local homes. A read entry waits for
+  its completion, drops it and sends COMP_ACK (tag h) to the home. A
+  writeback entry with its data buffered completes its writeback to the
+  home. A writeback entry without data is freed. A snoop entry waits for
+  the cache response and drops it.
+* Each entry of the acknowledgement table sends COMP_ACK (tag h) to its
+  home.
+* Retained snoop lines are freed, link retry on both planes is cleared and
+  the class credits are set back to their initial values.
+
+A home must take an ERR answer to a snoop as meaning that the peer holds no
+copy. When the cleanup is done the side is empty, logs ERR_PEER_LOST and
+lets training finish. Until a plane links again (STATUS.PEER_STATE = 3),
+new requests and snoops from the die for the peer complete with ERR.
+
+Each side reports in its training blocks whether it is kept or empty.
+Reset makes a side empty. A plane links only
+when both sides report the same value, and both become kept at link-up from
+empty. A kept side that sees the peer report empty runs the cleanup first,
+so both sides start with empty trackers. If both sides declare the peer
+lost after a long outage, both are empty and link at once.
+
+5.10 Reset
+----------
+
+While ``rst_ni`` is low, and for two cycles after it rises, the outputs hold
+the values below and the block accepts no transfer.
+
+=======================  ===================================================
+Output                   Value in reset
+=======================  ===================================================
+``phy_tx_o``             Zero on every lane
+``b2d_X_valid_o``        Zero
+``d2b_X_crd_o``          Zero
+``pready_o``             Zero (an APB access waits)
+``pslverr_o``            Zero
+``irq_o``                Zero
+=======================  ===================================================
+
+After reset the block holds no credits on the b2d channels and hands out
+its d2b credits as in section 3.2. It sends training blocks on both enabled
+planes with state_kept clear. The first APB access after reset completes
+in the first cycle after the block leaves reset. The first die message can
+be sent in the cycle after the first credit for it appears.
+
+A reset of one bridge alone drops its transactions. Transactions open on
+its own die are lost, and the die endpoints of the four channels must be
+reset with the bridge. The peer receives zero lanes during the reset and
+training blocks after it, and takes its up planes down (ERR_UNDECODABLE, or
+ERR_REPLAY_LIMIT during a long reset). It then sees this side report empty
+in training and runs peer-lost cleanup. The open home transactions of the peer that involved
+this side then close, and the next access to those lines completes.
+
+6 Errors
+========
+
+Each error sets its bit in INT_STATUS and is offered to the first-error
+log (section 7.7). The errors, their actions and the context logged with
+them are listed below. Corrected flips and failed code or CRC checks are not
+errors. They are counted (section 7.8) and handled by retry.
+
+====  ==================  ===========================================  ===================================
+Code  Name                Condition and action                         ERR_CTX and log fields
+====  ==================  ===========================================  ===================================
+1     ERR_DUP_REQ         Link request with the requester ID of an     [9:0] requester ID, [19:16] epoch.
+                          active in_trk entry. Dropped.                PLANE, STREAM, MTYPE.
+2     ERR_UNKNOWN_ID      Link message whose id_a, or die message      [11:0] ID or tag, [31] 1 for a die
+                          whose tag, names no entry waiting for it.    message. PLANE (link), STREAM,
+                          Dropped.                                     MTYPE.
+3     ERR_CREDIT_OVF      Message without credit, link message with    [2:0] link class (msg_class_e) or
+                          its queue full, or credit return above the   die channel (0 req, 1 snp, 2 rsp,
+                          limit. Message dropped, or return            3 dat), [3] pool (1 writeback),
+                          saturated.                                   [30] 1 for a credit return,
+                                                                       [31] 1 for the die. STREAM.
+4     ERR_BAD_OPCODE      Die opcode not allowed on its channel, or    [4:0] opcode or message type as
+                          bad link header (section 4.5). Dropped.      received, [31] 1 for the die.
+5     ERR_STALE_EPOCH     Snoop response dropped (epoch, ID or         [7:0] snoop ID, [8] gen,
+                          generation does not match).                  [19:16] epoch. PLANE, STREAM.
+6     ERR_SNP_TIMEOUT     Snoop timer expired. Retry sent.             [7:0] snoop ID, [8] gen,
+                                                                       [19:16] epoch of the retry.
+                                                                       STREAM.
+7     ERR_LINK_DOWN       Plane-down report from the peer. Failover,   [7:0] last good sequence number.
+                          retrain.                                     PLANE.
+8     ERR_TRAIN           More than two lanes to exclude, or frame     [17:0] failed lanes, [31] 1 when
+                          blocks that do not line up. Retrain.         the frames did not line up. PLANE.
+9     ERR_LANE_FAULT      Lane localized by the check or at            [4:0] physical lane, [8] 1 for half
+                          training. Spare or half width.               width, [9] 1 at training. PLANE.
+10    ERR_PEER_LOST       Peer lost. Cleanup (section 5.9).            [0] 1 when the peer reported
+                                                                       empty, 0 for the time-out.
+11    ERR_RECOVERY_TMO    Entries of an older epoch still open         [9:0] open entries (saturating),
+                          RECOVERY_TIMEOUT after a handoff.            [19:16] current epoch.
+12    ERR_REPLAY_LIMIT    Replay limit reached. Plane down, failover,  [7:0] last good sequence number.
+                          retrain.                                     PLANE.
+13    ERR_UNDECODABLE     Undecodable run reached. Plane down,         [7:0] last good sequence number.
+                          failover, retrain.                           PLANE.
+====  ==================  ===========================================  ===================================
+
+Unused ERR_CTX bits are zero. PLANE, STREAM and MTYPE are zero where the
+table does not name them.
+
+.. include:: registers.rst
+
+8 Budgets and targets
+=====================
+
+The figures below are the targets that verification measures, each with a
+test in the top-level testbench under ``make test``. Targets 1 to 3 are
+those of the Thurso-CCB requirements, and the latency budget is that of the
+Thurso-CCB architecture, section 7.
+
+=====================================  ================================================================
+Item                                   Target
+=====================================  ================================================================
+Bridge latency                         32 cycles or less one way at zero load, from a d2b port to the
+                                       peer's b2d port, with the backplane delay left out
+Throughput (target 1)                  Random reads, writebacks and snoops over spread lines with a
+                                       400 ns modeled round trip, at least 90% of data slots busy on
+                                       both planes in each direction over 100,000 cycles
+Failover (target 2)                    After a plane is killed mid-stream, traffic resumes on the
+                                       survivor within 2,000 cycles of link-down detection, every
+                                       transaction completes once, and the survivor keeps at least 85%
+                                       of its data slots busy
+Lane faults (target 3)                 A fault on a single lane that flips only ones, or only on
+                                       transitions, active on at least 1% of flits, the lane is moved
+                                       to the spare within 65,536 flits and no corrupted flit is
+                                       delivered. Across 1,000 seeded two-lane cases, at least 95% end
+                                       with both lanes localized and the plane in half width.
+=====================================  ================================================================
