@@ -12,6 +12,9 @@ SIM_TOP  ?= --top
 SIM_SEED ?= --seed
 SIM_DEF  ?= +define+
 
+# zlib for the CRC reference through DPI-C
+SIM_ZLIB ?= -sv_lib $(basename $(shell $(CC) -print-file-name=libz.so))
+
 # compile without a run, for the mutant build check
 SIM_COMPILE ?= poppy sim --lint-only --timescale 1ns/1ps
 
