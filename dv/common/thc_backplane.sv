@@ -1,0 +1,284 @@
+// =============================================================================
+// thc_backplane.sv : behavioral backplane and PHY, one plane one way
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_backplane
+  import thc_pkg::*;
+#(
+    parameter int unsigned Delay   = 64,
+    parameter int unsigned MaxSkew = 4,
+    parameter int unsigned Salt    = 0
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  phy_word_t tx_i,
+    output phy_word_t rx_o
+);
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned Depth   = Delay + MaxSkew + 2;
+  localparam int unsigned Million = 1_000_000;
+
+  localparam int unsigned FaultNone       = 0;
+  localparam int unsigned FaultOnes       = 1;
+  localparam int unsigned FaultTransition = 2;
+
+  localparam int unsigned KillZero  = 0;
+  localparam int unsigned KillNoise = 1;
+
+  // Knobs are written only through the functions below, never by the clocked
+  // block, so that no variable has two kinds of driver.
+  int unsigned flip_ppm    = 0;
+  int unsigned flip_bits   = 1;
+  int unsigned flip_lanes  = NumLanes;
+  bit          flip_spread = 1'b0;
+  int unsigned drop_ppm    = 0;
+  int unsigned fault_kind  = FaultNone;
+  int unsigned fault_lane  = 0;
+  int unsigned fault_ppm   = 0;
+  bit          killed      = 1'b0;
+  int unsigned kill_mode   = KillNoise;
+  bit          reversed    = 1'b0;
+  bit          shift_bits  = 1'b1;
+  int unsigned skew_max    = MaxSkew;
+  int unsigned reseat_req  = 0;
+
+  // injected events
+  longint unsigned cnt_flip_events;
+  longint unsigned cnt_flip_bits;
+  longint unsigned cnt_flip_code;    // single flips on lanes 0 to 16
+  longint unsigned cnt_drops;
+  longint unsigned cnt_fault_flits;
+  longint unsigned cnt_fault_bits;
+  longint unsigned cnt_kill_cycles;
+  longint unsigned cnt_reseats;
+
+  // channel state
+  phy_word_t            ring     [Depth];
+  logic [UiPerFlit-1:0] last_in  [NumLanes];
+  logic [UiPerFlit-1:0] last_out [NumLanes];
+  int unsigned          offset   [NumLanes];
+  int unsigned          skew     [NumLanes];
+  int unsigned          wr_ptr;
+  int unsigned          reseat_seen;
+  int unsigned          next_flip_lane;
+  logic [31:0]          random_state;
+  bit                   trace = $test$plusargs("trace");
+  bit                   was_killed;
+
+  // Each instance keeps its own generator, so that two planes or directions
+  // drawn from one seed do not see the same events.
+  initial begin
+    int unsigned value;
+    random_state = $urandom ^ (Salt * 32'h9E37_79B9) ^ 32'h2545_F491;
+    if (random_state == 0) random_state = 32'h1;
+    if ($value$plusargs("bp_flip_ppm=%d", value)) flip_ppm = value;
+    if ($value$plusargs("bp_drop_ppm=%d", value)) drop_ppm = value;
+    if ($value$plusargs("bp_skew=%d", value)) skew_max = value;
+    if ($test$plusargs("bp_no_offset")) shift_bits = 1'b0;
+    if ($test$plusargs("bp_reverse")) reversed = 1'b1;
+  end
+
+  // ===========================================================================
+  // Knob functions
+  // ===========================================================================
+
+  function automatic void set_flips(int unsigned ppm, int unsigned bits, int unsigned lanes);
+    flip_ppm   = ppm;
+    flip_bits  = (bits == 0) ? 1 : bits;
+    flip_lanes = (lanes == 0 || lanes > NumLanes) ? NumLanes : lanes;
+  endfunction
+
+  // take lanes in turn rather than at random, to keep every lane's count low
+  function automatic void set_flip_spread(bit on);
+    flip_spread = on;
+  endfunction
+
+  function automatic void set_drops(int unsigned ppm);
+    drop_ppm = ppm;
+  endfunction
+
+  // kind: 0 none, 1 ones read as zeros, 2 transitions not seen
+  function automatic void set_fault(int unsigned kind, int unsigned lane, int unsigned ppm);
+    fault_kind = kind;
+    fault_lane = lane;
+    fault_ppm  = ppm;
+  endfunction
+
+  function automatic void set_reversed(bit on);
+    reversed = on;
+  endfunction
+
+  function automatic void set_skew_max(int unsigned cycles);
+    skew_max = (cycles > MaxSkew) ? MaxSkew : cycles;
+  endfunction
+
+  function automatic void set_bit_shift(bit on);
+    shift_bits = on;
+  endfunction
+
+  // new offsets and skews from the next cycle on
+  function automatic void reseat();
+    reseat_req = reseat_req + 1;
+  endfunction
+
+  // mode: 0 zeros, 1 noise
+  function automatic void kill(int unsigned mode);
+    kill_mode = mode;
+    killed    = 1'b1;
+  endfunction
+
+  function automatic void revive();
+    killed = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Channel
+  // ===========================================================================
+
+  // xorshift32
+  function automatic int unsigned draw();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic bit chance(int unsigned ppm);
+    return (draw() % Million) < ppm;
+  endfunction
+
+  function automatic logic [UiPerFlit-1:0] noise_word();
+    return {draw(), draw()};
+  endfunction
+
+  function automatic int unsigned popcount(logic [UiPerFlit-1:0] word);
+    int unsigned count = 0;
+    for (int i = 0; i < UiPerFlit; i++) count += int'(word[i]);
+    return count;
+  endfunction
+
+  task automatic draw_lanes();
+    int unsigned low;
+    int unsigned high;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      offset[lane] = shift_bits ? (draw() % UiPerFlit) : 0;
+      skew[lane]   = (skew_max == 0) ? 0 : (draw() % (skew_max + 1));
+    end
+
+    // full spread so that the deskew range is always exercised
+    if (skew_max != 0) begin
+      low  = draw() % NumLanes;
+      high = (low + 1 + (draw() % (NumLanes - 1))) % NumLanes;
+      skew[low]  = 0;
+      skew[high] = skew_max;
+    end
+  endtask
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    phy_word_t              word;
+    logic [UiPerFlit-1:0]   faulty;
+    logic [UiPerFlit-1:0]   current;
+    logic [2*UiPerFlit-1:0] pair;
+    logic [2*UiPerFlit-1:0] shifted;
+    int unsigned            lane;
+    int unsigned            ui;
+    int unsigned            index;
+    int unsigned            out_lane;
+
+    if (!rst_ni) begin
+      for (int i = 0; i < Depth; i++) ring[i] = '0;
+      for (int i = 0; i < NumLanes; i++) begin
+        last_in[i]  = '0;
+        last_out[i] = '0;
+      end
+      wr_ptr          = 0;
+      next_flip_lane  = 0;
+      reseat_seen     = reseat_req;
+      was_killed      = 1'b0;
+      cnt_flip_events = 0;
+      cnt_flip_bits   = 0;
+      cnt_flip_code   = 0;
+      cnt_drops       = 0;
+      cnt_fault_flits = 0;
+      cnt_fault_bits  = 0;
+      cnt_kill_cycles = 0;
+      cnt_reseats     = 0;
+      draw_lanes();
+      rx_o <= '0;
+    end else begin
+      word = tx_i;
+
+      // lane fault on one lane, a whole flit at a time
+      if (fault_kind != FaultNone && fault_lane < NumLanes && chance(fault_ppm)) begin
+        if (fault_kind == FaultOnes) begin
+          faulty = '0;
+        end else begin
+          faulty = {word[fault_lane][UiPerFlit-2:0], last_in[fault_lane][UiPerFlit-1]};
+        end
+        cnt_fault_flits++;
+        cnt_fault_bits += popcount(faulty ^ word[fault_lane]);
+        word[fault_lane] = faulty;
+      end
+      for (int i = 0; i < NumLanes; i++) last_in[i] = tx_i[i];
+
+      // random flips
+      if (flip_ppm != 0 && chance(flip_ppm)) begin
+        cnt_flip_events++;
+        for (int n = 0; n < flip_bits; n++) begin
+          lane = flip_spread ? next_flip_lane : draw() % flip_lanes;
+          next_flip_lane = (next_flip_lane + 1) % flip_lanes;
+          ui   = draw() % UiPerFlit;
+          word[lane][ui] = ~word[lane][ui];
+          if (trace) $display("%t %m: flip lane %0d ui %0d", $time, lane, ui);
+          cnt_flip_bits++;
+        end
+        if (flip_bits == 1 && lane < NumCols) cnt_flip_code++;
+      end
+
+      // flit drop
+      if (drop_ppm != 0 && chance(drop_ppm)) begin
+        cnt_drops++;
+        for (int i = 0; i < NumLanes; i++) word[i] = noise_word();
+      end
+
+      ring[wr_ptr] = word;
+
+      // new lane offsets after a kill or on request
+      if (reseat_seen != reseat_req || (was_killed && !killed)) begin
+        reseat_seen = reseat_req;
+        cnt_reseats++;
+        draw_lanes();
+      end
+      was_killed = killed;
+
+      // delay, skew, bit offset and lane order
+      for (int i = 0; i < NumLanes; i++) begin
+        index    = (wr_ptr + Depth - (Delay - 1) - skew[i]) % Depth;
+        current  = ring[index][i];
+        pair     = {current, last_out[i]};
+        out_lane = reversed ? (NumLanes - 1 - i) : i;
+        shifted  = pair >> (UiPerFlit - offset[i]);
+        rx_o[out_lane] <= shifted[UiPerFlit-1:0];
+        last_out[i] = current;
+      end
+
+      if (killed) begin
+        cnt_kill_cycles++;
+        for (int i = 0; i < NumLanes; i++) begin
+          rx_o[i] <= (kill_mode == KillZero) ? '0 : noise_word();
+        end
+      end
+
+      wr_ptr = (wr_ptr + 1) % Depth;
+    end
+  end
+
+  `THC_ASSERT_INIT(delay_at_least_one, Delay >= 1)
+
+endmodule
