@@ -1,0 +1,466 @@
+.. ============================================================================
+.. txn.rst : transaction layer, pack, unpack and route
+.. ============================================================================
+
+==============================================
+Transaction layer: pack, unpack and route
+==============================================
+
+1 Design
+========
+
+The transaction layer sits between the trackers (out_trk, in_trk and
+snp_retry) and the two link retry units. It moves tracker messages into flits
+and flits back into tracker messages, keeps the classes of each stream on
+their own credits, and decides which plane carries each stream.
+
+Every message belongs to one of two streams, chosen by ``stream_of`` of its
+line address. A stream has five queue classes: request, snoop, response,
+response data and writeback data. The two data classes are the two pools of
+the stream's data store and never share a queue or a credit, so response data
+never waits behind a writeback that waits for a buffer grant. Order is kept
+inside one class of one stream. Order between classes, and between the two
+data pools, is free.
+
+The units are listed below. thc_pack and thc_unpack each hold the per-stream
+and per-plane parts for the whole instance, so the top level has one of each.
+
+==================  =====  =====================================================
+Module              Count  Contents
+==================  =====  =====================================================
+thc_pack            1      Two thc_pack_stream, two thc_pack_flit, map register
+thc_pack_stream     2      Transmit queues, transmit credits, credit returns owed
+thc_pack_queue      10     Flop FIFO, two writes a cycle, head window of four
+thc_pack_flit       2      Flit builder of one plane, flit register
+thc_unpack          1      Two thc_unpack_flit, two thc_unpack_stream
+thc_unpack_flit     2      Slot demux of one plane, credit message sum
+thc_unpack_stream   2      Receive queues and data store of one stream
+thc_unpack_queue    10     Banked RAM FIFO with a prefetch buffer
+thc_route           1      Stream hash, stream-to-plane map, epoch
+==================  =====  =====================================================
+
+The types shared inside the layer are in the package ``thc_txn_pkg``. Every
+unit runs on ``clk_i`` with the asynchronous active-low reset ``rst_ni``.
+``flush_i`` clears pack and unpack to their reset state in one cycle. It is
+meant for the peer-lost cleanup, after which both sides start with empty
+queues.
+
+2 Tracker interface
+===================
+
+2.1 Messages
+------------
+
+A tracker hands pack a ``txn_msg_t`` (108 bits) or, on a data class, a
+``txn_dat_t`` (620 bits). The stream and the data flag of the header slot are
+not part of the message, because the port that carries it fixes both. The
+fields are listed below.
+
+===========  =============  =====  ============================================
+Type         Field          Bits   Use
+===========  =============  =====  ============================================
+txn_msg_t    ``mtype``      5      Message type (``msg_type_e``)
+txn_msg_t    ``body``       103    ``txn_body_t``: epoch, gen, id_a, id_b,
+                                   state, addr
+txn_dat_t    ``msg``        108    Header of the data message
+txn_dat_t    ``data``       512    The line
+===========  =============  =====  ============================================
+
+The type must belong to the class of the port (section 2.4), which pack
+asserts in simulation. A message on the wrong port would be sent on that
+port's credits but land in the queue of its type at the receiver.
+
+2.2 Transmit ports
+------------------
+
+Each class of each stream has the three pack ports below, where X is ``req``,
+``snp``, ``rsp``, ``rdat`` or ``wdat``. Messages are ``txn_msg_t`` on the
+header classes and ``txn_dat_t`` on the two data classes.
+
+==================  ====  ===============================  ===============================================
+Port                Dir   Type                             Description
+==================  ====  ===============================  ===============================================
+``X_valid_i``       in    ``logic [2][TxLanes]``           Lane k of stream s offers a message
+``X_i``             in    ``txn_msg_t/txn_dat_t [2][2]``   The messages
+``X_ready_o``       out   ``logic [2]``                    The class queue of stream s takes every
+                                                           offered lane this cycle
+==================  ====  ===============================  ===============================================
+
+Lane 0 is older than lane 1, and lane 1 may be offered only with lane 0.
+``X_ready_o`` does not depend on ``X_valid_i``, and once asserted it stays
+asserted until a message is taken or ``flush_i`` is raised. It is low in reset
+and in the first cycle after reset. A tracker may withdraw an offer that has
+not been taken.
+
+2.3 Receive ports
+-----------------
+
+unpack delivers each header class of each stream on two lanes and each data
+pool of each stream on one lane, with the ports below.
+
+==================  ====  ===============================  ===============================================
+Port                Dir   Type                             Description
+==================  ====  ===============================  ===============================================
+``X_valid_o``       out   ``logic [2][RxLanes]``           Header classes: lane k of stream s holds a
+                                                           message
+``X_o``             out   ``txn_msg_t [2][2]``             The messages, lane 0 older
+``X_ready_i``       in    ``logic [2][RxLanes]``           The consumer takes lane k
+``Y_valid_o``       out   ``logic [2]``                    Data pools (Y is ``rdat`` or ``wdat``)
+``Y_o``             out   ``txn_dat_t [2]``                Header and line together
+``Y_ready_i``       in    ``logic [2]``                    The consumer takes the message
+==================  ====  ===============================  ===============================================
+
+A consumer takes lane 1 only in a cycle in which it takes lane 0. A message on
+lane 0 that is not taken stays there unchanged. When only lane 0 is taken, the
+message on lane 1 moves to lane 0. The consumer decodes the type
+to find its tracker. Response and data messages must be taken without waiting
+for request or snoop progress, because their credits cover only the receive
+queue. Requests and snoops may wait.
+
+2.4 Classes
+-----------
+
+The classes, their message types and the peer queue sizes that set the
+credits are listed below.
+
+=========  ==========================================  ======================
+Class      Message types                               Credits per stream
+=========  ==========================================  ======================
+req        RD_SHARED, RD_UNIQUE, UPGRADE, WB_REQ       256
+snp        SNP_SHARED, SNP_INV                         ``SnpEntries`` (64,
+                                                       reduced build 8)
+rsp        COMP, COMP_ACK, WB_GRANT, SNP_RSP,          256
+           SNP_ACK, ERR_RSP
+rdat       COMP_DATA, SNP_DATA                         256 lines
+wdat       WB_DATA                                     128 lines
+=========  ==========================================  ======================
+
+3 Pack
+======
+
+3.1 Transmit queues
+-------------------
+
+Each class of each stream has a flop FIFO that takes two messages a cycle.
+The header queues hold 8 messages and show the builder their four oldest. The
+data queues hold 4 messages and show the oldest. A queue is ready while at
+least two entries are free.
+
+3.2 Transmit credits
+--------------------
+
+A counter per class per stream holds the credits for the peer's receive
+queue. It starts at zero after reset and after ``flush_i``, and the peer's
+first credit returns bring it to the full queue size. A message is sendable
+only while its counter is above zero. The counter falls by the number of
+messages of the class placed in a flit and rises by the credits that unpack
+forwards from received MSG_CREDIT headers (``crd_rx_valid_i``, ``crd_rx_i``,
+summed over both planes). A return that would take a counter above its queue
+size is a credit overflow. The counter is then held at the queue size and
+``err_crd_ovf_o`` pulses.
+
+3.3 Credit returns
+------------------
+
+Pack also counts the credits owed to the peer. unpack reports the entries its
+consumers take each cycle (``crd_free_i``), and these are added to a pending
+count per class per stream. The pending counts start at the full queue sizes
+after reset and after ``flush_i``, so the first credit messages after a reset
+hand the peer its initial credits.
+
+One MSG_CREDIT header carries the pending counts of all five classes of one
+stream, each capped at 255, and the sent amounts are taken off the pending
+counts. A stream's returns are sent on the plane that carries the stream. A
+return is urgent when any class has a quarter of its queue size pending or
+when a non-zero count has waited 8 cycles. An urgent return goes ahead of all
+traffic. Any other non-zero return takes a header slot that no message needs.
+
+3.4 Flit builder
+----------------
+
+There is one builder per plane. It draws from every stream that the map puts
+on its plane and that is not held. Each cycle it fills the four header slots,
+lowest slot first, from the groups below in this order. The first of the two
+streams alternates from flit to flit.
+
+========  ==================================  ====================
+Priority  Group                               Headers per flit
+========  ==================================  ====================
+1         Plane-down report                   0 or 1
+2         Urgent credit return, per stream    0 or 1
+3         Data message                        0 or 1
+4         Responses, per stream               0 to 4
+5         Snoops, per stream                  0 to 4
+6         Requests, per stream                0 to 4
+7         Other credit returns, per stream    0 or 1
+========  ==================================  ====================
+
+A group takes as many slots as it has sendable messages, up to the slots
+left. At most one data message goes into a flit. Its header carries
+``has_data`` and its line fills the data slot. The data message is picked
+round-robin over the two pools of the streams on the plane. The data header
+ranks with the responses, ahead of them, so a waiting line fills the data slot
+of every flit. Unused header slots are MSG_NONE and an unused data slot is
+zero.
+
+The flit is registered. ``tx_valid_o`` and ``tx_slots_o`` stay unchanged until
+``tx_ready_i``, and a new flit is built in the cycle the old one is taken, so
+the builder can hand link retry a flit every cycle. Counts in the allocation
+are thermometer codes, which keeps the running sum over the groups at two gate
+levels a group.
+
+3.5 Other ports
+---------------
+
+The ports of pack other than the tracker ports are listed below.
+
+=====================  ====  ======================  ==============================================
+Port                   Dir   Type                    Description
+=====================  ====  ======================  ==============================================
+``stream_plane_i``     in    ``logic [2]``           Plane that carries stream s
+``stream_hold_i``      in    ``logic [2]``           Stream s sends no message
+``pdown_valid_i``      in    ``logic [2]``           Plane-down report to send on plane p
+``pdown_i``            in    ``pdown_body_t [2]``    Its body
+``pdown_ready_o``      out   ``logic [2]``           Report taken
+``tx_valid_o``         out   ``logic [2]``           Flit for link retry of plane p
+``tx_slots_o``         out   ``slots_t [2]``         The flit
+``tx_ready_i``         in    ``logic [2]``           Link retry takes the flit
+``credit_o``           out   ``crd_vec_t [2]``       Transmit credits, for status
+``pending_o``          out   ``crd_vec_t [2]``       Returns owed, for status
+``crd_rx_valid_i``     in    ``logic [2]``           Credits returned by the peer, from unpack
+``crd_rx_i``           in    ``crd_rx_vec_t [2]``    Their counts per class
+``crd_free_i``         in    ``crd_free_t [2]``      Receive entries freed this cycle, from unpack
+``err_crd_ovf_o``      out   ``logic``               Credit overflow (section 6)
+``flush_i``            in    ``logic``               Clear to the reset state
+=====================  ====  ======================  ==============================================
+
+The map and hold inputs are registered in pack, so a change applies one cycle
+after route makes it. One plane-down report per plane is held in pack until
+its builder sends it, and ``pdown_ready_o`` is low while one is held.
+
+4 Unpack
+========
+
+4.1 Ports
+---------
+
+The ports of unpack other than the tracker ports are listed below.
+
+=====================  ====  ======================  ==============================================
+Port                   Dir   Type                    Description
+=====================  ====  ======================  ==============================================
+``dlv_valid_i``        in    ``logic [2]``           Flit delivered by link retry of plane p
+``dlv_slots_i``        in    ``slots_t [2]``         Its slots
+``crd_rx_valid_o``     out   ``logic [2]``           Credits returned by the peer for stream s
+``crd_rx_o``           out   ``crd_rx_vec_t [2]``    Their counts per class, both planes summed
+``crd_free_o``         out   ``crd_free_t [2]``      Entries taken by consumers this cycle
+``pdown_valid_o``      out   ``logic [2]``           Peer's plane-down report received on plane p
+``pdown_o``            out   ``pdown_body_t [2]``    Its body
+``count_o``            out   ``crd_vec_t [2]``       Receive queue occupancy, for status
+``err_crd_ovf_o``      out   ``logic``               Receive overflow (section 6)
+``err_bad_opcode_o``   out   ``logic``               Header dropped (section 6)
+``err_clash_o``        out   ``logic``               Stream on both planes (section 6)
+``flush_i``            in    ``logic``               Clear to the reset state
+=====================  ====  ======================  ==============================================
+
+4.2 Slot demux
+--------------
+
+A delivered flit is decoded in the cycle ``dlv_valid_i`` is high and
+registered. Each header slot is sorted by stream and class. A credit message
+is passed to the credit sum, and a plane-down report goes to route on
+``pdown_valid_o`` and ``pdown_o`` of that plane. A header of an undefined
+type, a data type without ``has_data``, another type with it, or a second
+data header in one flit is dropped and raises ``err_bad_opcode_o`` for one
+cycle. The other slots of the flit are kept.
+
+A stream must arrive on one plane at a time. Route moves a stream between
+planes only after the old plane has delivered its last message of the stream.
+If both planes deliver messages of one stream in the same cycle, the messages
+of plane 1 are dropped and ``err_clash_o`` pulses.
+
+4.3 Receive queues
+------------------
+
+Each header class of each stream has a queue of its credit size, built as four
+banks of thc_ram_1r1w so that a whole flit of one class (up to four headers)
+is written in one cycle. Header k of the flit goes to the bank that follows
+the bank of header k-1. Reads fetch the two oldest entries each cycle into an
+eight-entry flop buffer, and the tracker ports show the two oldest entries of
+that buffer. Fetches count reads still in flight, so the buffer never
+overflows. Eight entries cover the entries being delivered, the reads in
+flight and the reads being issued at two a cycle.
+
+Each data pool of each stream is the same queue with one bank and one lane
+(256 entries for response data, 128 for writeback data, 620 bits each), so the
+line is handed over with its header. A header class takes at most four
+messages a cycle and a pool at most one, since a flit holds one line.
+
+4.4 Credit returns and overflow
+-------------------------------
+
+A queue position counts as used from the cycle a message is written until the
+cycle a consumer takes it, and the entries taken each cycle go to pack as
+``crd_free_o``. A flit part that does not fit in the free space of its queue
+is a credit overflow. The messages of that class in the flit are dropped, no
+credit is returned for them, and ``err_crd_ovf_o`` pulses one cycle later. The credit fields of all credit
+messages of one plane are summed per stream one cycle after the decode, and
+the sums of both planes go to pack.
+
+5 Route
+=======
+
+5.1 Stream-to-plane map
+-----------------------
+
+Route looks up the stream of a line address for the trackers (``stream_of``,
+an XOR fold of the line address) and keeps the map below.
+
+=====================  ============================  ===========================
+Planes up              Stream 0                      Stream 1
+=====================  ============================  ===========================
+Both                   Plane 0                       Plane 1
+Plane 0 only           Plane 0                       Plane 0
+Plane 1 only           Plane 1                       Plane 1
+Neither                Unchanged, held               Unchanged, held
+=====================  ============================  ===========================
+
+Every change of the map advances the 4-bit epoch by one, and ``epoch_adv_o``
+pulses in the cycle after the change. A stream is held while the plane that
+the map gives it is down. After reset the map is the both-planes map and the
+epoch is zero.
+
+5.2 Ports
+---------
+
+The ports of thc_route are listed below. The failover and restore machine is
+not built yet. The ports that serve it are final, and their outputs are held
+at the values given in the last column until it is.
+
+========================  ====  ======================  ==================================================  ========
+Port                      Dir   Type                    Function                                            Now
+========================  ====  ======================  ==================================================  ========
+``plane_up_i``            in    ``logic [2]``           Plane up, from training                             Used
+``link_down_i``           in    ``logic [2]``           Link-down pulse from link retry                     Unread
+``llr_idle_i``            in    ``logic [2]``           No unacknowledged flit on the plane, for the drain  Unread
+``last_good_i``           in    ``seq_t [2]``           Last in-order sequence received per plane           Unread
+``lookup_addr_i``         in    ``line_addr_t [4]``     Line addresses to classify                          Used
+``lookup_stream_o``       out   ``logic [4]``           Their streams                                       Used
+``lookup_plane_o``        out   ``logic [4]``           The planes of those streams                         Used
+``stream_plane_o``        out   ``logic [2]``           Map to pack                                         Used
+``stream_hold_o``         out   ``logic [2]``           Stream holds to pack                                Used
+``epoch_o``               out   ``epoch_t``             Current epoch for new tracker entries               Used
+``epoch_adv_o``           out   ``logic``               Epoch advanced                                      Used
+``pdown_valid_o``         out   ``logic [2]``           Plane-down report to send on the survivor           0
+``pdown_o``               out   ``pdown_body_t [2]``    Dead plane and its last good sequence number        0
+``pdown_ready_i``         in    ``logic [2]``           Report taken by pack                                Unread
+``pdown_rx_valid_i``      in    ``logic [2]``           Peer's report, from unpack                          Unread
+``pdown_rx_i``            in    ``pdown_body_t [2]``    Its body                                            Unread
+``rx_freeze_o``           out   ``logic [2]``           Freeze the receiver of a dead plane                 0
+``tunnel_valid_o``        out   ``logic [2]``           Replay plane p's RAM over the survivor              0
+``tunnel_from_o``         out   ``seq_t [2]``           First sequence number to replay                     0
+``tunnel_done_i``         in    ``logic [2]``           Replay of plane p sent                              Unread
+``old_open_i``            in    ``logic``               A tracker entry from before the epoch is open       Unread
+``cfg_recovery_tmo_i``    in    ``logic [16]``          Recovery bound in cycles                            Unread
+``recovery_done_o``       out   ``logic``               No entry from before the failover is open           1
+``err_recovery_tmo_o``    out   ``logic``               Entry still open past the bound                     0
+========================  ====  ======================  ==================================================  ========
+
+On link-down of plane p the machine will freeze the receiver of p, hold
+stream p, send a plane-down report with the last good sequence number over
+the survivor, and on the peer's report ask link retry to replay plane p's
+flits after the peer's last good number over the survivor. It then moves
+stream p to the survivor, advances the epoch and waits for ``old_open_i`` to
+fall. On restore it holds the stream, waits for ``llr_idle_i`` of the
+survivor, advances the epoch and moves the stream back. Until then, a
+change of ``plane_up_i`` moves streams at once, which loses the flits of a
+dead plane that were not acknowledged.
+
+6 Errors
+========
+
+The error outputs are listed below. Each is a one-cycle pulse per event.
+
+=========================  ======  ===================================================
+Output                     Unit    Condition
+=========================  ======  ===================================================
+``err_crd_ovf_o``          pack    Credit return above the peer's queue size
+``err_crd_ovf_o``          unpack  Messages arriving without queue space, dropped
+``err_bad_opcode_o``       unpack  Undefined type or wrong data flag, header dropped
+``err_clash_o``            unpack  One stream delivered on both planes in one cycle
+``err_recovery_tmo_o``     route   Reserved for the failover machine
+=========================  ======  ===================================================
+
+7 Verification
+==============
+
+The unit testbench (``make test-pack``) joins two pack and unpack pairs
+through an ideal in-order channel per plane in each direction, which stands in
+for link retry with a fixed delay and a random ready. Random messages of every
+class go both ways on both streams, with random backpressure at the tracker
+ports. The reference model is one FIFO per source side, stream and class. It
+checks that every message arrives exactly once, in order, with its line.
+After each phase the sources stop and the testbench waits for quiescence.
+Then it checks that every credit came home, that the credits returned on the
+link equal the initial credits plus the messages sent, and that every receive
+queue is empty.
+
+Each side also has a route instance, whose map drives its pack. The model
+checks the stream lookups, the map and the epoch of both route instances in
+every cycle.
+
+The phases are listed below. Three seeds run at full size and one at the
+reduced size.
+
+====================  ========================================================
+Phase                 Checks beyond delivery and credits
+====================  ========================================================
+Random                Backpressure at every port and at the channel
+Independence          Requests are not taken at one side. The request credits
+                      of the other side reach zero with at least 256 requests
+                      held, while every response, snoop and line that it sent
+                      is delivered
+One plane             Plane 1 down, then plane 0 down, so that route puts
+                      both streams on the live plane, with a plane-down
+                      report on each side
+Saturation            Channel delay 96 cycles each way, all ports offering and
+                      taking every cycle, data-slot occupancy over 4,000
+                      cycles must be at least 90%
+Reset                 Side 0 reset and side 1 flushed in mid-traffic, no
+                      tracker port ready in reset, traffic resumes after it
+Errors                Flits put into the channel with an undefined type, two
+                      data headers, a credit return above the queue size, one
+                      stream on both planes at once, and snoops past the
+                      receive queue. Each error output must pulse, and the
+                      messages that must be kept must arrive
+====================  ========================================================
+
+The results below were measured by ``make test-pack``.
+
+======================================================  ====================
+Result                                                  Value
+======================================================  ====================
+Data-slot occupancy under saturation, each plane and    100%
+direction
+Shortest delay from pack input to unpack output over    13 cycles
+a 6-cycle channel
+Messages taken per cycle at one side under saturation,  req 2.18, snp 0.60,
+both streams together (full size)                       rsp 2.42, rdat 1.00,
+                                                        wdat 1.00
+======================================================  ====================
+
+Under saturation the snoops and responses are limited by their credits. The
+credit loop of the saturation phase is about 210 cycles (the 192-cycle channel
+round trip, the pipelines and the wait for a credit message). Over it, 64
+snoop credits per stream allow about 0.3 snoops per stream per cycle, the 8 of
+the reduced build about 0.04, and 256 response credits about 1.2 responses.
+
+8 Known limitations
+===================
+
+* The failover and restore machine of route is not built (section 5.2).
+* The testbench runs the flush of one side only together with a reset of the
+  other side, as on a peer loss. A flush alone is not tested.
+* The testbench does not start the units from a random state. Two seeds with
+  random initial flop values passed in the simulator, but no make target runs
+  them yet.

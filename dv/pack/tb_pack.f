@@ -1,0 +1,3 @@
+-f ${THC_ROOT}/rtl/common/common.f
+-f ${THC_ROOT}/rtl/txn/thc_pack.f
+${THC_ROOT}/dv/pack/tb_pack.sv
