@@ -1,0 +1,374 @@
+.. ============================================================================
+.. out_trk.rst : die port and outbound tracker microarchitecture
+.. ============================================================================
+
+===================================
+Die port and outbound tracker
+===================================
+
+1 Overview
+==========
+
+thc_fab_port is the die side of thc_top. It buffers the four die-to-bridge
+channels under the bridge's own credits, checks opcodes, and hands each
+message to the tracker that owns it. In the other direction it merges the
+messages of out_trk, in_trk and snp_retry onto the four bridge-to-die
+channels under the die's credits.
+
+thc_out_trk holds the local caches' requests to homes on the peer. It
+allocates an entry for each request, sends the request to pack, matches the
+peer's answers to entries by id_a, completes the request to the cache
+through fab_port, and passes writeback data and COMP_ACK to the link. The
+flows are those of the Thurso-CCB interface specification, section 3.5.
+
+Both units run on ``clk_i`` and reset on ``rst_ni`` (asynchronous, active
+low). Every control register is reset. Payload registers and RAMs are not,
+and every read of them is guarded by a reset valid or count.
+
+2 fab_port
+==========
+
+2.1 Die-to-bridge channels
+--------------------------
+
+Each lane is registered at the port, and the credit and opcode checks work
+on the registered lanes. Each channel has a buffer with one slot per
+credit. The request and snoop buffers are flops. The response buffer (32
+slots) and the data buffer (16 lines) are thc_ram_1r1w banks, one per lane,
+with slot s in bank s modulo the lane count, so the pushes or reads of one
+cycle never meet in one bank. A buffer in flops of two entries per lane in
+front of the banks gives the head window from a short mux, which adds two
+cycles to these two channels.
+
+The buffer sizes and the opcodes taken on each channel are listed below.
+The sizes are the bridge's initial credits.
+
+=======  =====  ===================================  ======================
+Channel  Slots  Opcodes to the first tracker port    Opcodes to in_trk
+=======  =====  ===================================  ======================
+req      16     RD_SHARED, RD_UNIQUE, UPGRADE, WB    none
+snp      16     SNP_SHARED, SNP_INV (snp_retry)      none
+rsp      32     COMP_ACK (out_trk)                   COMP, WB_GRANT,
+                                                     SNP_RSP, ERR
+dat      16     WB_DATA (out_trk)                    COMP_DATA, SNP_DATA
+=======  =====  ===================================  ======================
+
+Credits are owed from reset and are returned at up to four a cycle on
+``d2b_X_crd_o``, a register, once ``ready_i`` is high. A buffer slot that is
+emptied adds one credit to the amount owed. The port counts the credits the
+die holds. A lane beyond that count, or a lane after a gap, is dropped and
+flags ``err_d2b_ovf_o``, and its credit is not returned. A lane with an
+opcode outside the channel's set flags ``err_bad_op_o`` and is buffered with
+a drop mark, so the taken lanes always start at lane 0. It is skipped when it
+reaches the head of the buffer, and its credit is returned then. No lane is
+taken while in reset or before ``ready_i``, because the die then holds no
+credits.
+
+The buffer is read in order. Each message goes to the next free lane of its
+tracker port, and a message is offered only when every older message of the
+channel has been taken in the same cycle. A stalled tracker therefore holds
+up the other tracker's messages behind it on the response and data
+channels. Both trackers must sink these channels without waiting for
+request or snoop progress, so the wait is bounded.
+
+2.2 Bridge-to-die channels
+--------------------------
+
+Each channel has a credit counter that adds ``b2d_X_crd_i`` every cycle and
+saturates at 255. A return that would pass 255 flags ``err_b2d_ovf_o``. The
+request and snoop channels have in_trk as their only source. The response
+and data channels have three sources (out_trk, in_trk and snp_retry), which
+take turns at the first place, one step each cycle in which anything is
+sent. The source in first place fills the output lanes from its lane 0 and
+the next source fills the lanes that are left, up to the credits held.
+Output lanes are registered and are filled from lane 0, so the valid lanes
+are always contiguous.
+
+2.3 Tracker ports
+-----------------
+
+The ports between fab_port and the trackers are listed below. Every port
+has one valid, one message and one ready bit per lane, and lower lanes are
+older. Messages are ``fab_msg_t``, or ``fab_dat_t`` on the dat ports.
+
+=============================  =====  =============================================
+Port group (prefix)            Lanes  Direction and contents
+=============================  =====  =============================================
+``out_trk_req_``               2      To out_trk, requests
+``out_trk_ack_``               4      To out_trk, COMP_ACK
+``out_trk_wb_``                2      To out_trk, WB_DATA
+``in_trk_rsp_``                4      To in_trk, COMP, WB_GRANT, SNP_RSP, ERR
+``in_trk_dat_``                2      To in_trk, COMP_DATA, SNP_DATA
+``snp_retry_snp_``             2      To snp_retry, snoops
+``out_trk_b2d_rsp_``           4      From out_trk, COMP, WB_GRANT, ERR
+``out_trk_b2d_dat_``           2      From out_trk, COMP_DATA
+``in_trk_b2d_req_``            2      From in_trk, requests to local homes
+``in_trk_b2d_snp_``            2      From in_trk, snoops to local caches
+``in_trk_b2d_rsp_``            4      From in_trk, COMP_ACK to homes
+``in_trk_b2d_dat_``            2      From in_trk, WB_DATA to homes
+``snp_retry_b2d_rsp_``         4      From snp_retry, SNP_RSP and ERR to homes
+``snp_retry_b2d_dat_``         2      From snp_retry, SNP_DATA to homes
+=============================  =====  =============================================
+
+The handshake rules differ by direction, as listed below.
+
+=================  ==========================================================
+Direction          Rule
+=================  ==========================================================
+To a tracker       Lane k is taken when its valid and ready are both high.
+                   Ready must not depend on any valid, because fab_port
+                   gates later valids with the ready of earlier messages.
+                   Ready for lane k should mean room for k+1 messages.
+From a tracker     Valid lanes are contiguous from lane 0 and valid must not
+                   depend on ready. fab_port raises ready on a prefix of the
+                   valid lanes, and the tracker drops exactly those.
+=================  ==========================================================
+
+2.4 Status and errors
+---------------------
+
+The status and error outputs are listed below. Each carries one bit or one
+byte per channel, in the order req, snp, rsp, dat. The error bits are
+single-cycle flags.
+
+===================  =======================================================
+Output               Meaning
+===================  =======================================================
+``b2d_credit_o``     Credits held for each bridge-to-die channel
+``err_bad_op_o``     A die message with an opcode outside its channel
+``err_d2b_ovf_o``    A die message without a credit
+``err_b2d_ovf_o``    A die credit return above 255
+===================  =======================================================
+
+3 out_trk
+=========
+
+3.1 Entries
+-----------
+
+An entry index i is {bank, row, parity}. The bank is the stream of the
+line, so each stream owns half of the OutTrkEntries entries (512, or 64 in
+the reduced build). Within a bank, even and odd entries are kept apart, so
+two requests of one stream can be allocated in one cycle. The index is the
+id_a of the link request and the ack_id of the WB_GRANT sent to the die.
+
+The state of every entry is in flops. The states are listed below.
+
+================  ==============================================================
+State             Meaning
+================  ==============================================================
+``ENT_FREE``      Not allocated
+``ENT_READ``      RD_SHARED or RD_UNIQUE sent, waits for COMP_DATA or ERR_RSP
+``ENT_UPGRADE``   UPGRADE sent, waits for COMP, COMP_DATA or ERR_RSP
+``ENT_WB_GRANT``  WB_REQ sent, waits for WB_GRANT or ERR_RSP
+``ENT_WB_DATA``   WB_GRANT passed to the die, waits for WB_DATA from the die
+``ENT_WB_COMP``   WB_DATA sent, waits for COMP or ERR_RSP
+``ENT_WB_LOST``   Peer lost while in ENT_WB_DATA, waits for WB_DATA to discard
+================  ==============================================================
+
+The entry payload (``entry_t``, 62 bits) holds the address, the requester
+tag, the opcode, the state of a writeback, the plane and the epoch. It is
+written once at allocation into thc_ram_1r1w RAMs. Each bank has one RAM
+per parity and each RAM has two copies, one read by the response lookup and
+one by the writeback stage, so every RAM sees one write and one read a
+cycle. The peer's in_trk entry of a granted writeback (id_b of WB_GRANT) is
+written into a further RAM per bank, indexed by the entry.
+
+Free entries of each bank and parity come from a counter of rows not used
+since reset, and then from a queue of freed rows. Nothing has to be filled
+after reset. A freed row joins the queue one cycle after its entry is
+freed.
+
+3.2 Allocation
+--------------
+
+Requests from fab_port wait in a four-entry queue. Their streams and planes
+are taken from route's lookup ports as they enter it, and the epoch is taken
+from ``epoch_i`` at allocation. The two oldest requests are looked at each
+cycle. A request is taken when its bank has a free entry and the stream's
+request queue to pack has room, and the second only when the first is
+taken. Two requests of one bank take the even and the odd half. A
+request whose bank is full waits, and holds up the request behind it, so a
+full tracker stops the die's request channel by keeping its credits.
+
+While ``reject_i``, ``peer_lost_i`` or the peer-lost walk is active, a
+request is not allocated. It is answered at once with ERR (tag t).
+
+3.3 Answers from the peer
+-------------------------
+
+Each bank takes one answer a cycle from its stream, either a response
+(lane 0 of the unpack response port) or a COMP_DATA (the unpack data port),
+in turn when both wait. The answer is held in a register, looked up in the
+next cycle, and completed to the die in the cycle after. The lookup reads
+the entry state, decides and writes the new state in one cycle, so two
+answers for one entry in a row see each other. The payload read finishes in
+the second cycle.
+
+The actions are listed below. An answer whose id_a is outside the bank, or
+that finds the entry in any other state, is dropped and flags
+``err_unknown_id_o`` with the ID on ``err_id_o``. A message type that
+out_trk never receives, or a data flag that does not match COMP_DATA, is
+dropped and flags ``err_bad_msg_o``.
+
+=============  ==========================  ===============================  ==============
+Message        Entry state                 To the die                       Next state
+=============  ==========================  ===============================  ==============
+COMP_DATA      READ, UPGRADE               dat COMP_DATA (t, k, state)      FREE
+COMP           UPGRADE                     rsp COMP (t, k, state)           FREE
+COMP           WB_COMP                     rsp COMP (t)                     FREE
+WB_GRANT       WB_GRANT                    rsp WB_GRANT (t, ack_id i)       WB_DATA
+ERR_RSP        READ, UPGRADE, WB_GRANT,    rsp ERR (t)                      FREE
+               WB_COMP
+=============  ==========================  ===============================  ==============
+
+3.4 Writeback data and COMP_ACK
+-------------------------------
+
+WB_DATA from the die names the entry in its tag. Up to two are taken a
+cycle, one per bank, and each waits in a register of its bank for the entry
+lookup. An entry in ENT_WB_DATA sends WB_DATA to pack's writeback class with
+id_a set to the peer's entry, and its state and address from the entry. The
+line waits in the writeback queue of its stream until pack takes it.
+
+COMP_ACK from the die passes through without an entry. Its tag is the
+peer's acknowledgement entry k, and it goes to pack's response class of the
+stream of its address with id_a = k.
+
+3.5 Queues and room
+-------------------
+
+Every output of out_trk comes from a queue in flops, except the die data
+queue, which is a pair of RAM banks like the fab_port data buffer. A stage
+issues only while its queue has room for every message already in flight
+behind it, so no stage needs a ready from its queue. The queues are listed
+below.
+
+=====================  =====  ===========  ===================================
+Queue                  Depth  Lanes in     Issue rule
+=====================  =====  ===========  ===================================
+Requests in            4      2            Ready for lane k with k+1 free
+COMP_ACK in            8      4            Ready for lane k with k+1 free
+WB_DATA in             4      2            Ready for lane k with k+1 free
+Die responses          16     6            Lookups issue at 6 or fewer
+Die data               8      2            Lookups issue at 4 or fewer
+Link requests          8      2 per        Allocation at 6 or fewer
+                              stream
+Link COMP_ACK          8      2 per        Taken while free lanes remain
+                              stream
+Link writeback data    4      1 per        Writeback stage at 2 or fewer
+                              stream
+=====================  =====  ===========  ===================================
+
+3.6 Peer lost
+-------------
+
+A pulse on ``peer_lost_i`` flushes the link queues and the lookup input
+registers one cycle later, and starts a walk that visits one entry of each
+bank every cycle in which the die queues have room. An open entry is
+completed with ERR (tag t) and freed. An entry in ENT_WB_DATA moves to
+ENT_WB_LOST and is completed with ERR when its WB_DATA arrives. Writeback
+data that arrives while the walk runs is discarded in the same way.
+``cleanup_o`` stays high until the walk is done and no entry is left in
+ENT_WB_LOST.
+
+``reject_i`` must be held from the peer loss until a plane links again, so
+that new requests are answered with ERR. It also acts one cycle late.
+Answers from the peer that were already taken may complete entries normally
+during the walk.
+
+3.7 Entries of older epochs
+---------------------------
+
+A counter per epoch value counts the open entries allocated in that epoch.
+An allocation adds to the counter of ``epoch_i`` and a freed entry
+subtracts from the counter of the epoch in its payload. ``old_count_o`` is
+the number of open entries minus the counter of the current epoch, and
+``old_open_o`` is high when it is not zero. Both lag the entries by up to
+three cycles.
+
+3.8 Ports
+---------
+
+The ports of out_trk other than those of section 2.3 are listed below.
+
+============================  =====  ==========================================
+Port                          Dir    Meaning
+============================  =====  ==========================================
+``pack_req_*``                out    Requests, per stream, two lanes
+``pack_rsp_*``                out    COMP_ACK, per stream, two lanes
+``pack_wdat_*``               out    WB_DATA, per stream, two lanes
+``unpack_rsp_*``              in     COMP, WB_GRANT and ERR_RSP per stream.
+                                     Only lane 0 is taken.
+``unpack_rdat_*``             in     COMP_DATA per stream
+``lookup_addr_o``             out    Addresses of the requests from fab_port
+``lookup_stream_i``           in     Their streams, from route
+``lookup_plane_i``            in     Their planes, from route
+``epoch_i``                   in     Current epoch
+``old_open_o``                out    Entries open from an older epoch
+``old_count_o``               out    Their number
+``open_count_o``              out    Open entries
+``peer_lost_i``               in     Pulse, start the peer-lost walk
+``reject_i``                  in     Answer new requests with ERR
+``cleanup_o``                 out    Peer-lost walk or discards pending
+``err_unknown_id_o``          out    Answer or WB_DATA for no waiting entry
+``err_bad_msg_o``             out    Message type out_trk does not take
+``err_id_o``                  out    The ID of the unknown-ID error
+``err_die_o``                 out    The ID is a die tag, not a link id_a
+============================  =====  ==========================================
+
+The pack ports follow pack's rule: the valid lanes are contiguous and a high
+ready takes all of them. The unpack ports follow unpack's rule: lane k is
+taken when valid and ready are both high. The response and data messages
+of the three trackers share pack's and unpack's ports, so the top must
+merge the pack inputs and sort the unpack outputs by message type.
+
+4 Verification
+==============
+
+The unit testbench in dv/outtrk joins thc_fab_port, thc_out_trk and
+thc_route between a die model and a peer model, and runs under
+``make test-outtrk`` at both tracker sizes. The die model issues random
+reads, upgrades and writebacks with unique addresses and tags, answers
+grants with WB_DATA after a random delay, returns COMP_ACK, gives the
+bridge 1 to 8 credits per channel and returns them at random. The peer
+model answers each request after a random delay, out of order, with
+COMP_DATA, COMP, WB_GRANT followed by COMP, or ERR_RSP, and checks
+WB_DATA and COMP_ACK against its own records. Stand-ins for in_trk and
+snp_retry send and take numbered messages on every channel, so order, loss
+and duplication on the shared channels are checked as well.
+
+The cases run on every seed are listed below.
+
+=======================  ======================================================
+Case                     Checked
+=======================  ======================================================
+Random traffic           Each request completes once, to its tag, with the
+                         peer's data, state and k. Writeback lines reach the
+                         link. Unknown IDs and bad opcodes are flagged.
+Full tracker             The peer holds its answers and the die's requests
+                         take the streams in turn. Every entry is busy, no
+                         request credit is returned for 300 cycles, and all
+                         entries count as old after the epoch advances.
+Peer lost                Every open request completes, with ERR unless its
+                         answer was taken before the loss, including
+                         writebacks whose data the die sends after the loss.
+                         No request or writeback line reaches the link after
+                         the loss.
+Reset in traffic         No credit and no message in reset or before
+                         ready_i. The first request is sent in the cycle
+                         after the first credit and completes.
+After each case          All credits are back and the tracker is empty.
+=======================  ======================================================
+
+5 Limits
+========
+
+The limits of this version are listed below.
+
+* A request whose bank is full holds up the requests behind it, including
+  those of the other stream.
+* Each bank takes one answer a cycle, so lane 1 of the unpack response port
+  is never taken.
+* The stored plane and opcode are not read yet, because re-issue on the
+  other plane is not built.

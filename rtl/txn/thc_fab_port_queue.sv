@@ -1,0 +1,121 @@
+// =============================================================================
+// thc_fab_port_queue.sv : multi-lane queue in flops
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_fab_port_queue #(
+    parameter  int unsigned Depth    = 16,
+    parameter  int unsigned Width    = 8,
+    parameter  int unsigned InLanes  = 2,
+    parameter  int unsigned OutLanes = 2,
+    parameter  bit          Packed   = 1'b0,
+    localparam int unsigned CntW     = $clog2(Depth + 1),
+    localparam int unsigned PopW     = $clog2(OutLanes + 1)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
+    input  logic [ InLanes-1:0]            push_i,
+    input  logic [ InLanes-1:0][Width-1:0] push_data_i,
+    output logic [OutLanes-1:0]            head_valid_o,
+    output logic [OutLanes-1:0][Width-1:0] head_o,
+    input  logic [    PopW-1:0]            pop_i,
+    output logic [    CntW-1:0]            count_o,
+    output logic [    CntW-1:0]            space_o
+);
+
+  localparam int unsigned PtrW = $clog2(Depth);
+
+  logic [  Width-1:0]           mem_q       [Depth];
+  logic [   PtrW-1:0]           wr_ptr_q;
+  logic [   PtrW-1:0]           rd_ptr_q;
+  logic [   CntW-1:0]           count_q;
+  logic [   CntW-1:0]           push_count;
+  logic [   CntW-1:0]           pop_count;
+  logic [2**PopW-1:0][PtrW-1:0] rd_ptr_next;
+  logic [2**PopW-1:0][CntW-1:0] count_next;
+  logic [InLanes-1:0][PtrW-1:0] lane_slot;
+
+  // ===========================================================================
+  // Lane placement
+  // ===========================================================================
+
+  // Pushed lanes need not be contiguous: each takes the next free slot. With
+  // Packed set the pushes are known to start at lane 0, so the slot of a lane
+  // is fixed by the write pointer alone and the pushes only enable it.
+  always_comb begin
+    push_count = '0;
+    for (int unsigned lane = 0; lane < InLanes; lane++) begin
+      lane_slot[lane] = Packed ? wr_ptr_q + PtrW'(lane) : wr_ptr_q + push_count[PtrW-1:0];
+      if (push_i[lane]) begin
+        push_count = push_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < InLanes; lane++) begin
+      if (push_i[lane]) begin
+        mem_q[lane_slot[lane]] <= push_data_i[lane];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Head window
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < OutLanes; lane++) begin
+      head_valid_o[lane] = CntW'(lane) < count_q;
+      head_o[lane]       = mem_q[rd_ptr_q+PtrW'(lane)];
+    end
+  end
+
+  // The pop count comes late from the consumer, so every outcome is formed
+  // ahead and the count only selects one.
+  always_comb begin
+    pop_count           = '0;
+    pop_count[PopW-1:0] = pop_i;
+    for (int unsigned pop = 0; pop <= OutLanes; pop++) begin
+      rd_ptr_next[pop] = rd_ptr_q + PtrW'(pop);
+      count_next[pop]  = count_q + push_count - CntW'(pop);
+    end
+    for (int unsigned pop = OutLanes + 1; pop < 2 ** PopW; pop++) begin
+      rd_ptr_next[pop] = rd_ptr_q;
+      count_next[pop]  = count_q + push_count;
+    end
+  end
+
+  assign count_o = count_q;
+  assign space_o = CntW'(Depth) - count_q;
+
+  // ===========================================================================
+  // Pointers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush_i) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_q + push_count[PtrW-1:0];
+      rd_ptr_q <= rd_ptr_next[pop_i];
+      count_q  <= count_next[pop_i];
+    end
+  end
+
+  `THC_ASSERT_INIT(fab_queue_depth_pow2,
+                   (Depth & (Depth - 1)) == 0 && Depth >= OutLanes && Depth >= InLanes)
+  `THC_ASSERT(fab_queue_no_overflow, flush_i || push_count <= space_o, clk_i, rst_ni)
+  `THC_ASSERT(fab_queue_no_underflow, flush_i || pop_count <= count_q, clk_i, rst_ni)
+  `THC_ASSERT(fab_queue_packed, !Packed || (push_i & (push_i + 1'b1)) == '0, clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(fab_queue_control_known, {push_i, pop_i, flush_i}, clk_i, rst_ni)
+
+endmodule

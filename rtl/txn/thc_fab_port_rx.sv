@@ -1,0 +1,238 @@
+// =============================================================================
+// thc_fab_port_rx.sv : one die-to-bridge channel with credit return
+// =============================================================================
+
+`include "thc_assert.svh"
+
+// The opcode is the top four bits of both fab_msg_t and fab_dat_t, so one
+// module serves all four channels.
+module thc_fab_port_rx
+  import thc_pkg::*;
+#(
+    parameter  int unsigned        Lanes      = 2,
+    parameter  int unsigned        Width      = $bits(fab_msg_t),
+    parameter  int unsigned        Credits    = 16,
+    parameter  logic        [15:0] AllowedOps = 16'h0000,
+    parameter  logic        [15:0] SecondOps  = 16'h0000,
+    localparam int unsigned        OpW        = $bits(fab_op_e)
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   ready_i,
+    // die
+    input  logic [Lanes-1:0]                       valid_i,
+    input  logic [Lanes-1:0][Width-1:0]            msg_i,
+    output logic [ CrdW-1:0]                       crd_o,
+    // trackers, destination 0 and 1
+    output logic [      1:0][Lanes-1:0]            dest_valid_o,
+    output logic [      1:0][Lanes-1:0][Width-1:0] dest_o,
+    input  logic [      1:0][Lanes-1:0]            dest_ready_i,
+    // errors
+    output logic                                   err_bad_op_o,
+    output logic                                   err_crd_ovf_o
+);
+
+  localparam int unsigned CntW = $clog2(Credits + 1);
+  localparam int unsigned LaneCntW = $clog2(Lanes + 1);
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned MaxReturn = 4;
+  localparam int unsigned RamMinBits = 4096;
+  localparam int unsigned DeepBuffer = 32;
+
+  typedef struct packed {
+    logic             drop;
+    logic             second;
+    logic [Width-1:0] msg;
+  } slot_t;
+
+  logic  [    CntW-1:0]            held_q;
+  logic  [    CntW-1:0]            held_d;
+  logic  [    CntW-1:0]            owed_q;
+  logic  [    CntW-1:0]            owed_d;
+  logic  [    CrdW-1:0]            crd_q;
+  logic  [    CrdW-1:0]            crd_d;
+
+  logic  [   Lanes-1:0]            in_valid_q;
+  logic  [   Lanes-1:0][Width-1:0] in_msg_q;
+  logic  [   Lanes-1:0]            credited;
+  logic  [   Lanes-1:0]            bad;
+  slot_t [   Lanes-1:0]            push_slot;
+  logic  [LaneCntW-1:0]            take_count;
+
+  logic  [   Lanes-1:0]            head_valid;
+  slot_t [   Lanes-1:0]            head;
+  logic  [   Lanes-1:0]            offer;
+  logic  [   Lanes-1:0]            take;
+  logic  [   Lanes-1:0][LaneW-1:0] dest_lane;
+  logic  [LaneCntW-1:0]            pop;
+  logic  [    CntW-1:0]            count;
+  // space is implied by the credits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [    CntW-1:0]            space;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Port register
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= '0;
+    end else begin
+      in_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_msg_q <= msg_i;
+  end
+
+  // ===========================================================================
+  // Credit check and opcode check
+  // ===========================================================================
+
+  // A lane past the credits the die holds, or after a gap, is dropped without
+  // a credit back. A bad opcode is buffered with a drop mark, so the taken
+  // lanes always start at lane 0 and the buffer writes need no lane count.
+  // It is skipped at the head and its credit returns then.
+  always_comb begin
+    logic prefix;
+    prefix     = 1'b1;
+    take_count = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [OpW-1:0] op;
+      op              = in_msg_q[lane][Width-1-:OpW];
+      prefix          = prefix && in_valid_q[lane];
+      credited[lane]  = prefix && (CntW'(lane) < held_q);
+      bad[lane]       = credited[lane] && !AllowedOps[op];
+      push_slot[lane] = '{drop: !AllowedOps[op], second: SecondOps[op], msg: in_msg_q[lane]};
+      if (credited[lane]) begin
+        take_count = take_count + 1'b1;
+      end
+    end
+  end
+
+  assign err_bad_op_o  = (bad != '0);
+  assign err_crd_ovf_o = (in_valid_q & ~credited) != '0;
+
+  // ===========================================================================
+  // Buffer, one slot per credit
+  // ===========================================================================
+
+  // The data buffer goes to RAM, and so does the deep response buffer, whose
+  // head window would otherwise be a 32-way mux in front of the dispatch.
+  if (Credits * $bits(slot_t) > RamMinBits || Credits >= DeepBuffer) begin : g_lines
+    thc_fab_port_lines #(
+        .Depth (Credits),
+        .Width ($bits(slot_t)),
+        .Lanes (Lanes),
+        .Packed(1'b1)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_i      (credited),
+        .push_data_i (push_slot),
+        .head_valid_o(head_valid),
+        .head_o      (head),
+        .pop_i       (pop),
+        .count_o     (count),
+        .space_o     (space)
+    );
+  end else begin : g_flops
+    thc_fab_port_queue #(
+        .Depth   (Credits),
+        .Width   ($bits(slot_t)),
+        .InLanes (Lanes),
+        .OutLanes(Lanes),
+        .Packed  (1'b1)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_i      (credited),
+        .push_data_i (push_slot),
+        .head_valid_o(head_valid),
+        .head_o      (head),
+        .pop_i       (pop),
+        .count_o     (count),
+        .space_o     (space)
+    );
+  end
+
+  // ===========================================================================
+  // Dispatch in order
+  // ===========================================================================
+
+  // A message goes to the next lane of its destination and is offered only
+  // when every older one is taken. Trackers give ready from their own room.
+  always_comb begin
+    logic [1:0][LaneW-1:0] used;
+    logic                  older_taken;
+    used         = '0;
+    older_taken  = 1'b1;
+    pop          = '0;
+    dest_valid_o = '0;
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        dest_o[d][lane] = head[lane].msg;
+      end
+    end
+    for (int unsigned slot = 0; slot < Lanes; slot++) begin
+      logic dest;
+      dest            = head[slot].second;
+      dest_lane[slot] = used[dest];
+      offer[slot]     = head_valid[slot] && older_taken;
+      take[slot]      = offer[slot] && (head[slot].drop || dest_ready_i[dest][dest_lane[slot]]);
+      if (offer[slot] && !head[slot].drop) begin
+        dest_valid_o[dest][dest_lane[slot]] = 1'b1;
+        dest_o[dest][dest_lane[slot]]       = head[slot].msg;
+      end
+      if (!head[slot].drop) begin
+        used[dest] = used[dest] + 1'b1;
+      end
+      older_taken = take[slot];
+      if (take[slot]) begin
+        pop = pop + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+
+  // Initial credits are owed from reset and go out once the bridge is ready.
+  always_comb begin
+    crd_d = '0;
+    if (ready_i) begin
+      crd_d = (owed_q > CntW'(MaxReturn)) ? CrdW'(MaxReturn) : CrdW'(owed_q);
+    end
+    owed_d = owed_q - CntW'(crd_d) + CntW'(pop);
+    held_d = held_q + CntW'(crd_q) - CntW'(take_count);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      owed_q <= CntW'(Credits);
+      crd_q  <= '0;
+    end else begin
+      held_q <= held_d;
+      owed_q <= owed_d;
+      crd_q  <= crd_d;
+    end
+  end
+
+  assign crd_o = crd_q;
+
+  `THC_ASSERT_INIT(rx_return_fits, MaxReturn < 2 ** CrdW && Lanes >= 2)
+  `THC_ASSERT(rx_credit_conserved, 32'(held_q) + 32'(owed_q) + 32'(crd_q) + 32'(count) == Credits,
+              clk_i, rst_ni)
+  `THC_ASSERT(
+      rx_dest_ready_lanes,
+      (dest_valid_o[0] & (dest_valid_o[0] + 1'b1)) == '0 && (dest_valid_o[1] & (dest_valid_o[1] + 1'b1)) == '0,
+      clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(rx_valid_known, valid_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,687 @@
+// =============================================================================
+// thc_out_trk.sv : tracker for local requests to peer homes
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_out_trk
+  import thc_pkg::*;
+  import thc_txn_pkg::*;
+  import thc_out_trk_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // die side, from fab_port
+    input  logic       [  ReqLanes-1:0]              req_valid_i,
+    input  fab_msg_t   [  ReqLanes-1:0]              req_i,
+    output logic       [  ReqLanes-1:0]              req_ready_o,
+    input  logic       [  RspLanes-1:0]              ack_valid_i,
+    input  fab_msg_t   [  RspLanes-1:0]              ack_i,
+    output logic       [  RspLanes-1:0]              ack_ready_o,
+    input  logic       [  DatLanes-1:0]              wb_valid_i,
+    input  fab_dat_t   [  DatLanes-1:0]              wb_i,
+    output logic       [  DatLanes-1:0]              wb_ready_o,
+    // die side, to fab_port
+    output logic       [  RspLanes-1:0]              b2d_rsp_valid_o,
+    output fab_msg_t   [  RspLanes-1:0]              b2d_rsp_o,
+    input  logic       [  RspLanes-1:0]              b2d_rsp_ready_i,
+    output logic       [  DatLanes-1:0]              b2d_dat_valid_o,
+    output fab_dat_t   [  DatLanes-1:0]              b2d_dat_o,
+    input  logic       [  DatLanes-1:0]              b2d_dat_ready_i,
+    // link, to pack
+    output logic       [NumStreams-1:0][TxLanes-1:0] pack_req_valid_o,
+    output txn_msg_t   [NumStreams-1:0][TxLanes-1:0] pack_req_o,
+    input  logic       [NumStreams-1:0]              pack_req_ready_i,
+    output logic       [NumStreams-1:0][TxLanes-1:0] pack_rsp_valid_o,
+    output txn_msg_t   [NumStreams-1:0][TxLanes-1:0] pack_rsp_o,
+    input  logic       [NumStreams-1:0]              pack_rsp_ready_i,
+    output logic       [NumStreams-1:0][TxLanes-1:0] pack_wdat_valid_o,
+    output txn_dat_t   [NumStreams-1:0][TxLanes-1:0] pack_wdat_o,
+    input  logic       [NumStreams-1:0]              pack_wdat_ready_i,
+    // link, from unpack
+    input  logic       [NumStreams-1:0][RxLanes-1:0] unpack_rsp_valid_i,
+    input  txn_msg_t   [NumStreams-1:0][RxLanes-1:0] unpack_rsp_i,
+    output logic       [NumStreams-1:0][RxLanes-1:0] unpack_rsp_ready_o,
+    input  logic       [NumStreams-1:0]              unpack_rdat_valid_i,
+    input  txn_dat_t   [NumStreams-1:0]              unpack_rdat_i,
+    output logic       [NumStreams-1:0]              unpack_rdat_ready_o,
+    // route
+    output line_addr_t [  ReqLanes-1:0]              lookup_addr_o,
+    input  logic       [  ReqLanes-1:0]              lookup_stream_i,
+    input  logic       [  ReqLanes-1:0]              lookup_plane_i,
+    input  epoch_t                                   epoch_i,
+    output logic                                     old_open_o,
+    output logic       [  OpenCntW-1:0]              old_count_o,
+    output logic       [  OpenCntW-1:0]              open_count_o,
+    // peer lost
+    input  logic                                     peer_lost_i,
+    input  logic                                     reject_i,
+    output logic                                     cleanup_o,
+    // errors
+    output logic                                     err_unknown_id_o,
+    output logic                                     err_bad_msg_o,
+    output fab_tag_t                                 err_id_o,
+    output logic                                     err_die_o
+);
+
+  localparam int unsigned DieRspIn = 2 * NumStreams + ReqLanes;
+  localparam int unsigned InReqCntW = $clog2(InReqDepth + 1);
+  localparam int unsigned InWbCntW = $clog2(InWbDepth + 1);
+  localparam int unsigned InAckCntW = $clog2(InAckDepth + 1);
+  localparam int unsigned LinkReqCntW = $clog2(LinkReqDepth + 1);
+  localparam int unsigned LinkAckCntW = $clog2(LinkAckDepth + 1);
+  localparam int unsigned LinkWbCntW = $clog2(LinkWbDepth + 1);
+  localparam int unsigned DieRspCntW = $clog2(DieRspDepth + 1);
+  localparam int unsigned DieDatCntW = $clog2(DieDatDepth + 1);
+
+  // input queues
+  logic         [  ReqLanes-1:0]                            req_head_valid;
+  fab_msg_t     [  ReqLanes-1:0]                            req_head;
+  req_in_t      [  ReqLanes-1:0]                            req_entry;
+  req_in_t      [  ReqLanes-1:0]                            req_slot;
+  logic         [ InReqCntW-1:0]                            req_space;
+  logic         [           1:0]                            req_pop;
+  logic         [  DatLanes-1:0]                            wb_head_valid;
+  fab_dat_t     [  DatLanes-1:0]                            wb_head;
+  logic         [  InWbCntW-1:0]                            wb_space;
+  logic         [           1:0]                            wb_pop;
+
+  logic         [   TxLanes-1:0]                            ack_head_valid;
+  ack_t         [  RspLanes-1:0]                            ack_entry;
+  ack_t         [   TxLanes-1:0]                            ack_head;
+  logic         [ InAckCntW-1:0]                            ack_space;
+  logic         [           1:0]                            ack_pop;
+
+  // allocation
+  logic         [NumStreams-1:0][            1:0]           avail;
+  logic         [NumStreams-1:0][            1:0][RowW-1:0] free_row;
+  logic         [NumStreams-1:0][            1:0]           alloc;
+  entry_state_e [NumStreams-1:0][            1:0]           alloc_state;
+  entry_t       [NumStreams-1:0][            1:0]           alloc_entry;
+  logic         [  ReqLanes-1:0]                            take;
+  logic         [  ReqLanes-1:0]                            lane_parity;
+  logic         [  ReqLanes-1:0]                            lane_reject;
+  logic         [           1:0]                            alloc_count;
+  logic                                                     blocked;
+
+  // output queues
+  logic         [NumStreams-1:0][   ReqLanes-1:0]           link_req_push;
+  txn_msg_t     [  ReqLanes-1:0]                            link_req_msg;
+  logic         [NumStreams-1:0][LinkReqCntW-1:0]           link_req_count;
+  logic         [NumStreams-1:0][    TxLanes-1:0]           link_ack_push;
+  txn_msg_t     [   TxLanes-1:0]                            link_ack_msg;
+  logic         [NumStreams-1:0][LinkAckCntW-1:0]           link_ack_space;
+  logic         [NumStreams-1:0][ LinkWbCntW-1:0]           link_wb_count;
+  logic         [  DieRspIn-1:0]                            die_rsp_push;
+  fab_msg_t     [  DieRspIn-1:0]                            die_rsp_msg;
+  logic         [DieRspCntW-1:0]                            die_rsp_count;
+  logic         [NumStreams-1:0]                            die_dat_push;
+  fab_dat_t     [NumStreams-1:0]                            die_dat_msg;
+  logic         [DieDatCntW-1:0]                            die_dat_count;
+  logic                                                     die_room;
+  logic         [NumStreams-1:0]                            wb_room;
+
+  // counts that no issue rule reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ InReqCntW-1:0]                            req_count;
+  logic         [ InAckCntW-1:0]                            ack_count;
+  logic         [  InWbCntW-1:0]                            wb_count;
+  logic         [DieRspCntW-1:0]                            die_rsp_space;
+  logic         [DieDatCntW-1:0]                            die_dat_space;
+  logic         [NumStreams-1:0][LinkReqCntW-1:0]           link_req_space;
+  logic         [NumStreams-1:0][LinkAckCntW-1:0]           link_ack_count;
+  logic         [NumStreams-1:0][ LinkWbCntW-1:0]           link_wb_space;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // banks
+  logic         [NumStreams-1:0]                            bank_wb_valid;
+  logic         [NumStreams-1:0]                            bank_wb_ready;
+  fab_dat_t     [NumStreams-1:0]                            bank_wb;
+  logic         [NumStreams-1:0][            1:0]           bank_rsp_valid;
+  fab_msg_t     [NumStreams-1:0][            1:0]           bank_rsp;
+  logic         [NumStreams-1:0]                            bank_link_wb_valid;
+  txn_dat_t     [NumStreams-1:0]                            bank_link_wb;
+  logic         [NumStreams-1:0][            1:0]           free_valid;
+  epoch_t       [NumStreams-1:0][            1:0]           free_epoch;
+  logic         [NumStreams-1:0]                            bank_lost;
+  logic         [NumStreams-1:0]                            bank_unknown;
+  logic         [NumStreams-1:0]                            bank_bad;
+  fab_tag_t     [NumStreams-1:0]                            bank_err_id;
+  logic         [NumStreams-1:0]                            bank_err_die;
+
+  // peer-lost walk
+  logic                                                     lost_q;
+  logic                                                     reject_q;
+  logic                                                     walk_q;
+  logic         [  BankIdxW-1:0]                            walk_index_q;
+
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Taken lanes always start at lane 0, so the count is the highest one set.
+  function automatic logic [2:0] count_lanes4(logic [3:0] lanes);
+    return lanes[3] ? 3'd4 : lanes[2] ? 3'd3 : lanes[1] ? 3'd2 : lanes[0] ? 3'd1 : 3'd0;
+  endfunction
+
+  function automatic logic [1:0] count_lanes2(logic [1:0] lanes);
+    return lanes[1] ? 2'd2 : lanes[0] ? 2'd1 : 2'd0;
+  endfunction
+
+  // ===========================================================================
+  // Room in the output queues
+  // ===========================================================================
+
+  // Each stage issues only while its queue has room for everything already
+  // in flight behind it, so no queue needs a ready.
+  assign die_room = (die_rsp_count <= DieRspCntW'(DieRspIssueMax))
+      && (die_dat_count <= DieDatCntW'(DieDatIssueMax));
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_room
+    assign wb_room[stream] = die_room && (link_wb_count[stream] <= LinkWbCntW'(LinkWbIssueMax));
+  end
+
+  // ===========================================================================
+  // Requests from the die
+  // ===========================================================================
+
+  // Stream and plane are looked up on the way in, so the allocation starts
+  // from registers.
+  always_comb begin
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      req_ready_o[lane] = req_space > InReqCntW'(lane);
+      lookup_addr_o[lane] = req_i[lane].addr;
+      req_entry[lane] = '{
+          stream: lookup_stream_i[lane],
+          plane: lookup_plane_i[lane],
+          msg: req_i[lane]
+      };
+    end
+  end
+
+  thc_fab_port_queue #(
+      .Depth   (InReqDepth),
+      .Width   ($bits(req_in_t)),
+      .InLanes (ReqLanes),
+      .OutLanes(ReqLanes),
+      .Packed  (1'b1)
+  ) u_req_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (req_valid_i & req_ready_o),
+      .push_data_i (req_entry),
+      .head_valid_o(req_head_valid),
+      .head_o      (req_slot),
+      .pop_i       (req_pop),
+      .count_o     (req_count),
+      .space_o     (req_space)
+  );
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      req_head[lane] = req_slot[lane].msg;
+    end
+  end
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  // Up to two requests a cycle in order. Two requests of one stream take the
+  // even and the odd half of its bank, so every RAM sees one write.
+  assign blocked = reject_q || lost_q || walk_q;
+
+  always_comb begin
+    logic [NumStreams-1:0][1:0] left;
+    logic                       older;
+    left        = avail;
+    older       = 1'b1;
+    take        = '0;
+    lane_parity = '0;
+    lane_reject = '0;
+    alloc       = '0;
+    alloc_count = '0;
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      logic stream;
+      stream            = req_slot[lane].stream;
+      lane_parity[lane] = !left[stream][0];
+      if (req_head_valid[lane] && older) begin
+        if (blocked) begin
+          take[lane]        = die_rsp_count <= DieRspCntW'(DieRspIssueMax);
+          lane_reject[lane] = take[lane];
+        end else if (left[stream] != '0
+                     && link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax)) begin
+          take[lane]                       = 1'b1;
+          alloc[stream][lane_parity[lane]] = 1'b1;
+          left[stream][lane_parity[lane]]  = 1'b0;
+          alloc_count                      = alloc_count + 1'b1;
+        end
+      end
+      older = take[lane];
+    end
+    req_pop = '0;
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      if (take[lane]) begin
+        req_pop = req_pop + 1'b1;
+      end
+    end
+  end
+
+  // entry payload and the request for the link
+  always_comb begin
+    alloc_state   = '0;
+    alloc_entry   = '0;
+    link_req_push = '0;
+    link_req_msg  = '0;
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      logic         stream;
+      logic         parity;
+      entry_t       entry;
+      entry_state_e state;
+      msg_type_e    mtype;
+      stream = req_slot[lane].stream;
+      parity = lane_parity[lane];
+      entry = '{
+          plane: req_slot[lane].plane,
+          epoch: epoch_i,
+          state: (req_head[lane].op == FOP_WB) ? req_head[lane].state : ST_I,
+          op: req_head[lane].op[1:0],
+          tag: req_head[lane].tag,
+          addr: req_head[lane].addr
+      };
+      unique case (req_head[lane].op)
+        FOP_RD_SHARED: begin
+          state = ENT_READ;
+          mtype = MSG_RD_SHARED;
+        end
+        FOP_RD_UNIQUE: begin
+          state = ENT_READ;
+          mtype = MSG_RD_UNIQUE;
+        end
+        FOP_UPGRADE: begin
+          state = ENT_UPGRADE;
+          mtype = MSG_UPGRADE;
+        end
+        default: begin
+          state = ENT_WB_GRANT;
+          mtype = MSG_WB_REQ;
+        end
+      endcase
+
+      if (take[lane] && !lane_reject[lane]) begin
+        alloc_state[stream][parity] = state;
+        alloc_entry[stream][parity] = entry;
+        link_req_push[stream][lane] = 1'b1;
+      end
+      link_req_msg[lane].mtype      = mtype;
+      link_req_msg[lane].body.addr  = entry.addr;
+      link_req_msg[lane].body.state = entry.state;
+      link_req_msg[lane].body.id_a  = IdW'({stream, free_row[stream][parity], parity});
+      link_req_msg[lane].body.epoch = epoch_i;
+    end
+  end
+
+  // Requests refused after a peer loss complete at once with ERR. They share
+  // the die response queue with the two result ports of each bank.
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned port = 0; port < 2; port++) begin
+        die_rsp_push[2*stream+port] = bank_rsp_valid[stream][port];
+        die_rsp_msg[2*stream+port]  = bank_rsp[stream][port];
+      end
+    end
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      die_rsp_push[2*NumStreams+lane] = lane_reject[lane];
+      die_rsp_msg[2*NumStreams+lane] = '{
+          op: FOP_ERR,
+          addr: req_head[lane].addr,
+          tag: req_head[lane].tag,
+          ack_id: '0,
+          state: ST_I
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Writeback data from the die
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < DatLanes; lane++) begin
+      wb_ready_o[lane] = wb_space > InWbCntW'(lane);
+    end
+  end
+
+  thc_fab_port_queue #(
+      .Depth   (InWbDepth),
+      .Width   ($bits(fab_dat_t)),
+      .InLanes (DatLanes),
+      .OutLanes(DatLanes),
+      .Packed  (1'b1)
+  ) u_wb_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (wb_valid_i & wb_ready_o),
+      .push_data_i (wb_i),
+      .head_valid_o(wb_head_valid),
+      .head_o      (wb_head),
+      .pop_i       (wb_pop),
+      .count_o     (wb_count),
+      .space_o     (wb_space)
+  );
+
+  // one writeback per bank and cycle, in order
+  always_comb begin
+    logic [NumStreams-1:0] used;
+    logic                  older;
+    used          = '0;
+    older         = 1'b1;
+    wb_pop        = '0;
+    bank_wb_valid = '0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      bank_wb[stream] = wb_head[0];
+    end
+    for (int unsigned lane = 0; lane < DatLanes; lane++) begin
+      logic bank;
+      bank = wb_head[lane].hdr.tag[OutIdW-1];
+      if (wb_head_valid[lane] && older && !used[bank] && bank_wb_ready[bank]) begin
+        bank_wb_valid[bank] = 1'b1;
+        bank_wb[bank]       = wb_head[lane];
+        used[bank]          = 1'b1;
+        wb_pop              = wb_pop + 1'b1;
+      end else begin
+        older = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // COMP_ACK from the die
+  // ===========================================================================
+
+  // The acknowledgement names the peer's table entry and only passes through.
+  // Its stream is worked out on the way into the queue, which keeps the hash
+  // off the path from the queue to the link queues.
+  always_comb begin
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      ack_ready_o[lane] = ack_space > InAckCntW'(lane);
+      ack_entry[lane] = '{
+          stream: stream_of(ack_i[lane].addr),
+          addr: ack_i[lane].addr,
+          id: ack_i[lane].tag[IdW-1:0]
+      };
+    end
+  end
+
+  thc_fab_port_queue #(
+      .Depth   (InAckDepth),
+      .Width   ($bits(ack_t)),
+      .InLanes (RspLanes),
+      .OutLanes(TxLanes),
+      .Packed  (1'b1)
+  ) u_ack_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (ack_valid_i & ack_ready_o),
+      .push_data_i (ack_entry),
+      .head_valid_o(ack_head_valid),
+      .head_o      (ack_head),
+      .pop_i       (ack_pop),
+      .count_o     (ack_count),
+      .space_o     (ack_space)
+  );
+
+  always_comb begin
+    logic [NumStreams-1:0][LinkAckCntW-1:0] used;
+    logic                                   older;
+    used          = '0;
+    older         = 1'b1;
+    ack_pop       = '0;
+    link_ack_push = '0;
+    link_ack_msg  = '0;
+    for (int unsigned lane = 0; lane < TxLanes; lane++) begin
+      logic stream;
+      stream                       = ack_head[lane].stream;
+      link_ack_msg[lane].mtype     = MSG_COMP_ACK;
+      link_ack_msg[lane].body.addr = ack_head[lane].addr;
+      link_ack_msg[lane].body.id_a = ack_head[lane].id;
+      if (ack_head_valid[lane] && older && used[stream] < link_ack_space[stream]) begin
+        link_ack_push[stream][lane] = 1'b1;
+        used[stream]                = used[stream] + 1'b1;
+        ack_pop                     = ack_pop + 1'b1;
+      end else begin
+        older = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_bank
+    thc_out_trk_bank #(
+        .Bank(1'(stream))
+    ) u_bank (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .flush_i         (lost_q),
+        .alloc_avail_o   (avail[stream]),
+        .alloc_row_o     (free_row[stream]),
+        .alloc_i         (alloc[stream]),
+        .alloc_state_i   (alloc_state[stream]),
+        .alloc_entry_i   (alloc_entry[stream]),
+        .rsp_valid_i     (unpack_rsp_valid_i[stream]),
+        .rsp_i           (unpack_rsp_i[stream]),
+        .rsp_ready_o     (unpack_rsp_ready_o[stream]),
+        .rdat_valid_i    (unpack_rdat_valid_i[stream]),
+        .rdat_i          (unpack_rdat_i[stream]),
+        .rdat_ready_o    (unpack_rdat_ready_o[stream]),
+        .wb_valid_i      (bank_wb_valid[stream]),
+        .wb_i            (bank_wb[stream]),
+        .wb_ready_o      (bank_wb_ready[stream]),
+        .wb_room_i       (wb_room[stream]),
+        .cleanup_i       (walk_q || lost_q),
+        .walk_valid_i    (walk_q),
+        .walk_index_i    (walk_index_q),
+        .die_room_i      (die_room),
+        .die_rsp_valid_o (bank_rsp_valid[stream]),
+        .die_rsp_o       (bank_rsp[stream]),
+        .die_dat_valid_o (die_dat_push[stream]),
+        .die_dat_o       (die_dat_msg[stream]),
+        .link_wb_valid_o (bank_link_wb_valid[stream]),
+        .link_wb_o       (bank_link_wb[stream]),
+        .free_valid_o    (free_valid[stream]),
+        .free_epoch_o    (free_epoch[stream]),
+        .lost_o          (bank_lost[stream]),
+        .err_unknown_id_o(bank_unknown[stream]),
+        .err_bad_msg_o   (bank_bad[stream]),
+        .err_id_o        (bank_err_id[stream]),
+        .err_die_o       (bank_err_die[stream])
+    );
+
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_unknown_id_o <= 1'b0;
+      err_bad_msg_o    <= 1'b0;
+      err_id_o         <= '0;
+      err_die_o        <= 1'b0;
+    end else begin
+      err_unknown_id_o <= (bank_unknown != '0);
+      err_bad_msg_o    <= (bank_bad != '0);
+      err_id_o         <= bank_unknown[0] ? bank_err_id[0] : bank_err_id[1];
+      err_die_o        <= bank_unknown[0] ? bank_err_die[0] : bank_err_die[1];
+    end
+  end
+
+  // ===========================================================================
+  // Messages for the die
+  // ===========================================================================
+
+  thc_fab_port_queue #(
+      .Depth   (DieRspDepth),
+      .Width   ($bits(fab_msg_t)),
+      .InLanes (DieRspIn),
+      .OutLanes(RspLanes)
+  ) u_die_rsp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (die_rsp_push),
+      .push_data_i (die_rsp_msg),
+      .head_valid_o(b2d_rsp_valid_o),
+      .head_o      (b2d_rsp_o),
+      .pop_i       (count_lanes4(b2d_rsp_valid_o & b2d_rsp_ready_i)),
+      .count_o     (die_rsp_count),
+      .space_o     (die_rsp_space)
+  );
+
+  thc_fab_port_lines #(
+      .Depth(DieDatDepth),
+      .Width($bits(fab_dat_t)),
+      .Lanes(DatLanes)
+  ) u_die_dat (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (die_dat_push),
+      .push_data_i (die_dat_msg),
+      .head_valid_o(b2d_dat_valid_o),
+      .head_o      (b2d_dat_o),
+      .pop_i       (count_lanes2(b2d_dat_valid_o & b2d_dat_ready_i)),
+      .count_o     (die_dat_count),
+      .space_o     (die_dat_space)
+  );
+
+  // ===========================================================================
+  // Messages for the link, per stream
+  // ===========================================================================
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_link
+    thc_fab_port_queue #(
+        .Depth   (LinkReqDepth),
+        .Width   ($bits(txn_msg_t)),
+        .InLanes (ReqLanes),
+        .OutLanes(TxLanes)
+    ) u_link_req (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (lost_q),
+        .push_i      (link_req_push[stream]),
+        .push_data_i (link_req_msg),
+        .head_valid_o(pack_req_valid_o[stream]),
+        .head_o      (pack_req_o[stream]),
+        .pop_i       (pack_req_ready_i[stream] ? count_lanes2(pack_req_valid_o[stream]) : '0),
+        .count_o     (link_req_count[stream]),
+        .space_o     (link_req_space[stream])
+    );
+
+    thc_fab_port_queue #(
+        .Depth   (LinkAckDepth),
+        .Width   ($bits(txn_msg_t)),
+        .InLanes (TxLanes),
+        .OutLanes(TxLanes)
+    ) u_link_ack (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (lost_q),
+        .push_i      (link_ack_push[stream]),
+        .push_data_i (link_ack_msg),
+        .head_valid_o(pack_rsp_valid_o[stream]),
+        .head_o      (pack_rsp_o[stream]),
+        .pop_i       (pack_rsp_ready_i[stream] ? count_lanes2(pack_rsp_valid_o[stream]) : '0),
+        .count_o     (link_ack_count[stream]),
+        .space_o     (link_ack_space[stream])
+    );
+
+    thc_fab_port_queue #(
+        .Depth   (LinkWbDepth),
+        .Width   ($bits(txn_dat_t)),
+        .InLanes (1),
+        .OutLanes(TxLanes)
+    ) u_link_wb (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (lost_q),
+        .push_i      (bank_link_wb_valid[stream]),
+        .push_data_i (bank_link_wb[stream]),
+        .head_valid_o(pack_wdat_valid_o[stream]),
+        .head_o      (pack_wdat_o[stream]),
+        .pop_i       (pack_wdat_ready_i[stream] ? count_lanes2(pack_wdat_valid_o[stream]) : '0),
+        .count_o     (link_wb_count[stream]),
+        .space_o     (link_wb_space[stream])
+    );
+  end
+
+  // ===========================================================================
+  // Peer-lost walk
+  // ===========================================================================
+
+  // Both inputs act a cycle late, which keeps them off the allocation path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q   <= 1'b0;
+      reject_q <= 1'b0;
+    end else begin
+      lost_q   <= peer_lost_i;
+      reject_q <= reject_i;
+    end
+  end
+
+  // Both banks visit one entry each per cycle. A writeback that waits for its
+  // data keeps cleanup_o up until the data has come and been discarded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q       <= 1'b0;
+      walk_index_q <= '0;
+    end else if (lost_q) begin
+      walk_q       <= 1'b1;
+      walk_index_q <= '0;
+    end else if (walk_q && die_room) begin
+      walk_index_q <= walk_index_q + 1'b1;
+      if (walk_index_q == BankIdxW'(BankEntries - 1)) begin
+        walk_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cleanup_o = walk_q || (bank_lost != '0);
+
+  // ===========================================================================
+  // Open entries per epoch
+  // ===========================================================================
+
+  thc_out_trk_open u_open (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .epoch_i      (epoch_i),
+      .alloc_count_i(alloc_count),
+      .free_valid_i (free_valid),
+      .free_epoch_i (free_epoch),
+      .old_open_o   (old_open_o),
+      .old_count_o  (old_count_o),
+      .open_count_o (open_count_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `THC_ASSERT(out_trk_stream_hash, req_head_valid[0] |-> req_slot[0].stream == stream_of(
+                                   req_head[0].addr), clk_i, rst_ni)
+  `THC_ASSERT(
+      out_trk_b2d_in_order,
+      (b2d_rsp_ready_i & (b2d_rsp_ready_i + 1'b1)) == '0 && (b2d_dat_ready_i & (b2d_dat_ready_i + 1'b1)) == '0,
+      clk_i, rst_ni)
+  `THC_ASSERT(out_trk_peer_lost_once, lost_q |-> !walk_q, clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(out_trk_outputs_known, {b2d_rsp_valid_o, b2d_dat_valid_o, pack_req_valid_o,
+                                            pack_rsp_valid_o, pack_wdat_valid_o, cleanup_o}, clk_i,
+                    rst_ni)
+
+endmodule

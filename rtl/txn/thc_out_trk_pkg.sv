@@ -1,0 +1,95 @@
+// =============================================================================
+// thc_out_trk_pkg.sv : out_trk entry formats and sizes
+// =============================================================================
+
+package thc_out_trk_pkg;
+
+  import thc_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // An index is {bank, row, parity}. The bank is the stream of the line, and
+  // even and odd entries of a bank sit in separate RAMs, so a bank can take
+  // two allocations in one cycle.
+  localparam int unsigned BankEntries = OutTrkEntries / NumStreams;
+  localparam int unsigned BankIdxW = $clog2(BankEntries);
+  localparam int unsigned Rows = BankEntries / 2;
+  localparam int unsigned RowW = $clog2(Rows);
+  localparam int unsigned OpenCntW = OutIdW + 1;
+  localparam int unsigned NumEpochs = 2 ** EpochW;
+
+  // queue depths
+  localparam int unsigned InReqDepth = 4;
+  localparam int unsigned InAckDepth = 8;
+  localparam int unsigned InWbDepth = 4;
+  localparam int unsigned LinkReqDepth = 8;
+  localparam int unsigned LinkAckDepth = 8;
+  localparam int unsigned LinkWbDepth = 4;
+  localparam int unsigned DieRspDepth = 16;
+  localparam int unsigned DieDatDepth = 8;
+
+  // issue limits that leave room for every message already in flight
+  localparam int unsigned DieRspIssueMax = DieRspDepth - 10;
+  localparam int unsigned DieDatIssueMax = DieDatDepth - 4;
+  localparam int unsigned LinkWbIssueMax = LinkWbDepth - 2;
+  localparam int unsigned LinkReqIssueMax = LinkReqDepth - 2;
+
+  // ===========================================================================
+  // Entry state, in flops
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    ENT_FREE     = 3'd0,
+    ENT_READ     = 3'd1,  // RD_SHARED or RD_UNIQUE, waits for COMP_DATA
+    ENT_UPGRADE  = 3'd2,  // waits for COMP or COMP_DATA
+    ENT_WB_GRANT = 3'd3,  // WB_REQ sent, waits for WB_GRANT
+    ENT_WB_DATA  = 3'd4,  // WB_GRANT sent to the die, waits for WB_DATA
+    ENT_WB_COMP  = 3'd5,  // WB_DATA sent, waits for COMP
+    ENT_WB_LOST  = 3'd6   // peer lost, waits for WB_DATA to discard
+  } entry_state_e;
+
+  // ===========================================================================
+  // Entry payload, in RAM
+  // ===========================================================================
+
+  typedef struct packed {
+    logic       plane;
+    epoch_t     epoch;
+    moesi_e     state;  // as held, for a writeback
+    logic [1:0] op;     // fab_op_e of the request, bits 1:0
+    fab_tag_t   tag;
+    line_addr_t addr;
+  } entry_t;
+
+  localparam int unsigned EntryBits = $bits(entry_t);
+
+  // request waiting for an entry, with its route lookup
+  typedef struct packed {
+    logic     stream;
+    logic     plane;
+    fab_msg_t msg;
+  } req_in_t;
+
+  // COMP_ACK on its way to the link, stream taken from the address on entry
+  typedef struct packed {
+    logic       stream;
+    line_addr_t addr;
+    msg_id_t    id;
+  } ack_t;
+
+  // ===========================================================================
+  // Lookup actions
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    ACT_NONE      = 3'd0,
+    ACT_COMP_DATA = 3'd1,
+    ACT_COMP      = 3'd2,  // completion of an upgrade, with k and state
+    ACT_COMP_WB   = 3'd3,  // completion of a writeback
+    ACT_WB_GRANT  = 3'd4,
+    ACT_ERR       = 3'd5
+  } lookup_act_e;
+
+endpackage
