@@ -1,0 +1,344 @@
+.. ============================================================================
+.. llr.rst : link-level retry unit
+.. ============================================================================
+
+==========================
+Link-level retry (thc_llr)
+==========================
+
+1 Design
+========
+
+One thc_llr runs on each plane between pack and unpack on one side and
+thc_lane on the other. Its transmitter numbers every sequenced flit that pack
+offers, keeps the slots in a 256-flit replay RAM and sends a flit to thc_lane
+in every cycle while the plane is up, idle when there is nothing to send. Its
+receiver checks the CRC of each flit that thc_lane decoded, delivers the
+sequenced flits in order and returns the cumulative ack, the NAK flag and the
+lane code in the control field of every flit of the reverse direction. Lost
+or damaged flits are recovered by go-back-N replay.
+
+The unit runs on ``clk_i`` and is reset by ``rst_ni`` (asynchronous, active
+low). Its modules are listed in the table below.
+
+=============== ===========================================================
+Module          Contents
+=============== ===========================================================
+thc_llr         Port types of thc_pkg around the core
+thc_llr_core    Link state, link-down and retrain, sized by parameters
+thc_llr_tx      Window, replay control, replay RAM, idle fill, CRC insertion
+thc_llr_rx      CRC check, delivery, NAK, undecodable run
+thc_crc32       Pipelined CRC-32 over a wide message (rtl/common)
+=============== ===========================================================
+
+The sizes are parameters of thc_llr_core so that the proof of section 9 can
+run at small sizes. thc_llr sets them to the values in the table below.
+
+=============== ======= ====================================================
+Parameter       Value   Meaning
+=============== ======= ====================================================
+SeqW            8       Sequence number width
+SlotW           952     Slot bits of a flit
+ReplayDepth     256     Replay RAM depth, a power of two
+MaxOutstanding  255     Flits sent and not acknowledged, at most
+TimerW          16      Ack timer width
+LimitW          8       Replay and undecodable count width
+LaneCodeW       6       Lane code width
+CrcChunks       14      Chunks of the slot bits in the first CRC stage
+=============== ======= ====================================================
+
+2 Ports
+=======
+
+The ports are listed in the table below.
+
+==================== ====== ============= ====================================================
+Port                 Dir    Type          Function
+==================== ====== ============= ====================================================
+tx_valid_i           in     logic         Pack offers a sequenced flit
+tx_slots_i           in     slots_t       Its slots
+tx_ready_o           out    logic         The flit is taken in this cycle
+tx_valid_o           out    logic         A flit to thc_lane, every cycle while up
+tx_payload_o         out    payload_t     Flit with control field and CRC
+lc_tx_i              in     [5:0]         Lane code for the next transmitted flit
+rx_valid_i           in     logic         A decoded flit from thc_lane
+rx_payload_i         in     payload_t     Its payload after correction
+rx_uncorrectable_i   in     logic         Its code check failed
+dlv_valid_o          out    logic         A flit is delivered, exactly once and in order
+dlv_slots_o          out    slots_t       Its slots
+dlv_seq_o            out    seq_t         Its sequence number
+exp_seq_o            out    seq_t         Next expected sequence number
+lc_rx_valid_o        out    logic         ``lc_rx_o`` holds the code of a flit that passed
+lc_rx_o              out    [5:0]         Lane code of that flit
+up_i                 in     logic         Plane up from thc_train
+link_down_o          out    logic         Pulse: the link went down
+retrain_o            out    logic         Pulse: retrain the plane
+last_good_o          out    seq_t         Last sequence number delivered in order
+cfg_ack_timeout_i    in     [15:0]        Ack timeout in cycles (default 512)
+cfg_replay_limit_i   in     [7:0]         Replay limit (default 8)
+cfg_undec_limit_i    in     [7:0]         Undecodable run limit (default 64)
+cnt_tx_flit_o        out    logic         Pulse: a new sequenced flit was taken
+cnt_rx_flit_o        out    logic         Pulse: a flit was delivered
+cnt_replay_o         out    logic         Pulse: a replay started
+cnt_nak_o            out    logic         Pulse: a NAK was sent
+cnt_corrected_o      out    logic         Tied low, see section 10
+idle_o               out    logic         No flit is unacknowledged
+==================== ====== ============= ====================================================
+
+3 Transmitter
+=============
+
+The transmitter is a four-stage pipeline that takes one flit source per
+cycle: a new flit from pack, a flit read back from the replay RAM, or an idle
+flit. It runs from reset, so ``tx_valid_o`` is high in every cycle in which
+``up_i`` is high, the first one included.
+
+============ ===============================================================
+Stage        Work
+============ ===============================================================
+0            Select the source. A new flit is written to the RAM at its
+             sequence number, a replayed flit is read from it.
+1            Slots from the RAM or from the stage register, into a register.
+2            First CRC stage over the slots.
+3            Control field from the current ack, NAK and lane code, idle fill.
+             CRC fold and output register.
+============ ===============================================================
+
+A flit taken in cycle t leaves on ``tx_payload_o`` in cycle t+4. Stage 1
+has a register of its own because the RAM wrapper's hold select and the
+source select both fan out to all 952 slot bits, which does not fit in front
+of the CRC tree in one cycle. The lane code on ``lc_tx_i`` and the
+receiver's last good sequence number in cycle c go into the flit that leaves
+in cycle c+1, so the ack is never older than one cycle.
+
+``tx_ready_o`` is high when the plane is up and running, no replay is in
+progress or about to start, and fewer than MaxOutstanding flits are
+unacknowledged. It comes from a register and does not depend on
+``tx_valid_i``. Since a new flit is written and a replayed flit is read in
+different cycles, the replay RAM is single-port (thc_ram_1p, 256 x 952, read
+data one cycle after the address).
+
+An idle flit has seqd clear, the next sequence number to be assigned in its
+seq field, and the LFSR fill of the interface specification in its slots.
+The fill is formed in stage 3, because a flit composed there may be the first
+one sent after ``up_i`` rises. The LFSR is held at 1 while ``up_i`` is low, so
+the first idle flit of a link carries 1, and it steps once per idle flit.
+Flits composed while ``up_i`` is low or in the cycle of its rising edge carry
+seq 0 and ack 0xFF, as on a link just started, and no NAK is sent before the
+link runs. After a link-down the unit keeps sending its last ack, because a
+cleared ack would acknowledge flits that were never delivered.
+
+4 CRC
+=====
+
+The CRC of a fixed-length message is affine in the message bits, so each bit
+of zlib's result is a constant XOR a parity of a fixed subset of the message
+bits. thc_crc32 computes, at elaboration, the contribution of each of the 976
+message bits by clocking a single one through the zero bits that follow it,
+and the constant from the all-ones preset. No table is generated outside
+the RTL.
+
+The message is split in two. The early part (the 952 slot bits) is cut into
+14 chunks of 68 bits, and the 32 partial parities of each chunk are
+registered, a tree of seven XOR levels. In the next cycle each result bit is
+one balanced parity of the 14 registered partials and the masked bits of the
+late part (the 24-bit control field).
+
+For an idle flit the early part is the 32-bit LFSR word repeated, so its
+contribution is a fixed 32 x 32 matrix applied to the LFSR value. thc_crc32
+takes that word on a fill input in the fold stage and then ignores the
+registered partials. With the fill the fold has 70 inputs, seven XOR levels.
+
+The transmitter therefore needs the control field only in its last stage.
+The ack, NAK flag and lane code change from one transmission of a flit to the
+next, and the CRC is regenerated on every transmission, replays included, without
+a second pass over the slots. The receiver uses the same module with the
+received slots as the early part and the registered control field as the late
+part, and compares the result with the crc field.
+
+5 Receiver
+==========
+
+The receiver is a three-stage pipeline. Stage 1 registers the flit and the
+slot partials, stage 2 compares the CRC, and stage 3 decides and registers
+the outputs. A flit on ``rx_valid_i`` in cycle t is delivered on
+``dlv_valid_o`` in cycle t+3. ``lc_rx_valid_o`` and ``dlv_valid_o`` are
+aligned.
+
+A flit is good when ``rx_uncorrectable_i`` is low and its CRC matches. The
+receiver acts on each flit as listed in the table below.
+
+================================= ==========================================
+Flit                              Action
+================================= ==========================================
+Code or CRC check fails           Not delivered. NAK if one is armed.
+Good, sequenced, expected seq     Delivered. Ack, NAK and lane code used.
+Good, sequenced, other seq        Dropped silently. Ack, NAK and lane code used.
+Good, idle                        Ack, NAK and lane code used.
+================================= ==========================================
+
+The NAK is armed after reset, at link start and by each in-order delivery,
+and is disarmed when a NAK is sent, so one error episode gives one NAK. A NAK
+is the nak bit in one transmitted flit, which is on ``tx_payload_o`` five
+cycles after the failed flit was on ``rx_valid_i``. If it is lost, or the
+replay it caused fails again, the ack timeout of the peer's transmitter starts
+the next replay. ``lc_rx_valid_o`` is high
+for every good flit, delivered or not, so a lane code that must act only on a
+delivered flit (LC_GO) has to be qualified with ``dlv_valid_o``.
+
+6 Replay
+========
+
+An ack is taken when it lies in the window of unacknowledged flits, and an
+ack outside it is ignored. A replay starts on a received NAK, or when
+cfg_ack_timeout_i cycles pass without ack progress while flits are
+outstanding. It is not started when nothing is outstanding. The replay reads
+the RAM from the oldest unacknowledged flit up to the last flit sent, one per
+cycle, and new flits wait until it ends. A NAK or timeout during a replay
+restarts it from the oldest unacknowledged flit.
+
+The replay decision uses the registered window, which keeps the ack compare
+off the control path. A replay that starts in the cycle of an ack can resend
+flits that the ack has just covered, and the receiver drops them as
+duplicates. The ack timer is cleared by ack progress, by a replay start and
+while nothing is outstanding. It keeps counting during a replay.
+
+The timing of a replay after a NAK is listed in the table below, counted from
+the cycle in which the flit with the NAK is on ``rx_valid_i``.
+
+========================================== ======
+Event                                      Cycle
+========================================== ======
+NAK decoded by the receiver                2
+Replay state set, first RAM read           4
+First replayed flit on ``tx_payload_o``    8
+========================================== ======
+
+A silent loss (a flit that thc_lane never presents) is followed by flits
+that the receiver drops as unexpected, so only the ack timeout recovers it.
+
+7 Link state and link-down
+==========================
+
+The core starts a link on the rising edge of ``up_i``. In that cycle it
+clears both directions: sequence numbers from 0, an empty window, ack 0xFF,
+the NAK armed, the LFSR at 1 and the counts at zero. From the next cycle it
+takes flits from pack and delivers. Flits that arrive before the edge or in
+its cycle are not delivered, so if the peer comes up first, a sequenced flit
+that it sends in that time is recovered only by its ack timeout. The
+conditions that end a link are listed below.
+
+================================================= =========== =============
+Condition                                         link_down_o retrain_o
+================================================= =========== =============
+A replay is due after cfg_replay_limit_i          pulse       pulse
+consecutive replays without ack progress
+cfg_undec_limit_i consecutive received flits      pulse       pulse
+with ``rx_uncorrectable_i``
+``up_i`` falls                                    pulse       none
+================================================= =========== =============
+
+Ack progress between two replays clears the replay count. After a link-down
+the unit neither takes nor delivers flits, and it keeps sending idle flits
+while ``up_i`` stays high. It starts again only after ``up_i`` has fallen and
+risen, with an empty replay RAM. A limit of zero takes the link down at the
+first replay or the first undecodable flit. The pulses come two cycles after
+the receive or replay decision that caused them.
+
+8 Counts
+========
+
+Each count output is a one-cycle pulse per event, as listed below.
+
+================= ============================================================
+Output            Event
+================= ============================================================
+cnt_tx_flit_o     A new sequenced flit is taken from pack (replays not counted)
+cnt_rx_flit_o     A flit is delivered
+cnt_replay_o      A replay starts
+cnt_nak_o         A NAK is sent
+cnt_corrected_o   Never, see section 10
+================= ============================================================
+
+9 Verification
+==============
+
+The unit bench (``make test-llr``, dv/llr) connects two thc_llr units through
+channel models that delay, drop, flag as uncorrectable, or corrupt flits (one
+to three flipped bits, or a burst of up to 32 bits). Pack traffic on both
+sides is random, and pack holds each offer until it is taken. Each seed runs
+the phases below.
+
+1. Random traffic with 2% drops, 2% uncorrectable and 2% corrupted flits per
+   direction for 30,000 cycles, then a drain.
+2. A 200-cycle channel at full load, so the 255-flit window fills.
+3. Reset of one unit in mid-traffic, with an offer in the first cycle after
+   reset.
+4. An undecodable run, a run of replays that deliver nothing and a loss of
+   ``up_i``, each followed by a new link.
+5. Random traffic with 3% of each error.
+
+The checks are listed below.
+
+* A scoreboard per direction compares every delivery with the oldest flit
+  taken and not yet delivered, and checks after each drain that nothing is
+  left.
+* Every transmitted flit has the CRC that zlib's crc32 (through DPI-C) gives
+  for its message, and the reference itself is checked against the two values
+  of the interface specification.
+* The receive side is predicted from zlib and the channel flags: a flit is
+  delivered, and its lane code given, exactly when the specification says.
+  No failed flit is delivered.
+* The ack field of every flit against the last in-order sequence number of
+  the cycle before, and that number against the deliveries. After each
+  link-down, ``up_i`` stays high for 50 cycles before the link restarts.
+* No more NAKs than failed flits, idle fill against a model LFSR, lane code
+  insertion, a flit in every cycle of up, link-down and retrain within a bound
+  for each cause, and the replay count at the limit.
+* The order checker of the proof runs as concurrent assertions, with the tag
+  in the low 16 slot bits.
+
+The proof (``make formal-llr``, formal/llr) connects two thc_llr_core
+instances with SeqW 3, ReplayDepth 4, MaxOutstanding 4 and 3-bit slots over
+two channels that can drop any flit or replace it with any value, flagged as
+uncorrectable. Each source stamps its flits with a count, and the checker
+asserts that every delivery carries the count of flits delivered before it,
+that no delivery runs ahead of the source, and that at most MaxOutstanding
+flits are taken and not delivered. The CRC compare and the LFSR are cut
+points, so a good flit may also be rejected. The proof therefore assumes that
+every corrupted flit fails its code or CRC check, which the bench checks
+against zlib. It covers safety (nothing lost, duplicated or reordered among
+the flits delivered), not progress, and keeps ``up_i`` high after reset.
+
+The results are listed in the table below.
+
+==================== ====================================== ==================
+Make target          Result                                 Conditions
+==================== ====================================== ==================
+test-llr             Seeds 1, 2 and 3 pass                  Assertions on
+formal-llr           Proved (unbounded), both covers hit    abc pdr
+synth (thc_llr)      Slack +341 ps ideal clock, +259 ps     Slow corner,
+                     layout estimate, 2083 ps period        480 MHz
+==================== ====================================== ==================
+
+The synthesis figure was measured with ``make synth SYN_TOP=thc_llr
+SYN_F="rtl/common/common.f rtl/link/thc_llr.f"``, with the replay RAM on four
+256 x 256 macros. The worst estimated path runs from the link state register
+to the expected sequence number of the receiver.
+
+10 Not built
+============
+
+The items below are not built in this unit.
+
+* Resume from training. The interface specification lets a kept link resume
+  from the peer's last good sequence number instead of starting empty. The
+  unit has no port for it yet.
+* Failover handoff. After link-down the receiver must be frozen at its last
+  good sequence number g (``last_good_o`` already holds it) and the
+  transmitter must replay a range of its RAM, from the peer's g+1 to its last
+  sequence number, as tunneled flits on the other plane. That needs a read
+  port for a range, the last sequence number sent, and a hold of the RAM
+  contents across the link restart.
+* Corrected-flip count. thc_lane sees corrections and thc_llr has no input
+  for them, so ``cnt_corrected_o`` is tied low.

@@ -1,0 +1,215 @@
+// =============================================================================
+// thc_llr_formal.sv : two retry cores over abstract lossy channels
+// =============================================================================
+
+module thc_llr_formal #(
+    parameter  int unsigned SeqW           = 3,
+    parameter  int unsigned TagW           = 3,
+    parameter  int unsigned ReplayDepth    = 4,
+    parameter  int unsigned MaxOutstanding = 4,
+    parameter  int unsigned TimerW         = 4,
+    parameter  int unsigned LimitW         = 3,
+    parameter  int unsigned LaneCodeW      = 1,
+    localparam int unsigned CtrlW          = 2 * SeqW + 2 + LaneCodeW,
+    localparam int unsigned PayloadW       = TagW + 32 + CtrlW
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 a_offer_i,
+    input logic                 b_offer_i,
+    input logic                 ab_drop_i,
+    input logic                 ab_bad_i,
+    input logic [ PayloadW-1:0] ab_garbage_i,
+    input logic                 ba_drop_i,
+    input logic                 ba_bad_i,
+    input logic [ PayloadW-1:0] ba_garbage_i,
+    input logic [LaneCodeW-1:0] a_lc_i,
+    input logic [LaneCodeW-1:0] b_lc_i
+);
+
+  localparam logic [TimerW-1:0] AckTimeout = TimerW'(6);
+  localparam logic [LimitW-1:0] ReplayLimit = LimitW'(3);
+  localparam logic [LimitW-1:0] UndecLimit = LimitW'(3);
+
+  // ===========================================================================
+  // Sources and checkers
+  // ===========================================================================
+
+  logic            a_ready;
+  logic            b_ready;
+  logic [TagW-1:0] a_tag;
+  logic [TagW-1:0] b_tag;
+  logic            a_dlv_valid;
+  logic            a_replay;
+  logic            b_dlv_valid;
+  logic [TagW-1:0] a_dlv_tag;
+  logic [TagW-1:0] b_dlv_tag;
+
+  thc_llr_order_check #(
+      .TagW      (TagW),
+      .MaxPending(MaxOutstanding)
+  ) u_check_ab (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .restart_i    (1'b0),
+      .accept_i     (a_offer_i && a_ready),
+      .deliver_i    (b_dlv_valid),
+      .deliver_tag_i(b_dlv_tag),
+      .tag_o        (a_tag)
+  );
+
+  thc_llr_order_check #(
+      .TagW      (TagW),
+      .MaxPending(MaxOutstanding)
+  ) u_check_ba (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .restart_i    (1'b0),
+      .accept_i     (b_offer_i && b_ready),
+      .deliver_i    (a_dlv_valid),
+      .deliver_tag_i(a_dlv_tag),
+      .tag_o        (b_tag)
+  );
+
+  // ===========================================================================
+  // Abstract channels
+  // ===========================================================================
+
+  // A flit is delivered intact, dropped, or replaced by anything at all and
+  // flagged, which stands for a failed code or CRC check.
+  logic                a_tx_valid;
+  logic                b_tx_valid;
+  logic [PayloadW-1:0] a_tx_payload;
+  logic [PayloadW-1:0] b_tx_payload;
+  logic                ab_valid;
+  logic                ba_valid;
+  logic [PayloadW-1:0] ab_payload;
+  logic [PayloadW-1:0] ba_payload;
+
+  assign ab_valid   = a_tx_valid && !ab_drop_i;
+  assign ab_payload = ab_bad_i ? ab_garbage_i : a_tx_payload;
+  assign ba_valid   = b_tx_valid && !ba_drop_i;
+  assign ba_payload = ba_bad_i ? ba_garbage_i : b_tx_payload;
+
+  // ===========================================================================
+  // Retry cores
+  // ===========================================================================
+
+  logic up;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up <= 1'b0;
+    end else begin
+      up <= 1'b1;
+    end
+  end
+
+  thc_llr_core #(
+      .SeqW          (SeqW),
+      .SlotW         (TagW),
+      .ReplayDepth   (ReplayDepth),
+      .MaxOutstanding(MaxOutstanding),
+      .TimerW        (TimerW),
+      .LimitW        (LimitW),
+      .LaneCodeW     (LaneCodeW),
+      .CrcChunks     (1)
+  ) u_a (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tx_valid_i        (a_offer_i),
+      .tx_slots_i        (a_tag),
+      .tx_ready_o        (a_ready),
+      .tx_valid_o        (a_tx_valid),
+      .tx_payload_o      (a_tx_payload),
+      .lc_tx_i           (a_lc_i),
+      .rx_valid_i        (ba_valid),
+      .rx_payload_i      (ba_payload),
+      .rx_uncorrectable_i(ba_bad_i),
+      .dlv_valid_o       (a_dlv_valid),
+      .dlv_slots_o       (a_dlv_tag),
+      .dlv_seq_o         (),
+      .exp_seq_o         (),
+      .lc_rx_valid_o     (),
+      .lc_rx_o           (),
+      .up_i              (up),
+      .link_down_o       (),
+      .retrain_o         (),
+      .last_good_o       (),
+      .cfg_ack_timeout_i (AckTimeout),
+      .cfg_replay_limit_i(ReplayLimit),
+      .cfg_undec_limit_i (UndecLimit),
+      .cnt_tx_flit_o     (),
+      .cnt_rx_flit_o     (),
+      .cnt_replay_o      (a_replay),
+      .cnt_nak_o         (),
+      .idle_o            ()
+  );
+
+  thc_llr_core #(
+      .SeqW          (SeqW),
+      .SlotW         (TagW),
+      .ReplayDepth   (ReplayDepth),
+      .MaxOutstanding(MaxOutstanding),
+      .TimerW        (TimerW),
+      .LimitW        (LimitW),
+      .LaneCodeW     (LaneCodeW),
+      .CrcChunks     (1)
+  ) u_b (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tx_valid_i        (b_offer_i),
+      .tx_slots_i        (b_tag),
+      .tx_ready_o        (b_ready),
+      .tx_valid_o        (b_tx_valid),
+      .tx_payload_o      (b_tx_payload),
+      .lc_tx_i           (b_lc_i),
+      .rx_valid_i        (ab_valid),
+      .rx_payload_i      (ab_payload),
+      .rx_uncorrectable_i(ab_bad_i),
+      .dlv_valid_o       (b_dlv_valid),
+      .dlv_slots_o       (b_dlv_tag),
+      .dlv_seq_o         (),
+      .exp_seq_o         (),
+      .lc_rx_valid_o     (),
+      .lc_rx_o           (),
+      .up_i              (up),
+      .link_down_o       (),
+      .retrain_o         (),
+      .last_good_o       (),
+      .cfg_ack_timeout_i (AckTimeout),
+      .cfg_replay_limit_i(ReplayLimit),
+      .cfg_undec_limit_i (UndecLimit),
+      .cnt_tx_flit_o     (),
+      .cnt_rx_flit_o     (),
+      .cnt_replay_o      (),
+      .cnt_nak_o         (),
+      .idle_o            ()
+  );
+
+`ifdef FORMAL
+  // reset once at the start, then never again
+  logic init_q = 1'b1;
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+    assume (rst_ni == !init_q);
+  end
+
+  // deliveries past a wrap of the sequence space, and after a replay
+  logic [3:0] b_delivered_q = '0;
+  logic       a_replayed_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (b_dlv_valid && b_delivered_q != 4'hF) begin
+        b_delivered_q <= b_delivered_q + 1'b1;
+      end
+      if (a_replay) begin
+        a_replayed_q <= 1'b1;
+      end
+      cover_wrap : cover (b_delivered_q == 4'd9);
+      cover_replay : cover (a_replayed_q && b_dlv_valid);
+    end
+  end
+`endif
+
+endmodule

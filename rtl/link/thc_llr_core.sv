@@ -1,0 +1,176 @@
+// =============================================================================
+// thc_llr_core.sv : sized link retry core with link-down control
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_llr_core #(
+    parameter  int unsigned SeqW           = 8,
+    parameter  int unsigned SlotW          = 952,
+    parameter  int unsigned ReplayDepth    = 256,
+    parameter  int unsigned MaxOutstanding = 255,
+    parameter  int unsigned TimerW         = 16,
+    parameter  int unsigned LimitW         = 8,
+    parameter  int unsigned LaneCodeW      = 6,
+    parameter  int unsigned CrcChunks      = 14,
+    localparam int unsigned CtrlW          = 2 * SeqW + 2 + LaneCodeW,
+    localparam int unsigned PayloadW       = SlotW + 32 + CtrlW
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 tx_valid_i,
+    input  logic [    SlotW-1:0] tx_slots_i,
+    output logic                 tx_ready_o,
+    output logic                 tx_valid_o,
+    output logic [ PayloadW-1:0] tx_payload_o,
+    input  logic [LaneCodeW-1:0] lc_tx_i,
+    input  logic                 rx_valid_i,
+    input  logic [ PayloadW-1:0] rx_payload_i,
+    input  logic                 rx_uncorrectable_i,
+    output logic                 dlv_valid_o,
+    output logic [    SlotW-1:0] dlv_slots_o,
+    output logic [     SeqW-1:0] dlv_seq_o,
+    output logic [     SeqW-1:0] exp_seq_o,
+    output logic                 lc_rx_valid_o,
+    output logic [LaneCodeW-1:0] lc_rx_o,
+    input  logic                 up_i,
+    output logic                 link_down_o,
+    output logic                 retrain_o,
+    output logic [     SeqW-1:0] last_good_o,
+    input  logic [   TimerW-1:0] cfg_ack_timeout_i,
+    input  logic [   LimitW-1:0] cfg_replay_limit_i,
+    input  logic [   LimitW-1:0] cfg_undec_limit_i,
+    output logic                 cnt_tx_flit_o,
+    output logic                 cnt_rx_flit_o,
+    output logic                 cnt_replay_o,
+    output logic                 cnt_nak_o,
+    output logic                 idle_o
+);
+
+  // ===========================================================================
+  // Link state
+  // ===========================================================================
+
+  logic up_q;
+  logic active_q;
+  logic start_link;
+  logic replay_limit;
+  logic undec_limit;
+  logic down_event;
+  logic retrain_event;
+  logic link_down_q;
+  logic retrain_q;
+
+  assign start_link    = up_i && !up_q;
+  assign retrain_event = active_q && up_i && (replay_limit || undec_limit);
+  assign down_event    = active_q && (!up_i || replay_limit || undec_limit);
+
+  // a link that went down stays stopped until training drops and returns
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q        <= 1'b0;
+      active_q    <= 1'b0;
+      link_down_q <= 1'b0;
+      retrain_q   <= 1'b0;
+    end else begin
+      up_q        <= up_i;
+      link_down_q <= down_event;
+      retrain_q   <= retrain_event;
+      if (start_link) begin
+        active_q <= 1'b1;
+      end else if (down_event) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign link_down_o = link_down_q;
+  assign retrain_o   = retrain_q;
+
+  // ===========================================================================
+  // Transmitter and receiver
+  // ===========================================================================
+
+  logic            ack_valid;
+  logic [SeqW-1:0] ack_seq;
+  logic            nak_rcvd;
+  logic            nak_send;
+  logic [SeqW-1:0] last_good;
+
+  thc_llr_tx #(
+      .SeqW          (SeqW),
+      .SlotW         (SlotW),
+      .ReplayDepth   (ReplayDepth),
+      .MaxOutstanding(MaxOutstanding),
+      .TimerW        (TimerW),
+      .LimitW        (LimitW),
+      .LaneCodeW     (LaneCodeW),
+      .CrcChunks     (CrcChunks)
+  ) u_tx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (start_link),
+      .run_i             (active_q),
+      .up_i              (up_i),
+      .tx_valid_i        (tx_valid_i),
+      .tx_slots_i        (tx_slots_i),
+      .tx_ready_o        (tx_ready_o),
+      .tx_valid_o        (tx_valid_o),
+      .tx_payload_o      (tx_payload_o),
+      .lc_tx_i           (lc_tx_i),
+      .ack_valid_i       (ack_valid),
+      .ack_seq_i         (ack_seq),
+      .nak_i             (nak_rcvd),
+      .last_good_i       (last_good),
+      .nak_send_i        (nak_send),
+      .cfg_ack_timeout_i (cfg_ack_timeout_i),
+      .cfg_replay_limit_i(cfg_replay_limit_i),
+      .replay_limit_o    (replay_limit),
+      .cnt_tx_flit_o     (cnt_tx_flit_o),
+      .cnt_replay_o      (cnt_replay_o),
+      .idle_o            (idle_o)
+  );
+
+  thc_llr_rx #(
+      .SeqW     (SeqW),
+      .SlotW    (SlotW),
+      .LimitW   (LimitW),
+      .LaneCodeW(LaneCodeW),
+      .CrcChunks(CrcChunks)
+  ) u_rx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (start_link),
+      .run_i             (active_q),
+      .rx_valid_i        (rx_valid_i),
+      .rx_payload_i      (rx_payload_i),
+      .rx_uncorrectable_i(rx_uncorrectable_i),
+      .dlv_valid_o       (dlv_valid_o),
+      .dlv_slots_o       (dlv_slots_o),
+      .dlv_seq_o         (dlv_seq_o),
+      .exp_seq_o         (exp_seq_o),
+      .last_good_o       (last_good),
+      .lc_rx_valid_o     (lc_rx_valid_o),
+      .lc_rx_o           (lc_rx_o),
+      .ack_valid_o       (ack_valid),
+      .ack_seq_o         (ack_seq),
+      .nak_rcvd_o        (nak_rcvd),
+      .nak_send_o        (nak_send),
+      .cfg_undec_limit_i (cfg_undec_limit_i),
+      .undec_limit_o     (undec_limit),
+      .cnt_rx_flit_o     (cnt_rx_flit_o),
+      .cnt_nak_o         (cnt_nak_o)
+  );
+
+  assign last_good_o = last_good;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `THC_ASSERT(llr_no_accept_when_down, tx_ready_o |-> active_q && up_i, clk_i, rst_ni)
+  `THC_ASSERT(llr_no_delivery_when_down, dlv_valid_o |-> $past(active_q), clk_i, rst_ni)
+  `THC_ASSERT(llr_retrain_is_down, retrain_o |-> link_down_o, clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(llr_link_down_known, link_down_o, clk_i, rst_ni)
+
+endmodule

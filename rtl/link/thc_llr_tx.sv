@@ -1,0 +1,403 @@
+// =============================================================================
+// thc_llr_tx.sv : link retry transmitter with go-back-N replay
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_llr_tx #(
+    parameter  int unsigned SeqW           = 8,
+    parameter  int unsigned SlotW          = 952,
+    parameter  int unsigned ReplayDepth    = 256,
+    parameter  int unsigned MaxOutstanding = 255,
+    parameter  int unsigned TimerW         = 16,
+    parameter  int unsigned LimitW         = 8,
+    parameter  int unsigned LaneCodeW      = 6,
+    parameter  int unsigned CrcChunks      = 14,
+    localparam int unsigned CtrlW          = 2 * SeqW + 2 + LaneCodeW,
+    localparam int unsigned CrcW           = 32,
+    localparam int unsigned PayloadW       = SlotW + CrcW + CtrlW,
+    localparam int unsigned AddrW          = $clog2(ReplayDepth)
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 clear_i,
+    input  logic                 run_i,
+    input  logic                 up_i,
+    input  logic                 tx_valid_i,
+    input  logic [    SlotW-1:0] tx_slots_i,
+    output logic                 tx_ready_o,
+    output logic                 tx_valid_o,
+    output logic [ PayloadW-1:0] tx_payload_o,
+    input  logic [LaneCodeW-1:0] lc_tx_i,
+    input  logic                 ack_valid_i,
+    input  logic [     SeqW-1:0] ack_seq_i,
+    input  logic                 nak_i,
+    input  logic [     SeqW-1:0] last_good_i,
+    input  logic                 nak_send_i,
+    input  logic [   TimerW-1:0] cfg_ack_timeout_i,
+    input  logic [   LimitW-1:0] cfg_replay_limit_i,
+    output logic                 replay_limit_o,
+    output logic                 cnt_tx_flit_o,
+    output logic                 cnt_replay_o,
+    output logic                 idle_o
+);
+
+  typedef logic [SeqW-1:0] seq_t;
+
+  localparam seq_t SeqOne = seq_t'(1);
+  localparam seq_t MaxOut = seq_t'(MaxOutstanding);
+  // idle fill, x^32+x^22+x^2+x+1 as a left-shifting Galois LFSR
+  localparam logic [31:0] LfsrSeed = 32'h0000_0001;
+  localparam logic [31:0] LfsrTaps = 32'h0040_0007;
+
+  function automatic logic [SlotW-1:0] idle_fill(logic [31:0] lfsr);
+    logic [SlotW-1:0] fill;
+    for (int unsigned i = 0; i < SlotW; i++) begin
+      fill[i] = lfsr[i%32];
+    end
+    return fill;
+  endfunction
+
+  // ===========================================================================
+  // Window and acknowledgements
+  // ===========================================================================
+
+  seq_t next_seq_q, next_seq_d;
+  seq_t acked_q, acked_d;
+  seq_t outstanding;
+  seq_t ack_dist;
+  logic ack_take;
+  logic idle_now;
+  logic accept;
+  logic ready_q, ready_d;
+
+  assign outstanding = next_seq_q - acked_q - SeqOne;
+  assign ack_dist    = ack_seq_i - acked_q;
+  assign ack_take    = run_i && ack_valid_i && (ack_dist != '0) && (ack_dist <= outstanding);
+  assign acked_d     = clear_i ? '1 : (ack_take ? ack_seq_i : acked_q);
+  assign idle_now    = (next_seq_q == acked_q + SeqOne);
+
+  assign tx_ready_o  = ready_q && run_i && up_i;
+  assign accept      = tx_valid_i && tx_ready_o;
+  assign next_seq_d  = clear_i ? '0 : next_seq_q + seq_t'(accept);
+
+  // ===========================================================================
+  // Replay control
+  // ===========================================================================
+
+  // Replay decisions use the registered window only, to keep the ack compare
+  // off the control path. A replay started beside an ack may resend flits that
+  // ack just covered, which the receiver drops as duplicates.
+  logic replay_q, replay_d;
+  logic replaying;
+  seq_t replay_ptr_q, replay_ptr_d;
+  logic [TimerW-1:0] timer_q, timer_d;
+  logic [LimitW-1:0] fail_q, fail_d;
+  logic timer_hit;
+  logic trigger;
+  logic limit_hit;
+  logic start;
+
+  assign replaying = replay_q && run_i;
+  assign timer_hit = !idle_now && (timer_q >= cfg_ack_timeout_i);
+  assign trigger   = run_i && (nak_i || timer_hit) && !idle_now;
+  assign limit_hit = trigger && (fail_q >= cfg_replay_limit_i);
+  assign start     = trigger && !limit_hit;
+
+  always_comb begin
+    replay_d     = replay_q;
+    replay_ptr_d = replay_ptr_q;
+    if (start) begin
+      replay_d     = 1'b1;
+      replay_ptr_d = acked_q + SeqOne;
+    end else if (replaying) begin
+      replay_ptr_d = replay_ptr_q + SeqOne;
+      replay_d     = (replay_ptr_q + SeqOne != next_seq_q);
+    end
+    if (!run_i || clear_i) begin
+      replay_d = 1'b0;
+    end
+  end
+
+  // a replay that ends in no acknowledgement counts toward the limit
+  always_comb begin
+    fail_d = (ack_take ? '0 : fail_q) + LimitW'(start);
+    if (clear_i) begin
+      fail_d = '0;
+    end
+  end
+
+  always_comb begin
+    timer_d = timer_q;
+    if (timer_q != '1) begin
+      timer_d = timer_q + 1'b1;
+    end
+    if (ack_take || start || idle_now || !run_i || clear_i) begin
+      timer_d = '0;
+    end
+  end
+
+  // window full when next_seq_d reaches acked_d + MaxOutstanding + 1, with
+  // both sums formed before the ack and accept selects
+  localparam seq_t FullOffset = seq_t'(MaxOutstanding + 1);
+
+  seq_t full_seq_d;
+  logic full_d;
+
+  always_comb begin
+    full_seq_d = ack_take ? ack_seq_i + FullOffset : acked_q + FullOffset;
+    if (clear_i) begin
+      full_seq_d = '1 + FullOffset;
+    end
+    full_d  = (next_seq_d == full_seq_d);
+    ready_d = !replay_d && !full_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_seq_q   <= '0;
+      acked_q      <= '1;
+      ready_q      <= 1'b0;
+      replay_q     <= 1'b0;
+      replay_ptr_q <= '0;
+      timer_q      <= '0;
+      fail_q       <= '0;
+    end else begin
+      next_seq_q   <= next_seq_d;
+      acked_q      <= acked_d;
+      ready_q      <= ready_d;
+      replay_q     <= replay_d;
+      replay_ptr_q <= replay_ptr_d;
+      timer_q      <= timer_d;
+      fail_q       <= fail_d;
+    end
+  end
+
+  // ===========================================================================
+  // Replay RAM
+  // ===========================================================================
+
+  logic             ram_req;
+  logic [AddrW-1:0] ram_addr;
+  logic [SlotW-1:0] ram_rdata;
+
+  assign ram_req  = accept || replaying;
+  assign ram_addr = accept ? next_seq_q[AddrW-1:0] : replay_ptr_q[AddrW-1:0];
+
+  thc_ram_1p #(
+      .Depth(ReplayDepth),
+      .Width(SlotW)
+  ) u_replay_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (accept),
+      .addr_i (ram_addr),
+      .wdata_i(tx_slots_i),
+      .rdata_o(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Stage 1: flit source
+  // ===========================================================================
+
+  // The pipeline runs from reset, idle unless the link runs, so that a flit
+  // is ready in the first cycle of up.
+  logic             s1_valid_q;
+  logic             s1_seqd_q;
+  logic             s1_ram_q;
+  seq_t             s1_seq_q;
+  logic [SlotW-1:0] s1_slots_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_seqd_q  <= 1'b0;
+      s1_ram_q   <= 1'b0;
+      s1_seq_q   <= '0;
+    end else begin
+      s1_valid_q <= 1'b1;
+      s1_seqd_q  <= accept || replaying;
+      s1_ram_q   <= replaying;
+      s1_seq_q   <= replaying ? replay_ptr_q : next_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s1_slots_q <= tx_slots_i;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: slot select
+  // ===========================================================================
+
+  // RAM data and stage data meet in a register of their own, because both
+  // selects fan out to every slot bit and would not fit beside the CRC tree.
+  logic             s2_valid_q;
+  logic             s2_seqd_q;
+  seq_t             s2_seq_q;
+  logic [SlotW-1:0] s2_slots_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_seqd_q  <= 1'b0;
+      s2_seq_q   <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_seqd_q  <= s1_seqd_q;
+      s2_seq_q   <= s1_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_slots_q <= s1_ram_q ? ram_rdata : s1_slots_q;
+  end
+
+  // ===========================================================================
+  // Stage 3: slot CRC partials
+  // ===========================================================================
+
+  logic             s3_valid_q;
+  logic             s3_seqd_q;
+  seq_t             s3_seq_q;
+  logic [SlotW-1:0] s3_slots_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s3_seqd_q  <= 1'b0;
+      s3_seq_q   <= '0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s3_seqd_q  <= s2_seqd_q;
+      s3_seq_q   <= s2_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_slots_q <= s2_slots_q;
+  end
+
+  // ===========================================================================
+  // Stage 4: control field, idle fill and CRC
+  // ===========================================================================
+
+  logic [CtrlW-1:0] ctrl;
+  logic [ CrcW-1:0] crc;
+  logic             crc_valid;
+  logic             compose_idle;
+  logic             sent;
+  logic             fresh;
+  seq_t             ctrl_seq;
+  seq_t             ctrl_ack;
+  logic [31:0] lfsr_q, lfsr_d;
+  logic [31:0] fill_lfsr;
+  logic nak_pending_q, nak_pending_d;
+
+  assign compose_idle = !s3_seqd_q;
+  assign sent         = s3_valid_q && up_i;
+
+  // The flit composed now is sent in the next cycle, which may be the first
+  // of up, so the LFSR sits at its seed while up is low and the fill of the
+  // first idle flit sent is the seed.
+  assign fill_lfsr    = up_i ? {lfsr_q[30:0], 1'b0} ^ (lfsr_q[31] ? LfsrTaps : '0) : LfsrSeed;
+
+  always_comb begin
+    lfsr_d = lfsr_q;
+    if (s3_valid_q && compose_idle) begin
+      lfsr_d = fill_lfsr;
+    end
+    if (!up_i) begin
+      lfsr_d = LfsrSeed;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_q <= LfsrSeed;
+    end else begin
+      lfsr_q <= lfsr_d;
+    end
+  end
+
+  // Flits composed before the state is cleared at link start carry the
+  // values of a link just started. A link that went down keeps sending its
+  // frozen ack, which is still true, while a cleared ack would acknowledge
+  // flits that were never delivered.
+  assign fresh    = clear_i || !up_i;
+  assign ctrl_seq = s3_seqd_q ? s3_seq_q : (fresh ? '0 : next_seq_q);
+  assign ctrl_ack = fresh ? '1 : last_good_i;
+  assign ctrl     = {lc_tx_i, nak_pending_q && run_i, s3_seqd_q, ctrl_ack, ctrl_seq};
+
+  // ctrl changes on every transmission, so it joins the CRC at the fold
+  thc_crc32 #(
+      .EarlyBits(SlotW),
+      .LateBits (CtrlW),
+      .Chunks   (CrcChunks)
+  ) u_crc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (s2_valid_q),
+      .early_i  (s2_slots_q),
+      .late_i   (ctrl),
+      .fill_en_i(compose_idle),
+      .fill_i   (fill_lfsr),
+      .valid_o  (crc_valid),
+      .crc_o    (crc)
+  );
+
+  assign nak_pending_d = !clear_i && (nak_send_i || (nak_pending_q && !(sent && run_i)));
+
+  logic                out_valid_q;
+  logic [PayloadW-1:0] out_payload_q;
+  logic                replay_limit_q;
+  logic                cnt_tx_flit_q;
+  logic                cnt_replay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nak_pending_q  <= 1'b0;
+      out_valid_q    <= 1'b0;
+      replay_limit_q <= 1'b0;
+      cnt_tx_flit_q  <= 1'b0;
+      cnt_replay_q   <= 1'b0;
+    end else begin
+      nak_pending_q  <= nak_pending_d;
+      out_valid_q    <= s3_valid_q;
+      replay_limit_q <= limit_hit;
+      cnt_tx_flit_q  <= accept;
+      cnt_replay_q   <= start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      out_payload_q <= {compose_idle ? idle_fill(fill_lfsr) : s3_slots_q, crc, ctrl};
+    end
+  end
+
+  assign tx_valid_o     = out_valid_q && up_i;
+  assign tx_payload_o   = out_payload_q;
+  assign replay_limit_o = replay_limit_q;
+  assign cnt_tx_flit_o  = cnt_tx_flit_q;
+  assign cnt_replay_o   = cnt_replay_q;
+  assign idle_o         = (next_seq_q == acked_q + SeqOne);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `THC_ASSERT_INIT(llr_tx_depth_pow2, (ReplayDepth & (ReplayDepth - 1)) == 0)
+  `THC_ASSERT_INIT(llr_tx_window_fits, MaxOutstanding <= ReplayDepth)
+  `THC_ASSERT_INIT(llr_tx_window_seq, MaxOutstanding < (1 << SeqW))
+  `THC_ASSERT(llr_tx_no_accept_in_replay, !(accept && replay_q), clk_i, rst_ni)
+  if (MaxOutstanding < (1 << SeqW) - 1) begin : g_window_check
+    `THC_ASSERT(llr_tx_window, outstanding <= MaxOut, clk_i, rst_ni)
+  end
+  `THC_ASSERT(llr_tx_crc_aligned, s3_valid_q |-> crc_valid, clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(llr_tx_ready_known, tx_ready_o, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_payload_known, tx_valid_o |-> !$isunknown(tx_payload_o), clk_i, rst_ni)
+
+endmodule
