@@ -1,0 +1,167 @@
+// =============================================================================
+// thc_lane.sv : product code, lane health and spare steering
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_lane
+  import thc_pkg::*;
+  import thc_lane_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      tx_valid_i,
+    input  payload_t                  tx_payload_i,
+    output phy_word_t                 lane_tx_o,
+    input  phy_word_t                 lane_rx_i,
+    input  logic                      lane_rx_valid_i,
+    output logic                      rx_valid_o,
+    output payload_t                  rx_payload_o,
+    output logic                      rx_corrected_o,
+    output logic                      rx_uncorrectable_o,
+    input  logic                      dlv_valid_i,
+    input  seq_t                      dlv_seq_i,
+    input  seq_t                      exp_seq_i,
+    output logic      [LaneCodeW-1:0] lc_tx_o,
+    input  logic                      lc_rx_valid_i,
+    input  logic      [LaneCodeW-1:0] lc_rx_i,
+    input  lane_map_t                 tx_map_init_i,
+    input  lane_map_t                 rx_map_init_i,
+    output lane_map_t                 rx_map_o,
+    output lane_map_t                 tx_map_o,
+    input  logic      [         15:0] cfg_window_i,
+    input  logic      [          7:0] cfg_threshold_i,
+    input  logic      [         15:0] cfg_check_len_i,
+    output col_vec_t                  col_err_o,
+    output logic                      lane_fault_o,
+    output logic      [ LaneIdxW-1:0] lane_fault_idx_o
+);
+
+  // ===========================================================================
+  // Control and maps
+  // ===========================================================================
+
+  lane_map_t                 tx_flit_map;
+  lane_vec_t                 tx_release;
+  logic                      dec_valid;
+  logic                      dec_bad;
+  code_word_t                dec_code;
+  lane_vec_t                 pattern_err;
+  logic                      raw_valid;
+  logic                      raw_bad;
+  code_word_t                raw_code;
+  logic                      suspect_valid;
+  logic       [LaneIdxW-1:0] suspect_lane;
+  lane_vec_t                 suspect_vec;
+  logic                      pause;
+  logic                      cmp_valid;
+  col_vec_t                  cmp_cols;
+
+  thc_lane_ctl u_ctl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tx_valid_i      (tx_valid_i),
+      .tx_payload_i    (tx_payload_i),
+      .tx_flit_map_o   (tx_flit_map),
+      .tx_release_o    (tx_release),
+      .rx_up_i         (lane_rx_valid_i),
+      .dec_valid_i     (dec_valid),
+      .pattern_err_i   (pattern_err),
+      .suspect_valid_i (suspect_valid),
+      .suspect_lane_i  (suspect_lane),
+      .pause_o         (pause),
+      .lc_tx_o         (lc_tx_o),
+      .lc_rx_valid_i   (lc_rx_valid_i),
+      .lc_rx_i         (lc_rx_i),
+      .tx_map_init_i   (tx_map_init_i),
+      .rx_map_init_i   (rx_map_init_i),
+      .rx_map_o        (rx_map_o),
+      .tx_map_o        (tx_map_o),
+      .cfg_check_len_i (cfg_check_len_i),
+      .lane_fault_o    (lane_fault_o),
+      .lane_fault_idx_o(lane_fault_idx_o)
+  );
+
+  // ===========================================================================
+  // Transmit
+  // ===========================================================================
+
+  logic tx_lane_valid;
+
+  thc_lane_enc u_enc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (tx_valid_i),
+      .payload_i(tx_payload_i),
+      .map_i    (tx_flit_map),
+      .release_i(tx_release),
+      .valid_o  (tx_lane_valid),
+      .lane_o   (lane_tx_o)
+  );
+
+  // ===========================================================================
+  // Receive
+  // ===========================================================================
+
+  thc_lane_dec u_dec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (lane_rx_valid_i),
+      .lane_i         (lane_rx_i),
+      .map_i          (rx_map_o),
+      .raw_valid_o    (raw_valid),
+      .raw_bad_o      (raw_bad),
+      .raw_code_o     (raw_code),
+      .valid_o        (dec_valid),
+      .code_o         (dec_code),
+      .corrected_o    (rx_corrected_o),
+      .uncorrectable_o(dec_bad),
+      .col_err_o      (col_err_o),
+      .pattern_err_o  (pattern_err)
+  );
+
+  assign rx_valid_o         = dec_valid;
+  assign rx_uncorrectable_o = dec_bad;
+  assign rx_payload_o       = code_to_payload(dec_code);
+
+  // ===========================================================================
+  // Lane health
+  // ===========================================================================
+
+  thc_lane_health u_health (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .raw_valid_i    (raw_valid),
+      .raw_bad_i      (raw_bad),
+      .raw_code_i     (raw_code),
+      .dec_valid_i    (dec_valid),
+      .dec_bad_i      (dec_bad),
+      .dec_code_i     (dec_code),
+      .col_err_i      (col_err_o),
+      .dlv_valid_i    (dlv_valid_i),
+      .dlv_seq_i      (dlv_seq_i),
+      .exp_seq_i      (exp_seq_i),
+      .map_i          (rx_map_o),
+      .pause_i        (pause),
+      .cfg_window_i   (cfg_window_i),
+      .cfg_threshold_i(cfg_threshold_i),
+      .cmp_valid_o    (cmp_valid),
+      .cmp_cols_o     (cmp_cols),
+      .suspect_valid_o(suspect_valid),
+      .suspect_lane_o (suspect_lane),
+      .suspect_vec_o  (suspect_vec)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `THC_ASSERT(lane_tx_valid_follows, tx_lane_valid == $past(tx_valid_i, 2), clk_i, rst_ni)
+  `THC_ASSERT(lane_rx_latency, rx_valid_o == $past(lane_rx_valid_i, 3), clk_i, rst_ni)
+  `THC_ASSERT(lane_flags_with_valid, (rx_corrected_o || rx_uncorrectable_o) |-> rx_valid_o, clk_i,
+              rst_ni)
+  `THC_ASSERT(lane_cmp_cols_known, cmp_valid |-> !$isunknown(cmp_cols), clk_i, rst_ni)
+  `THC_ASSERT(lane_suspect_known, suspect_valid |-> !$isunknown(suspect_vec), clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(lane_lc_known, lc_tx_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,265 @@
+// =============================================================================
+// thc_lane_health.sv : raw-copy compare and statistical lane detector
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_lane_health
+  import thc_pkg::*;
+  import thc_lane_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // decoder stage 2
+    input  logic                      raw_valid_i,
+    input  logic                      raw_bad_i,
+    input  code_word_t                raw_code_i,
+    // decoder output
+    input  logic                      dec_valid_i,
+    input  logic                      dec_bad_i,
+    input  code_word_t                dec_code_i,
+    input  col_vec_t                  col_err_i,
+    // link retry
+    input  logic                      dlv_valid_i,
+    input  seq_t                      dlv_seq_i,
+    input  seq_t                      exp_seq_i,
+    // control
+    input  lane_map_t                 map_i,
+    input  logic                      pause_i,
+    input  logic       [ WindowW-1:0] cfg_window_i,
+    input  logic       [LaneCntW-1:0] cfg_threshold_i,
+    output logic                      cmp_valid_o,
+    output col_vec_t                  cmp_cols_o,
+    output logic                      suspect_valid_o,
+    output logic       [LaneIdxW-1:0] suspect_lane_o,
+    output lane_vec_t                 suspect_vec_o
+);
+
+  localparam int unsigned TreeLevels = $clog2(NumLanes);
+  localparam int unsigned TreeSize = 2 ** TreeLevels;
+  localparam int unsigned ColCntW = $clog2(NumCols + 1);
+
+  // ===========================================================================
+  // Raw copy of the last flit that failed decode
+  // ===========================================================================
+
+  cmp_word_t raw_q;
+  cmp_word_t clean_q;
+  logic      raw_held_q;
+  logic      seq_take_q;
+  logic      clean_held_q;
+  seq_t      raw_seq_q;
+  // Only the control field of the decoded payload is read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  payload_t  dec_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      take_raw;
+  logic      take_clean;
+  logic      compare;
+
+  assign dec_payload = code_to_payload(dec_code_i);
+
+  assign take_raw = raw_valid_i && raw_bad_i;
+
+  // The expected number is taken one cycle after the raw bits, in the cycle
+  // the failing flit is presented to link retry.
+  assign take_clean = dec_valid_i && !dec_bad_i && dec_payload.ctrl.seqd &&
+      (dec_payload.ctrl.seq == raw_seq_q) && raw_held_q && !seq_take_q && !take_raw;
+
+  assign compare = dlv_valid_i && (dlv_seq_i == raw_seq_q) && raw_held_q && clean_held_q &&
+      !seq_take_q && !take_raw;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_held_q   <= 1'b0;
+      seq_take_q   <= 1'b0;
+      clean_held_q <= 1'b0;
+      raw_seq_q    <= '0;
+    end else begin
+      seq_take_q <= take_raw;
+      if (seq_take_q) begin
+        raw_seq_q <= exp_seq_i;
+      end
+      if (take_raw) begin
+        raw_held_q   <= 1'b1;
+        clean_held_q <= 1'b0;
+      end else if (compare) begin
+        raw_held_q   <= 1'b0;
+        clean_held_q <= 1'b0;
+      end else if (take_clean) begin
+        clean_held_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_raw) begin
+      raw_q <= cmp_rows(raw_code_i);
+    end
+    if (take_clean) begin
+      clean_q <= cmp_rows(dec_code_i);
+    end
+  end
+
+  // ===========================================================================
+  // Compare rows 4 to 62
+  // ===========================================================================
+
+  col_vec_t diff_d;
+  col_vec_t diff_q;
+  logic     diff_valid_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCols; c++) begin
+      diff_d[c] = |(raw_q[c] ^ clean_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diff_valid_q <= 1'b0;
+      diff_q       <= '0;
+    end else begin
+      diff_valid_q <= compare;
+      diff_q       <= diff_d;
+    end
+  end
+
+  // More than two differing columns means the copies are different flits
+  // (an idle flit that failed while this number was expected), not a lane.
+  logic [ColCntW-1:0] diff_count;
+  logic               diff_use;
+
+  assign diff_count  = ColCntW'($countones(diff_q));
+  assign diff_use    = diff_valid_q && (diff_count != '0) && (diff_count <= ColCntW'(2));
+  assign cmp_valid_o = diff_valid_q;
+  assign cmp_cols_o  = diff_q;
+
+  // ===========================================================================
+  // Column hits to lanes
+  // ===========================================================================
+
+  function automatic lane_vec_t cols_to_lanes(col_vec_t cols, lane_map_t map);
+    lane_vec_t lanes;
+    lanes = '0;
+    for (int unsigned c = 0; c < NumCols; c++) begin
+      if (lane_of_col(map, c) == LaneIdxW'(SpareLane)) begin
+        lanes[SpareLane] |= cols[c];
+      end else begin
+        lanes[c] |= cols[c];
+      end
+    end
+    return lanes;
+  endfunction
+
+  lane_vec_t syn_hit_q;
+  lane_vec_t cmp_hit_q;
+  logic      flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syn_hit_q <= '0;
+      cmp_hit_q <= '0;
+      flit_q    <= 1'b0;
+    end else begin
+      flit_q    <= dec_valid_i && !pause_i;
+      syn_hit_q <= (dec_valid_i && !pause_i) ? cols_to_lanes(col_err_i, map_i) : '0;
+      cmp_hit_q <= (diff_use && !pause_i) ? cols_to_lanes(diff_q, map_i) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Window counters
+  // ===========================================================================
+
+  lane_cnt_t [NumLanes-1:0] cnt_q;
+  logic      [ WindowW-1:0] window_q;
+  logic                     window_end;
+
+  assign window_end = flit_q && (cfg_window_i != '0) && (window_q >= cfg_window_i - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= '0;
+      cnt_q    <= '0;
+    end else begin
+      if (window_end) begin
+        window_q <= '0;
+      end else if (flit_q) begin
+        window_q <= window_q + 1'b1;
+      end
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        logic [LaneCntW:0] sum;
+        sum = {1'b0, cnt_q[l]} + (LaneCntW + 1)'(syn_hit_q[l]) + (LaneCntW + 1)'(cmp_hit_q[l]);
+        if (window_end) begin
+          cnt_q[l] <= '0;
+        end else if (sum[LaneCntW]) begin
+          cnt_q[l] <= '1;
+        end else begin
+          cnt_q[l] <= sum[LaneCntW-1:0];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Worst suspect, one tree level per cycle
+  // ===========================================================================
+
+  lane_cnt_t [TreeLevels:0][TreeSize-1:0] tree_cnt_q;
+  logic [TreeLevels:0][TreeSize-1:0][LaneIdxW-1:0] tree_idx_q;
+  logic [TreeLevels:0] tree_valid_q;
+  lane_vec_t [TreeLevels:0] tree_vec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_valid_q <= '0;
+      tree_cnt_q   <= '0;
+      tree_idx_q   <= '0;
+      tree_vec_q   <= '0;
+    end else begin
+      // leaves: suspects keep their count, others enter as zero
+      tree_valid_q[0] <= window_end;
+      for (int unsigned l = 0; l < TreeSize; l++) begin
+        tree_idx_q[0][l] <= LaneIdxW'(l);
+        if ((l < NumLanes) && (cnt_q[l] != '0) && (cnt_q[l] >= cfg_threshold_i)) begin
+          tree_cnt_q[0][l] <= cnt_q[l];
+          tree_vec_q[0][l] <= 1'b1;
+        end else begin
+          tree_cnt_q[0][l] <= '0;
+          if (l < NumLanes) begin
+            tree_vec_q[0][l] <= 1'b0;
+          end
+        end
+      end
+
+      for (int unsigned v = 1; v <= TreeLevels; v++) begin
+        tree_valid_q[v] <= tree_valid_q[v-1];
+        tree_vec_q[v]   <= tree_vec_q[v-1];
+        for (int unsigned n = 0; n < (TreeSize >> v); n++) begin
+          if (tree_cnt_q[v-1][2*n+1] > tree_cnt_q[v-1][2*n]) begin
+            tree_cnt_q[v][n] <= tree_cnt_q[v-1][2*n+1];
+            tree_idx_q[v][n] <= tree_idx_q[v-1][2*n+1];
+          end else begin
+            tree_cnt_q[v][n] <= tree_cnt_q[v-1][2*n];
+            tree_idx_q[v][n] <= tree_idx_q[v-1][2*n];
+          end
+        end
+      end
+    end
+  end
+
+  assign suspect_valid_o = tree_valid_q[TreeLevels] && (tree_vec_q[TreeLevels] != '0);
+  assign suspect_lane_o  = tree_idx_q[TreeLevels][0];
+  assign suspect_vec_o   = tree_vec_q[TreeLevels];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `THC_ASSERT(health_suspect_in_vec, suspect_valid_o |-> suspect_vec_o[suspect_lane_o], clk_i,
+              rst_ni)
+  `THC_ASSERT(health_compare_held, compare |-> clean_held_q, clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(health_suspect_known, suspect_valid_o, clk_i, rst_ni)
+
+endmodule
