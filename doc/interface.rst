@@ -728,8 +728,9 @@ Code         Name              Sent by   Meaning
 0x13-0x24    LC_HALF(l)        receiver  Half width without physical lane
                                          l = code - 0x13
 0x25         LC_FULL           receiver  Leave half width
-0x30         LC_GO             transm.   The new map applies from the next sequenced
-                                         flit
+0x30         LC_GO             transm.   The new map applies from the flit after the
+                                         earliest sequenced flit sent with LC_GO,
+                                         replays included (section 5.5)
 0x31         LC_ACK            receiver  The new map is in use
 Others       reserved          --        Treated as LC_NOP
 ===========  ================  ========  ==============================================
