@@ -1,0 +1,531 @@
+.. ============================================================================
+.. in_trk.rst : inbound tracker and snoop retry microarchitecture
+.. ============================================================================
+
+=================================
+Inbound tracker and snoop retry
+=================================
+
+1 Design
+========
+
+thc_in_trk stands in for the peer on the local die. It takes the peer's
+requests and snoops from unpack, sends them to the local homes and caches
+through fab_port, and returns the answers to pack. It holds the write-data
+buffers of granted writebacks, the acknowledgement table of completions that
+wait for the peer's COMP_ACK, and the snoop table that suppresses repeated
+snoops.
+
+thc_snp_retry holds the snoops that local homes send to the peer. It gives
+each one a snoop ID and a generation bit, times it, sends it again with the
+current epoch when the timer expires, and delivers the accepted answer to
+the home. It also holds the line storage of the retained-response buffer,
+which in_trk uses on the responding side.
+
+The flows are those of the Thurso-CCB interface specification, section 3.5,
+and the outcomes of repeated IDs are those of its section 3.7. Both units run
+on ``clk_i`` and reset on ``rst_ni`` (asynchronous, active low). Control
+state is reset. RAM contents and queue payloads are not, and every read of
+them is guarded by a reset state bit or count. No input port is ready before
+the cycle after reset.
+
+The modules are listed below.
+
+=======================  ==================================================
+Module                   Contents
+=======================  ==================================================
+thc_in_trk               Input and output queues, die answer lanes, link
+                         acknowledgement lanes, peer-lost control
+thc_in_trk_req           Request entries, requester ID vector, write-data
+                         buffers, answers of the homes
+thc_in_trk_ack           Acknowledgement table, peer-lost walk
+thc_in_trk_snp           Snoop table pipeline, snoop entries, answers of
+                         the caches
+thc_in_trk_free          Free list with a two-entry prefetch
+thc_in_trk_queue         Multi-lane queue in flops
+thc_in_trk_b2d           Output queue toward fab_port
+thc_in_trk_count         Pipelined count of old entries
+thc_snp_retry            Snoop IDs, issue-time sweep, answers, SNP_ACK
+thc_snp_retry_keep       Retained lines and their free lists
+=======================  ==================================================
+
+The sizes are listed below. Tables that take two allocations a cycle are
+split into an even bank and an odd bank, and an index is {row, bank}.
+
+=================================  ==========  =============  ==============
+Item                               Full build  Reduced build  Storage
+=================================  ==========  =============  ==============
+Request entries (j)                192         24             Flops, 1R1W
+Requester ID vector                512 bits    64 bits        Flops
+Acknowledgement entries (k)        512         512            Flops, 1R1W
+Write-data buffers                 64 lines    64 lines       1R1W
+Snoop table (by peer snoop ID)     256         32             1R1W
+Snoop entries (n)                  64          8              Flops
+Retained lines (r)                 64          8              1R1W
+Local snoop IDs (s)                256         32             Flops, 1R1W
+=================================  ==========  =============  ==============
+
+2 in_trk
+========
+
+2.1 Requests
+------------
+
+The two oldest requests of one stream's input queue are loaded into a
+lookup register, the streams taking turns when both wait, and a new pair is
+loaded once every request in the register has been taken. The register
+holds each request with its bit of the requester ID vector, so the vector
+read and the allocation fall in different cycles. The vector is indexed by
+the requester ID (the low bits of id_a, an out_trk index). Its bit is set
+at allocation and cleared one cycle after the entry is freed, in the cycle
+its completion is queued for pack. The bits of requests allocated in the
+load cycle are forwarded into the register.
+
+The requests in the register are taken in order. Lane 0 allocates an entry
+in bank 0 when that bank has a free entry (and, for a read, a free
+acknowledgement entry in the same bank), and otherwise in bank 1. Lane 1
+takes the other bank. A read or upgrade reserves its acknowledgement entry
+k at allocation, in the bank of j, so a completion from the home never waits
+for a free k. A writeback takes a write-data buffer at allocation, and only
+one writeback is granted a cycle. A request that finds no room waits in the
+register and holds up the requests behind it. A request whose ID bit is
+set, or whose ID equals that of lane 0, is taken, dropped and flagged
+(ERR_DUP_REQ with the requester ID and epoch).
+
+The request states, held in flops, are listed below.
+
+===============  ==============================================================
+State            Meaning
+===============  ==============================================================
+``REQ_FREE``     Not allocated
+``REQ_READ``     RD_SHARED or RD_UNIQUE sent to the home
+``REQ_UPGRADE``  UPGRADE sent to the home
+``REQ_WB_WAIT``  WB_GRANT sent to the peer, waits for WB_DATA
+``REQ_WB_HOME``  Line buffered, WB sent to the home, waits for WB_GRANT, COMP
+                 or ERR
+``REQ_WB_SENT``  WB_DATA sent to the home, waits for COMP or ERR
+===============  ==============================================================
+
+WB_DATA from the link is taken into a register one a cycle, the streams
+taking turns, and handled from there. An entry in ``REQ_WB_WAIT`` writes the
+line, its state and address into its buffer and sends req WB (tag j) to the
+home. The writeback data credit
+returns when the line is taken. Any other WB_DATA is dropped and flagged
+(ERR_UNKNOWN_ID).
+
+2.2 Answers from the homes and caches
+-------------------------------------
+
+The die response and data channels are buffered in input queues of 8 and 4
+messages. Each cycle one of the two queues is read, in turn when both wait,
+and its two oldest messages become the die answer lanes. Lane 1 goes with
+lane 0 only when the two meet in no RAM: two request answers whose tags are
+in the same bank and two WB_GRANT (one buffer read port) wait. A cache
+answer is issued only while the cache answer queue of the snoop table has
+room. The lanes are registered and then looked up, so a request answer
+reaches its entry two cycles after it is read from its queue.
+
+The actions on the request entries are listed below. A request answer whose
+tag or entry state matches no row is dropped and flagged (ERR_UNKNOWN_ID).
+
+==========  ========================  ====================================  ==========
+Message     Entry state               Action                                Next state
+==========  ========================  ====================================  ==========
+COMP_DATA   READ, UPGRADE             h stored in k, link COMP_DATA         FREE
+                                      (i, k, state, line)
+COMP        UPGRADE                   h stored in k, link COMP (i, k,       FREE
+                                      state)
+COMP        WB_HOME, WB_SENT          Buffer freed, link COMP (i)           FREE
+WB_GRANT    WB_HOME                   die WB_DATA (tag h) from the buffer   WB_SENT
+ERR         READ, UPGRADE             k released, link ERR_RSP (i)          FREE
+ERR         WB_HOME, WB_SENT          Buffer freed, link ERR_RSP (i)        FREE
+==========  ========================  ====================================  ==========
+
+2.3 Acknowledgement table
+-------------------------
+
+Each entry k holds a state in flops (free, reserved, owed) and the home tag
+h with the line address in a 1R1W RAM per bank. Acknowledgements from the
+link are registered when taken and looked up in the next cycle. A COMP_ACK
+whose id_a names an owed entry reads the RAM, frees the entry and sends rsp
+COMP_ACK (tag h) to the home one cycle later. A COMP_ACK for any other entry
+is dropped and flagged (ERR_UNKNOWN_ID). The link acknowledgement lanes take
+one stream a cycle, up to two messages, and lane 1 waits when both are
+COMP_ACK for one bank or both are SNP_ACK. A SNP_ACK is taken only while
+the acknowledgement queue of the snoop table has room.
+
+2.4 Snoop table
+---------------
+
+The snoop table is indexed by the peer's snoop ID and is held in a 1R1W RAM.
+Each word holds a state (free, active, retained), the generation bit, the
+snoop entry n and the retained line r. A snoop entry, in flops, holds its
+state (free, active, orphan), the snoop ID, the generation, the latest epoch
+received for the snoop, the stream, the local epoch and the reserved line.
+A vector of used bits in flops qualifies the RAM words, so that the
+peer-lost cleanup can empty the table in one cycle.
+
+Cache answers and SNP_ACK wait in input queues of four in front of the
+table, and snoops wait in the link input queues. One table operation enters
+the pipeline a cycle, in the order below:
+
+1. The oldest cache answer, whose ID and generation are read from its entry.
+2. Else the oldest SNP_ACK.
+3. Else the oldest snoop of stream 0, then of stream 1. A stream whose
+   snoop is in stage 1 or 2 is skipped, because that snoop is still at the
+   head of its queue. A snoop taken in stage 3 in the same cycle lets the
+   next snoop of its stream enter at once.
+
+The pipeline has three stages. These are the stages, tables, stall and
+bypass of the cycle-level model of the snoop table pipeline (``make
+model``).
+
+* Stage 1 drives the RAM read address.
+* Stage 2 takes the read data. If the write of the last cycle went to the
+  same ID, its word replaces the read data, because a read in the cycle of
+  a write to the same word returns the old word. If stage 3 holds the same
+  ID, stages 1 and 2 stall for a cycle, stage 3 empties and stage 2 reads
+  its word again.
+* Stage 3 decides, writes the RAM and updates the entries, the free lists
+  and the epochs. A snoop leaves its queue here, unless it waits.
+* One cycle later the die snoop or the answer to the peer is queued, and a
+  retained line read in stage 3 returns.
+
+The outcomes of a snoop (s, g, e) in stage 3 are listed below.
+
+===============================  ==================================================
+Word state                       Outcome
+===============================  ==================================================
+Free                             New snoop. Entry n and a retained line are
+                                 reserved, the word becomes active with g, n and
+                                 r, snp (tag n) goes to the caches. Without a free
+                                 entry, line or die snoop room, the snoop waits.
+Active, generation g             Retry. Taken, entry n records e, nothing is sent.
+Active, other generation         Waits at the head of its queue.
+Retained, generation g           Retry. SNP_DATA with e and the retained line goes
+                                 to the peer.
+Retained, other generation       Waits at the head of its queue until SNP_ACK.
+===============================  ==================================================
+
+A cache answer frees entry n. SNP_RSP frees the word and the reserved line
+and sends SNP_RSP (s, g, latest e). SNP_DATA writes the line, its final
+state and address into r, makes the word retained and sends SNP_DATA (s, g,
+latest e). SNP_ACK (s, g) frees a retained word of generation g and its
+line. Any other SNP_ACK, and a cache answer for a free entry, is dropped and
+flagged (ERR_UNKNOWN_ID).
+
+The snoop section has answer queues of its own, four deep per stream and
+class, whose messages fill the pack lanes that the request section leaves
+free. An operation enters stage 1 only while the answer queues of its
+stream have room for every operation already in flight, so stage 3 never
+waits for them.
+
+The design differs from the model in the points below.
+
+* The model treats an active word of the other generation as an error. A
+  home side that reuses an ID only after an answer never sends such a
+  snoop, and the design lets it wait.
+* The waits for die snoop room and answer queue room, the used bits, the
+  peer-lost cleanup and the dropping of snoop IDs beyond SnpIds are not in
+  the model.
+
+2.5 Queues and room
+-------------------
+
+Every output comes from a queue in flops. A stage issues only while its
+queue has room for everything it can push in the next cycle on top of the
+pushes of this cycle and the die answers held in the lane register, so no
+stage needs a ready from its queue. The queues are listed below.
+
+=====================  =====  ========  ==============================================
+Queue                  Depth  Lanes in  Pushed by
+=====================  =====  ========  ==============================================
+Die response in        8      4         fab_port, ready for lane k with k+1 free
+Die data in            4      2         fab_port, ready for lane k with k+1 free
+Link requests in       4      2 per     unpack, ready for lane k with k+1 free
+                              stream
+Link snoops in         4      2 per     unpack, ready for lane k with k+1 free
+                              stream
+Link acks in           4      2 per     unpack, ready for lane k with k+1 free
+                              stream
+Cache answers at the   4      2         Die answer lanes
+snoop table
+SNP_ACK at the snoop   4      1         Link acknowledgement lanes
+table
+Die requests out       8      3         Request intake, WB_DATA from the link
+Die snoops out         8      1         Snoop table
+Die responses out      16     4         COMP_ACK lookups and walk, completions in
+                                        cleanup
+Die data out           4      1         WB_GRANT
+Link responses out     16     4 per     WB_GRANT, COMP, ERR_RSP
+                              stream
+Link data out          8      2 per     COMP_DATA
+                              stream
+Snoop answers out      4      1 per     Snoop table, one queue for SNP_RSP and
+                              stream    one for SNP_DATA
+=====================  =====  ========  ==============================================
+
+2.6 Peer lost
+-------------
+
+A pulse on ``peer_lost_i`` starts the cleanup one cycle later. In that
+cycle the link input and output queues are flushed, the requester ID vector
+and the snoop table are cleared, snoops and SNP_ACK in the table pipeline
+are dropped, active snoop entries become orphans, entries waiting for
+WB_DATA are freed with their buffers, and ``keep_flush_o`` frees every
+retained line. Link messages are not sent while ``cleanup_o`` is high.
+Then:
+
+* A read completion from a home is answered with rsp COMP_ACK (tag h) and
+  its reserved k is released.
+* A writeback with its line buffered completes with the home as usual.
+* An orphan snoop entry is freed by its cache answer, which is dropped.
+* The walk reads two acknowledgement entries a cycle, one per bank, in
+  cycles in which the die response queue has room, and sends COMP_ACK
+  (tag h) for each owed entry.
+
+``cleanup_o`` falls three cycles after the walk is done and every request
+entry, snoop entry, write-data buffer and acknowledgement entry is free.
+
+2.7 Entries of older epochs
+---------------------------
+
+Every request and snoop entry records ``epoch_i`` at allocation. A request
+or snoop entry that is open with another epoch is old. The old entries are
+counted by a two-cycle adder tree, so ``old_count_o`` lags by two cycles and
+``old_open_o`` is high while it is not zero.
+
+3 snp_retry
+===========
+
+3.1 Snoop IDs
+-------------
+
+Die snoops are buffered in an input queue of four. The two oldest are looked
+at each cycle. Lane 0 allocates an ID in bank 0 when that bank has a free ID
+and is not rewritten by a retry in this cycle, otherwise in bank 1, and
+lane 1 takes the other bank. The generation bit of an ID is 0 at its first
+allocation after reset and toggles at each later one. The ID records
+``epoch_i``, the home tag and line in a home record RAM, and the issue time,
+line, kind and stream in a sweep RAM. The snoop goes to the snoop queue of
+the stream of its line (the XOR of the address bits).
+
+While ``reject_i`` is high, or during the cleanup, a die snoop is not
+allocated and is answered at once with rsp ERR (tag hs, state I).
+
+3.2 Answers
+-----------
+
+Lane 0 takes SNP_DATA from the data pool of one stream a cycle and lane 1
+takes SNP_RSP from lane 0 of the response port of one stream a cycle, the
+streams taking turns. Lane 1 waits when both name IDs of one bank. The
+answers taken are held in a register and checked in the next cycle, the
+check cycle. An answer is accepted when its ID is active with the same
+generation and epoch. It frees the ID and goes to the home as rsp SNP_RSP
+or dat SNP_DATA (tag hs, final state) one cycle after the check. SNP_DATA
+also sends SNP_ACK (s, g) to the response queue of its stream. Any other answer is dropped, counted on the
+plane that carries its stream (``stale_count_o``) and flagged
+(ERR_STALE_EPOCH with ID, generation and epoch).
+
+3.3 Timer
+---------
+
+Each ID has its issue time in the sweep RAM, written at allocation and at
+each retry from a free-running 21-bit cycle counter. A sweep reads one row
+of both banks every cycle, so each ID is checked once every SnpIds/2 cycles
+(128 in the full build, 16 in the reduced build). The sweep runs in three
+stages:
+
+1. The sweep RAMs are read.
+2. An active ID is due when the time since its issue is at least
+   ``cfg_timeout_i``, or when it is marked expired. An ID allocated in the
+   cycle of the read is skipped.
+3. The retry is sent if the ID is still active, no answer for it is accepted
+   in this cycle, and the stream's snoop queue has room. The ID takes the
+   current ``epoch_i`` and a new issue time, and the retry is queued in the
+   next cycle with the same ID and generation. Without room, the ID is
+   marked expired and is retried at a later visit.
+
+With a timeout of T cycles, the retry of a snoop leaves stage 3 between T+1
+and T+SnpIds/2 cycles after its issue. Stage 3 is the expiry cycle. An
+answer whose check cycle is the expiry cycle (taken from unpack one cycle
+before it) is accepted and no retry is sent. Each retry counts on the plane
+of its stream (``retry_count_o``) and flags ERR_SNP_TIMEOUT.
+
+3.4 Retained lines
+------------------
+
+The retained-response buffer is split between the two units. in_trk holds
+the snoop table, which maps a peer snoop ID to its line, and makes every
+decision. snp_retry holds the line RAM (RetainLines lines of 555 bits:
+final state, address and data) and the free lists of its two banks. in_trk
+reserves a line with every new snoop entry, so a SNP_DATA from a cache always
+finds its line, and a snoop waits when no line is free. The lines are
+released by SNP_RSP, by SNP_ACK and by ``keep_flush_i``.
+
+3.5 Peer lost
+-------------
+
+One cycle after a pulse on ``peer_lost_i``, the link queues are flushed and
+a walk starts that visits one row of both banks a cycle, in cycles in which the die response
+queue has room. Each active ID is freed and its home gets rsp ERR (tag hs,
+state I). ``cleanup_o`` is high until the walk is done. Answers from the
+peer are not taken during the walk.
+
+4 Ports
+=======
+
+The ports of thc_in_trk are listed below. The die ports follow fab_port's
+tracker rules (Die port and outbound tracker, section 2.3): ready for lane k
+never looks at valid, and valid lanes toward fab_port are contiguous. The
+link ports follow pack's and unpack's rules (Transaction layer, section 2),
+and the unpack ports carry only the message types named here, so the top
+sorts unpack's response and data outputs by type and merges the pack inputs
+of the three trackers.
+
+==============================  ===  ==============================================
+Port                            Dir  Meaning
+==============================  ===  ==============================================
+``epoch_i``                     in   Current epoch, from route
+``peer_lost_i``                 in   Pulse, start the cleanup
+``cleanup_o``                   out  Cleanup in progress
+``old_open_o``, ``old_count_o``  out  Entries open from an older epoch
+``unpack_req_*``                in   RD_SHARED, RD_UNIQUE, UPGRADE, WB_REQ
+``unpack_snp_*``                in   SNP_SHARED, SNP_INV
+``unpack_rsp_*``                in   COMP_ACK, SNP_ACK
+``unpack_wdat_*``               in   WB_DATA
+``pack_rsp_*``                  out  WB_GRANT, COMP, ERR_RSP, SNP_RSP
+``pack_rdat_*``                 out  COMP_DATA, SNP_DATA
+``rsp_*``, ``dat_*``            in   fab_port ``in_trk_rsp_``, ``in_trk_dat_``
+``b2d_req_*``, ``b2d_snp_*``    out  fab_port ``in_trk_b2d_req_``, ``in_trk_b2d_snp_``
+``b2d_rsp_*``, ``b2d_dat_*``    out  fab_port ``in_trk_b2d_rsp_``, ``in_trk_b2d_dat_``
+``keep_*``                      --   Retained lines, to thc_snp_retry
+``err_dup_req_o``               out  Duplicate requester ID, with ``err_dup_info_o``
+``err_unknown_id_o``            out  Unknown ID or tag, with ``err_unknown_info_o``
+==============================  ===  ==============================================
+
+The ports of thc_snp_retry are listed below.
+
+==============================  ===  ==============================================
+Port                            Dir  Meaning
+==============================  ===  ==============================================
+``epoch_i``                     in   Current epoch, from route
+``stream_plane_i``              in   Plane of each stream, for the counts
+``cfg_timeout_i``               in   SNP_TIMEOUT.CYCLES (20 bits)
+``peer_lost_i``                 in   Pulse, start the walk
+``reject_i``                    in   Answer new snoops with ERR
+``cleanup_o``                   out  Walk in progress
+``old_open_o``, ``old_count_o``  out  IDs open from an older epoch
+``empty_o``                     out  No ID open
+``snp_*``                       in   fab_port ``snp_retry_snp_``
+``b2d_rsp_*``, ``b2d_dat_*``    out  fab_port ``snp_retry_b2d_rsp_``, ``_dat_``
+``pack_snp_*``                  out  SNP_SHARED, SNP_INV
+``pack_rsp_*``                  out  SNP_ACK
+``unpack_rsp_*``                in   SNP_RSP, lane 0 only
+``unpack_rdat_*``               in   SNP_DATA
+``keep_*``                      --   Retained lines, from thc_in_trk
+``retry_count_o``               out  Retries per plane this cycle (0 to 2)
+``stale_count_o``               out  Stale answers per plane this cycle (0 to 2)
+``err_stale_o``                 out  ERR_STALE_EPOCH, with ``err_stale_info_o``
+``err_timeout_o``               out  ERR_SNP_TIMEOUT, with ``err_timeout_info_o``
+==============================  ===  ==============================================
+
+The retained-line ports, driven by in_trk and served by snp_retry, are
+listed below. Line indices are {row, bank}.
+
+===========================  ==========  =========================================
+Port (in_trk side)           Lanes       Meaning
+===========================  ==========  =========================================
+``keep_avail_i``             2           A free line in bank b
+``keep_line_i``              2           That line
+``keep_take_o``              2           Line taken for a new snoop entry
+``keep_write_o``             1           SNP_DATA line written, with line and data
+``keep_read_o``              1           Line read, data one cycle later
+``keep_release_o``           4           Lines freed by SNP_RSP (2) and SNP_ACK (2)
+``keep_flush_o``             1           Free every line (peer lost)
+===========================  ==========  =========================================
+
+Error outputs carry ``err_info_t``, with the context of the error table of
+the specification, section 6. They and the counts are registered, so they
+follow their event by one cycle. When two errors of one kind fall in one
+cycle, one is reported.
+
+5 Verification
+==============
+
+The unit testbench in dv/intrk joins thc_in_trk and thc_snp_retry through
+their retained-line ports and runs under ``make test-intrk``, three seeds at
+full size and two at the reduced size. Its die model has homes that answer
+requests after random delays with COMP_DATA, COMP, WB_GRANT followed by
+COMP, a stale COMP or ERR, and caches that answer snoops with SNP_RSP or
+SNP_DATA. Its peer model plays the peer's out_trk and snp_retry toward
+in_trk, and the peer's in_trk toward snp_retry, answering snoops after random
+delays, ignoring some so that the timer retries them, and sending late
+answers with an old epoch. Ready is random on every output. The expected
+values come from the testbench's own records of what each model sent.
+
+The cases are listed below.
+
+=====================  =============================================================
+Case                   Checked
+=====================  =============================================================
+Random traffic         Every peer request reaches a home once and completes once
+                       with the home's data, state and an ack entry that leads
+                       to COMP_ACK for the right home tag. Every snoop reaches
+                       the caches once and its answer carries the cache's data
+                       and the latest epoch. Every home snoop gets the peer's
+                       answer once. Retries leave between T and T+SnpIds/2+4
+                       cycles after the previous send. Stale answers counted
+                       equal the answers taken minus those accepted, SNP_ACK
+                       equals the accepted data answers, retries counted equal
+                       retries seen.
+Duplicate              A request with the ID of an open entry is dropped and
+                       flagged with its ID.
+Retained lines         Per round: a retry while the cache holds its answer is
+                       suppressed and the answer carries the retry's epoch, a
+                       stale-generation SNP_ACK is flagged and leaves the line,
+                       a retry is answered again from the line, and the ID is
+                       reused on the other stream before its SNP_ACK, which
+                       keeps the new snoop from the caches until the SNP_ACK.
+Expiry race            The peer's answer is checked in the expiry cycle of its
+                       ID. It is delivered and no retry is sent.
+Table collisions       A cache answer and a retry of its snoop reach in_trk
+                       from 8 cycles before to 10 cycles after each other,
+                       with and without data, so that they meet in every
+                       stage of the table pipeline. The retry is answered
+                       with its own epoch and every answer carries the
+                       cache's line.
+Backpressure           Random traffic with ready at 35% and the local snoop
+                       queues taken at 10%. At least one retry must wait as
+                       expired for a full snoop queue.
+Full section           With the homes holding their answers, exactly
+                       InReqEntries requests reach the homes, and no more
+                       are taken than the input queues and the lookup
+                       register hold.
+Peer lost              Cleanup in traffic. No link message after the loss,
+                       every owed COMP_ACK reaches its home, every open home
+                       snoop ends with ERR, and new snoops get ERR while
+                       rejected. Traffic then runs again.
+Reset in traffic       No ready and no valid in reset. Traffic then runs again.
+=====================  =============================================================
+
+6 Limits
+========
+
+The limits of this version are listed below.
+
+* Die answers are taken two a cycle at most, and lane 1 waits on the bank
+  pairing of section 2.2. One writeback is granted a cycle.
+* The snoop table takes one operation a cycle, and each stream has one
+  snoop in the pipeline at a time, so a stream takes at most one snoop every
+  three cycles.
+* WB_DATA from the link waits for room in the die request queue, so its
+  writeback credit can wait for the home to take requests.
+* The stale count is charged to the plane that carries the stream when the
+  answer is taken, because unpack does not give the plane of delivery.
+* A snoop whose ID is active under the other generation waits (section 2.4).
+* The testbench does not drive unknown die tags, link messages of a wrong
+  type or IDs beyond the table sizes, so those error paths are not run.
+* ``make test-intrk`` simulates in four states, every flop unknown until
+  reset. One run with both units started from random two-state values passed
+  by hand, but the make include has no option for such a start yet.

@@ -1,0 +1,1871 @@
+// =============================================================================
+// tb_intrk.sv : in_trk and snp_retry between a die model and a peer model
+// =============================================================================
+
+module tb_intrk;
+
+  import thc_pkg::*;
+  import thc_txn_pkg::*;
+  import thc_in_trk_pkg::*;
+
+  localparam int Watchdog = 400000;
+  localparam int DrainLimit = 30000;
+  localparam int SnpTimeout = 400;
+  localparam int SweepSlack = SnpIdRows + 4;
+
+  // ===========================================================================
+  // Clock, reset and bench state
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic   rst_n;
+  int     cycle;
+  int     errors;
+  bit     lost_mode;
+  bit     lost_grace;
+  bit     hit_mode;
+  epoch_t epoch;
+  logic   peer_lost;
+  logic   reject;
+  string  phase;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR %0d [%s]: %s", cycle, phase, text);
+    if (errors > 20) begin
+      $display("FAIL intrk: too many errors");
+      $finish;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  logic       [NumStreams-1:0][RxLanes-1:0] it_req_valid;
+  txn_msg_t   [NumStreams-1:0][RxLanes-1:0] it_req;
+  logic       [NumStreams-1:0][RxLanes-1:0] it_req_ready;
+  logic       [NumStreams-1:0][RxLanes-1:0] it_snp_valid;
+  txn_msg_t   [NumStreams-1:0][RxLanes-1:0] it_snp;
+  logic       [NumStreams-1:0][RxLanes-1:0] it_snp_ready;
+  logic       [NumStreams-1:0][RxLanes-1:0] it_rsp_valid;
+  txn_msg_t   [NumStreams-1:0][RxLanes-1:0] it_rsp;
+  logic       [NumStreams-1:0][RxLanes-1:0] it_rsp_ready;
+  logic       [NumStreams-1:0]              it_wdat_valid;
+  txn_dat_t   [NumStreams-1:0]              it_wdat;
+  logic       [NumStreams-1:0]              it_wdat_ready;
+  logic       [NumStreams-1:0][TxLanes-1:0] it_pack_rsp_valid;
+  txn_msg_t   [NumStreams-1:0][TxLanes-1:0] it_pack_rsp;
+  logic       [NumStreams-1:0]              it_pack_rsp_ready;
+  logic       [NumStreams-1:0][TxLanes-1:0] it_pack_rdat_valid;
+  txn_dat_t   [NumStreams-1:0][TxLanes-1:0] it_pack_rdat;
+  logic       [NumStreams-1:0]              it_pack_rdat_ready;
+  logic       [  RspLanes-1:0]              it_die_rsp_valid;
+  fab_msg_t   [  RspLanes-1:0]              it_die_rsp;
+  logic       [  RspLanes-1:0]              it_die_rsp_ready;
+  logic       [  DatLanes-1:0]              it_die_dat_valid;
+  fab_dat_t   [  DatLanes-1:0]              it_die_dat;
+  logic       [  DatLanes-1:0]              it_die_dat_ready;
+  logic       [  ReqLanes-1:0]              it_b2d_req_valid;
+  fab_msg_t   [  ReqLanes-1:0]              it_b2d_req;
+  logic       [  ReqLanes-1:0]              it_b2d_req_ready;
+  logic       [  SnpLanes-1:0]              it_b2d_snp_valid;
+  fab_msg_t   [  SnpLanes-1:0]              it_b2d_snp;
+  logic       [  SnpLanes-1:0]              it_b2d_snp_ready;
+  logic       [  RspLanes-1:0]              it_b2d_rsp_valid;
+  fab_msg_t   [  RspLanes-1:0]              it_b2d_rsp;
+  logic       [  RspLanes-1:0]              it_b2d_rsp_ready;
+  logic       [  DatLanes-1:0]              it_b2d_dat_valid;
+  fab_dat_t   [  DatLanes-1:0]              it_b2d_dat;
+  logic       [  DatLanes-1:0]              it_b2d_dat_ready;
+  logic                                     it_cleanup;
+  logic                                     it_old_open;
+  logic       [       InIdW:0]              it_old_count;
+  logic                                     it_err_dup;
+  err_info_t                                it_err_dup_info;
+  logic                                     it_err_unknown;
+  err_info_t                                it_err_unknown_info;
+
+  logic       [  NumBanks-1:0]              keep_avail;
+  logic       [  NumBanks-1:0][  KeepW-1:0] keep_line;
+  logic       [  NumBanks-1:0]              keep_take;
+  logic                                     keep_write;
+  logic       [     KeepW-1:0]              keep_write_line;
+  keep_line_t                               keep_write_data;
+  logic                                     keep_read;
+  logic       [     KeepW-1:0]              keep_read_line;
+  keep_line_t                               keep_read_data;
+  logic                                     keep_release;
+  logic       [     KeepW-1:0]              keep_release_line;
+  logic                                     keep_flush;
+  logic                                     keep_empty;
+
+  logic       [  SnpLanes-1:0]              sr_snp_valid;
+  fab_msg_t   [  SnpLanes-1:0]              sr_snp;
+  logic       [  SnpLanes-1:0]              sr_snp_ready;
+  logic       [  RspLanes-1:0]              sr_b2d_rsp_valid;
+  fab_msg_t   [  RspLanes-1:0]              sr_b2d_rsp;
+  logic       [  RspLanes-1:0]              sr_b2d_rsp_ready;
+  logic       [  DatLanes-1:0]              sr_b2d_dat_valid;
+  fab_dat_t   [  DatLanes-1:0]              sr_b2d_dat;
+  logic       [  DatLanes-1:0]              sr_b2d_dat_ready;
+  logic       [NumStreams-1:0][TxLanes-1:0] sr_pack_snp_valid;
+  txn_msg_t   [NumStreams-1:0][TxLanes-1:0] sr_pack_snp;
+  logic       [NumStreams-1:0]              sr_pack_snp_ready;
+  logic       [NumStreams-1:0][TxLanes-1:0] sr_pack_rsp_valid;
+  txn_msg_t   [NumStreams-1:0][TxLanes-1:0] sr_pack_rsp;
+  logic       [NumStreams-1:0]              sr_pack_rsp_ready;
+  logic       [NumStreams-1:0][RxLanes-1:0] sr_rsp_valid;
+  txn_msg_t   [NumStreams-1:0][RxLanes-1:0] sr_rsp;
+  logic       [NumStreams-1:0][RxLanes-1:0] sr_rsp_ready;
+  logic       [NumStreams-1:0]              sr_rdat_valid;
+  txn_dat_t   [NumStreams-1:0]              sr_rdat;
+  logic       [NumStreams-1:0]              sr_rdat_ready;
+  logic                                     sr_cleanup;
+  logic                                     sr_old_open;
+  logic       [    IdCntW-1:0]              sr_old_count;
+  logic                                     sr_empty;
+  logic       [ NumPlanes-1:0][        1:0] sr_retry_count;
+  logic       [ NumPlanes-1:0][        1:0] sr_stale_count;
+  logic                                     sr_err_stale;
+  err_info_t                                sr_err_stale_info;
+  logic                                     sr_err_timeout;
+  err_info_t                                sr_err_timeout_info;
+
+  // ===========================================================================
+  // Units under test
+  // ===========================================================================
+
+  thc_in_trk u_in_trk (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .epoch_i            (epoch),
+      .peer_lost_i        (peer_lost),
+      .cleanup_o          (it_cleanup),
+      .old_open_o         (it_old_open),
+      .old_count_o        (it_old_count),
+      .unpack_req_valid_i (it_req_valid),
+      .unpack_req_i       (it_req),
+      .unpack_req_ready_o (it_req_ready),
+      .unpack_snp_valid_i (it_snp_valid),
+      .unpack_snp_i       (it_snp),
+      .unpack_snp_ready_o (it_snp_ready),
+      .unpack_rsp_valid_i (it_rsp_valid),
+      .unpack_rsp_i       (it_rsp),
+      .unpack_rsp_ready_o (it_rsp_ready),
+      .unpack_wdat_valid_i(it_wdat_valid),
+      .unpack_wdat_i      (it_wdat),
+      .unpack_wdat_ready_o(it_wdat_ready),
+      .pack_rsp_valid_o   (it_pack_rsp_valid),
+      .pack_rsp_o         (it_pack_rsp),
+      .pack_rsp_ready_i   (it_pack_rsp_ready),
+      .pack_rdat_valid_o  (it_pack_rdat_valid),
+      .pack_rdat_o        (it_pack_rdat),
+      .pack_rdat_ready_i  (it_pack_rdat_ready),
+      .rsp_valid_i        (it_die_rsp_valid),
+      .rsp_i              (it_die_rsp),
+      .rsp_ready_o        (it_die_rsp_ready),
+      .dat_valid_i        (it_die_dat_valid),
+      .dat_i              (it_die_dat),
+      .dat_ready_o        (it_die_dat_ready),
+      .b2d_req_valid_o    (it_b2d_req_valid),
+      .b2d_req_o          (it_b2d_req),
+      .b2d_req_ready_i    (it_b2d_req_ready),
+      .b2d_snp_valid_o    (it_b2d_snp_valid),
+      .b2d_snp_o          (it_b2d_snp),
+      .b2d_snp_ready_i    (it_b2d_snp_ready),
+      .b2d_rsp_valid_o    (it_b2d_rsp_valid),
+      .b2d_rsp_o          (it_b2d_rsp),
+      .b2d_rsp_ready_i    (it_b2d_rsp_ready),
+      .b2d_dat_valid_o    (it_b2d_dat_valid),
+      .b2d_dat_o          (it_b2d_dat),
+      .b2d_dat_ready_i    (it_b2d_dat_ready),
+      .keep_avail_i       (keep_avail),
+      .keep_line_i        (keep_line),
+      .keep_take_o        (keep_take),
+      .keep_write_o       (keep_write),
+      .keep_write_line_o  (keep_write_line),
+      .keep_write_data_o  (keep_write_data),
+      .keep_read_o        (keep_read),
+      .keep_read_line_o   (keep_read_line),
+      .keep_read_data_i   (keep_read_data),
+      .keep_release_o     (keep_release),
+      .keep_release_line_o(keep_release_line),
+      .keep_flush_o       (keep_flush),
+      .err_dup_req_o      (it_err_dup),
+      .err_dup_info_o     (it_err_dup_info),
+      .err_unknown_id_o   (it_err_unknown),
+      .err_unknown_info_o (it_err_unknown_info)
+  );
+
+  thc_snp_retry u_snp_retry (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .epoch_i            (epoch),
+      .stream_plane_i     (2'b10),
+      .cfg_timeout_i      (TimeoutW'(SnpTimeout)),
+      .peer_lost_i        (peer_lost),
+      .reject_i           (reject),
+      .cleanup_o          (sr_cleanup),
+      .old_open_o         (sr_old_open),
+      .old_count_o        (sr_old_count),
+      .empty_o            (sr_empty),
+      .snp_valid_i        (sr_snp_valid),
+      .snp_i              (sr_snp),
+      .snp_ready_o        (sr_snp_ready),
+      .b2d_rsp_valid_o    (sr_b2d_rsp_valid),
+      .b2d_rsp_o          (sr_b2d_rsp),
+      .b2d_rsp_ready_i    (sr_b2d_rsp_ready),
+      .b2d_dat_valid_o    (sr_b2d_dat_valid),
+      .b2d_dat_o          (sr_b2d_dat),
+      .b2d_dat_ready_i    (sr_b2d_dat_ready),
+      .pack_snp_valid_o   (sr_pack_snp_valid),
+      .pack_snp_o         (sr_pack_snp),
+      .pack_snp_ready_i   (sr_pack_snp_ready),
+      .pack_rsp_valid_o   (sr_pack_rsp_valid),
+      .pack_rsp_o         (sr_pack_rsp),
+      .pack_rsp_ready_i   (sr_pack_rsp_ready),
+      .unpack_rsp_valid_i (sr_rsp_valid),
+      .unpack_rsp_i       (sr_rsp),
+      .unpack_rsp_ready_o (sr_rsp_ready),
+      .unpack_rdat_valid_i(sr_rdat_valid),
+      .unpack_rdat_i      (sr_rdat),
+      .unpack_rdat_ready_o(sr_rdat_ready),
+      .keep_avail_o       (keep_avail),
+      .keep_line_o        (keep_line),
+      .keep_take_i        (keep_take),
+      .keep_write_i       (keep_write),
+      .keep_write_line_i  (keep_write_line),
+      .keep_write_data_i  (keep_write_data),
+      .keep_read_i        (keep_read),
+      .keep_read_line_i   (keep_read_line),
+      .keep_read_data_o   (keep_read_data),
+      .keep_release_i     (keep_release),
+      .keep_release_line_i(keep_release_line),
+      .keep_flush_i       (keep_flush),
+      .keep_empty_o       (keep_empty),
+      .retry_count_o      (sr_retry_count),
+      .stale_count_o      (sr_stale_count),
+      .err_stale_o        (sr_err_stale),
+      .err_stale_info_o   (sr_err_stale_info),
+      .err_timeout_o      (sr_err_timeout),
+      .err_timeout_info_o (sr_err_timeout_info)
+  );
+
+  // ===========================================================================
+  // Queues toward the units
+  // ===========================================================================
+
+  txn_msg_t q_req[NumStreams][$];
+  txn_msg_t q_snp[NumStreams][$];
+  txn_msg_t q_ack[NumStreams][$];
+  txn_dat_t q_wdat[NumStreams][$];
+  fab_msg_t q_die_rsp[$];
+  fab_dat_t q_die_dat[$];
+  fab_msg_t q_home_snp[$];
+  txn_msg_t q_ans_rsp[NumStreams][$];
+  txn_dat_t q_ans_dat[NumStreams][$];
+
+  // traffic controls
+  int unsigned pct_ready;  // die and pack ready rate
+  int unsigned pct_snp_ready;  // pack ready for local snoops
+  int unsigned pct_req;  // new peer request rate
+  int unsigned pct_snp;  // new peer snoop rate
+  int unsigned pct_home;  // new local home snoop rate
+  int unsigned pct_drop;  // peer ignores a local snoop, forcing a retry
+  bit hold_home;  // homes keep their answers
+  bit hold_acks;  // the peer keeps its COMP_ACK and SNP_ACK
+  bit race_mode;  // directed expiry race
+  bit snp_ready_all;  // pack takes every snoop at once
+  bit force_data;  // caches answer with data
+  bit retained_auto;  // the peer acknowledges and retries retained answers itself
+  bit hold_for_retry;  // a cache answers only after the retry of its snoop is taken
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  typedef enum int {
+    R_SENT,
+    R_GRANTED,
+    R_DATA
+  } req_phase_e;
+
+  typedef struct {
+    msg_type_e  mtype;
+    line_addr_t addr;
+    req_phase_e phase;
+    moesi_e     wstate;
+    line_data_t wdata;
+    int         j;
+    bit         answered;   // the home has answered, expect[] holds the result
+    msg_type_e  exp_type;
+    moesi_e     exp_state;
+    line_data_t exp_data;
+    fab_tag_t   exp_h;
+    bit         exp_ack;
+  } preq_t;
+
+  preq_t      preq             [int];  // by requester ID
+  int         addr_req         [line_addr_t];  // line to requester ID
+  int         id_pool          [          $];
+  int         home_req         [int];  // die tag j to requester ID
+  int         home_due         [int];  // die tag j to answer cycle
+  int         home_wb          [int];  // home tag h of a granted writeback to die tag j
+  int         owed_h           [int];  // home tags awaiting COMP_ACK
+  line_addr_t owed_addr        [int];
+  bit         released_h       [int];  // the peer's COMP_ACK for the tag was taken
+  int         ack_h            [int];  // peer k to home tag
+  int         next_h;
+  int         sched_ack        [          $];  // cycles of COMP_ACKs the peer sends
+  txn_msg_t   sched_ack_msg    [          $];
+  int         sched_wb         [          $];
+  txn_dat_t   sched_wb_msg     [          $];
+  int         completed;
+  int         dup_expected;
+  int         dup_seen;
+  int         unknown_expected;
+  int         unknown_seen;
+
+  // peer snoops into in_trk
+  typedef enum int {
+    S_FREE,
+    S_WAIT,
+    S_RETAINED
+  } sid_phase_e;
+
+  typedef struct {
+    sid_phase_e phase;
+    logic       gen;
+    line_addr_t addr;
+    logic       stream;
+    msg_type_e  kind;
+    epoch_t     epochs[$];
+    bit         snooped;           // the cache got this snoop
+    int         snoop_cycle;
+    bit         cache_hold;        // the cache waits for a retry to be taken
+    bit         answered;
+    bit         with_data;
+    moesi_e     final_state;
+    line_data_t data;
+    int         retained_retries;  // retries answered from the retained line
+    bit         wait_ack;          // reused before the SNP_ACK of the other generation was taken
+    bit         ack_sent;
+  } psnp_t;
+
+  psnp_t psnp        [int];
+  logic  sid_gen     [int];
+  int    sid_pool    [          $];
+  int    addr_sid    [line_addr_t];
+  int    cache_due   [int];  // snoop entry tag to answer cycle
+  int    cache_sid   [int];
+  int    snp_answers;
+  int    dr2_cases;
+
+  // local home snoops through snp_retry
+  typedef struct {
+    line_addr_t addr;
+    bit         inv;
+    bit         done;
+    int         sid;
+    bit         with_data;
+    moesi_e     final_state;
+    line_data_t data;
+  } hsnp_t;
+
+  typedef struct {
+    logic       gen;
+    int         hs;
+    bit         with_data;
+    moesi_e     final_state;
+    line_data_t data;
+    epoch_t     epoch;
+    int         sent_cycle;
+    int         answer_cycle;  // -1 when ignored
+    int         answers_sent;
+    int         sends;
+  } rsnp_t;
+
+  hsnp_t hsnp[int];  // by home tag
+  int addr_hs[line_addr_t];
+  rsnp_t rsnp[int];  // peer view by snoop ID
+  int hs_next;
+  int home_done;
+  int answers_sent;
+  int answers_taken;
+  int data_accepted;
+  int snp_acks;
+  int stale_counted;
+  int retries_seen;
+  int timeout_checks;
+  int err_results;
+  int retry_counted;
+  int late_seen;  // retries held back by a full snoop queue
+  int data_episodes[logic [32:0]];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int word = 0; word < DataBits / 32; word++) begin
+      value[word*32+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  function automatic line_addr_t fresh_addr(int stream);
+    line_addr_t addr;
+    do begin
+      addr = {$urandom(), $urandom()};
+      if ((^addr) != stream[0]) addr[0] = ~addr[0];
+    end while (addr_req.exists(
+        addr
+    ) || addr_sid.exists(
+        addr
+    ) || addr_hs.exists(
+        addr
+    ));
+    return addr;
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic txn_msg_t link_msg(msg_type_e mtype, int id_a, int id_b, line_addr_t addr);
+    txn_msg_t msg;
+    msg            = '0;
+    msg.mtype      = mtype;
+    msg.body.id_a  = msg_id_t'(id_a);
+    msg.body.id_b  = msg_id_t'(id_b);
+    msg.body.addr  = addr;
+    msg.body.epoch = epoch;
+    return msg;
+  endfunction
+
+  function automatic fab_msg_t die_msg(fab_op_e op, int tag, int ack_id, moesi_e state,
+                                       line_addr_t addr);
+    fab_msg_t msg;
+    msg.op     = op;
+    msg.tag    = fab_tag_t'(tag);
+    msg.ack_id = fab_tag_t'(ack_id);
+    msg.state  = state;
+    msg.addr   = addr;
+    return msg;
+  endfunction
+
+  function automatic fab_tag_t new_home_tag();
+    do begin
+      next_h = (next_h + 1) % 4096;
+    end while (owed_h.exists(
+        next_h
+    ) || home_wb.exists(
+        next_h
+    ));
+    return fab_tag_t'(next_h);
+  endfunction
+
+  // ===========================================================================
+  // Peer requests into in_trk
+  // ===========================================================================
+
+  task automatic issue_request(int forced_op = -1);
+    int       id;
+    preq_t    entry;
+    int       stream;
+    int       choice;
+    txn_msg_t msg;
+    if (id_pool.size() == 0) return;
+    id         = id_pool.pop_front();
+    stream     = $urandom_range(1);
+    choice     = (forced_op >= 0) ? forced_op : $urandom_range(99);
+    entry      = '{default: 0};
+    entry.addr = fresh_addr(stream);
+    if (choice < 35) entry.mtype = MSG_RD_SHARED;
+    else if (choice < 55) entry.mtype = MSG_RD_UNIQUE;
+    else if (choice < 70) entry.mtype = MSG_UPGRADE;
+    else entry.mtype = MSG_WB_REQ;
+    entry.phase          = R_SENT;
+    entry.wstate         = chance(50) ? ST_M : ST_O;
+    entry.wdata          = random_line();
+    entry.j              = -1;
+    preq[id]             = entry;
+    addr_req[entry.addr] = id;
+    msg                  = link_msg(entry.mtype, id, 0, entry.addr);
+    if (entry.mtype == MSG_WB_REQ) msg.body.state = entry.wstate;
+    q_req[stream].push_back(msg);
+  endtask
+
+  // The bridge may hand out j again once it has taken the final answer.
+  function automatic void home_close(int j);
+    home_req.delete(j);
+    home_due.delete(j);
+  endfunction
+
+  // home answer to request j, chosen when it is due
+  task automatic home_answer(int j);
+    int       id;
+    preq_t    entry;
+    int       choice;
+    fab_tag_t h;
+    fab_dat_t dat;
+    id             = home_req[j];
+    entry          = preq[id];
+    choice         = $urandom_range(99);
+    h              = new_home_tag();
+    entry.answered = 1;
+    entry.exp_h    = h;
+    unique case (entry.mtype)
+      MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE: begin
+        home_close(j);
+        if (choice < 8) begin
+          entry.exp_type = MSG_ERR_RSP;
+          q_die_rsp.push_back(die_msg(FOP_ERR, j, 0, ST_I, entry.addr));
+        end else if (entry.mtype == MSG_UPGRADE && choice < 60) begin
+          entry.exp_type  = MSG_COMP;
+          entry.exp_state = chance(50) ? ST_E : ST_M;
+          entry.exp_ack   = 1;
+          owed_h[h]       = id;
+          owed_addr[h]    = entry.addr;
+          q_die_rsp.push_back(die_msg(FOP_COMP, j, h, entry.exp_state, entry.addr));
+        end else begin
+          entry.exp_type  = MSG_COMP_DATA;
+          entry.exp_state = (entry.mtype == MSG_RD_SHARED) ? ST_S : ST_E;
+          entry.exp_data  = random_line();
+          entry.exp_ack   = 1;
+          owed_h[h]       = id;
+          owed_addr[h]    = entry.addr;
+          dat.hdr         = die_msg(FOP_COMP_DATA, j, h, entry.exp_state, entry.addr);
+          dat.data        = entry.exp_data;
+          q_die_dat.push_back(dat);
+        end
+      end
+      default: begin
+        // writeback at the home
+        entry.exp_type = (choice < 10) ? MSG_ERR_RSP : MSG_COMP;
+        if (choice < 10) begin
+          home_close(j);
+          q_die_rsp.push_back(die_msg(FOP_ERR, j, 0, ST_I, entry.addr));
+        end else if (choice < 30) begin
+          home_close(j);
+          q_die_rsp.push_back(die_msg(FOP_COMP, j, 0, ST_I, entry.addr));
+        end else begin
+          home_wb[h] = j;
+          q_die_rsp.push_back(die_msg(FOP_WB_GRANT, j, h, ST_I, entry.addr));
+        end
+      end
+    endcase
+    preq[id] = entry;
+  endtask
+
+  // a request or writeback reaching a home
+  task automatic home_takes(fab_msg_t msg);
+    int    id;
+    preq_t entry;
+    if (!addr_req.exists(msg.addr)) begin
+      fail($sformatf("home got a request for an unknown line %h", msg.addr));
+      return;
+    end
+    id    = addr_req[msg.addr];
+    entry = preq[id];
+    if (home_req.exists(msg.tag)) begin
+      fail($sformatf("die tag %0d reused while open", msg.tag));
+    end
+    if (msg.op == FOP_WB) begin
+      if (entry.mtype != MSG_WB_REQ || entry.phase != R_DATA || msg.state != entry.wstate) begin
+        fail($sformatf("unexpected WB for requester %0d", id));
+      end
+    end else begin
+      if (entry.phase != R_SENT || entry.j != -1 || fab_op_of(
+              entry.mtype
+          ) != msg.op || entry.mtype == MSG_WB_REQ) begin
+        fail($sformatf("unexpected or repeated request for requester %0d", id));
+      end
+    end
+    entry.j           = msg.tag;
+    preq[id]          = entry;
+    home_req[msg.tag] = id;
+    home_due[msg.tag] = hold_home ? -1 : cycle + $urandom_range(2, 60);
+  endtask
+
+  // link messages from in_trk to the peer
+  task automatic peer_takes(txn_msg_t msg, line_data_t data, int stream);
+    int    id;
+    preq_t entry;
+    if (msg.mtype inside {MSG_SNP_RSP, MSG_SNP_DATA}) begin
+      if (hit_mode) hit_answer(msg, data);
+      else peer_snoop_answer(msg, data, stream);
+      return;
+    end
+    id = msg.body.id_a;
+    if (!preq.exists(id)) begin
+      fail($sformatf("%s for requester %0d with nothing open", msg.mtype.name(), id));
+      return;
+    end
+    entry = preq[id];
+    if (stream != (^entry.addr)) fail($sformatf("answer to %0d on the wrong stream", id));
+    if (msg.mtype == MSG_WB_GRANT) begin
+      txn_dat_t wb;
+      if (entry.mtype != MSG_WB_REQ || entry.phase != R_SENT) begin
+        fail($sformatf("unexpected WB_GRANT for %0d", id));
+        return;
+      end
+      entry.phase       = R_GRANTED;
+      wb.msg            = link_msg(MSG_WB_DATA, msg.body.id_b, 0, entry.addr);
+      wb.msg.body.state = entry.wstate;
+      wb.data           = entry.wdata;
+      sched_wb.push_back(cycle + $urandom_range(1, 40));
+      sched_wb_msg.push_back(wb);
+      preq[id] = entry;
+      return;
+    end
+    if (!entry.answered || msg.mtype != entry.exp_type) begin
+      fail($sformatf(
+           "%s for %0d, expected %s (answered %0d)",
+           msg.mtype.name(),
+           id,
+           entry.exp_type.name(),
+           entry.answered
+           ));
+      return;
+    end
+    if (msg.mtype == MSG_COMP_DATA && (data != entry.exp_data || msg.body.state != entry.exp_state))
+      fail($sformatf("COMP_DATA for %0d with wrong data or state", id));
+    if (msg.mtype == MSG_COMP && entry.exp_ack && msg.body.state != entry.exp_state)
+      fail($sformatf("COMP for %0d with wrong state", id));
+    if (entry.exp_ack) begin
+      int k;
+      k = msg.body.id_b;
+      if (ack_h.exists(k)) fail($sformatf("acknowledgement entry %0d handed out twice", k));
+      ack_h[k] = entry.exp_h;
+      sched_ack.push_back(cycle + $urandom_range(1, 80));
+      sched_ack_msg.push_back(link_msg(MSG_COMP_ACK, k, 0, entry.addr));
+    end
+    addr_req.delete(entry.addr);
+    preq.delete(id);
+
+    id_pool.push_back(id);
+    completed++;
+  endtask
+
+  // ===========================================================================
+  // Peer snoops into in_trk, and the local caches
+  // ===========================================================================
+
+  task automatic issue_peer_snoop(int sid, int stream, bit keep_old = 0);
+    psnp_t    entry;
+    txn_msg_t msg;
+    entry = '{default: 0};
+    entry.phase  = S_WAIT;
+    entry.gen    = sid_gen.exists(sid) ? !sid_gen[sid] : 1'b0;
+    entry.addr   = fresh_addr(stream);
+    entry.stream = stream[0];
+    entry.kind   = chance(50) ? MSG_SNP_INV : MSG_SNP_SHARED;
+    entry.cache_hold = hold_for_retry;
+    entry.epochs.push_back(epoch);
+    entry.wait_ack = keep_old;
+    sid_gen[sid]   = entry.gen;
+    if (psnp.exists(sid)) addr_sid.delete(psnp[sid].addr);
+    psnp[sid]            = entry;
+    addr_sid[entry.addr] = sid;
+    msg                  = link_msg(entry.kind, sid, 0, entry.addr);
+    msg.body.gen         = entry.gen;
+    q_snp[stream].push_back(msg);
+  endtask
+
+  task automatic peer_snoop_retry(int sid);
+    psnp_t    entry;
+    txn_msg_t msg;
+    entry          = psnp[sid];
+    msg            = link_msg(entry.kind, sid, 0, entry.addr);
+    msg.body.gen   = entry.gen;
+    msg.body.epoch = epoch_t'($urandom());
+    entry.epochs.push_back(msg.body.epoch);
+    if (entry.phase == S_RETAINED) entry.retained_retries++;
+    psnp[sid] = entry;
+    q_snp[entry.stream].push_back(msg);
+  endtask
+
+  task automatic peer_snoop_answer(txn_msg_t msg, line_data_t data, int stream);
+    int    sid;
+    psnp_t entry;
+    sid = msg.body.id_a;
+    if (!psnp.exists(sid) || psnp[sid].phase == S_FREE) begin
+      fail($sformatf("snoop answer for idle ID %0d", sid));
+      return;
+    end
+    entry = psnp[sid];
+    if (msg.body.gen != entry.gen || stream != entry.stream || !entry.answered) begin
+      fail($sformatf("snoop answer for ID %0d with wrong generation, stream or timing", sid));
+      return;
+    end
+    if ((msg.mtype == MSG_SNP_DATA) != entry.with_data || msg.body.state != entry.final_state ||
+        (entry.with_data && data != entry.data)) begin
+      fail($sformatf("snoop answer for ID %0d does not match the cache answer", sid));
+    end
+    if (entry.phase == S_WAIT) begin
+      // the latest epoch taken before the cache answered
+      if (msg.body.epoch != entry.epochs[entry.epochs.size()-1]) begin
+        fail($sformatf(
+             "snoop answer for ID %0d with epoch %0d, latest %0d",
+             sid,
+             msg.body.epoch,
+             entry.epochs[entry.epochs.size()-1]
+             ));
+      end
+      snp_answers++;
+      if (entry.with_data) begin
+        entry.phase = S_RETAINED;
+      end else begin
+        entry.phase = S_FREE;
+        sid_pool.push_back(sid);
+      end
+    end else if (entry.phase == S_RETAINED) begin
+      if (entry.retained_retries == 0 || msg.mtype != MSG_SNP_DATA) begin
+        fail($sformatf("extra snoop answer for ID %0d", sid));
+      end else begin
+        entry.retained_retries--;
+      end
+    end
+    psnp[sid] = entry;
+  endtask
+
+  task automatic cache_takes(fab_msg_t msg);
+    int    sid;
+    psnp_t entry;
+    if (hit_mode) begin
+      hit_snooped(msg);
+      return;
+    end
+    if (!addr_sid.exists(msg.addr)) begin
+      fail($sformatf("cache got a snoop for unknown line %h", msg.addr));
+      return;
+    end
+    sid   = addr_sid[msg.addr];
+    entry = psnp[sid];
+    if (entry.snooped || entry.phase != S_WAIT) begin
+      fail($sformatf("snoop ID %0d reached the caches twice", sid));
+      return;
+    end
+    if (fab_op_of(entry.kind) != msg.op) fail($sformatf("snoop ID %0d with the wrong kind", sid));
+    if (entry.wait_ack) begin
+      fail($sformatf("reused snoop ID %0d reached the caches before the SNP_ACK", sid));
+    end
+    entry.snooped      = 1;
+    entry.snoop_cycle  = cycle;
+    entry.with_data    = force_data || chance(50);
+    entry.final_state  = entry.with_data ? (chance(50) ? ST_O : ST_I) : ST_I;
+    entry.data         = random_line();
+    psnp[sid]          = entry;
+    cache_sid[msg.tag] = sid;
+    if (lost_mode) entry.cache_hold = 0;
+    psnp[sid] = entry;
+    cache_due[msg.tag] = entry.cache_hold ? -1 : cycle + $urandom_range(1, 40);
+    if (entry.cache_hold) peer_snoop_retry(sid);
+  endtask
+
+  task automatic cache_answer(int tag);
+    int       sid;
+    psnp_t    entry;
+    fab_dat_t dat;
+    sid            = cache_sid[tag];
+    entry          = psnp[sid];
+    entry.answered = 1;
+    psnp[sid]      = entry;
+    if (entry.with_data) begin
+      dat.hdr  = die_msg(FOP_SNP_DATA, tag, 0, entry.final_state, entry.addr);
+      dat.data = entry.data;
+      q_die_dat.push_back(dat);
+    end else begin
+      q_die_rsp.push_back(die_msg(FOP_SNP_RSP, tag, 0, entry.final_state, entry.addr));
+    end
+  endtask
+
+  // SNP_ACK from the peer for a retained answer
+  int       sched_sack    [$];
+  txn_msg_t sched_sack_msg[$];
+
+  task automatic peer_snoop_ack(int sid, bit wrong_gen = 0);
+    psnp_t    entry;
+    txn_msg_t msg;
+    entry        = psnp[sid];
+    msg          = link_msg(MSG_SNP_ACK, sid, 0, entry.addr);
+    msg.body.gen = wrong_gen ? !entry.gen : entry.gen;
+    if (!wrong_gen) begin
+      entry.ack_sent = 1;
+      psnp[sid]      = entry;
+    end
+    q_ack[entry.stream].push_back(msg);
+  endtask
+
+  // an acknowledgement taken by in_trk
+  task automatic ack_taken(txn_msg_t msg);
+    int sid;
+    if (msg.mtype == MSG_COMP_ACK) begin
+      if (ack_h.exists(msg.body.id_a)) begin
+        released_h[ack_h[msg.body.id_a]] = 1;
+        ack_h.delete(msg.body.id_a);
+      end
+      return;
+    end
+    if (msg.mtype != MSG_SNP_ACK) return;
+    sid = msg.body.id_a;
+    if (!psnp.exists(sid)) return;
+    if (psnp[sid].gen == msg.body.gen && psnp[sid].phase == S_RETAINED && psnp[sid].ack_sent) begin
+      psnp[sid].phase = S_FREE;
+      sid_pool.push_back(sid);
+    end else if (psnp[sid].gen != msg.body.gen && psnp[sid].wait_ack) begin
+      psnp[sid].wait_ack = 0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Local home snoops through snp_retry, and the peer that answers them
+  // ===========================================================================
+
+  typedef struct {
+    int         due;
+    int         stream;
+    bit         with_data;
+    txn_msg_t   msg;
+    line_data_t data;
+  } pending_t;
+
+  pending_t pending     [$];
+  bit       err_allowed;
+
+  task automatic issue_home_snoop();
+    hsnp_t    entry;
+    fab_msg_t msg;
+    do begin
+      hs_next = (hs_next + 1) % 4096;
+    end while (hsnp.exists(
+        hs_next
+    ));
+    entry.addr = fresh_addr($urandom_range(1));
+    entry.inv = chance(50);
+    entry.done = 0;
+    entry.sid = -1;
+    hsnp[hs_next] = entry;
+    addr_hs[entry.addr] = hs_next;
+    msg = die_msg(entry.inv ? FOP_SNP_INV : FOP_SNP_SHARED, hs_next, 0, ST_I, entry.addr);
+    q_home_snp.push_back(msg);
+  endtask
+
+  task automatic schedule_answer(int sid, int delay);
+    pending_t answer;
+    rsnp_t    entry;
+    entry = rsnp[sid];
+    answer.due = cycle + delay;
+    answer.stream = ^hsnp[entry.hs].addr;
+    answer.with_data = entry.with_data;
+    answer.msg =
+        link_msg(entry.with_data ? MSG_SNP_DATA : MSG_SNP_RSP, sid, 0, hsnp[entry.hs].addr);
+    answer.msg.body.gen = entry.gen;
+    answer.msg.body.epoch = entry.epoch;
+    answer.msg.body.state = entry.final_state;
+    answer.data = entry.data;
+    pending.push_back(answer);
+  endtask
+
+  // a snoop from snp_retry reaching the peer
+  task automatic peer_takes_snoop(txn_msg_t msg, int stream);
+    int    sid;
+    int    hs;
+    rsnp_t entry;
+    sid = msg.body.id_a;
+    if (!addr_hs.exists(msg.body.addr)) begin
+      fail($sformatf("snoop ID %0d for an unknown line", sid));
+      return;
+    end
+    hs = addr_hs[msg.body.addr];
+    if (stream != (^msg.body.addr)) fail($sformatf("snoop ID %0d on the wrong stream", sid));
+    if ((msg.mtype == MSG_SNP_INV) != hsnp[hs].inv) fail($sformatf("snoop ID %0d kind", sid));
+    if (rsnp.exists(sid) && rsnp[sid].hs == hs && rsnp[sid].gen == msg.body.gen) begin
+      // retry
+      entry = rsnp[sid];
+      retries_seen++;
+      if (hsnp[hs].done) fail($sformatf("retry of snoop ID %0d after its answer", sid));
+      if (snp_ready_all && !race_mode) begin
+        int delta;
+        delta = cycle - entry.sent_cycle;
+        timeout_checks++;
+        if (delta < SnpTimeout || delta > SnpTimeout + SweepSlack) begin
+          fail($sformatf("retry of ID %0d after %0d cycles, timeout %0d", sid, delta, SnpTimeout));
+        end
+      end
+      if (race_mode) fail($sformatf("retry of ID %0d sent although its answer won", sid));
+      entry.sends++;
+      entry.sent_cycle = cycle;
+      // a late answer to the previous send, stale unless the epoch is unchanged
+      if (chance(40)) schedule_answer(sid, $urandom_range(1, 30));
+      entry.epoch = msg.body.epoch;
+      rsnp[sid]   = entry;
+      if (!chance(pct_drop)) schedule_answer(sid, $urandom_range(1, SnpTimeout / 2));
+    end else begin
+      // new snoop, earlier answers to this ID are withdrawn
+      if (hsnp[hs].sid != -1) fail($sformatf("home snoop %0d issued twice", hs));
+      for (int index = pending.size() - 1; index >= 0; index--) begin
+        if (pending[index].msg.body.id_a == msg_id_t'(sid)) pending.delete(index);
+      end
+      hsnp[hs].sid         = sid;
+      entry.gen            = msg.body.gen;
+      entry.hs             = hs;
+      entry.with_data      = chance(50);
+      entry.final_state    = entry.with_data ? (chance(50) ? ST_O : ST_I) : ST_S;
+      entry.data           = random_line();
+      entry.epoch          = msg.body.epoch;
+      entry.sent_cycle     = cycle;
+      entry.sends          = 1;
+      rsnp[sid]            = entry;
+      hsnp[hs].with_data   = entry.with_data;
+      hsnp[hs].final_state = entry.final_state;
+      hsnp[hs].data        = entry.data;
+      if (entry.with_data) data_episodes[{sid, entry.gen}]++;
+      if (!race_mode && !chance(pct_drop)) schedule_answer(sid, $urandom_range(1, SnpTimeout / 2));
+    end
+  endtask
+
+  // an answer or error reaching a local home
+  task automatic home_snoop_done(fab_msg_t msg, line_data_t data, bit with_data);
+    int hs;
+    hs = msg.tag;
+    if (!hsnp.exists(hs) || hsnp[hs].done) begin
+      fail($sformatf("snoop answer for home tag %0d with nothing open", hs));
+      return;
+    end
+    if (msg.addr != hsnp[hs].addr) fail($sformatf("snoop answer for home tag %0d, wrong line", hs));
+    if (msg.op == FOP_ERR) begin
+      if (!err_allowed || msg.state != ST_I) fail($sformatf("unexpected ERR for home tag %0d", hs));
+      err_results++;
+    end else begin
+      if (hsnp[hs].sid < 0) begin
+        fail($sformatf("answer for home tag %0d that never left", hs));
+        return;
+      end
+      if (with_data != hsnp[hs].with_data || msg.state != hsnp[hs].final_state ||
+          (with_data && data != hsnp[hs].data)) begin
+        fail($sformatf("snoop answer for home tag %0d does not match the peer", hs));
+      end
+      if (with_data) data_accepted++;
+      home_done++;
+    end
+    hsnp[hs].done = 1;
+    addr_hs.delete(hsnp[hs].addr);
+    hsnp.delete(hs);
+  endtask
+
+  // ===========================================================================
+  // Observation at each edge
+  // ===========================================================================
+
+  int        sched_comp    [$];
+  int        sched_comp_tag[$];
+  err_info_t dup_info;
+  int        race_sid;
+  bit        race_hit;
+
+  function automatic int taken_lanes(logic [3:0] valid, logic [3:0] ready, int lanes);
+    int count;
+    count = 0;
+    for (int lane = 0; lane < lanes; lane++) begin
+      if (valid[lane] && ready[lane] && count == lane) count++;
+      else if (valid[lane] && ready[lane]) fail("lane taken out of order");
+    end
+    return count;
+  endfunction
+
+  task automatic observe();
+    int count;
+    if (!rst_n) begin
+      if (it_b2d_req_valid != '0 || it_b2d_snp_valid != '0 || it_b2d_rsp_valid != '0 ||
+          it_b2d_dat_valid != '0 || it_pack_rsp_valid != '0 || it_pack_rdat_valid != '0 ||
+          sr_b2d_rsp_valid != '0 || sr_b2d_dat_valid != '0 || sr_pack_snp_valid != '0 ||
+          sr_pack_rsp_valid != '0) begin
+        fail("message offered in reset");
+      end
+      if (it_req_ready != '0 || it_snp_ready != '0 || it_rsp_ready != '0 || it_wdat_ready != '0 ||
+          it_die_rsp_ready != '0 || it_die_dat_ready != '0 || sr_snp_ready != '0 ||
+          sr_rsp_ready != '0 || sr_rdat_ready != '0) begin
+        fail("ready in reset");
+      end
+      return;
+    end
+
+    // link into in_trk
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      count = taken_lanes(4'(it_req_valid[stream]), 4'(it_req_ready[stream]), RxLanes);
+      repeat (count) void'(q_req[stream].pop_front());
+      count = taken_lanes(4'(it_snp_valid[stream]), 4'(it_snp_ready[stream]), RxLanes);
+      for (int lane = 0; lane < count; lane++) begin
+        txn_msg_t msg;
+        int       sid;
+        msg = q_snp[stream].pop_front();
+        sid = msg.body.id_a;
+        if (psnp.exists(
+                sid
+            ) && psnp[sid].cache_hold && psnp[sid].snooped && psnp[sid].gen == msg.body.gen &&
+                psnp[sid].epochs.size() > 1) begin
+          psnp[sid].cache_hold = 0;
+          foreach (cache_sid[tag]) begin
+            if (cache_sid[tag] == sid) cache_due[tag] = cycle + $urandom_range(1, 20);
+          end
+        end
+      end
+      count = taken_lanes(4'(it_rsp_valid[stream]), 4'(it_rsp_ready[stream]), RxLanes);
+      repeat (count) ack_taken(q_ack[stream].pop_front());
+      if (it_wdat_valid[stream] && it_wdat_ready[stream]) void'(q_wdat[stream].pop_front());
+    end
+
+    // die into in_trk
+    count = taken_lanes(4'(it_die_rsp_valid), 4'(it_die_rsp_ready), RspLanes);
+    repeat (count) void'(q_die_rsp.pop_front());
+    count = taken_lanes(4'(it_die_dat_valid), 4'(it_die_dat_ready), DatLanes);
+    repeat (count) void'(q_die_dat.pop_front());
+
+    // in_trk to the peer
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      if (it_pack_rsp_ready[stream]) begin
+        for (int lane = 0; lane < TxLanes; lane++) begin
+          if (it_pack_rsp_valid[stream][lane]) begin
+            if (lost_mode && !lost_grace) fail("link message from in_trk during cleanup");
+            else if (lost_mode) begin
+              // taken in the cycle of the loss, dropped with the link
+            end else peer_takes(it_pack_rsp[stream][lane], '0, stream);
+          end
+        end
+      end
+      if (it_pack_rdat_ready[stream]) begin
+        for (int lane = 0; lane < TxLanes; lane++) begin
+          if (it_pack_rdat_valid[stream][lane]) begin
+            if (lost_mode && !lost_grace) fail("link data from in_trk during cleanup");
+            else if (lost_mode) begin
+              // taken in the cycle of the loss, dropped with the link
+            end else
+              peer_takes(it_pack_rdat[stream][lane].msg, it_pack_rdat[stream][lane].data, stream);
+          end
+        end
+      end
+    end
+
+    // in_trk to the die
+    count = taken_lanes(4'(it_b2d_req_valid), 4'(it_b2d_req_ready), ReqLanes);
+    for (int lane = 0; lane < count; lane++) home_takes(it_b2d_req[lane]);
+    count = taken_lanes(4'(it_b2d_snp_valid), 4'(it_b2d_snp_ready), SnpLanes);
+    for (int lane = 0; lane < count; lane++) begin
+      cache_takes(it_b2d_snp[lane]);
+    end
+    count = taken_lanes(4'(it_b2d_rsp_valid), 4'(it_b2d_rsp_ready), RspLanes);
+    for (int lane = 0; lane < count; lane++) begin
+      fab_msg_t msg;
+      msg = it_b2d_rsp[lane];
+      if (msg.op != FOP_COMP_ACK || !owed_h.exists(msg.tag)) begin
+        fail($sformatf("COMP_ACK for home tag %0d that is not owed", msg.tag));
+      end else begin
+        if (msg.addr != owed_addr[msg.tag]) fail("COMP_ACK with the wrong line");
+        if (!released_h.exists(msg.tag) && !lost_mode) begin
+          fail($sformatf("COMP_ACK for home tag %0d before the peer acknowledged it", msg.tag));
+        end
+        owed_h.delete(msg.tag);
+        owed_addr.delete(msg.tag);
+        released_h.delete(msg.tag);
+      end
+    end
+    count = taken_lanes(4'(it_b2d_dat_valid), 4'(it_b2d_dat_ready), DatLanes);
+    for (int lane = 0; lane < count; lane++) begin
+      fab_dat_t dat;
+      int       j;
+      dat = it_b2d_dat[lane];
+      if (dat.hdr.op != FOP_WB_DATA || !home_wb.exists(dat.hdr.tag)) begin
+        fail($sformatf("WB_DATA to home tag %0d that granted nothing", dat.hdr.tag));
+      end else begin
+        j = home_wb[dat.hdr.tag];
+        home_wb.delete(dat.hdr.tag);
+        if (!home_req.exists(j)) begin
+          fail("WB_DATA for a closed request");
+        end else if (dat.data != preq[home_req[j]].wdata ||
+                     dat.hdr.state != preq[home_req[j]].wstate ||
+                     dat.hdr.addr != preq[home_req[j]].addr) begin
+          fail($sformatf("WB_DATA for die tag %0d does not match the peer line", j));
+        end
+        sched_comp.push_back(cycle + $urandom_range(1, 30));
+        sched_comp_tag.push_back(j);
+      end
+    end
+
+    // snp_retry
+    count = taken_lanes(4'(sr_snp_valid), 4'(sr_snp_ready), SnpLanes);
+    repeat (count) void'(q_home_snp.pop_front());
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      if (sr_pack_snp_ready[stream]) begin
+        for (int lane = 0; lane < TxLanes; lane++) begin
+          if (sr_pack_snp_valid[stream][lane]) begin
+            if (lost_mode && !lost_grace) fail("snoop to the peer during cleanup");
+            else if (lost_mode) begin
+              // taken in the cycle of the loss, dropped with the link
+            end else peer_takes_snoop(sr_pack_snp[stream][lane], stream);
+          end
+        end
+      end
+      if (sr_pack_rsp_ready[stream]) begin
+        for (int lane = 0; lane < TxLanes; lane++) begin
+          if (sr_pack_rsp_valid[stream][lane]) begin
+            txn_msg_t msg;
+            msg = sr_pack_rsp[stream][lane];
+            snp_acks++;
+            if (msg.mtype != MSG_SNP_ACK || !data_episodes.exists(
+                    {int'(msg.body.id_a), msg.body.gen}
+                ) || data_episodes[{int'(msg.body.id_a), msg.body.gen}] == 0) begin
+              fail($sformatf("SNP_ACK for ID %0d without a data answer", msg.body.id_a));
+            end else begin
+              data_episodes[{int'(msg.body.id_a), msg.body.gen}]--;
+            end
+          end
+        end
+      end
+      count = taken_lanes(4'(sr_rsp_valid[stream]), 4'(sr_rsp_ready[stream]), RxLanes);
+      repeat (count) begin
+        void'(q_ans_rsp[stream].pop_front());
+        answers_taken++;
+      end
+      if (sr_rdat_valid[stream] && sr_rdat_ready[stream]) begin
+        void'(q_ans_dat[stream].pop_front());
+        answers_taken++;
+      end
+    end
+    count = taken_lanes(4'(sr_b2d_rsp_valid), 4'(sr_b2d_rsp_ready), RspLanes);
+    for (int lane = 0; lane < count; lane++) home_snoop_done(sr_b2d_rsp[lane], '0, 0);
+    count = taken_lanes(4'(sr_b2d_dat_valid), 4'(sr_b2d_dat_ready), DatLanes);
+    for (int lane = 0; lane < count; lane++) begin
+      home_snoop_done(sr_b2d_dat[lane].hdr, sr_b2d_dat[lane].data, 1);
+    end
+    for (int plane = 0; plane < NumPlanes; plane++) begin
+      stale_counted += sr_stale_count[plane];
+      retry_counted += sr_retry_count[plane];
+    end
+
+    if (u_snp_retry.late != '0) late_seen++;
+
+    // errors
+    if (it_err_dup) begin
+      dup_seen++;
+      dup_info = it_err_dup_info;
+    end
+    if (it_err_unknown) begin
+      unknown_seen++;
+      $display("note %0d: unknown ID flagged, type %0d, context %h", cycle,
+               it_err_unknown_info.mtype, it_err_unknown_info.ctx);
+    end
+
+    // the expiry race
+    if (race_mode && race_sid >= 0) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (u_snp_retry.due_q[bank] && {u_snp_retry.due_row_q, 1'(bank)} == SnpIdW'(race_sid) &&
+            u_snp_retry.ans_accept != '0 && !u_snp_retry.fire[bank]) begin
+          race_hit = 1;
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus after each edge
+  // ===========================================================================
+
+  function automatic logic [3:0] prefix_ready(int lanes, int unsigned pct);
+    logic [3:0] ready;
+    ready = '0;
+    for (int lane = 0; lane < lanes; lane++) begin
+      ready[lane] = chance(pct) && (lane == 0 || ready[lane-1]);
+    end
+    return ready;
+  endfunction
+
+  task automatic run_schedules();
+    int index;
+    index = 0;
+    while (index < sched_ack.size()) begin
+      if (sched_ack[index] <= cycle && !hold_acks) begin
+        q_ack[^sched_ack_msg[index].body.addr].push_back(sched_ack_msg[index]);
+        sched_ack.delete(index);
+        sched_ack_msg.delete(index);
+      end else index++;
+    end
+    index = 0;
+    while (index < sched_wb.size()) begin
+      if (sched_wb[index] <= cycle) begin
+        int id;
+        id = addr_req[sched_wb_msg[index].msg.body.addr];
+        preq[id].phase = R_DATA;
+        q_wdat[^sched_wb_msg[index].msg.body.addr].push_back(sched_wb_msg[index]);
+        sched_wb.delete(index);
+        sched_wb_msg.delete(index);
+      end else index++;
+    end
+    index = 0;
+    while (index < sched_comp.size()) begin
+      if (sched_comp[index] <= cycle) begin
+        int j;
+        j = sched_comp_tag[index];
+        q_die_rsp.push_back(die_msg(FOP_COMP, j, 0, ST_I, preq[home_req[j]].addr));
+        home_close(j);
+        sched_comp.delete(index);
+        sched_comp_tag.delete(index);
+      end else index++;
+    end
+    begin
+      int due[$];
+      foreach (home_due[j]) begin
+        if (home_due[j] >= 0 && home_due[j] <= cycle) due.push_back(j);
+      end
+      foreach (due[index]) begin
+        home_due[due[index]] = -2;
+        home_answer(due[index]);
+      end
+    end
+    begin
+      int due[$];
+      foreach (cache_due[tag]) begin
+        if (cache_due[tag] >= 0 && cache_due[tag] <= cycle) due.push_back(tag);
+      end
+      foreach (due[index]) begin
+        cache_answer(due[index]);
+        cache_due.delete(due[index]);
+        cache_sid.delete(due[index]);
+      end
+    end
+    index = 0;
+    while (index < pending.size()) begin
+      if (pending[index].due <= cycle) begin
+        if (pending[index].with_data) begin
+          txn_dat_t dat;
+          dat.msg  = pending[index].msg;
+          dat.data = pending[index].data;
+          q_ans_dat[pending[index].stream].push_back(dat);
+        end else begin
+          q_ans_rsp[pending[index].stream].push_back(pending[index].msg);
+        end
+        answers_sent++;
+        pending.delete(index);
+      end else index++;
+    end
+  endtask
+
+  task automatic generate_traffic();
+    if (chance(pct_req)) issue_request();
+    if (chance(pct_snp) && sid_pool.size() > 0) begin
+      int sid;
+      sid = sid_pool.pop_front();
+      issue_peer_snoop(sid, $urandom_range(1));
+    end
+    if (chance(pct_home) && hsnp.size() < 2 * SnpIds) issue_home_snoop();
+
+    // retained answers: retries, acknowledgements and early reuse
+    if (retained_auto && chance(20)) begin
+      foreach (psnp[sid]) begin
+        if (psnp[sid].phase == S_RETAINED && !psnp[sid].ack_sent && chance(5)) begin
+          if (psnp[sid].retained_retries == 0 && !hold_acks) begin
+            peer_snoop_ack(sid);
+            if (chance(20)) begin
+              issue_peer_snoop(sid, !psnp[sid].stream, 1);
+              dr2_cases++;
+            end
+          end else if (psnp[sid].retained_retries < 2 && chance(30)) begin
+            peer_snoop_retry(sid);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic drive();
+    it_req_valid = '0;
+    it_snp_valid = '0;
+    it_rsp_valid = '0;
+    it_wdat_valid = '0;
+    sr_rsp_valid = '0;
+    sr_rdat_valid = '0;
+    it_die_rsp_valid = '0;
+    it_die_dat_valid = '0;
+    sr_snp_valid = '0;
+    if (!rst_n) return;
+
+    run_schedules();
+    generate_traffic();
+
+    // the expiry race: answer in the cycle the retry is due
+    if (race_mode && race_sid >= 0) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        // answers are checked one cycle after they are taken
+        if (u_snp_retry.due[bank] && {u_snp_retry.sweep_row_q, 1'(bank)} == SnpIdW'(race_sid)) begin
+          $display("note %0d: retry of ID %0d due, answer offered", cycle, race_sid);
+          for (int index = 0; index < pending.size(); index++) begin
+            if (pending[index].msg.body.id_a == msg_id_t'(race_sid)) begin
+              if (pending[index].with_data) begin
+                txn_dat_t dat;
+                dat.msg  = pending[index].msg;
+                dat.data = pending[index].data;
+                q_ans_dat[pending[index].stream].push_front(dat);
+              end else begin
+                q_ans_rsp[pending[index].stream].push_front(pending[index].msg);
+              end
+              answers_sent++;
+              pending.delete(index);
+              break;
+            end
+          end
+        end
+      end
+    end
+
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      for (int lane = 0; lane < RxLanes; lane++) begin
+        it_req_valid[stream][lane] = lane < q_req[stream].size();
+        it_req[stream][lane]       = it_req_valid[stream][lane] ? q_req[stream][lane] : '0;
+        it_snp_valid[stream][lane] = lane < q_snp[stream].size();
+        it_snp[stream][lane]       = it_snp_valid[stream][lane] ? q_snp[stream][lane] : '0;
+        it_rsp_valid[stream][lane] = lane < q_ack[stream].size();
+        it_rsp[stream][lane]       = it_rsp_valid[stream][lane] ? q_ack[stream][lane] : '0;
+        sr_rsp_valid[stream][lane] = lane < q_ans_rsp[stream].size();
+        sr_rsp[stream][lane]       = sr_rsp_valid[stream][lane] ? q_ans_rsp[stream][lane] : '0;
+      end
+      it_wdat_valid[stream]      = q_wdat[stream].size() > 0;
+      it_wdat[stream]            = it_wdat_valid[stream] ? q_wdat[stream][0] : '0;
+      sr_rdat_valid[stream]      = q_ans_dat[stream].size() > 0;
+      sr_rdat[stream]            = sr_rdat_valid[stream] ? q_ans_dat[stream][0] : '0;
+      it_pack_rsp_ready[stream]  = chance(pct_ready);
+      it_pack_rdat_ready[stream] = chance(pct_ready);
+      sr_pack_snp_ready[stream]  = snp_ready_all || chance(pct_snp_ready);
+      sr_pack_rsp_ready[stream]  = chance(pct_ready);
+    end
+
+    // fab_port offers a lane only when every older one is taken
+    for (int lane = 0; lane < RspLanes; lane++) begin
+      it_die_rsp_valid[lane] = lane < q_die_rsp.size() &&
+                               (lane == 0 || (it_die_rsp_valid[lane-1] && it_die_rsp_ready[lane-1]));
+      it_die_rsp[lane] = it_die_rsp_valid[lane] ? q_die_rsp[lane] : '0;
+    end
+    for (int lane = 0; lane < DatLanes; lane++) begin
+      it_die_dat_valid[lane] = lane < q_die_dat.size() &&
+                               (lane == 0 || (it_die_dat_valid[lane-1] && it_die_dat_ready[lane-1]));
+      it_die_dat[lane] = it_die_dat_valid[lane] ? q_die_dat[lane] : '0;
+    end
+    for (int lane = 0; lane < SnpLanes; lane++) begin
+      sr_snp_valid[lane] = lane < q_home_snp.size() &&
+                           (lane == 0 || (sr_snp_valid[lane-1] && sr_snp_ready[lane-1]));
+      sr_snp[lane] = sr_snp_valid[lane] ? q_home_snp[lane] : '0;
+    end
+    it_b2d_req_ready = ReqLanes'(prefix_ready(ReqLanes, pct_ready));
+    it_b2d_snp_ready = SnpLanes'(prefix_ready(SnpLanes, pct_ready));
+    it_b2d_rsp_ready = RspLanes'(prefix_ready(RspLanes, pct_ready));
+    it_b2d_dat_ready = DatLanes'(prefix_ready(DatLanes, pct_ready));
+    sr_b2d_rsp_ready = RspLanes'(prefix_ready(RspLanes, pct_ready));
+    sr_b2d_dat_ready = DatLanes'(prefix_ready(DatLanes, pct_ready));
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    observe();
+    #1;
+    drive();
+    if (cycle > Watchdog) begin
+      $display("FAIL intrk: cycle watchdog in phase %s", phase);
+      $finish;
+    end
+  end
+
+  // ===========================================================================
+  // Same-ID collisions in the snoop table pipeline
+  // ===========================================================================
+
+  // A cache answer and a retry of its snoop are sent a few cycles apart, so
+  // that they meet in the table pipeline. Whatever their order there, the
+  // retry must be answered with its own epoch, and every answer must carry
+  // the cache's line.
+  line_addr_t hit_addr;
+  int         hit_snoops;
+  int         hit_tag;
+  bit         hit_data;
+  moesi_e     hit_state;
+  line_data_t hit_line;
+  epoch_t     hit_answers[$];
+  int         hit_cases;
+
+  task automatic hit_snooped(fab_msg_t msg);
+    if (msg.addr != hit_addr) begin
+      fail($sformatf("cache got a snoop for unknown line %h", msg.addr));
+      return;
+    end
+    hit_snoops++;
+    hit_tag = msg.tag;
+    // a snoop taken again after its answer is answered at once
+    if (hit_snoops > 1) hit_release();
+  endtask
+
+  task automatic hit_release();
+    fab_dat_t dat;
+    if (hit_data) begin
+      dat.hdr  = die_msg(FOP_SNP_DATA, hit_tag, 0, hit_state, hit_addr);
+      dat.data = hit_line;
+      q_die_dat.push_back(dat);
+    end else begin
+      q_die_rsp.push_back(die_msg(FOP_SNP_RSP, hit_tag, 0, hit_state, hit_addr));
+    end
+  endtask
+
+  task automatic hit_answer(txn_msg_t msg, line_data_t data);
+    if ((msg.mtype == MSG_SNP_DATA) != hit_data || msg.body.state != hit_state ||
+        (hit_data && data != hit_line)) begin
+      fail("answer in a collision does not match the cache answer");
+    end
+    hit_answers.push_back(msg.body.epoch);
+  endtask
+
+  task automatic hit_round(int sid, logic gen, int offset, bit data);
+    txn_msg_t msg;
+    epoch_t   first;
+    epoch_t   second;
+    int       start;
+    bit       seen;
+    hit_addr   = fresh_addr(0);
+    hit_snoops = 0;
+    hit_data   = data;
+    hit_state  = data ? ST_O : ST_S;
+    hit_line   = random_line();
+    hit_answers.delete();
+    first          = epoch_t'($urandom());
+    second         = first + 1'b1;
+    msg            = link_msg(MSG_SNP_SHARED, sid, 0, hit_addr);
+    msg.body.gen   = gen;
+    msg.body.epoch = first;
+    #2 q_snp[0].push_back(msg);
+    while (hit_snoops == 0) @(posedge clk);
+    // the answer in 10 cycles, the retry at 10 + offset
+    msg.body.epoch = second;
+    for (int step = -8; step <= 12; step++) begin
+      if (step == 0) #2 hit_release();
+      if (step == offset) #2 q_snp[0].push_back(msg);
+      @(posedge clk);
+    end
+    start = cycle;
+    while (cycle - start < 200) @(posedge clk);
+    seen = 0;
+    foreach (hit_answers[index]) begin
+      if (hit_answers[index] == second) seen = 1;
+      else if (hit_answers[index] != first) fail("answer in a collision with a foreign epoch");
+    end
+    if (!seen) fail($sformatf("retry %0d cycles after the cache answer was not answered", offset));
+    if (hit_answers.size() > 2 || hit_snoops > 2) fail("collision answered more than twice");
+    if (data) begin
+      msg          = link_msg(MSG_SNP_ACK, sid, 0, hit_addr);
+      msg.body.gen = gen;
+      #2 q_ack[0].push_back(msg);
+      repeat (40) @(posedge clk);
+    end
+    hit_cases++;
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  function automatic bit units_empty();
+    return u_in_trk.req_empty && u_in_trk.snp_empty && u_in_trk.ack_empty && keep_empty &&
+           sr_empty && !it_cleanup && !sr_cleanup && it_b2d_req_valid == '0 &&
+           it_b2d_snp_valid == '0 && it_b2d_rsp_valid == '0 && it_b2d_dat_valid == '0 &&
+           it_pack_rsp_valid == '0 && it_pack_rdat_valid == '0 && sr_b2d_rsp_valid == '0 &&
+           sr_b2d_dat_valid == '0 && sr_pack_snp_valid == '0 && sr_pack_rsp_valid == '0;
+  endfunction
+
+  function automatic bit bench_idle();
+    bit idle;
+    idle = preq.size() == 0 && owed_h.size() == 0 && hsnp.size() == 0 && pending.size() == 0 &&
+           sched_ack.size() == 0 && sched_wb.size() == 0 && sched_comp.size() == 0 &&
+           q_die_rsp.size() == 0 && q_die_dat.size() == 0 && q_home_snp.size() == 0;
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      idle &= q_req[stream].size() == 0 && q_snp[stream].size() == 0 &&
+              q_ack[stream].size() == 0 && q_wdat[stream].size() == 0 &&
+              q_ans_rsp[stream].size() == 0 && q_ans_dat[stream].size() == 0;
+    end
+    foreach (psnp[sid]) idle &= psnp[sid].phase == S_FREE;
+    return idle;
+  endfunction
+
+  task automatic traffic(int unsigned req, int unsigned snp, int unsigned home);
+    pct_req  = req;
+    pct_snp  = snp;
+    pct_home = home;
+  endtask
+
+  task automatic quiesce();
+    int start;
+    traffic(0, 0, 0);
+    hold_home = 0;
+    hold_acks = 0;
+    foreach (home_due[j]) if (home_due[j] == -1) home_due[j] = cycle + $urandom_range(1, 20);
+    start = cycle;
+    while (!(bench_idle() && units_empty())) begin
+      @(posedge clk);
+      // answers the peer ignored are retried by the timer, so a pending
+      // retained answer is the only thing the bench must close itself
+      #2;
+      foreach (psnp[sid]) begin
+        if (psnp[sid].phase == S_RETAINED && !psnp[sid].ack_sent &&
+            psnp[sid].retained_retries == 0) begin
+          peer_snoop_ack(sid);
+        end
+      end
+      if (cycle - start > DrainLimit) begin
+        $display("FAIL intrk: no quiescence in phase %s (requests %0d, owed %0d, home snoops %0d)",
+                 phase, preq.size(), owed_h.size(), hsnp.size());
+        $finish;
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (stale_counted != answers_taken - home_done) begin
+      fail($sformatf(
+           "stale answers counted %0d, expected %0d", stale_counted, answers_taken - home_done));
+    end
+    if (snp_acks != data_accepted) begin
+      fail($sformatf("%0d SNP_ACK sent for %0d data answers", snp_acks, data_accepted));
+    end
+    if (retry_counted != retries_seen) begin
+      fail($sformatf("%0d retries counted, %0d seen", retry_counted, retries_seen));
+    end
+    if (dup_seen != dup_expected || unknown_seen != unknown_expected) begin
+      fail($sformatf(
+           "errors seen: duplicate %0d of %0d, unknown ID %0d of %0d",
+           dup_seen,
+           dup_expected,
+           unknown_seen,
+           unknown_expected
+           ));
+    end
+    if (it_old_count != '0 || sr_old_count != '0) fail("old entries counted while empty");
+    $display(
+        "phase %s done at cycle %0d: requests %0d, peer snoop answers %0d, home snoops %0d, retries %0d, stale %0d",
+        phase, cycle, completed, snp_answers, home_done, retries_seen, stale_counted);
+  endtask
+
+  task automatic forget_peer();
+    it_req_valid  = '0;
+    it_snp_valid  = '0;
+    it_rsp_valid  = '0;
+    it_wdat_valid = '0;
+    sr_rsp_valid  = '0;
+    sr_rdat_valid = '0;
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      q_req[stream].delete();
+      q_snp[stream].delete();
+      q_ack[stream].delete();
+      q_wdat[stream].delete();
+      q_ans_rsp[stream].delete();
+      q_ans_dat[stream].delete();
+    end
+    pending.delete();
+    sched_ack.delete();
+    sched_ack_msg.delete();
+    sched_wb.delete();
+    sched_wb_msg.delete();
+    sched_sack.delete();
+    sched_sack_msg.delete();
+    ack_h.delete();
+    released_h.delete();
+  endtask
+
+  task automatic reset_counts();
+    answers_taken = 0;
+    home_done     = 0;
+    stale_counted = 0;
+    snp_acks      = 0;
+    data_accepted = 0;
+    retry_counted = 0;
+    retries_seen  = 0;
+  endtask
+
+  task automatic refill_pools();
+    preq.delete();
+    addr_req.delete();
+    home_req.delete();
+    home_due.delete();
+    home_wb.delete();
+    psnp.delete();
+    sid_gen.delete();
+    addr_sid.delete();
+    cache_due.delete();
+    cache_sid.delete();
+    rsnp.delete();
+    id_pool.delete();
+    sid_pool.delete();
+    for (int id = 0; id < OutTrkEntries; id++) id_pool.push_back(id);
+    for (int sid = 0; sid < SnpIds; sid++) sid_pool.push_back(sid);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      if ((cycle % 500) == 0) epoch = epoch + 1'b1;
+    end
+  endtask
+
+  initial begin
+    int sid;
+    int hs;
+    int id;
+    line_addr_t old_addr;
+    logic old_gen;
+    int old_stream;
+
+    phase = "reset";
+    // reset is released high first, so its fall resets every flop at once
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    drive();
+    it_pack_rsp_ready = '0;
+    it_pack_rdat_ready = '0;
+    sr_pack_snp_ready = '0;
+    sr_pack_rsp_ready = '0;
+    it_b2d_req_ready = '0;
+    it_b2d_snp_ready = '0;
+    it_b2d_rsp_ready = '0;
+    it_b2d_dat_ready = '0;
+    sr_b2d_rsp_ready = '0;
+    sr_b2d_dat_ready = '0;
+    it_req = '0;
+    it_snp = '0;
+    it_rsp = '0;
+    it_wdat = '0;
+    sr_rsp = '0;
+    sr_rdat = '0;
+    it_die_rsp = '0;
+    it_die_dat = '0;
+    sr_snp = '0;
+    peer_lost = 1'b0;
+    reject = 1'b0;
+    epoch = '0;
+    pct_ready = 80;
+    pct_drop = 20;
+    snp_ready_all = 1;
+    retained_auto = 1;
+    traffic(0, 0, 0);
+    refill_pools();
+    reset_counts();
+    repeat (5) @(posedge clk);
+    #3 rst_n = 1'b1;
+
+    // -------------------------------------------------------------------------
+    phase = "random";
+    traffic(30, 12, 12);
+    run(6000);
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    phase = "duplicate";
+    hold_home = 1;
+    id = id_pool[0];
+    issue_request(0);
+    while (!preq[id].j >= 0 && preq[id].j < 0) @(posedge clk);
+    #2;
+    begin
+      txn_msg_t msg;
+      msg = link_msg(preq[id].mtype, id, 0, preq[id].addr);
+      msg.body.epoch = epoch + 1'b1;
+      q_req[^preq[id].addr].push_back(msg);
+      dup_expected++;
+    end
+    repeat (40) @(posedge clk);
+    if (dup_seen != dup_expected) fail("duplicate request not flagged");
+    if (dup_info.ctx[9:0] != 10'(id)) fail("duplicate context holds the wrong ID");
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    phase = "dr2";
+    force_data = 1;
+    retained_auto = 0;
+    for (int round = 0; round < 8; round++) begin
+      sid = sid_pool.pop_front();
+      hold_for_retry = 1;
+      #2 issue_peer_snoop(sid, round % 2);
+      hold_for_retry = 0;
+      while (psnp[sid].phase != S_RETAINED) @(posedge clk);
+      // a stale acknowledgement leaves the line retained
+      #2 peer_snoop_ack(sid, 1);
+      unknown_expected++;
+      repeat (20) @(posedge clk);
+      #2 peer_snoop_retry(sid);
+      while (psnp[sid].retained_retries != 0) @(posedge clk);
+      // the ID is reused on the other stream while its SNP_ACK is held up
+      old_addr   = psnp[sid].addr;
+      old_gen    = psnp[sid].gen;
+      old_stream = psnp[sid].stream;
+      #2 issue_peer_snoop(sid, !old_stream, 1);
+      repeat (60) @(posedge clk);
+      if (psnp[sid].snooped) fail("reused snoop ID went to the caches before its SNP_ACK");
+      begin
+        txn_msg_t msg;
+        msg          = link_msg(MSG_SNP_ACK, sid, 0, old_addr);
+        msg.body.gen = old_gen;
+        #2 q_ack[old_stream].push_back(msg);
+      end
+      while (psnp[sid].phase != S_RETAINED) @(posedge clk);
+      #2 peer_snoop_ack(sid);
+      dr2_cases++;
+      repeat (20) @(posedge clk);
+    end
+    force_data = 0;
+    retained_auto = 1;
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    phase = "race";
+    race_mode = 1;
+    race_sid = -1;
+    race_hit = 0;
+    #2 issue_home_snoop();
+    hs = hs_next;
+    while (hsnp[hs].sid < 0) @(posedge clk);
+    race_sid = hsnp[hs].sid;
+    #2 schedule_answer(race_sid, 1000000);
+    while (hsnp.exists(
+        hs
+    )) begin
+      @(posedge clk);
+      if (cycle > Watchdog - 10) break;
+    end
+    repeat (3 * SnpTimeout) @(posedge clk);
+    if (!race_hit) fail("the answer did not meet the expiry cycle");
+    race_mode = 0;
+    race_sid  = -1;
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    phase = "collision";
+    hit_mode = 1;
+    begin
+      int   sid;
+      logic gen;
+      sid = sid_pool.pop_front();
+      gen = 1'b0;
+      for (int offset = -8; offset <= 10; offset++) begin
+        for (int data = 0; data < 2; data++) begin
+          hit_round(sid, gen, offset, data[0]);
+          gen = !gen;
+        end
+      end
+      sid_pool.push_back(sid);
+      sid_gen.delete(sid);
+    end
+    hit_mode = 0;
+    quiesce();
+
+    phase = "backpressure";
+    pct_ready = 35;
+    snp_ready_all = 0;
+    pct_snp_ready = 10;
+    traffic(40, 15, 15);
+    run(5000);
+    quiesce();
+    if (late_seen == 0) fail("no retry waited for a full snoop queue");
+    pct_ready = 80;
+    snp_ready_all = 1;
+
+    // -------------------------------------------------------------------------
+    phase = "full";
+    hold_home = 1;
+    for (int count = 0; count < InReqEntries + 16; count++) begin
+      #2 issue_request(0);
+      @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+    if (home_req.size() != InReqEntries) begin
+      fail($sformatf(
+           "%0d requests at the homes with %0d request entries", home_req.size(), InReqEntries));
+    end
+    // beyond the section, only the input queues and the lookup register of
+    // in_trk may hold requests
+    if (16 - (q_req[0].size() + q_req[1].size()) > 2 * u_in_trk.LinkInDepth + RxLanes) begin
+      fail("requests beyond the full section taken");
+    end
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    phase = "peer lost";
+    traffic(30, 12, 12);
+    hold_acks = 1;
+    run(1500);
+    hold_acks = 0;
+    run(300);
+    #2;
+    peer_lost     = 1'b1;
+    reject        = 1'b1;
+    lost_mode     = 1;
+    err_allowed   = 1;
+    retained_auto = 0;
+    forget_peer();
+    traffic(0, 0, 10);
+    lost_grace = 1;
+    @(posedge clk);
+    #2 peer_lost = 1'b0;
+    @(posedge clk);
+    #2 lost_grace = 0;
+    foreach (home_due[j]) if (home_due[j] == -1) home_due[j] = cycle + 1;
+    foreach (cache_due[tag]) if (cache_due[tag] == -1) cache_due[tag] = cycle + 1;
+    while (it_cleanup || sr_cleanup) @(posedge clk);
+    traffic(0, 0, 0);
+    repeat (400) @(posedge clk);
+    if (owed_h.size() != 0)
+      fail($sformatf("%0d COMP_ACK still owed after the cleanup", owed_h.size()));
+    if (hsnp.size() != 0) fail($sformatf("%0d home snoops open after the cleanup", hsnp.size()));
+    if (!units_empty()) fail("entries left after the cleanup");
+    #2;
+    reject      = 1'b0;
+    lost_mode   = 0;
+    err_allowed = 0;
+    refill_pools();
+    reset_counts();
+    retained_auto = 1;
+    phase = "after loss";
+    traffic(30, 12, 12);
+    run(3000);
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    phase = "reset";
+    traffic(30, 12, 12);
+    run(1500);
+    #2 rst_n = 1'b0;
+    forget_peer();
+    refill_pools();
+    reset_counts();
+    owed_h.delete();
+    owed_addr.delete();
+    hsnp.delete();
+    addr_hs.delete();
+    q_die_rsp.delete();
+    q_die_dat.delete();
+    q_home_snp.delete();
+    sched_comp.delete();
+    sched_comp_tag.delete();
+    traffic(0, 0, 0);
+    repeat (4) @(posedge clk);
+    #2 rst_n = 1'b1;
+    phase = "after reset";
+    traffic(30, 12, 12);
+    run(3000);
+    quiesce();
+
+    if (timeout_checks == 0) fail("no retry timing was checked");
+    if (dr2_cases == 0) fail("no snoop ID was reused before its SNP_ACK");
+    $display(
+        "requests %0d, peer snoop answers %0d, reused IDs %0d, timer checks %0d, late retries %0d",
+        completed, snp_answers, dr2_cases, timeout_checks, late_seen);
+    if (errors == 0) $display("PASS intrk");
+    else $display("FAIL intrk: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

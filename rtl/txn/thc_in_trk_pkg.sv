@@ -1,0 +1,156 @@
+// =============================================================================
+// thc_in_trk_pkg.sv : in_trk and snp_retry sizes and records
+// =============================================================================
+
+package thc_in_trk_pkg;
+
+  import thc_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Tables that take two allocations a cycle are split into an even and an
+  // odd bank. Allocation lane 0 takes the even bank and lane 1 the odd bank.
+  localparam int unsigned NumBanks = 2;
+
+  localparam int unsigned ReqRows = InReqEntries / NumBanks;
+  localparam int unsigned ReqRowW = $clog2(ReqRows);
+  localparam int unsigned ReqIdxW = ReqRowW + 1;
+  localparam int unsigned ReqRamDepth = 2 ** ReqRowW;
+
+  localparam int unsigned AckRows = AckEntries / NumBanks;
+  localparam int unsigned AckRowW = $clog2(AckRows);
+
+  localparam int unsigned WrBufW = $clog2(WrBufLines);
+
+  localparam int unsigned SnpEntRows = SnpEntries / NumBanks;
+  localparam int unsigned SnpEntW = $clog2(SnpEntries);
+  localparam int unsigned KeepRows = RetainLines / NumBanks;
+  localparam int unsigned KeepW = $clog2(RetainLines);
+
+  localparam int unsigned SnpIdRows = SnpIds / NumBanks;
+  localparam int unsigned SnpRowW = $clog2(SnpIdRows);
+
+  localparam int unsigned IdCntW = $clog2(SnpIds + 1);
+
+  // snoop timer, wide enough that an unchecked entry cannot wrap
+  localparam int unsigned TimeoutW = 20;
+  localparam int unsigned StampW = TimeoutW + 1;
+
+  // ===========================================================================
+  // Queues in flops
+  // ===========================================================================
+
+  localparam int unsigned DieRspInDepth = 8;
+  localparam int unsigned DieDatInDepth = 4;
+  localparam int unsigned DieSnpInDepth = 4;
+  localparam int unsigned SnpInDepth = 4;  // cache answers and SNP_ACK at the snoop table
+  localparam int unsigned SnpInCntW = $clog2(SnpInDepth + 1);
+
+  localparam int unsigned DieReqOutDepth = 8;
+  localparam int unsigned DieSnpOutDepth = 8;
+  localparam int unsigned DieRspOutDepth = 16;
+  localparam int unsigned DieDatOutDepth = 4;
+  localparam int unsigned LinkMsgOutDepth = 16;
+  localparam int unsigned LinkDatOutDepth = 8;
+
+  // ===========================================================================
+  // Request entries
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    REQ_FREE    = 3'd0,
+    REQ_READ    = 3'd1,  // RD_SHARED or RD_UNIQUE at the home
+    REQ_UPGRADE = 3'd2,  // UPGRADE at the home
+    REQ_WB_WAIT = 3'd3,  // WB_GRANT sent to the peer, waits for WB_DATA
+    REQ_WB_HOME = 3'd4,  // WB sent to the home, waits for WB_GRANT or COMP
+    REQ_WB_SENT = 3'd5   // WB_DATA sent to the home, waits for COMP
+  } req_state_e;
+
+  // written at allocation, read by the die answer
+  typedef struct packed {
+    msg_id_t           requester;
+    logic [AckIdW-1:0] ack;
+  } req_info_t;
+
+  // a granted writeback line, held until the home takes it
+  typedef struct packed {
+    moesi_e     state;
+    line_addr_t addr;
+    line_data_t data;
+  } wb_line_t;
+
+  // ===========================================================================
+  // Acknowledgement table
+  // ===========================================================================
+
+  // home tag and line of a completion awaiting COMP_ACK
+  typedef struct packed {
+    line_addr_t addr;
+    fab_tag_t   tag;
+  } ack_rec_t;
+
+  typedef enum logic [1:0] {
+    ACK_FREE     = 2'd0,
+    ACK_RESERVED = 2'd1,  // held by an open read
+    ACK_OWED     = 2'd2   // completion sent, waits for COMP_ACK
+  } ack_state_e;
+
+  // ===========================================================================
+  // Snoop table and retained lines
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    SID_FREE     = 2'd0,
+    SID_ACTIVE   = 2'd1,  // snoop entry n at the caches
+    SID_RETAINED = 2'd2   // data answer kept in line r until SNP_ACK
+  } sid_state_e;
+
+  typedef enum logic [1:0] {
+    SNE_FREE   = 2'd0,
+    SNE_ACTIVE = 2'd1,
+    SNE_ORPHAN = 2'd2   // peer lost, the cache answer is dropped
+  } sne_state_e;
+
+  typedef struct packed {
+    sne_state_e        state;
+    logic [SnpIdW-1:0] sid;
+    logic              stream;
+    epoch_t            epoch;
+    logic [KeepW-1:0]  line;
+  } sne_t;
+
+  typedef struct packed {
+    moesi_e     state;
+    line_addr_t addr;
+    line_data_t data;
+  } keep_line_t;
+
+  // ===========================================================================
+  // snp_retry entries
+  // ===========================================================================
+
+  // read by the retry sweep
+  typedef struct packed {
+    logic [StampW-1:0] stamp;
+    line_addr_t        addr;
+    logic              inv;
+    logic              stream;
+  } sweep_rec_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic fab_op_e fab_op_of(msg_type_e mtype);
+    unique case (mtype)
+      MSG_RD_SHARED: return FOP_RD_SHARED;
+      MSG_RD_UNIQUE: return FOP_RD_UNIQUE;
+      MSG_UPGRADE:   return FOP_UPGRADE;
+      MSG_SNP_INV:   return FOP_SNP_INV;
+      default:       return FOP_SNP_SHARED;
+    endcase
+  endfunction
+
+endpackage
