@@ -1,3 +1,4 @@
 -f ${THC_ROOT}/rtl/common/common.f
+-f ${THC_ROOT}/rtl/txn/thc_txn_pkg.f
 -f ${THC_ROOT}/rtl/txn/thc_pack.f
 ${THC_ROOT}/dv/pack/tb_pack.sv

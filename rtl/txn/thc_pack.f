@@ -1,4 +1,3 @@
-${THC_ROOT}/rtl/txn/thc_txn_pkg.sv
 ${THC_ROOT}/rtl/txn/thc_pack_queue.sv
 ${THC_ROOT}/rtl/txn/thc_pack_stream.sv
 ${THC_ROOT}/rtl/txn/thc_pack_flit.sv

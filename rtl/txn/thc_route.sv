@@ -40,7 +40,7 @@ module thc_route
     input  logic        [  NumPlanes-1:0] tunnel_done_i,
     // recovery
     input  logic                          old_open_i,
-    input  logic        [           15:0] cfg_recovery_tmo_i,
+    input  logic        [           23:0] cfg_recovery_tmo_i,
     output logic                          recovery_done_o,
     output logic                          err_recovery_tmo_o
     /* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,1 @@
+${THC_ROOT}/rtl/txn/thc_txn_pkg.sv
