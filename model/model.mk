@@ -1,0 +1,25 @@
+# =============================================================================
+# model.mk : rumur protocol models
+# =============================================================================
+
+MODEL_OUT     := build/model
+MODEL_NAMES   := thc_msg thc_intrk_pipe
+MODEL_LIMIT   ?= 300
+RUMUR         ?= rumur
+MODEL_CC      ?= cc
+
+# generated C must not be built with -march=native
+MODEL_CFLAGS  := -O2 -mcx16
+
+MODELS += $(MODEL_NAMES:%=model-%)
+
+.PHONY: $(MODEL_NAMES:%=model-%)
+model-%: $(MODEL_OUT)/%.bin
+	sh model/run_model.sh $* $(MODEL_OUT) $(MODEL_LIMIT)
+
+$(MODEL_OUT)/%.c: model/%.m
+	@mkdir -p $(MODEL_OUT)
+	$(RUMUR) --pack-state off --output $@ $<
+
+$(MODEL_OUT)/%.bin: $(MODEL_OUT)/%.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
