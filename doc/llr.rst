@@ -63,6 +63,7 @@ tx_payload_o         out    payload_t     Flit with control field and CRC
 lc_tx_i              in     [5:0]         Lane code for the next transmitted flit
 rx_valid_i           in     logic         A decoded flit from thc_lane
 rx_payload_i         in     payload_t     Its payload after correction
+rx_corrected_i       in     logic         A single flipped bit of it was corrected
 rx_uncorrectable_i   in     logic         Its code check failed
 dlv_valid_o          out    logic         A flit is delivered, exactly once and in order
 dlv_slots_o          out    slots_t       Its slots
@@ -71,7 +72,10 @@ exp_seq_o            out    seq_t         Next expected sequence number
 lc_rx_valid_o        out    logic         ``lc_rx_o`` holds the code of a flit that passed
 lc_rx_o              out    [5:0]         Lane code of that flit
 up_i                 in     logic         Plane up from thc_train
+resume_i             in     logic         Both sides kept, taken when ``up_i`` rises
+peer_last_good_i     in     seq_t         Peer's last good sequence number of this plane
 link_down_o          out    logic         Pulse: the link went down
+down_cause_o         out    down_cause_e  Cause of the link-down, with ``link_down_o``
 retrain_o            out    logic         Pulse: retrain the plane
 last_good_o          out    seq_t         Last sequence number delivered in order
 cfg_ack_timeout_i    in     [15:0]        Ack timeout in cycles (default 512)
@@ -81,7 +85,7 @@ cnt_tx_flit_o        out    logic         Pulse: a new sequenced flit was taken
 cnt_rx_flit_o        out    logic         Pulse: a flit was delivered
 cnt_replay_o         out    logic         Pulse: a replay started
 cnt_nak_o            out    logic         Pulse: a NAK was sent
-cnt_corrected_o      out    logic         Tied low, see section 10
+cnt_corrected_o      out    logic         Pulse: a corrected flit passed its CRC
 idle_o               out    logic         No flit is unacknowledged
 ==================== ====== ============= ====================================================
 
@@ -121,12 +125,19 @@ data one cycle after the address).
 An idle flit has seqd clear, the next sequence number to be assigned in its
 seq field, and the LFSR fill of the interface specification in its slots.
 The fill is formed in stage 3, because a flit composed there may be the first
-one sent after ``up_i`` rises. The LFSR is held at 1 while ``up_i`` is low, so
-the first idle flit of a link carries 1, and it steps once per idle flit.
-Flits composed while ``up_i`` is low or in the cycle of its rising edge carry
-seq 0 and ack 0xFF, as on a link just started, and no NAK is sent before the
-link runs. After a link-down the unit keeps sending its last ack, because a
-cleared ack would acknowledge flits that were never delivered.
+one sent after ``up_i`` rises. The LFSR register holds the fill of the last
+idle flit sent, and the flit in the output register counts as soon as it
+leaves, so the LFSR steps once per idle flit sent and never for a flit
+composed while ``up_i`` is low.
+
+The flit composed while ``up_i`` is low is the first one of the next link,
+so it is composed for the start that ``resume_i`` announces. For a link that
+starts empty, it and the flit composed in the cycle of the rising edge carry
+seq 0 and ack 0xFF, and the first idle fill is the seed. For a resumed link
+they carry the kept ack and next sequence number, and the fill continues from
+the last idle flit sent. No NAK is sent before the link runs. After a
+link-down the unit keeps sending its last ack, because a cleared ack would
+acknowledge flits that were never delivered.
 
 4 CRC
 =====
@@ -166,7 +177,10 @@ the outputs. A flit on ``rx_valid_i`` in cycle t is delivered on
 aligned.
 
 A flit is good when ``rx_uncorrectable_i`` is low and its CRC matches. The
-receiver acts on each flit as listed in the table below.
+receiver acts on each flit as listed in the table below. A good flit that
+arrived with ``rx_corrected_i`` set also pulses ``cnt_corrected_o``, aligned
+with ``lc_rx_valid_o``. A flit that thc_lane corrected but that fails its CRC
+was miscorrected, so it is not counted.
 
 ================================= ==========================================
 Flit                              Action
@@ -220,30 +234,51 @@ that the receiver drops as unexpected, so only the ack timeout recovers it.
 7 Link state and link-down
 ==========================
 
-The core starts a link on the rising edge of ``up_i``. In that cycle it
-clears both directions: sequence numbers from 0, an empty window, ack 0xFF,
-the NAK armed, the LFSR at 1 and the counts at zero. From the next cycle it
-takes flits from pack and delivers. Flits that arrive before the edge or in
-its cycle are not delivered, so if the peer comes up first, a sequenced flit
-that it sends in that time is recovered only by its ack timeout. The
-conditions that end a link are listed below.
+The core starts a link on the rising edge of ``up_i`` and samples
+``resume_i`` in that cycle. The two kinds of start are listed below.
 
-================================================= =========== =============
-Condition                                         link_down_o retrain_o
-================================================= =========== =============
-A replay is due after cfg_replay_limit_i          pulse       pulse
+============ =================================================================
+resume_i     Link start
+============ =================================================================
+0            Both directions are cleared: sequence numbers from 0, an empty
+             window, ack 0xFF and the idle fill from the seed.
+1            Sequence numbers, the replay RAM, the receiver's expected and
+             last good sequence numbers and the LFSR are kept.
+             ``peer_last_good_i`` is taken as an ack if it lies in the
+             window, and a replay of the flits after it starts at once.
+============ =================================================================
+
+Both kinds arm the NAK, clear the NAK flag to send and clear the ack timer,
+the replay count and the undecodable run. The resume replay is not counted
+on ``cnt_replay_o``. ``resume_i`` must be stable from the cycle before the
+edge to the edge, because the flit composed before the edge depends on it.
+The peer sees this side's ``last_good_o`` in its training blocks, and the
+receiver neither delivers nor changes ``last_good_o`` while the plane is
+down, so the value the peer resumes from is the one the receiver expects.
+
+From the cycle after the edge the core takes flits from pack and delivers.
+Flits that arrive before the edge or in its cycle are not delivered. Training
+raises ``up_i`` before the peer's first flit can arrive, so these are only
+flits of a peer that disagrees. The conditions that end a link are listed
+below.
+
+================================================= =========== ========= ==================
+Condition                                         link_down_o retrain_o down_cause_o
+================================================= =========== ========= ==================
+A replay is due after cfg_replay_limit_i          pulse       pulse     DOWN_REPLAY
 consecutive replays without ack progress
-cfg_undec_limit_i consecutive received flits      pulse       pulse
+cfg_undec_limit_i consecutive received flits      pulse       pulse     DOWN_UNDECODABLE
 with ``rx_uncorrectable_i``
-``up_i`` falls                                    pulse       none
-================================================= =========== =============
+``up_i`` falls                                    pulse       none      DOWN_TRAINING
+================================================= =========== ========= ==================
 
 Ack progress between two replays clears the replay count. After a link-down
 the unit neither takes nor delivers flits, and it keeps sending idle flits
 while ``up_i`` stays high. It starts again only after ``up_i`` has fallen and
-risen, with an empty replay RAM. A limit of zero takes the link down at the
-first replay or the first undecodable flit. The pulses come two cycles after
-the receive or replay decision that caused them.
+risen, with the start that ``resume_i`` selects. When a fall of ``up_i`` and a
+limit meet in one cycle, the cause is DOWN_TRAINING. A limit of zero takes
+the link down at the first replay or the first undecodable flit. The pulses
+come two cycles after the receive or replay decision that caused them.
 
 8 Counts
 ========
@@ -257,7 +292,7 @@ cnt_tx_flit_o     A new sequenced flit is taken from pack (replays not counted)
 cnt_rx_flit_o     A flit is delivered
 cnt_replay_o      A replay starts
 cnt_nak_o         A NAK is sent
-cnt_corrected_o   Never, see section 10
+cnt_corrected_o   A good flit had a single flipped bit corrected
 ================= ============================================================
 
 9 Verification
@@ -276,7 +311,10 @@ the phases below.
    reset.
 4. An undecodable run, a run of replays that deliver nothing and a loss of
    ``up_i``, each followed by a new link.
-5. Random traffic with 3% of each error.
+5. A loss of ``up_i`` on both units with 2% of each error and ``resume_i``
+   set, so the link resumes with flits outstanding (a full window in seeds 2
+   and 3) and nothing may be lost or duplicated.
+6. Random traffic with 3% of each error.
 
 The checks are listed below.
 
@@ -289,6 +327,10 @@ The checks are listed below.
 * The receive side is predicted from zlib and the channel flags: a flit is
   delivered, and its lane code given, exactly when the specification says.
   No failed flit is delivered.
+* ``rx_corrected_i`` is set at random on 10% of the flits that are not
+  flagged uncorrectable, and ``cnt_corrected_o`` must pulse for exactly those
+  that pass CRC on a running link.
+* ``down_cause_o`` at each link-down of phase 4 against its cause.
 * The ack field of every flit against the last in-order sequence number of
   the cycle before, and that number against the deliveries. After each
   link-down, ``up_i`` stays high for 50 cycles before the link restarts.
@@ -297,6 +339,10 @@ The checks are listed below.
   for each cause, and the replay count at the limit.
 * The order checker of the proof runs as concurrent assertions, with the tag
   in the low 16 slot bits.
+
+Each unit takes ``peer_last_good_i`` from the other unit's ``last_good_o``.
+The link bench (``make test-link``, kill runs) resumes a link through
+training.
 
 The proof (``make formal-llr``, formal/llr) connects two thc_llr_core
 instances with SeqW 3, ReplayDepth 4, MaxOutstanding 4 and 3-bit slots over
@@ -308,7 +354,11 @@ flits are taken and not delivered. The CRC compare and the LFSR are cut
 points, so a good flit may also be rejected. The proof therefore assumes that
 every corrupted flit fails its code or CRC check, which the bench checks
 against zlib. It covers safety (nothing lost, duplicated or reordered among
-the flits delivered), not progress, and keeps ``up_i`` high after reset.
+the flits delivered), not progress. ``up_i`` of both cores can fall in any
+cycle and rise in the next. The first link starts empty, and every later link
+resumes, with each core's ``peer_last_good_i`` taken from the other core's
+``last_good_o``. A cover reaches a resume with a flit taken and not yet
+delivered, followed by its delivery.
 
 The results are listed in the table below.
 
@@ -316,29 +366,24 @@ The results are listed in the table below.
 Make target          Result                                 Conditions
 ==================== ====================================== ==================
 test-llr             Seeds 1, 2 and 3 pass                  Assertions on
-formal-llr           Proved (unbounded), both covers hit    abc pdr
-synth (thc_llr)      Slack +341 ps ideal clock, +259 ps     Slow corner,
+formal-llr           Proved (unbounded), all 3 covers hit   abc pdr
+synth (thc_llr)      Slack +198 ps ideal clock, +371 ps     Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
 The synthesis figure was measured with ``make synth SYN_TOP=thc_llr
 SYN_F="rtl/common/common.f rtl/link/thc_llr.f"``, with the replay RAM on four
-256 x 256 macros. The worst estimated path runs from the link state register
-to the expected sequence number of the receiver.
+256 x 256 macros. The worst path runs from ``up_i`` through the idle fill
+select and the CRC fold to the output register of the transmitter.
 
 10 Not built
 ============
 
 The items below are not built in this unit.
 
-* Resume from training. The interface specification lets a kept link resume
-  from the peer's last good sequence number instead of starting empty. The
-  unit has no port for it yet.
 * Failover handoff. After link-down the receiver must be frozen at its last
   good sequence number g (``last_good_o`` already holds it) and the
   transmitter must replay a range of its RAM, from the peer's g+1 to its last
   sequence number, as tunneled flits on the other plane. That needs a read
   port for a range, the last sequence number sent, and a hold of the RAM
   contents across the link restart.
-* Corrected-flip count. thc_lane sees corrections and thc_llr has no input
-  for them, so ``cnt_corrected_o`` is tied low.

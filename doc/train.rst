@@ -28,6 +28,16 @@ thc_train_tx        Block assembly and the transmit register
 thc_train_pkg       Block layout, timing constants, CRC-8, lane map rule
 =================== ==========================================================
 
+The unit has one parameter, listed in the table below.
+
+=========== ======= ==========================================================
+Parameter   Default Meaning
+=========== ======= ==========================================================
+TxLead      2       Cycles by which ``up_o`` rises ahead of the switch of the
+                    transmit mux to ``lane_tx_i``. It must equal the transmit
+                    latency of thc_lane, from ``tx_valid_i`` to ``lane_tx_o``.
+=========== ======= ==========================================================
+
 2 Ports
 =======
 
@@ -191,11 +201,20 @@ just before the exit.
    ``ready``, ``hold_i`` is low and the peer's ``kept`` equals
    ``state_kept_i``.
 3. A side that has sent ``ack_seen`` for 4 cycles, still meets rule 2 and sees
-   the peer's ``ack_seen`` sends one go block on every lane. From the next
-   cycle it sends ``lane_tx_i`` and ``up_o`` is set. The first cycle with
-   ``up_o`` set is flit 0 of that direction.
+   the peer's ``ack_seen`` sets ``up_o``. It sends ack blocks for TxLead - 1
+   more cycles, then one go block on every lane, and from the next cycle it
+   sends ``lane_tx_i``. The flit that the retry unit presents in the first
+   cycle of ``up_o`` leaves thc_lane in the cycle the mux switches, so it
+   follows the go block on the wire and is flit 0 of that direction.
 4. The receiver sees the go block on its used lanes in one aligned cycle. The
-   next cycle is flit 0, and ``lane_rx_valid_o`` is set from that cycle on.
+   next cycle is flit 0, and ``lane_rx_valid_o`` is set from that cycle on
+   while ``up_o`` is set.
+
+Once ``up_o`` is set the unit is committed. Only ``retrain_i`` or a low
+``enable_i`` stops it before the go block. The ``kept``, ``seqv``, ``lg0``
+and ``lg1`` fields hold their values from the cycle before ``up_o`` rises
+to the go block, so the go block carries the fields of the blocks before it
+even though the top level sets ``state_kept_i`` when ``up_o`` rises.
 
 Rule 3 makes every side send at least 4 acks before its go block. The peer
 then sees the ack well before the go block arrives, so it has gone up by the
@@ -224,7 +243,8 @@ and sends zero until it rises again.
 =========
 
 The transmit path has one register, so a word on ``lane_tx_i`` is on
-``phy_tx_o`` in the next cycle. The receive path has six registers from
+``phy_tx_o`` in the next cycle. ``up_o`` rises TxLead + 1 cycles before the
+first flit is on ``phy_tx_o``. The receive path has six registers from
 ``phy_rx_i`` to ``lane_rx_o`` on the lane that arrives last: the two window
 words, the shifted word, the buffer write, the buffer read and the output
 register. Other lanes wait in the buffers to match it. The CRC-8 check, the
@@ -240,7 +260,7 @@ Block lock                         7, plus 4 per rejected offset
 Waiting for a failed lane          64 after the first lock
 Order and map                      3
 Alignment                          Up to 16 + 6, plus 2 to settle
-Handshake                          About 2 one-way trips plus 5
+Handshake                          About 2 one-way trips plus 6
 ================================== ===========================================
 
 The testbench requires both sides to be up and receiving flits within 200
@@ -250,11 +270,11 @@ below gives the times measured by ``make test-train`` (8 seeds).
 =================================== ====================
 Case                                Cycles to both up
 =================================== ====================
-Clean start, random skew and offset 65 to 71
-Training under bit errors           71 to 87
-One or two failed lanes             129 to 135
+Clean start, random skew and offset 72
+Training under bit errors           72 to 88
+One or two failed lanes             130 to 136
 Retrain of one side                 110
-Reset of one side with cleanup      94 to 143
+Reset of one side with cleanup      94 to 141
 =================================== ====================
 
 The retrain and reset cases include the 32 undecodable flits after which the
@@ -267,10 +287,13 @@ The testbench (dv/train) joins two units through lane channel models that
 apply a per-lane bit offset of 0 to 63, a per-lane skew of 0 to 4 cycles and a
 lane order, and can hold lanes at zero. The bench also stands in for the top
 level (state bit, cleanup under ``hold_i``) and for the retry unit (retrain
-after 32 undecodable flits, or after 256 cycles up with no flits). It sends
-random words on ``lane_tx_i`` whenever a side is up and checks every received
-word against a queue per direction, from flit 0 on, on every lane that did not
-fail. Failed lanes that are held at zero must read zero. At each link-up it
+after 32 undecodable flits, or after 256 cycles up with no flits). Its retry
+stand-in offers a random word in every cycle of ``up_o``, and its lane
+stand-in passes the word to ``lane_tx_i`` two cycles later, so TxLead is
+checked against a transmit latency of 2. Every received word is checked
+against a queue per direction, from flit 0 on, on every lane that did not
+fail. The words offered in the last two cycles of ``up_o`` never reach the
+wire and leave the queue when ``up_o`` falls. Failed lanes that are held at zero must read zero. At each link-up it
 checks the peer fields, ``lock_fail_o``, ``reversed_o`` and the peer map
 against its own map rule, that no side went up under ``hold_i`` and that the
 state bits matched. It checks every transmitted training block against a

@@ -21,6 +21,7 @@ module tb_llr;
   logic rst_n_a = 1'b0;
   logic rst_n_b = 1'b0;
   logic up_a = 1'b0;
+  bit resume = 1'b0;
   logic up_b = 1'b0;
   logic flush = 1'b0;
   longint unsigned cycle = 0;
@@ -60,6 +61,7 @@ module tb_llr;
     logic                 rx_valid;
     payload_t             rx_payload;
     logic                 rx_uncorr;
+    logic                 rx_corr;
     logic                 dlv_valid;
     slots_t               dlv_slots;
     seq_t                 dlv_seq;
@@ -67,6 +69,7 @@ module tb_llr;
     logic                 lc_rx_valid;
     logic [LaneCodeW-1:0] lc_rx;
     logic                 link_down;
+    down_cause_e          down_cause;
     logic                 retrain;
     seq_t                 last_good;
     logic                 cnt_tx_flit;
@@ -91,6 +94,7 @@ module tb_llr;
       .lc_tx_i           (a.lc_tx),
       .rx_valid_i        (a.rx_valid),
       .rx_payload_i      (a.rx_payload),
+      .rx_corrected_i    (a.rx_corr),
       .rx_uncorrectable_i(a.rx_uncorr),
       .dlv_valid_o       (a.dlv_valid),
       .dlv_slots_o       (a.dlv_slots),
@@ -99,7 +103,10 @@ module tb_llr;
       .lc_rx_valid_o     (a.lc_rx_valid),
       .lc_rx_o           (a.lc_rx),
       .up_i              (up_a),
+      .resume_i          (resume),
+      .peer_last_good_i  (b.last_good),
       .link_down_o       (a.link_down),
+      .down_cause_o      (a.down_cause),
       .retrain_o         (a.retrain),
       .last_good_o       (a.last_good),
       .cfg_ack_timeout_i (ack_timeout),
@@ -124,6 +131,7 @@ module tb_llr;
       .lc_tx_i           (b.lc_tx),
       .rx_valid_i        (b.rx_valid),
       .rx_payload_i      (b.rx_payload),
+      .rx_corrected_i    (b.rx_corr),
       .rx_uncorrectable_i(b.rx_uncorr),
       .dlv_valid_o       (b.dlv_valid),
       .dlv_slots_o       (b.dlv_slots),
@@ -132,7 +140,10 @@ module tb_llr;
       .lc_rx_valid_o     (b.lc_rx_valid),
       .lc_rx_o           (b.lc_rx),
       .up_i              (up_b),
+      .resume_i          (resume),
+      .peer_last_good_i  (a.last_good),
       .link_down_o       (b.link_down),
+      .down_cause_o      (b.down_cause),
       .retrain_o         (b.retrain),
       .last_good_o       (b.last_good),
       .cfg_ack_timeout_i (ack_timeout),
@@ -170,6 +181,8 @@ module tb_llr;
   // Order checkers
   // ===========================================================================
 
+  logic start_a;
+  logic start_b;
   logic restart_a;
   logic restart_b;
   logic [TagW-1:0] tag_a;
@@ -184,8 +197,11 @@ module tb_llr;
     up_b_q <= up_b;
   end
 
-  assign restart_a = up_a && !up_a_q;
-  assign restart_b = up_b && !up_b_q;
+  // a resumed link keeps both directions
+  assign start_a   = up_a && !up_a_q;
+  assign start_b   = up_b && !up_b_q;
+  assign restart_a = start_a && !resume;
+  assign restart_b = start_b && !resume;
 
   thc_llr_order_check #(
       .TagW      (TagW),
@@ -326,8 +342,8 @@ module tb_llr;
   always @(posedge clk) begin
     lc_a_q <= a.lc_tx;
     lc_b_q <= b.lc_tx;
-    if (!up_a) lfsr_a <= 32'h1;
-    if (!up_b) lfsr_b <= 32'h1;
+    if (!up_a && !resume) lfsr_a <= 32'h1;
+    if (!up_b && !resume) lfsr_b <= 32'h1;
     if (a.out_valid) begin
       crc_checked++;
       if (!crc_ok(a.out_payload)) fail("A: transmitted CRC differs from zlib");
@@ -357,8 +373,22 @@ module tb_llr;
   typedef struct packed {
     logic  valid;
     logic  bad;
+    logic  corr;
     ctrl_t ctrl;
   } seen_t;
+
+  // The lane unit's correction flag, drawn at random on flits that are not
+  // flagged uncorrectable. Only the ones that pass CRC on a running link count.
+  logic corr_draw_a = 1'b0;
+  logic corr_draw_b = 1'b0;
+
+  always @(posedge clk) begin
+    corr_draw_a <= ($urandom_range(99) < 10);
+    corr_draw_b <= ($urandom_range(99) < 10);
+  end
+
+  assign a.rx_corr = corr_draw_a && !a.rx_uncorr;
+  assign b.rx_corr = corr_draw_b && !b.rx_uncorr;
 
   seen_t       [RxLatency-1:0] seen_a;
   seen_t       [RxLatency-1:0] seen_b;
@@ -376,7 +406,8 @@ module tb_llr;
   // receive side of one unit: every good flit gives its lane code and ack,
   // exactly the good in-order sequenced flits are delivered
   task automatic check_rx(string name, seen_t seen, bit active, logic dlv_valid, seq_t dlv_seq,
-                          logic lc_valid, logic [LaneCodeW-1:0] lc, ref seq_t expected);
+                          logic lc_valid, logic [LaneCodeW-1:0] lc, logic corrected,
+                          ref seq_t expected);
     bit good;
     bit in_order;
     good = active && seen.valid && !seen.bad;
@@ -384,6 +415,8 @@ module tb_llr;
     if (lc_valid != good)
       fail($sformatf("%s: lane code valid %0b, expected %0b", name, lc_valid, good));
     if (lc_valid && lc != seen.ctrl.lane_code) fail($sformatf("%s: lane code differs", name));
+    if (corrected != (good && seen.corr))
+      fail($sformatf("%s: corrected count %0b, expected %0b", name, corrected, good && seen.corr));
     if (dlv_valid != in_order)
       fail($sformatf("%s: delivery %0b, expected %0b", name, dlv_valid, in_order));
     if (dlv_valid && dlv_seq != expected)
@@ -395,18 +428,28 @@ module tb_llr;
     seen_a <= {
       seen_a[RxLatency-2:0],
       seen_t
-'{valid: a.rx_valid, bad: a.rx_uncorr || !crc_ok(a.rx_payload), ctrl: a.rx_payload.ctrl}
+'{
+          valid: a.rx_valid,
+          bad: a.rx_uncorr || !crc_ok(a.rx_payload),
+          corr: a.rx_corr,
+          ctrl: a.rx_payload.ctrl
+      }
     };
     seen_b <= {
       seen_b[RxLatency-2:0],
       seen_t
-'{valid: b.rx_valid, bad: b.rx_uncorr || !crc_ok(b.rx_payload), ctrl: b.rx_payload.ctrl}
+'{
+          valid: b.rx_valid,
+          bad: b.rx_uncorr || !crc_ok(b.rx_payload),
+          corr: b.rx_corr,
+          ctrl: b.rx_payload.ctrl
+      }
     };
     if (rst_n_a && rst_n_b) begin
       check_rx("A", seen_a[RxLatency-1], active_a_q, a.dlv_valid, a.dlv_seq, a.lc_rx_valid, a.lc_rx,
-               expect_a);
+               a.cnt_corrected, expect_a);
       check_rx("B", seen_b[RxLatency-1], active_b_q, b.dlv_valid, b.dlv_seq, b.lc_rx_valid, b.lc_rx,
-               expect_b);
+               b.cnt_corrected, expect_b);
       // after this cycle's delivery, in the same block to avoid a race
       if (active_a_q && a.last_good != seq_t'(expect_a - 1'b1))
         fail("A: last_good_o differs from the deliveries");
@@ -431,14 +474,10 @@ module tb_llr;
   always @(posedge clk) begin
     active_a_q <= active_a && !a.link_down;
     active_b_q <= active_b && !b.link_down;
-    if (restart_a) begin
-      active_a <= 1;
-      expect_a <= '0;
-    end
-    if (restart_b) begin
-      active_b <= 1;
-      expect_b <= '0;
-    end
+    if (start_a) active_a <= 1;
+    if (start_b) active_b <= 1;
+    if (restart_a) expect_a <= '0;
+    if (restart_b) expect_b <= '0;
     if (a.link_down || !up_a) active_a <= 0;
     if (b.link_down || !up_b) active_b <= 0;
   end
@@ -453,8 +492,8 @@ module tb_llr;
   always @(posedge clk) begin
     last_good_a_q <= a.last_good;
     last_good_b_q <= b.last_good;
-    fresh_a_q     <= !up_a || restart_a;
-    fresh_b_q     <= !up_b || restart_b;
+    fresh_a_q     <= (!up_a && !resume) || restart_a;
+    fresh_b_q     <= (!up_b && !resume) || restart_b;
     if (a.out_valid && a.out_payload.ctrl.ack != (fresh_a_q ? 8'hFF : last_good_a_q))
       fail("A: ack field differs from the last in-order sequence");
     if (b.out_valid && b.out_payload.ctrl.ack != (fresh_b_q ? 8'hFF : last_good_b_q))
@@ -478,7 +517,12 @@ module tb_llr;
   int unsigned link_downs_b = 0;
   int unsigned retrains_b = 0;
 
+  down_cause_e cause_a = DOWN_TRAINING;
+  down_cause_e cause_b = DOWN_TRAINING;
+
   always @(posedge clk) begin
+    if (a.link_down) cause_a = a.down_cause;
+    if (b.link_down) cause_b = b.down_cause;
     if (a.link_down) link_downs_a++;
     if (a.retrain) retrains_a++;
     if (b.link_down) link_downs_b++;
@@ -620,6 +664,7 @@ module tb_llr;
     while (link_downs_b == downs && cycle - start < 200) @(posedge clk);
     if (link_downs_b == downs) fail("undecodable run: no link-down at B");
     else if (retrains_b == 0) fail("undecodable run: no retrain at B");
+    else if (cause_b != DOWN_UNDECODABLE) fail("undecodable run: wrong down cause at B");
     else $display("undecodable run: link-down after %0d cycles", cycle - start);
     u_ab.uncorr_pct = 0;
     // training drops up some time after the retrain request
@@ -638,6 +683,7 @@ module tb_llr;
     while (link_downs_a == downs && cycle - start < 5_000) @(posedge clk);
     if (link_downs_a == downs) fail("replay limit: no link-down at A");
     else if (retrains_a == 0) fail("replay limit: no retrain at A");
+    else if (cause_a != DOWN_REPLAY) fail("replay limit: wrong down cause at A");
     else
       $display(
           "replay limit: link-down after %0d cycles, %0d replays",
@@ -659,7 +705,21 @@ module tb_llr;
     up_a = 0;
     wait_cycles(3);
     if (link_downs_a != downs + 1) fail("training loss: no single link-down at A");
+    else if (cause_a != DOWN_TRAINING) fail("training loss: wrong down cause at A");
     restart_link();
+
+    // both sides kept: the link resumes with errors on, nothing lost
+    set_errors(2, 2, 2);
+    delivered_before = delivered_total;
+    wait_cycles(2_000);
+    $display("resume with %0d and %0d flits undelivered", sent_ab.size(), sent_ba.size());
+    if (sent_ab.size() == 0 && sent_ba.size() == 0) fail("resume: no flit outstanding to replay");
+    resume = 1;
+    restart_link();
+    wait_cycles(3_000);
+    drain("after resume");
+    resume = 0;
+    if (delivered_total - delivered_before < 500) fail("resume: too few flits");
 
     // traffic again, errors on
     set_errors(3, 3, 3);

@@ -15,6 +15,7 @@ module tb_train;
   localparam int unsigned NoRxLimit = 256;  // llr stand-in, up without flits
   localparam int unsigned TrafficLen = 300;
   localparam int unsigned PhaseLimit = 4000;
+  localparam int unsigned LaneTxLatency = 2;  // lane unit stand-in, offer to lane_tx_i
 
   // ===========================================================================
   // Clock, resets and units
@@ -28,6 +29,8 @@ module tb_train;
   phy_word_t   [1:0]                             lane_rx;
   logic        [1:0]                             lane_rx_valid;
   logic        [1:0]                             enable;
+  phy_word_t                                     offer          [2];
+  phy_word_t                                     lane_pipe      [2] [LaneTxLatency];
   logic        [1:0]                             retrain;
   lane_map_t   [1:0]                             rx_map;
   lane_map_t   [1:0]                             peer_rx_map;
@@ -57,7 +60,9 @@ module tb_train;
   always #1 clk = ~clk;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
-    thc_train u_train (
+    thc_train #(
+        .TxLead(LaneTxLatency)
+    ) u_train (
         .clk_i            (clk),
         .rst_ni           (rst_n[side]),
         .phy_rx_i         (phy_rx[side]),
@@ -254,11 +259,23 @@ module tb_train;
   int unsigned errors;
   string       phase;
 
+  // The retry stand-in offers a word every cycle, and the lane stand-in
+  // passes it to lane_tx_i after the encoder latency.
   always_ff @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        lane_tx[side][lane] <= {$urandom, $urandom};
+        offer[side][lane] <= {$urandom, $urandom};
       end
+      lane_pipe[side][0] <= offer[side];
+      for (int stage = 1; stage < LaneTxLatency; stage++) begin
+        lane_pipe[side][stage] <= lane_pipe[side][stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      lane_tx[side] = lane_pipe[side][LaneTxLatency-1];
     end
   end
 
@@ -271,7 +288,14 @@ module tb_train;
       // transmit side: a new flit 0 starts a new queue, and a reset loses
       // what was still in the transmit register
       if ((up[side] && !up_q[side]) || !rst_n[side]) sent[side].delete();
-      if (up[side]) sent[side].push_back(lane_tx[side]);
+      if (up[side]) sent[side].push_back(offer[side]);
+
+      // the words offered in the last cycles of up never reach the mux
+      if (!up[side] && up_q[side]) begin
+        for (int stage = 0; stage < LaneTxLatency && sent[side].size() != 0; stage++) begin
+          void'(sent[side].pop_back());
+        end
+      end
 
       // receive side
       if (lane_rx_valid[side] && sent[peer].size() != 0) begin

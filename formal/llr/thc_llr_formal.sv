@@ -24,7 +24,10 @@ module thc_llr_formal #(
     input logic                 ba_bad_i,
     input logic [ PayloadW-1:0] ba_garbage_i,
     input logic [LaneCodeW-1:0] a_lc_i,
-    input logic [LaneCodeW-1:0] b_lc_i
+    input logic [LaneCodeW-1:0] b_lc_i,
+    input logic                 a_corr_i,
+    input logic                 b_corr_i,
+    input logic                 drop_up_i
 );
 
   localparam logic [TimerW-1:0] AckTimeout = TimerW'(6);
@@ -95,13 +98,26 @@ module thc_llr_formal #(
   // Retry cores
   // ===========================================================================
 
-  logic up;
+  // Training can drop the plane in any cycle and bring it back in the next.
+  // The first link starts empty, and every later one resumes with both sides
+  // kept, taking the peer's last good sequence number as training would.
+  logic            up;
+  logic            up_q;
+  logic            kept;
+  logic [SeqW-1:0] a_last_good;
+  logic [SeqW-1:0] b_last_good;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      up <= 1'b0;
+      up   <= 1'b0;
+      up_q <= 1'b0;
+      kept <= 1'b0;
     end else begin
-      up <= 1'b1;
+      up   <= !drop_up_i;
+      up_q <= up;
+      if (up) begin
+        kept <= 1'b1;
+      end
     end
   end
 
@@ -125,6 +141,7 @@ module thc_llr_formal #(
       .lc_tx_i           (a_lc_i),
       .rx_valid_i        (ba_valid),
       .rx_payload_i      (ba_payload),
+      .rx_corrected_i    (a_corr_i && !ba_bad_i),
       .rx_uncorrectable_i(ba_bad_i),
       .dlv_valid_o       (a_dlv_valid),
       .dlv_slots_o       (a_dlv_tag),
@@ -133,9 +150,12 @@ module thc_llr_formal #(
       .lc_rx_valid_o     (),
       .lc_rx_o           (),
       .up_i              (up),
+      .resume_i          (kept),
+      .peer_last_good_i  (b_last_good),
       .link_down_o       (),
+      .down_cause_o      (),
       .retrain_o         (),
-      .last_good_o       (),
+      .last_good_o       (a_last_good),
       .cfg_ack_timeout_i (AckTimeout),
       .cfg_replay_limit_i(ReplayLimit),
       .cfg_undec_limit_i (UndecLimit),
@@ -143,6 +163,7 @@ module thc_llr_formal #(
       .cnt_rx_flit_o     (),
       .cnt_replay_o      (a_replay),
       .cnt_nak_o         (),
+      .cnt_corrected_o   (),
       .idle_o            ()
   );
 
@@ -166,6 +187,7 @@ module thc_llr_formal #(
       .lc_tx_i           (b_lc_i),
       .rx_valid_i        (ab_valid),
       .rx_payload_i      (ab_payload),
+      .rx_corrected_i    (b_corr_i && !ab_bad_i),
       .rx_uncorrectable_i(ab_bad_i),
       .dlv_valid_o       (b_dlv_valid),
       .dlv_slots_o       (b_dlv_tag),
@@ -174,9 +196,12 @@ module thc_llr_formal #(
       .lc_rx_valid_o     (),
       .lc_rx_o           (),
       .up_i              (up),
+      .resume_i          (kept),
+      .peer_last_good_i  (a_last_good),
       .link_down_o       (),
+      .down_cause_o      (),
       .retrain_o         (),
-      .last_good_o       (),
+      .last_good_o       (b_last_good),
       .cfg_ack_timeout_i (AckTimeout),
       .cfg_replay_limit_i(ReplayLimit),
       .cfg_undec_limit_i (UndecLimit),
@@ -184,6 +209,7 @@ module thc_llr_formal #(
       .cnt_rx_flit_o     (),
       .cnt_replay_o      (),
       .cnt_nak_o         (),
+      .cnt_corrected_o   (),
       .idle_o            ()
   );
 
@@ -198,8 +224,20 @@ module thc_llr_formal #(
   // deliveries past a wrap of the sequence space, and after a replay
   logic [3:0] b_delivered_q = '0;
   logic       a_replayed_q = 1'b0;
+  logic       resumed_q = 1'b0;
+  logic [2:0] a_taken_q = '0;
+  logic [2:0] b_got_q = '0;
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      if (a_offer_i && a_ready) begin
+        a_taken_q <= a_taken_q + 1'b1;
+      end
+      if (b_dlv_valid) begin
+        b_got_q <= b_got_q + 1'b1;
+      end
+      if (kept && up && !up_q && a_taken_q != b_got_q) begin
+        resumed_q <= 1'b1;
+      end
       if (b_dlv_valid && b_delivered_q != 4'hF) begin
         b_delivered_q <= b_delivered_q + 1'b1;
       end
@@ -208,6 +246,7 @@ module thc_llr_formal #(
       end
       cover_wrap : cover (b_delivered_q == 4'd9);
       cover_replay : cover (a_replayed_q && b_dlv_valid);
+      cover_resume : cover (resumed_q && b_dlv_valid && a_taken_q == b_got_q + 1'b1);
     end
   end
 `endif

@@ -9,61 +9,61 @@ package thc_pkg;
   // ===========================================================================
 
 `ifdef THC_REDUCED
-  localparam int unsigned OutTrkEntries   = 64;
-  localparam int unsigned InTrkEntries    = 32;
-  localparam int unsigned SnpEntries      = 8;
-  localparam int unsigned SnpIds          = 32;
+  localparam int unsigned OutTrkEntries = 64;
+  localparam int unsigned InTrkEntries = 32;
+  localparam int unsigned SnpEntries = 8;
+  localparam int unsigned SnpIds = 32;
 `else
-  localparam int unsigned OutTrkEntries   = 512;
-  localparam int unsigned InTrkEntries    = 256;
-  localparam int unsigned SnpEntries      = 64;
-  localparam int unsigned SnpIds          = 256;
+  localparam int unsigned OutTrkEntries = 512;
+  localparam int unsigned InTrkEntries = 256;
+  localparam int unsigned SnpEntries = 64;
+  localparam int unsigned SnpIds = 256;
 `endif
 
   // in_trk request section is what the snoop section leaves
-  localparam int unsigned InReqEntries    = InTrkEntries - SnpEntries;
-  localparam int unsigned AckEntries      = 512;
-  localparam int unsigned WrBufLines      = 64;
-  localparam int unsigned RetainLines     = SnpEntries;
+  localparam int unsigned InReqEntries = InTrkEntries - SnpEntries;
+  localparam int unsigned AckEntries = 512;
+  localparam int unsigned WrBufLines = 64;
+  localparam int unsigned RetainLines = SnpEntries;
 
-  localparam int unsigned OutIdW          = $clog2(OutTrkEntries);
-  localparam int unsigned InIdW           = $clog2(InTrkEntries);
-  localparam int unsigned SnpIdW          = $clog2(SnpIds);
-  localparam int unsigned AckIdW          = $clog2(AckEntries);
+  localparam int unsigned OutIdW = $clog2(OutTrkEntries);
+  localparam int unsigned InIdW = $clog2(InTrkEntries);
+  localparam int unsigned SnpIdW = $clog2(SnpIds);
+  localparam int unsigned AckIdW = $clog2(AckEntries);
 
   // ===========================================================================
   // Planes, lanes and the flit
   // ===========================================================================
 
-  localparam int unsigned NumPlanes       = 2;
-  localparam int unsigned NumStreams      = 2;
-  localparam int unsigned NumLanes        = 18;
-  localparam int unsigned NumCols         = 17;
-  localparam int unsigned PayCols         = 16;
-  localparam int unsigned RowParCol       = 16;
-  localparam int unsigned SpareLane       = 17;
-  localparam int unsigned HalfLanes       = 9;
-  localparam int unsigned UiPerFlit       = 64;
-  localparam int unsigned PayRows         = 63;
-  localparam int unsigned ColParRow       = 63;
+  localparam int unsigned NumPlanes = 2;
+  localparam int unsigned NumStreams = 2;
+  localparam int unsigned NumLanes = 18;
+  localparam int unsigned NumCols = 17;
+  localparam int unsigned PayCols = 16;
+  localparam int unsigned RowParCol = 16;
+  localparam int unsigned SpareLane = 17;
+  localparam int unsigned HalfLanes = 9;
+  localparam int unsigned UiPerFlit = 64;
+  localparam int unsigned PayRows = 63;
+  localparam int unsigned ColParRow = 63;
 
-  localparam int unsigned PayloadBits     = 1008;
-  localparam int unsigned CtrlBits        = 24;
-  localparam int unsigned CrcBits         = 32;
-  localparam int unsigned SlotBits        = 952;
-  localparam int unsigned DataBits        = 512;
-  localparam int unsigned HdrBits         = 110;
-  localparam int unsigned NumHdrSlots     = 4;
-  localparam int unsigned CrcMsgBytes     = 122;
+  localparam int unsigned PayloadBits = 1008;
+  localparam int unsigned CtrlBits = 24;
+  localparam int unsigned CrcBits = 32;
+  localparam int unsigned SlotBits = 952;
+  localparam int unsigned DataBits = 512;
+  localparam int unsigned HdrBits = 110;
+  localparam int unsigned NumHdrSlots = 4;
+  localparam int unsigned CrcMsgBytes = 122;
 
-  localparam int unsigned SeqW            = 8;
-  localparam int unsigned ReplayDepth     = 256;
-  localparam int unsigned MaxOutstanding  = 255;
-  localparam int unsigned EpochW          = 4;
-  localparam int unsigned LaneCodeW       = 6;
-  localparam int unsigned LaneIdxW        = 5;
-  localparam int unsigned LineAddrW       = 40;
-  localparam int unsigned PhysAddrW       = 46;
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned ReplayDepth = 256;
+  localparam int unsigned MaxOutstanding = 255;
+  localparam int unsigned EpochW = 4;
+  localparam int unsigned LaneCodeW = 6;
+  localparam int unsigned LaneIdxW = 5;
+  localparam int unsigned LineAddrW = 40;
+  localparam int unsigned PhysAddrW = 46;
 
   // one plane at the PHY: a 64-bit word per physical lane, bit i is UI i
   typedef logic [NumLanes-1:0][UiPerFlit-1:0] phy_word_t;
@@ -96,15 +96,15 @@ package thc_pkg;
     LC_ACK        = 6'h31   // receiver: new map taken
   } lane_code_e;
 
-  localparam int unsigned LcSpareLast     = 32'h11;
-  localparam int unsigned LcHalfLast      = 32'h24;
+  localparam int unsigned LcSpareLast = 32'h11;
+  localparam int unsigned LcHalfLast = 32'h24;
 
   // receive or transmit lane map
   typedef struct packed {
     logic                spare_used;
-    logic [LaneIdxW-1:0] spare_col;    // logical column carried by the spare
+    logic [LaneIdxW-1:0] spare_col;   // logical column carried by the spare
     logic                half;
-    logic [LaneIdxW-1:0] half_bad;     // physical lane left out in half width
+    logic [LaneIdxW-1:0] half_bad;    // physical lane left out in half width
   } lane_map_t;
 
   localparam lane_map_t LaneMapStraight = '{
@@ -178,7 +178,7 @@ package thc_pkg;
     ST_M = 3'd4
   } moesi_e;
 
-  localparam int unsigned IdW   = 10;
+  localparam int unsigned IdW = 10;
   localparam int unsigned BodyW = HdrBits - 7;
 
   typedef logic [IdW-1:0] msg_id_t;
@@ -229,8 +229,8 @@ package thc_pkg;
 
   // slot area: headers in bits 439:0, header 0 lowest, data line above
   typedef struct packed {
-    line_data_t                 data;
-    hdr_t [NumHdrSlots-1:0]     hdr;
+    line_data_t             data;
+    hdr_t [NumHdrSlots-1:0] hdr;
   } slots_t;
 
   // payload: bit k of the payload sits at row k/16, column k%16
@@ -268,12 +268,12 @@ package thc_pkg;
   // Die interface
   // ===========================================================================
 
-  localparam int unsigned ReqLanes  = 2;
-  localparam int unsigned SnpLanes  = 2;
-  localparam int unsigned RspLanes  = 4;
-  localparam int unsigned DatLanes  = 2;
-  localparam int unsigned FabTagW   = 12;
-  localparam int unsigned CrdW      = 3;
+  localparam int unsigned ReqLanes = 2;
+  localparam int unsigned SnpLanes = 2;
+  localparam int unsigned RspLanes = 4;
+  localparam int unsigned DatLanes = 2;
+  localparam int unsigned FabTagW = 12;
+  localparam int unsigned CrdW = 3;
 
   typedef enum logic [3:0] {
     FOP_RD_SHARED  = 4'd0,
@@ -334,6 +334,13 @@ package thc_pkg;
 
   localparam int unsigned NumErrCodes = 14;
 
+  // cause given with a link-down of the link retry unit
+  typedef enum logic [1:0] {
+    DOWN_TRAINING    = 2'd0,
+    DOWN_REPLAY      = 2'd1,
+    DOWN_UNDECODABLE = 2'd2
+  } down_cause_e;
+
   // context captured with an error
   typedef struct packed {
     logic        plane;
@@ -348,13 +355,12 @@ package thc_pkg;
 
   function automatic msg_class_e msg_class(msg_type_e mtype);
     unique case (mtype)
-      MSG_CREDIT, MSG_PLANE_DOWN:                              return CLS_LINK;
-      MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE, MSG_WB_REQ:   return CLS_REQ;
-      MSG_SNP_SHARED, MSG_SNP_INV:                             return CLS_SNP;
-      MSG_COMP, MSG_COMP_ACK, MSG_WB_GRANT, MSG_SNP_RSP,
-      MSG_SNP_ACK, MSG_ERR_RSP:                                return CLS_RSP;
-      MSG_COMP_DATA, MSG_SNP_DATA, MSG_WB_DATA:                return CLS_DAT;
-      default:                                                 return CLS_NONE;
+      MSG_CREDIT, MSG_PLANE_DOWN:                                                  return CLS_LINK;
+      MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE, MSG_WB_REQ:                       return CLS_REQ;
+      MSG_SNP_SHARED, MSG_SNP_INV:                                                 return CLS_SNP;
+      MSG_COMP, MSG_COMP_ACK, MSG_WB_GRANT, MSG_SNP_RSP, MSG_SNP_ACK, MSG_ERR_RSP: return CLS_RSP;
+      MSG_COMP_DATA, MSG_SNP_DATA, MSG_WB_DATA:                                    return CLS_DAT;
+      default:                                                                     return CLS_NONE;
     endcase
   endfunction
 

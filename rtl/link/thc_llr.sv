@@ -7,36 +7,40 @@
 module thc_llr
   import thc_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     tx_valid_i,
-    input  slots_t                   tx_slots_i,
-    output logic                     tx_ready_o,
-    output logic                     tx_valid_o,
-    output payload_t                 tx_payload_o,
-    input  logic     [LaneCodeW-1:0] lc_tx_i,
-    input  logic                     rx_valid_i,
-    input  payload_t                 rx_payload_i,
-    input  logic                     rx_uncorrectable_i,
-    output logic                     dlv_valid_o,
-    output slots_t                   dlv_slots_o,
-    output seq_t                     dlv_seq_o,
-    output seq_t                     exp_seq_o,
-    output logic                     lc_rx_valid_o,
-    output logic     [LaneCodeW-1:0] lc_rx_o,
-    input  logic                     up_i,
-    output logic                     link_down_o,
-    output logic                     retrain_o,
-    output seq_t                     last_good_o,
-    input  logic     [         15:0] cfg_ack_timeout_i,
-    input  logic     [          7:0] cfg_replay_limit_i,
-    input  logic     [          7:0] cfg_undec_limit_i,
-    output logic                     cnt_tx_flit_o,
-    output logic                     cnt_rx_flit_o,
-    output logic                     cnt_replay_o,
-    output logic                     cnt_nak_o,
-    output logic                     cnt_corrected_o,
-    output logic                     idle_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        tx_valid_i,
+    input  slots_t                      tx_slots_i,
+    output logic                        tx_ready_o,
+    output logic                        tx_valid_o,
+    output payload_t                    tx_payload_o,
+    input  logic        [LaneCodeW-1:0] lc_tx_i,
+    input  logic                        rx_valid_i,
+    input  payload_t                    rx_payload_i,
+    input  logic                        rx_corrected_i,
+    input  logic                        rx_uncorrectable_i,
+    output logic                        dlv_valid_o,
+    output slots_t                      dlv_slots_o,
+    output seq_t                        dlv_seq_o,
+    output seq_t                        exp_seq_o,
+    output logic                        lc_rx_valid_o,
+    output logic        [LaneCodeW-1:0] lc_rx_o,
+    input  logic                        up_i,
+    input  logic                        resume_i,
+    input  seq_t                        peer_last_good_i,
+    output logic                        link_down_o,
+    output down_cause_e                 down_cause_o,
+    output logic                        retrain_o,
+    output seq_t                        last_good_o,
+    input  logic        [         15:0] cfg_ack_timeout_i,
+    input  logic        [          7:0] cfg_replay_limit_i,
+    input  logic        [          7:0] cfg_undec_limit_i,
+    output logic                        cnt_tx_flit_o,
+    output logic                        cnt_rx_flit_o,
+    output logic                        cnt_replay_o,
+    output logic                        cnt_nak_o,
+    output logic                        cnt_corrected_o,
+    output logic                        idle_o
 );
 
   thc_llr_core #(
@@ -59,6 +63,7 @@ module thc_llr
       .lc_tx_i           (lc_tx_i),
       .rx_valid_i        (rx_valid_i),
       .rx_payload_i      (rx_payload_i),
+      .rx_corrected_i    (rx_corrected_i),
       .rx_uncorrectable_i(rx_uncorrectable_i),
       .dlv_valid_o       (dlv_valid_o),
       .dlv_slots_o       (dlv_slots_o),
@@ -67,7 +72,10 @@ module thc_llr
       .lc_rx_valid_o     (lc_rx_valid_o),
       .lc_rx_o           (lc_rx_o),
       .up_i              (up_i),
+      .resume_i          (resume_i),
+      .peer_last_good_i  (peer_last_good_i),
       .link_down_o       (link_down_o),
+      .down_cause_o      (down_cause_o),
       .retrain_o         (retrain_o),
       .last_good_o       (last_good_o),
       .cfg_ack_timeout_i (cfg_ack_timeout_i),
@@ -77,11 +85,9 @@ module thc_llr
       .cnt_rx_flit_o     (cnt_rx_flit_o),
       .cnt_replay_o      (cnt_replay_o),
       .cnt_nak_o         (cnt_nak_o),
+      .cnt_corrected_o   (cnt_corrected_o),
       .idle_o            (idle_o)
   );
-
-  // Corrections are seen only by thc_lane, which has no port into this unit.
-  assign cnt_corrected_o = 1'b0;
 
   `THC_ASSERT_INIT(llr_ctrl_width, $bits(ctrl_t) == 2 * SeqW + 2 + LaneCodeW)
   `THC_ASSERT_KNOWN(llr_ready_known, tx_ready_o, clk_i, rst_ni)

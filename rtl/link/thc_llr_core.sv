@@ -16,35 +16,40 @@ module thc_llr_core #(
     localparam int unsigned CtrlW          = 2 * SeqW + 2 + LaneCodeW,
     localparam int unsigned PayloadW       = SlotW + 32 + CtrlW
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 tx_valid_i,
-    input  logic [    SlotW-1:0] tx_slots_i,
-    output logic                 tx_ready_o,
-    output logic                 tx_valid_o,
-    output logic [ PayloadW-1:0] tx_payload_o,
-    input  logic [LaneCodeW-1:0] lc_tx_i,
-    input  logic                 rx_valid_i,
-    input  logic [ PayloadW-1:0] rx_payload_i,
-    input  logic                 rx_uncorrectable_i,
-    output logic                 dlv_valid_o,
-    output logic [    SlotW-1:0] dlv_slots_o,
-    output logic [     SeqW-1:0] dlv_seq_o,
-    output logic [     SeqW-1:0] exp_seq_o,
-    output logic                 lc_rx_valid_o,
-    output logic [LaneCodeW-1:0] lc_rx_o,
-    input  logic                 up_i,
-    output logic                 link_down_o,
-    output logic                 retrain_o,
-    output logic [     SeqW-1:0] last_good_o,
-    input  logic [   TimerW-1:0] cfg_ack_timeout_i,
-    input  logic [   LimitW-1:0] cfg_replay_limit_i,
-    input  logic [   LimitW-1:0] cfg_undec_limit_i,
-    output logic                 cnt_tx_flit_o,
-    output logic                 cnt_rx_flit_o,
-    output logic                 cnt_replay_o,
-    output logic                 cnt_nak_o,
-    output logic                 idle_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 tx_valid_i,
+    input  logic                 [    SlotW-1:0] tx_slots_i,
+    output logic                                 tx_ready_o,
+    output logic                                 tx_valid_o,
+    output logic                 [ PayloadW-1:0] tx_payload_o,
+    input  logic                 [LaneCodeW-1:0] lc_tx_i,
+    input  logic                                 rx_valid_i,
+    input  logic                 [ PayloadW-1:0] rx_payload_i,
+    input  logic                                 rx_corrected_i,
+    input  logic                                 rx_uncorrectable_i,
+    output logic                                 dlv_valid_o,
+    output logic                 [    SlotW-1:0] dlv_slots_o,
+    output logic                 [     SeqW-1:0] dlv_seq_o,
+    output logic                 [     SeqW-1:0] exp_seq_o,
+    output logic                                 lc_rx_valid_o,
+    output logic                 [LaneCodeW-1:0] lc_rx_o,
+    input  logic                                 up_i,
+    input  logic                                 resume_i,
+    input  logic                 [     SeqW-1:0] peer_last_good_i,
+    output logic                                 link_down_o,
+    output thc_pkg::down_cause_e                 down_cause_o,
+    output logic                                 retrain_o,
+    output logic                 [     SeqW-1:0] last_good_o,
+    input  logic                 [   TimerW-1:0] cfg_ack_timeout_i,
+    input  logic                 [   LimitW-1:0] cfg_replay_limit_i,
+    input  logic                 [   LimitW-1:0] cfg_undec_limit_i,
+    output logic                                 cnt_tx_flit_o,
+    output logic                                 cnt_rx_flit_o,
+    output logic                                 cnt_replay_o,
+    output logic                                 cnt_nak_o,
+    output logic                                 cnt_corrected_o,
+    output logic                                 idle_o
 );
 
   // ===========================================================================
@@ -60,22 +65,38 @@ module thc_llr_core #(
   logic retrain_event;
   logic link_down_q;
   logic retrain_q;
+  thc_pkg::down_cause_e down_cause_q;
+  thc_pkg::down_cause_e down_cause_d;
 
   assign start_link    = up_i && !up_q;
   assign retrain_event = active_q && up_i && (replay_limit || undec_limit);
   assign down_event    = active_q && (!up_i || replay_limit || undec_limit);
 
+  always_comb begin
+    if (!up_i) begin
+      down_cause_d = thc_pkg::DOWN_TRAINING;
+    end else if (replay_limit) begin
+      down_cause_d = thc_pkg::DOWN_REPLAY;
+    end else begin
+      down_cause_d = thc_pkg::DOWN_UNDECODABLE;
+    end
+  end
+
   // a link that went down stays stopped until training drops and returns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      up_q        <= 1'b0;
-      active_q    <= 1'b0;
-      link_down_q <= 1'b0;
-      retrain_q   <= 1'b0;
+      up_q         <= 1'b0;
+      active_q     <= 1'b0;
+      link_down_q  <= 1'b0;
+      retrain_q    <= 1'b0;
+      down_cause_q <= thc_pkg::DOWN_TRAINING;
     end else begin
       up_q        <= up_i;
       link_down_q <= down_event;
       retrain_q   <= retrain_event;
+      if (down_event) begin
+        down_cause_q <= down_cause_d;
+      end
       if (start_link) begin
         active_q <= 1'b1;
       end else if (down_event) begin
@@ -84,8 +105,9 @@ module thc_llr_core #(
     end
   end
 
-  assign link_down_o = link_down_q;
-  assign retrain_o   = retrain_q;
+  assign link_down_o  = link_down_q;
+  assign down_cause_o = down_cause_q;
+  assign retrain_o    = retrain_q;
 
   // ===========================================================================
   // Transmitter and receiver
@@ -109,7 +131,9 @@ module thc_llr_core #(
   ) u_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .clear_i           (start_link),
+      .start_i           (start_link),
+      .resume_i          (resume_i),
+      .peer_last_good_i  (peer_last_good_i),
       .run_i             (active_q),
       .up_i              (up_i),
       .tx_valid_i        (tx_valid_i),
@@ -140,10 +164,12 @@ module thc_llr_core #(
   ) u_rx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .clear_i           (start_link),
+      .start_i           (start_link),
+      .resume_i          (resume_i),
       .run_i             (active_q),
       .rx_valid_i        (rx_valid_i),
       .rx_payload_i      (rx_payload_i),
+      .rx_corrected_i    (rx_corrected_i),
       .rx_uncorrectable_i(rx_uncorrectable_i),
       .dlv_valid_o       (dlv_valid_o),
       .dlv_slots_o       (dlv_slots_o),
@@ -159,7 +185,8 @@ module thc_llr_core #(
       .cfg_undec_limit_i (cfg_undec_limit_i),
       .undec_limit_o     (undec_limit),
       .cnt_rx_flit_o     (cnt_rx_flit_o),
-      .cnt_nak_o         (cnt_nak_o)
+      .cnt_nak_o         (cnt_nak_o),
+      .cnt_corrected_o   (cnt_corrected_o)
   );
 
   assign last_good_o = last_good;
@@ -172,5 +199,6 @@ module thc_llr_core #(
   `THC_ASSERT(llr_no_delivery_when_down, dlv_valid_o |-> $past(active_q), clk_i, rst_ni)
   `THC_ASSERT(llr_retrain_is_down, retrain_o |-> link_down_o, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_link_down_known, link_down_o, clk_i, rst_ni)
+  `THC_ASSERT(llr_resume_stable, $rose(up_i) |-> $stable(resume_i), clk_i, rst_ni)
 
 endmodule

@@ -16,10 +16,12 @@ module thc_llr_rx #(
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic                 clear_i,
+    input  logic                 start_i,
+    input  logic                 resume_i,
     input  logic                 run_i,
     input  logic                 rx_valid_i,
     input  logic [ PayloadW-1:0] rx_payload_i,
+    input  logic                 rx_corrected_i,
     input  logic                 rx_uncorrectable_i,
     output logic                 dlv_valid_o,
     output logic [    SlotW-1:0] dlv_slots_o,
@@ -35,7 +37,8 @@ module thc_llr_rx #(
     input  logic [   LimitW-1:0] cfg_undec_limit_i,
     output logic                 undec_limit_o,
     output logic                 cnt_rx_flit_o,
-    output logic                 cnt_nak_o
+    output logic                 cnt_nak_o,
+    output logic                 cnt_corrected_o
 );
 
   typedef logic [SeqW-1:0] seq_t;
@@ -56,6 +59,11 @@ module thc_llr_rx #(
 
   localparam seq_t SeqOne = seq_t'(1);
 
+  // flits before and in the cycle of the link start are never used
+  logic clear;
+
+  assign clear = start_i && !resume_i;
+
   // ===========================================================================
   // Stage 1: slot CRC partials
   // ===========================================================================
@@ -63,6 +71,7 @@ module thc_llr_rx #(
   payload_t rx_payload;
   logic     r1_valid_q;
   logic     r1_uncorr_q;
+  logic     r1_corr_q;
   payload_t r1_payload_q;
 
   assign rx_payload = rx_payload_i;
@@ -71,9 +80,11 @@ module thc_llr_rx #(
     if (!rst_ni) begin
       r1_valid_q  <= 1'b0;
       r1_uncorr_q <= 1'b0;
+      r1_corr_q   <= 1'b0;
     end else begin
-      r1_valid_q  <= rx_valid_i && !clear_i;
+      r1_valid_q  <= rx_valid_i && !start_i;
       r1_uncorr_q <= rx_uncorrectable_i;
+      r1_corr_q   <= rx_corrected_i;
     end
   end
 
@@ -91,6 +102,7 @@ module thc_llr_rx #(
   logic              r2_valid_q;
   logic              r2_good_q;
   logic              r2_uncorr_q;
+  logic              r2_corr_q;
   ctrl_t             r2_ctrl_q;
   logic  [SlotW-1:0] r2_slots_q;
 
@@ -117,10 +129,12 @@ module thc_llr_rx #(
       r2_valid_q  <= 1'b0;
       r2_good_q   <= 1'b0;
       r2_uncorr_q <= 1'b0;
+      r2_corr_q   <= 1'b0;
     end else begin
-      r2_valid_q  <= r1_valid_q && !clear_i;
+      r2_valid_q  <= r1_valid_q && !start_i;
       r2_good_q   <= !r1_uncorr_q && crc_match;
       r2_uncorr_q <= r1_uncorr_q;
+      r2_corr_q   <= r1_corr_q;
     end
   end
 
@@ -159,7 +173,7 @@ module thc_llr_rx #(
     if (r2_valid_q) begin
       undec_d = r2_uncorr_q ? ((undec_q == '1) ? undec_q : undec_q + 1'b1) : '0;
     end
-    if (clear_i) begin
+    if (start_i) begin
       undec_d = '0;
     end
   end
@@ -170,9 +184,12 @@ module thc_llr_rx #(
       last_good_q <= '1;
       nak_armed_q <= 1'b1;
       undec_q     <= '0;
-    end else if (clear_i) begin
+    end else if (clear) begin
       exp_q       <= '0;
       last_good_q <= '1;
+      nak_armed_q <= 1'b1;
+      undec_q     <= '0;
+    end else if (start_i) begin
       nak_armed_q <= 1'b1;
       undec_q     <= '0;
     end else begin
@@ -201,6 +218,7 @@ module thc_llr_rx #(
   logic                 nak_rcvd_q;
   logic                 nak_send_q;
   logic                 undec_limit_q;
+  logic                 corrected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,13 +231,15 @@ module thc_llr_rx #(
       nak_rcvd_q    <= 1'b0;
       nak_send_q    <= 1'b0;
       undec_limit_q <= 1'b0;
+      corrected_q   <= 1'b0;
     end else begin
-      dlv_valid_q   <= deliver && !clear_i;
-      lc_valid_q    <= good && !clear_i;
-      ack_valid_q   <= good && !clear_i;
-      nak_rcvd_q    <= good && !clear_i && r2_ctrl_q.nak;
-      nak_send_q    <= nak_send && !clear_i;
-      undec_limit_q <= undec_hit && !clear_i;
+      dlv_valid_q   <= deliver && !start_i;
+      lc_valid_q    <= good && !start_i;
+      ack_valid_q   <= good && !start_i;
+      nak_rcvd_q    <= good && !start_i && r2_ctrl_q.nak;
+      nak_send_q    <= nak_send && !start_i;
+      undec_limit_q <= undec_hit && !start_i;
+      corrected_q   <= good && r2_corr_q && !start_i;
       if (deliver) begin
         dlv_seq_q <= r2_ctrl_q.seq;
       end
@@ -236,20 +256,21 @@ module thc_llr_rx #(
     end
   end
 
-  assign dlv_valid_o   = dlv_valid_q;
-  assign dlv_slots_o   = dlv_slots_q;
-  assign dlv_seq_o     = dlv_seq_q;
-  assign exp_seq_o     = exp_q;
-  assign last_good_o   = last_good_q;
-  assign lc_rx_valid_o = lc_valid_q;
-  assign lc_rx_o       = lc_q;
-  assign ack_valid_o   = ack_valid_q;
-  assign ack_seq_o     = ack_seq_q;
-  assign nak_rcvd_o    = nak_rcvd_q;
-  assign nak_send_o    = nak_send_q;
-  assign undec_limit_o = undec_limit_q;
-  assign cnt_rx_flit_o = dlv_valid_q;
-  assign cnt_nak_o     = nak_send_q;
+  assign dlv_valid_o     = dlv_valid_q;
+  assign dlv_slots_o     = dlv_slots_q;
+  assign dlv_seq_o       = dlv_seq_q;
+  assign exp_seq_o       = exp_q;
+  assign last_good_o     = last_good_q;
+  assign lc_rx_valid_o   = lc_valid_q;
+  assign lc_rx_o         = lc_q;
+  assign ack_valid_o     = ack_valid_q;
+  assign ack_seq_o       = ack_seq_q;
+  assign nak_rcvd_o      = nak_rcvd_q;
+  assign nak_send_o      = nak_send_q;
+  assign undec_limit_o   = undec_limit_q;
+  assign cnt_rx_flit_o   = dlv_valid_q;
+  assign cnt_nak_o       = nak_send_q;
+  assign cnt_corrected_o = corrected_q;
 
   // ===========================================================================
   // Assertions
@@ -258,6 +279,8 @@ module thc_llr_rx #(
   `THC_ASSERT(llr_rx_crc_aligned, r1_valid_q |-> crc_valid, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_deliver_good, dlv_valid_o |-> $past(r2_good_q), clk_i, rst_ni)
   `THC_ASSERT(llr_rx_in_order, dlv_valid_o |-> (dlv_seq_o == last_good_o), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_corr_excl, rx_valid_i |-> !(rx_corrected_i && rx_uncorrectable_i), clk_i,
+              rst_ni)
   `THC_ASSERT(llr_rx_one_nak, nak_send_o |-> !nak_armed_q, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_dlv_known, dlv_valid_o |-> !$isunknown(dlv_slots_o), clk_i, rst_ni)
 

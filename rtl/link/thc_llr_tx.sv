@@ -20,7 +20,9 @@ module thc_llr_tx #(
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic                 clear_i,
+    input  logic                 start_i,
+    input  logic                 resume_i,
+    input  logic [     SeqW-1:0] peer_last_good_i,
     input  logic                 run_i,
     input  logic                 up_i,
     input  logic                 tx_valid_i,
@@ -59,6 +61,16 @@ module thc_llr_tx #(
   endfunction
 
   // ===========================================================================
+  // Link start
+  // ===========================================================================
+
+  logic clear;
+  logic resume;
+
+  assign clear  = start_i && !resume_i;
+  assign resume = start_i && resume_i;
+
+  // ===========================================================================
   // Window and acknowledgements
   // ===========================================================================
 
@@ -66,7 +78,9 @@ module thc_llr_tx #(
   seq_t acked_q, acked_d;
   seq_t outstanding;
   seq_t ack_dist;
+  seq_t peer_dist;
   logic ack_take;
+  logic peer_take;
   logic idle_now;
   logic accept;
   logic ready_q, ready_d;
@@ -74,12 +88,28 @@ module thc_llr_tx #(
   assign outstanding = next_seq_q - acked_q - SeqOne;
   assign ack_dist    = ack_seq_i - acked_q;
   assign ack_take    = run_i && ack_valid_i && (ack_dist != '0) && (ack_dist <= outstanding);
-  assign acked_d     = clear_i ? '1 : (ack_take ? ack_seq_i : acked_q);
   assign idle_now    = (next_seq_q == acked_q + SeqOne);
 
-  assign tx_ready_o  = ready_q && run_i && up_i;
-  assign accept      = tx_valid_i && tx_ready_o;
-  assign next_seq_d  = clear_i ? '0 : next_seq_q + seq_t'(accept);
+  // A resumed link takes the peer's last good sequence number from training
+  // as an ack, under the same window check.
+  assign peer_dist   = peer_last_good_i - acked_q;
+  assign peer_take   = resume && (peer_dist != '0) && (peer_dist <= outstanding);
+
+  always_comb begin
+    acked_d = acked_q;
+    if (ack_take) begin
+      acked_d = ack_seq_i;
+    end else if (peer_take) begin
+      acked_d = peer_last_good_i;
+    end
+    if (clear) begin
+      acked_d = '1;
+    end
+  end
+
+  assign tx_ready_o = ready_q && run_i && up_i;
+  assign accept     = tx_valid_i && tx_ready_o;
+  assign next_seq_d = clear ? '0 : next_seq_q + seq_t'(accept);
 
   // ===========================================================================
   // Replay control
@@ -97,12 +127,18 @@ module thc_llr_tx #(
   logic trigger;
   logic limit_hit;
   logic start;
+  seq_t resume_ptr;
+  logic resume_replay;
 
-  assign replaying = replay_q && run_i;
-  assign timer_hit = !idle_now && (timer_q >= cfg_ack_timeout_i);
-  assign trigger   = run_i && (nak_i || timer_hit) && !idle_now;
-  assign limit_hit = trigger && (fail_q >= cfg_replay_limit_i);
-  assign start     = trigger && !limit_hit;
+  assign replaying     = replay_q && run_i;
+  assign timer_hit     = !idle_now && (timer_q >= cfg_ack_timeout_i);
+  assign trigger       = run_i && (nak_i || timer_hit) && !idle_now;
+  assign limit_hit     = trigger && (fail_q >= cfg_replay_limit_i);
+  assign start         = trigger && !limit_hit;
+
+  // a resumed link replays every flit after the peer's last good one
+  assign resume_ptr    = (peer_take ? peer_last_good_i : acked_q) + SeqOne;
+  assign resume_replay = resume && (resume_ptr != next_seq_q);
 
   always_comb begin
     replay_d     = replay_q;
@@ -114,15 +150,19 @@ module thc_llr_tx #(
       replay_ptr_d = replay_ptr_q + SeqOne;
       replay_d     = (replay_ptr_q + SeqOne != next_seq_q);
     end
-    if (!run_i || clear_i) begin
+    if (!run_i) begin
       replay_d = 1'b0;
+    end
+    if (start_i) begin
+      replay_d     = resume_replay;
+      replay_ptr_d = resume_ptr;
     end
   end
 
   // a replay that ends in no acknowledgement counts toward the limit
   always_comb begin
     fail_d = (ack_take ? '0 : fail_q) + LimitW'(start);
-    if (clear_i) begin
+    if (start_i) begin
       fail_d = '0;
     end
   end
@@ -132,7 +172,7 @@ module thc_llr_tx #(
     if (timer_q != '1) begin
       timer_d = timer_q + 1'b1;
     end
-    if (ack_take || start || idle_now || !run_i || clear_i) begin
+    if (ack_take || start || idle_now || !run_i || start_i) begin
       timer_d = '0;
     end
   end
@@ -145,8 +185,13 @@ module thc_llr_tx #(
   logic full_d;
 
   always_comb begin
-    full_seq_d = ack_take ? ack_seq_i + FullOffset : acked_q + FullOffset;
-    if (clear_i) begin
+    full_seq_d = acked_q + FullOffset;
+    if (ack_take) begin
+      full_seq_d = ack_seq_i + FullOffset;
+    end else if (peer_take) begin
+      full_seq_d = peer_last_good_i + FullOffset;
+    end
+    if (clear) begin
       full_seq_d = '1 + FullOffset;
     end
     full_d  = (next_seq_d == full_seq_d);
@@ -292,41 +337,41 @@ module thc_llr_tx #(
   logic             fresh;
   seq_t             ctrl_seq;
   seq_t             ctrl_ack;
-  logic [31:0] lfsr_q, lfsr_d;
-  logic [31:0] fill_lfsr;
+  logic             out_valid_q;
+  logic [     31:0] lfsr_q;
+  logic [     31:0] fill_last;
+  logic [     31:0] fill_step;
+  logic [     31:0] fill_lfsr;
+  logic             fill_fresh;
+  logic             out_idle_q;
+  logic [     31:0] out_fill_q;
   logic nak_pending_q, nak_pending_d;
 
   assign compose_idle = !s3_seqd_q;
   assign sent         = s3_valid_q && up_i;
 
-  // The flit composed now is sent in the next cycle, which may be the first
-  // of up, so the LFSR sits at its seed while up is low and the fill of the
-  // first idle flit sent is the seed.
-  assign fill_lfsr    = up_i ? {lfsr_q[30:0], 1'b0} ^ (lfsr_q[31] ? LfsrTaps : '0) : LfsrSeed;
-
-  always_comb begin
-    lfsr_d = lfsr_q;
-    if (s3_valid_q && compose_idle) begin
-      lfsr_d = fill_lfsr;
-    end
-    if (!up_i) begin
-      lfsr_d = LfsrSeed;
-    end
-  end
+  // The LFSR holds the fill of the last idle flit sent, and the output
+  // register's flit counts once it leaves. The flit composed while up is low
+  // is the first of the next link, so it starts the fill at the seed unless
+  // the link resumes, which continues the old sequence.
+  assign fill_last    = (up_i && out_valid_q && out_idle_q) ? out_fill_q : lfsr_q;
+  assign fill_step    = {fill_last[30:0], 1'b0} ^ (fill_last[31] ? LfsrTaps : '0);
+  assign fill_fresh   = !up_i && !resume_i;
+  assign fill_lfsr    = fill_fresh ? LfsrSeed : fill_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lfsr_q <= LfsrSeed;
     end else begin
-      lfsr_q <= lfsr_d;
+      lfsr_q <= fill_last;
     end
   end
 
-  // Flits composed before the state is cleared at link start carry the
-  // values of a link just started. A link that went down keeps sending its
-  // frozen ack, which is still true, while a cleared ack would acknowledge
-  // flits that were never delivered.
-  assign fresh    = clear_i || !up_i;
+  // Flits composed before a cleared link starts carry the values of a link
+  // just started. A link that went down, or one that resumes, sends its kept
+  // ack, while a cleared ack would acknowledge flits that were never
+  // delivered.
+  assign fresh    = clear || fill_fresh;
   assign ctrl_seq = s3_seqd_q ? s3_seq_q : (fresh ? '0 : next_seq_q);
   assign ctrl_ack = fresh ? '1 : last_good_i;
   assign ctrl     = {lc_tx_i, nak_pending_q && run_i, s3_seqd_q, ctrl_ack, ctrl_seq};
@@ -348,9 +393,8 @@ module thc_llr_tx #(
       .crc_o    (crc)
   );
 
-  assign nak_pending_d = !clear_i && (nak_send_i || (nak_pending_q && !(sent && run_i)));
+  assign nak_pending_d = !start_i && (nak_send_i || (nak_pending_q && !(sent && run_i)));
 
-  logic                out_valid_q;
   logic [PayloadW-1:0] out_payload_q;
   logic                replay_limit_q;
   logic                cnt_tx_flit_q;
@@ -360,12 +404,16 @@ module thc_llr_tx #(
     if (!rst_ni) begin
       nak_pending_q  <= 1'b0;
       out_valid_q    <= 1'b0;
+      out_idle_q     <= 1'b0;
+      out_fill_q     <= LfsrSeed;
       replay_limit_q <= 1'b0;
       cnt_tx_flit_q  <= 1'b0;
       cnt_replay_q   <= 1'b0;
     end else begin
       nak_pending_q  <= nak_pending_d;
       out_valid_q    <= s3_valid_q;
+      out_idle_q     <= compose_idle;
+      out_fill_q     <= fill_lfsr;
       replay_limit_q <= limit_hit;
       cnt_tx_flit_q  <= accept;
       cnt_replay_q   <= start;
@@ -393,6 +441,7 @@ module thc_llr_tx #(
   `THC_ASSERT_INIT(llr_tx_window_fits, MaxOutstanding <= ReplayDepth)
   `THC_ASSERT_INIT(llr_tx_window_seq, MaxOutstanding < (1 << SeqW))
   `THC_ASSERT(llr_tx_no_accept_in_replay, !(accept && replay_q), clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_no_accept_when_full, accept |-> (outstanding != MaxOut), clk_i, rst_ni)
   if (MaxOutstanding < (1 << SeqW) - 1) begin : g_window_check
     `THC_ASSERT(llr_tx_window, outstanding <= MaxOut, clk_i, rst_ni)
   end

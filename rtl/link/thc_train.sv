@@ -7,7 +7,9 @@
 module thc_train
   import thc_pkg::*;
   import thc_train_pkg::*;
-(
+#(
+    parameter int unsigned TxLead = 2
+) (
     input  logic            clk_i,
     input  logic            rst_ni,
     input  phy_word_t       phy_rx_i,
@@ -42,6 +44,7 @@ module thc_train
     TR_MAP,
     TR_ALIGN,
     TR_READY,
+    TR_LEAD,
     TR_GO,
     TR_UP
   } train_state_e;
@@ -105,13 +108,16 @@ module thc_train
   logic                                     ack_q;
   logic        [ AckCntW-1:0]               ack_cnt_q;
   logic                                     rx_data_q;
+  logic                                     kept_sent_q;
+  logic                                     seq_valid_sent_q;
+  seq_t        [         1:0]               last_good_sent_q;
 
   // ===========================================================================
   // Lane lock
   // ===========================================================================
 
   assign lane_restart = (state_q == TR_OFF) || (state_q == TR_RESET);
-  assign lane_freeze  = (state_q == TR_GO) || (state_q == TR_UP);
+  assign lane_freeze  = state_q inside {TR_LEAD, TR_GO, TR_UP};
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lock
     thc_train_lock u_lock (
@@ -255,7 +261,7 @@ module thc_train
       peer_map_q       <= LaneMapStraight;
       peer_seq_valid_q <= 1'b0;
       peer_last_good_q <= '0;
-    end else if (!(state_q inside {TR_READY, TR_GO, TR_UP}) || rx_data_q) begin
+    end else if (!(state_q inside {TR_READY, TR_LEAD, TR_GO, TR_UP}) || rx_data_q) begin
       peer_valid_q <= 1'b0;
       peer_miss_q  <= '0;
       peer_ready_q <= 1'b0;
@@ -293,7 +299,7 @@ module thc_train
       ack_cnt_q <= '0;
       rx_data_q <= 1'b0;
     end else begin
-      if (state_q == TR_GO) begin
+      if (state_q inside {TR_LEAD, TR_GO}) begin
         ack_q <= 1'b1;
       end else begin
         ack_q <= ack_ok;
@@ -359,6 +365,16 @@ module thc_train
         if (lock_lost || frame_slip || peer_go) begin
           state_d = TR_RESET;
         end else if (ack_q && ack_ok && peer_ack_q && ack_cnt_q == AckCntW'(AckLead)) begin
+          wait_d  = '0;
+          state_d = (TxLead > 1) ? TR_LEAD : TR_GO;
+        end
+      end
+
+      // up is raised here, ahead of the go block, so that the first flit
+      // has passed the lane unit's encoder when the transmit mux switches
+      TR_LEAD: begin
+        wait_d = wait_q + 1'b1;
+        if (wait_q == WaitW'(TxLead - 2)) begin
           state_d = TR_GO;
         end
       end
@@ -390,9 +406,25 @@ module thc_train
     end
   end
 
+  // up through the lead and the go block
+  assign up_o = (state_q == TR_LEAD) || (state_q == TR_UP) || ((state_q == TR_GO) && (TxLead > 0));
+
   // ===========================================================================
   // Transmit
   // ===========================================================================
+
+  // state fields of the blocks hold from the lead to the go block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_sent_q      <= 1'b0;
+      seq_valid_sent_q <= 1'b0;
+      last_good_sent_q <= '0;
+    end else if (!(state_q inside {TR_LEAD, TR_GO})) begin
+      kept_sent_q      <= state_kept_i;
+      seq_valid_sent_q <= seq_valid_i;
+      last_good_sent_q <= last_good_i;
+    end
+  end
 
   thc_train_tx u_tx (
       .clk_i       (clk_i),
@@ -400,12 +432,12 @@ module thc_train
       .enable_i    (state_q != TR_OFF),
       .up_i        (state_q == TR_UP),
       .go_i        (state_q == TR_GO),
-      .ready_i     (state_q inside {TR_READY, TR_GO}),
+      .ready_i     (state_q inside {TR_READY, TR_LEAD, TR_GO}),
       .ack_seen_i  (ack_q),
-      .state_kept_i(state_kept_i),
+      .state_kept_i(kept_sent_q),
       .rx_map_i    (adv_map_q),
-      .seq_valid_i (seq_valid_i),
-      .last_good_i (last_good_i),
+      .seq_valid_i (seq_valid_sent_q),
+      .last_good_i (last_good_sent_q),
       .lane_tx_i   (lane_tx_i),
       .phy_tx_o    (phy_tx_o)
   );
@@ -415,14 +447,13 @@ module thc_train
   // ===========================================================================
 
   assign lane_rx_o         = out_word_q;
-  assign lane_rx_valid_o   = rx_data_q && (state_q == TR_UP);
+  assign lane_rx_valid_o   = rx_data_q && up_o;
   assign peer_rx_map_o     = peer_map_q;
   assign lock_fail_o       = lock_fail_q;
   assign peer_state_kept_o = peer_kept_q;
   assign peer_valid_o      = peer_valid_q;
   assign peer_seq_valid_o  = peer_seq_valid_q;
   assign peer_last_good_o  = peer_last_good_q;
-  assign up_o              = (state_q == TR_UP);
   assign train_err_o       = train_err_q;
   assign reversed_o        = reversed_q;
 
@@ -435,7 +466,11 @@ module thc_train
   `THC_ASSERT_KNOWN(train_state_known, state_q, clk_i, rst_ni)
   `THC_ASSERT(train_rx_valid_up, lane_rx_valid_o |-> up_o, clk_i, rst_ni)
   `THC_ASSERT(train_go_one_cycle, (state_q == TR_GO) |=> (state_q != TR_GO), clk_i, rst_ni)
-  `THC_ASSERT(train_up_after_go, $rose(up_o) |-> $past(state_q == TR_GO), clk_i, rst_ni)
+  `THC_ASSERT_INIT(train_lead_fits, TxLead <= LockWait)
+  `THC_ASSERT(train_up_after_go, $rose(state_q == TR_UP) |-> $past(state_q == TR_GO), clk_i, rst_ni)
+  if (TxLead > 0) begin : g_lead_check
+    `THC_ASSERT(train_up_lead, $rose(state_q == TR_UP) |-> $past(up_o, TxLead), clk_i, rst_ni)
+  end
   `THC_ASSERT(train_go_matched, go_start |-> go_allowed, clk_i, rst_ni)
   `THC_ASSERT(train_fail_limit, (state_q == TR_ALIGN) |-> lane_count(lock_fail_q) <= MaxFailLanes,
               clk_i, rst_ni)
