@@ -15,3 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/thc_pkg.sv" -match "*'payload'[5
 // Assertion macros use the asynchronous reset in disable iff, which Verilator
 // counts as a synchronous use. No flop takes the reset synchronously.
 lint_off -rule SYNCASYNCNET -file "*" -match "*assert property*"
+
+// reset synchronizer
+// Its output is the asynchronous reset of the block and also the disable
+// condition of every assertion, which Verilator counts as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*/rtl/common/thc_rst_sync.sv"

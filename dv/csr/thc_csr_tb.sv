@@ -71,7 +71,7 @@ module thc_csr_tb;
   lane_map_t [NumPlanes-1:0]          rx_map = '0;
   lane_map_t [NumPlanes-1:0]          tx_map = '0;
   lane_vec_t [NumPlanes-1:0]          lock_fail = '0;
-  logic      [NumPlanes-1:0][NumCounters-1:0] cnt_event = '0;
+  logic      [NumPlanes-1:0][NumCounters-1:0][1:0] cnt_event = '0;
   logic      [NumErrCodes-1:0]        err_valid = '0;
   err_info_t [NumErrCodes-1:0]        err_info = '0;
 
@@ -117,11 +117,11 @@ module thc_csr_tb;
       .rx_map_i          (rx_map),
       .tx_map_i          (tx_map),
       .lock_fail_i       (lock_fail),
-      .cnt_tx_flit_i     ({cnt_event[1][0], cnt_event[0][0]}),
-      .cnt_rx_flit_i     ({cnt_event[1][1], cnt_event[0][1]}),
-      .cnt_replay_i      ({cnt_event[1][2], cnt_event[0][2]}),
-      .cnt_nak_i         ({cnt_event[1][3], cnt_event[0][3]}),
-      .cnt_corrected_i   ({cnt_event[1][4], cnt_event[0][4]}),
+      .cnt_tx_flit_i     ({cnt_event[1][0][0], cnt_event[0][0][0]}),
+      .cnt_rx_flit_i     ({cnt_event[1][1][0], cnt_event[0][1][0]}),
+      .cnt_replay_i      ({cnt_event[1][2][0], cnt_event[0][2][0]}),
+      .cnt_nak_i         ({cnt_event[1][3][0], cnt_event[0][3][0]}),
+      .cnt_corrected_i   ({cnt_event[1][4][0], cnt_event[0][4][0]}),
       .cnt_snp_retry_i   ({cnt_event[1][5], cnt_event[0][5]}),
       .cnt_stale_i       ({cnt_event[1][6], cnt_event[0][6]}),
       .err_valid_i       (err_valid),
@@ -261,7 +261,7 @@ module thc_csr_tb;
       #0.1;
       for (int p = 0; p < NumPlanes; p++) begin
         for (int c = 0; c < NumCounters; c++) begin
-          cnt_event[p][c] = ($urandom_range(0, 2) == 0);
+          cnt_event[p][c] = (c >= 5) ? 2'($urandom_range(0, 2)) : 2'($urandom_range(0, 2) == 0);
         end
       end
       @(posedge clk);

@@ -9,62 +9,62 @@ module thc_csr
 #(
     parameter logic Reduced = 1'b0
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // APB4
-    input  logic                        psel_i,
-    input  logic                        penable_i,
-    input  logic                        pwrite_i,
-    input  logic      [   ApbAddrW-1:0] paddr_i,
-    input  logic      [   ApbDataW-1:0] pwdata_i,
-    input  logic      [ ApbDataW/8-1:0] pstrb_i,
-    input  logic      [            2:0] pprot_i,
-    output logic      [   ApbDataW-1:0] prdata_o,
-    output logic                        pready_o,
-    output logic                        pslverr_o,
-    output logic                        irq_o,
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic      [   ApbAddrW-1:0]      paddr_i,
+    input  logic      [   ApbDataW-1:0]      pwdata_i,
+    input  logic      [ ApbDataW/8-1:0]      pstrb_i,
+    input  logic      [            2:0]      pprot_i,
+    output logic      [   ApbDataW-1:0]      prdata_o,
+    output logic                             pready_o,
+    output logic                             pslverr_o,
+    output logic                             irq_o,
     // configuration
-    output logic      [  NumPlanes-1:0] plane_en_o,
-    output logic      [  NumPlanes-1:0] retrain_o,
-    output lane_vec_t [  NumPlanes-1:0] lane_en_o,
-    output logic      [           15:0] cfg_window_o,
-    output logic      [            7:0] cfg_threshold_o,
-    output logic      [           15:0] cfg_check_len_o,
-    output logic      [           19:0] cfg_snp_timeout_o,
-    output logic      [           15:0] cfg_ack_timeout_o,
-    output logic      [            7:0] cfg_replay_limit_o,
-    output logic      [            7:0] cfg_undec_limit_o,
-    output logic      [           31:0] cfg_peer_lost_o,
-    output logic      [           23:0] cfg_recovery_tmo_o,
+    output logic      [  NumPlanes-1:0]      plane_en_o,
+    output logic      [  NumPlanes-1:0]      retrain_o,
+    output lane_vec_t [  NumPlanes-1:0]      lane_en_o,
+    output logic      [           15:0]      cfg_window_o,
+    output logic      [            7:0]      cfg_threshold_o,
+    output logic      [           15:0]      cfg_check_len_o,
+    output logic      [           19:0]      cfg_snp_timeout_o,
+    output logic      [           15:0]      cfg_ack_timeout_o,
+    output logic      [            7:0]      cfg_replay_limit_o,
+    output logic      [            7:0]      cfg_undec_limit_o,
+    output logic      [           31:0]      cfg_peer_lost_o,
+    output logic      [           23:0]      cfg_recovery_tmo_o,
     // block status
-    input  logic      [ NumStreams-1:0] stream_plane_i,
-    input  epoch_t                      epoch_i,
-    input  logic      [            1:0] peer_state_i,
-    input  logic                        state_kept_i,
-    input  logic                        cleanup_i,
-    input  logic                        recovering_i,
-    input  logic                        recovery_done_i,
+    input  logic      [ NumStreams-1:0]      stream_plane_i,
+    input  epoch_t                           epoch_i,
+    input  logic      [            1:0]      peer_state_i,
+    input  logic                             state_kept_i,
+    input  logic                             cleanup_i,
+    input  logic                             recovering_i,
+    input  logic                             recovery_done_i,
     // plane status
-    input  logic      [  NumPlanes-1:0] plane_up_i,
-    input  logic      [  NumPlanes-1:0] training_i,
-    input  logic      [  NumPlanes-1:0] peer_valid_i,
-    input  logic      [  NumPlanes-1:0] reversed_i,
-    input  logic      [  NumPlanes-1:0] llr_idle_i,
-    input  seq_t      [  NumPlanes-1:0] last_good_i,
-    input  lane_map_t [  NumPlanes-1:0] rx_map_i,
-    input  lane_map_t [  NumPlanes-1:0] tx_map_i,
-    input  lane_vec_t [  NumPlanes-1:0] lock_fail_i,
+    input  logic      [  NumPlanes-1:0]      plane_up_i,
+    input  logic      [  NumPlanes-1:0]      training_i,
+    input  logic      [  NumPlanes-1:0]      peer_valid_i,
+    input  logic      [  NumPlanes-1:0]      reversed_i,
+    input  logic      [  NumPlanes-1:0]      llr_idle_i,
+    input  seq_t      [  NumPlanes-1:0]      last_good_i,
+    input  lane_map_t [  NumPlanes-1:0]      rx_map_i,
+    input  lane_map_t [  NumPlanes-1:0]      tx_map_i,
+    input  lane_vec_t [  NumPlanes-1:0]      lock_fail_i,
     // counter events
-    input  logic      [  NumPlanes-1:0] cnt_tx_flit_i,
-    input  logic      [  NumPlanes-1:0] cnt_rx_flit_i,
-    input  logic      [  NumPlanes-1:0] cnt_replay_i,
-    input  logic      [  NumPlanes-1:0] cnt_nak_i,
-    input  logic      [  NumPlanes-1:0] cnt_corrected_i,
-    input  logic      [  NumPlanes-1:0] cnt_snp_retry_i,
-    input  logic      [  NumPlanes-1:0] cnt_stale_i,
+    input  logic      [  NumPlanes-1:0]      cnt_tx_flit_i,
+    input  logic      [  NumPlanes-1:0]      cnt_rx_flit_i,
+    input  logic      [  NumPlanes-1:0]      cnt_replay_i,
+    input  logic      [  NumPlanes-1:0]      cnt_nak_i,
+    input  logic      [  NumPlanes-1:0]      cnt_corrected_i,
+    input  logic      [  NumPlanes-1:0][1:0] cnt_snp_retry_i,
+    input  logic      [  NumPlanes-1:0][1:0] cnt_stale_i,
     // errors, one request per code
-    input  logic      [NumErrCodes-1:0] err_valid_i,
-    input  err_info_t [NumErrCodes-1:0] err_info_i
+    input  logic      [NumErrCodes-1:0]      err_valid_i,
+    input  err_info_t [NumErrCodes-1:0]      err_info_i
 );
 
   // ===========================================================================
@@ -251,7 +251,8 @@ module thc_csr
   // Counters
   // ===========================================================================
 
-  logic [NumPlanes-1:0][NumCounters-1:0]       cnt_event;
+  // snoop retries and stale responses come two a cycle at most
+  logic [NumPlanes-1:0][NumCounters-1:0][ 1:0] cnt_event;
   logic [NumPlanes-1:0][NumCounters-1:0][31:0] cnt_q;
 
   always_comb begin
@@ -259,11 +260,11 @@ module thc_csr
       cnt_event[p] = {
         cnt_stale_i[p],
         cnt_snp_retry_i[p],
-        cnt_corrected_i[p],
-        cnt_nak_i[p],
-        cnt_replay_i[p],
-        cnt_rx_flit_i[p],
-        cnt_tx_flit_i[p]
+        {1'b0, cnt_corrected_i[p]},
+        {1'b0, cnt_nak_i[p]},
+        {1'b0, cnt_replay_i[p]},
+        {1'b0, cnt_rx_flit_i[p]},
+        {1'b0, cnt_tx_flit_i[p]}
       };
     end
   end
@@ -274,9 +275,7 @@ module thc_csr
     end else begin
       for (int unsigned p = 0; p < NumPlanes; p++) begin
         for (int unsigned c = 0; c < NumCounters; c++) begin
-          if (cnt_event[p][c]) begin
-            cnt_q[p][c] <= cnt_q[p][c] + 32'd1;
-          end
+          cnt_q[p][c] <= cnt_q[p][c] + 32'(cnt_event[p][c]);
         end
       end
     end

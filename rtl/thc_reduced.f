@@ -1,0 +1,2 @@
++define+THC_REDUCED
+-f ${THC_ROOT}/rtl/thc_full.f

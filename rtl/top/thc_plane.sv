@@ -1,0 +1,217 @@
+// =============================================================================
+// thc_plane.sv : training, lane unit and link retry of one plane
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_plane
+  import thc_pkg::*;
+#(
+    parameter int unsigned Plane = 0
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // PHY
+    input  phy_word_t                  phy_rx_i,
+    output phy_word_t                  phy_tx_o,
+    // pack and unpack
+    input  logic                       tx_valid_i,
+    input  slots_t                     tx_slots_i,
+    output logic                       tx_ready_o,
+    output logic                       dlv_valid_o,
+    output slots_t                     dlv_slots_o,
+    // training control
+    input  logic                       enable_i,
+    input  logic                       retrain_i,
+    input  lane_vec_t                  lane_en_i,
+    input  logic                       state_kept_i,
+    input  logic                       hold_i,
+    input  seq_t        [         1:0] last_good_all_i,
+    output logic                       peer_state_kept_o,
+    output logic                       peer_valid_o,
+    output logic                       peer_seq_valid_o,
+    output seq_t        [         1:0] peer_last_good_o,
+    // configuration
+    input  logic        [        15:0] cfg_window_i,
+    input  logic        [         7:0] cfg_threshold_i,
+    input  logic        [        15:0] cfg_check_len_i,
+    input  logic        [        15:0] cfg_ack_timeout_i,
+    input  logic        [         7:0] cfg_replay_limit_i,
+    input  logic        [         7:0] cfg_undec_limit_i,
+    // status
+    output logic                       up_o,
+    output logic                       training_o,
+    output logic                       reversed_o,
+    output logic                       idle_o,
+    output seq_t                       last_good_o,
+    output lane_map_t                  rx_map_o,
+    output lane_map_t                  tx_map_o,
+    output lane_vec_t                  lock_fail_o,
+    output logic                       link_down_o,
+    output down_cause_e                down_cause_o,
+    output logic                       train_err_o,
+    output logic                       lane_fault_o,
+    output logic        [LaneIdxW-1:0] lane_fault_idx_o,
+    // counter events
+    output logic                       cnt_tx_flit_o,
+    output logic                       cnt_rx_flit_o,
+    output logic                       cnt_replay_o,
+    output logic                       cnt_nak_o,
+    output logic                       cnt_corrected_o
+);
+
+  // ===========================================================================
+  // Lane enables
+  // ===========================================================================
+
+  // A disabled lane is held at zero in both directions, so training sees it
+  // fail lock and maps it out at the next training.
+  phy_word_t train_tx;
+  phy_word_t phy_rx_masked;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      phy_tx_o[l]      = lane_en_i[l] ? train_tx[l] : '0;
+      phy_rx_masked[l] = lane_en_i[l] ? phy_rx_i[l] : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Training
+  // ===========================================================================
+
+  phy_word_t lane_tx;
+  phy_word_t lane_rx;
+  logic      lane_rx_valid;
+  logic      llr_retrain;
+  lane_map_t peer_rx_map;
+  lane_map_t rx_map_init;
+
+  thc_train u_train (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .phy_rx_i         (phy_rx_masked),
+      .phy_tx_o         (train_tx),
+      .lane_tx_i        (lane_tx),
+      .lane_rx_o        (lane_rx),
+      .lane_rx_valid_o  (lane_rx_valid),
+      .enable_i         (enable_i),
+      .retrain_i        (retrain_i || llr_retrain),
+      .rx_map_i         (rx_map_o),
+      .peer_rx_map_o    (peer_rx_map),
+      .lock_fail_o      (lock_fail_o),
+      .state_kept_i     (state_kept_i),
+      .peer_state_kept_o(peer_state_kept_o),
+      .peer_valid_o     (peer_valid_o),
+      .hold_i           (hold_i),
+      .seq_valid_i      (state_kept_i),
+      .last_good_i      (last_good_all_i),
+      .peer_seq_valid_o (peer_seq_valid_o),
+      .peer_last_good_o (peer_last_good_o),
+      .up_o             (up_o),
+      .train_err_o      (train_err_o),
+      .reversed_o       (reversed_o)
+  );
+
+  assign training_o  = enable_i && !up_o;
+  assign rx_map_init = thc_train_pkg::train_rx_map(rx_map_o, lock_fail_o);
+
+  // ===========================================================================
+  // Lane unit
+  // ===========================================================================
+
+  logic                     llr_tx_valid;
+  payload_t                 llr_tx_payload;
+  logic                     rx_valid;
+  payload_t                 rx_payload;
+  logic                     rx_uncorrectable;
+  logic                     rx_corrected;
+  seq_t                     dlv_seq;
+  seq_t                     exp_seq;
+  logic     [LaneCodeW-1:0] lc_tx;
+  logic                     lc_rx_valid;
+  logic     [LaneCodeW-1:0] lc_rx;
+  col_vec_t                 col_err;
+
+  thc_lane u_lane (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tx_valid_i        (llr_tx_valid),
+      .tx_payload_i      (llr_tx_payload),
+      .lane_tx_o         (lane_tx),
+      .lane_rx_i         (lane_rx),
+      .lane_rx_valid_i   (lane_rx_valid),
+      .rx_valid_o        (rx_valid),
+      .rx_payload_o      (rx_payload),
+      .rx_corrected_o    (rx_corrected),
+      .rx_uncorrectable_o(rx_uncorrectable),
+      .dlv_valid_i       (dlv_valid_o),
+      .dlv_seq_i         (dlv_seq),
+      .exp_seq_i         (exp_seq),
+      .lc_tx_o           (lc_tx),
+      .lc_rx_valid_i     (lc_rx_valid),
+      .lc_rx_i           (lc_rx),
+      .tx_map_init_i     (peer_rx_map),
+      .rx_map_init_i     (rx_map_init),
+      .rx_map_o          (rx_map_o),
+      .tx_map_o          (tx_map_o),
+      .cfg_window_i      (cfg_window_i),
+      .cfg_threshold_i   (cfg_threshold_i),
+      .cfg_check_len_i   (cfg_check_len_i),
+      .col_err_o         (col_err),
+      .lane_fault_o      (lane_fault_o),
+      .lane_fault_idx_o  (lane_fault_idx_o)
+  );
+
+  // ===========================================================================
+  // Link retry
+  // ===========================================================================
+
+  thc_llr u_llr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tx_valid_i        (tx_valid_i),
+      .tx_slots_i        (tx_slots_i),
+      .tx_ready_o        (tx_ready_o),
+      .tx_valid_o        (llr_tx_valid),
+      .tx_payload_o      (llr_tx_payload),
+      .lc_tx_i           (lc_tx),
+      .rx_valid_i        (rx_valid),
+      .rx_payload_i      (rx_payload),
+      .rx_corrected_i    (rx_corrected),
+      .rx_uncorrectable_i(rx_uncorrectable),
+      .dlv_valid_o       (dlv_valid_o),
+      .dlv_slots_o       (dlv_slots_o),
+      .dlv_seq_o         (dlv_seq),
+      .exp_seq_o         (exp_seq),
+      .lc_rx_valid_o     (lc_rx_valid),
+      .lc_rx_o           (lc_rx),
+      .up_i              (up_o),
+      .resume_i          (state_kept_i),
+      .peer_last_good_i  (peer_last_good_o[Plane]),
+      .link_down_o       (link_down_o),
+      .down_cause_o      (down_cause_o),
+      .retrain_o         (llr_retrain),
+      .last_good_o       (last_good_o),
+      .cfg_ack_timeout_i (cfg_ack_timeout_i),
+      .cfg_replay_limit_i(cfg_replay_limit_i),
+      .cfg_undec_limit_i (cfg_undec_limit_i),
+      .cnt_tx_flit_o     (cnt_tx_flit_o),
+      .cnt_rx_flit_o     (cnt_rx_flit_o),
+      .cnt_replay_o      (cnt_replay_o),
+      .cnt_nak_o         (cnt_nak_o),
+      .cnt_corrected_o   (cnt_corrected_o),
+      .idle_o            (idle_o)
+  );
+
+  // per-column syndromes are for the lane unit's own detector
+  logic unused_col_err;
+  assign unused_col_err = ^col_err;
+
+  // A flit in the receive pipeline when up falls is still delivered, one
+  // cycle after the fall at the latest.
+  `THC_ASSERT_INIT(plane_index, Plane < NumPlanes)
+  `THC_ASSERT(plane_dlv_needs_up, dlv_valid_o |-> $past(up_o, 2), clk_i, rst_ni)
+  `THC_ASSERT(plane_rx_valid_needs_up, lane_rx_valid |-> up_o, clk_i, rst_ni)
+
+endmodule
