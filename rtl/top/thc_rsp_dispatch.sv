@@ -63,12 +63,18 @@ module thc_rsp_dispatch
       target0[s] = rsp_target(rsp_i[s][0].mtype);
       target1[s] = rsp_target(rsp_i[s][1].mtype);
 
-      if (target0[s] == ToBad) begin
+      // Ready is held low without a message, because the header of an empty
+      // queue slot is undefined and must not pick a consumer.
+      if (!rsp_valid_i[s][0]) begin
+        ready0[s] = 1'b0;
+        ready1[s] = 1'b0;
+      end else if (target0[s] == ToBad) begin
         ready0[s] = 1'b1;
-        ready1[s] = target1[s] == ToBad;
+        ready1[s] = rsp_valid_i[s][1] && target1[s] == ToBad;
       end else begin
         ready0[s] = cons_rsp_ready_i[target0[s]][s][0];
-        ready1[s] = ready0[s] && target1[s] == target0[s] && cons_rsp_ready_i[target0[s]][s][1];
+        ready1[s] = ready0[s] && rsp_valid_i[s][1] && target1[s] == target0[s] &&
+            cons_rsp_ready_i[target0[s]][s][1];
       end
       rsp_ready_o[s][0] = ready0[s];
       rsp_ready_o[s][1] = ready1[s];
@@ -99,8 +105,8 @@ module thc_rsp_dispatch
       cons_rdat_o[1][s] = rdat_i[s];
       cons_rdat_valid_o[0][s] = rdat_valid_i[s] && dat_to_out[s];
       cons_rdat_valid_o[1][s] = rdat_valid_i[s] && dat_to_snp[s];
-      rdat_ready_o[s] = dat_to_out[s] ? cons_rdat_ready_i[0][s] :
-                        dat_to_snp[s] ? cons_rdat_ready_i[1][s] : 1'b1;
+      rdat_ready_o[s] = rdat_valid_i[s] && (dat_to_out[s] ? cons_rdat_ready_i[0][s] :
+                        dat_to_snp[s] ? cons_rdat_ready_i[1][s] : 1'b1);
       dat_bad[s] = rdat_valid_i[s] && !dat_to_out[s] && !dat_to_snp[s];
     end
   end
