@@ -147,6 +147,11 @@ channel are always lanes 0 to n-1. The bridge obeys this on the b2d
 channels. A die that leaves a gap breaks the protocol, and the bridge's
 response to it is not specified.
 
+Inside the bridge, snoops and SNP_ACK from the peer and snoop answers from
+the die (SNP_RSP and SNP_DATA) share one snoop-table operation per cycle.
+Snoops from the peer therefore reach the b2d snp channel at no more than one
+a cycle on average, and fewer while snoop answers are being handled.
+
 The opcodes allowed on each channel are listed below. The same sets hold in
 both directions.
 
@@ -227,10 +232,10 @@ WB_DATA       dat    Cache sends writeback data after WB_GRANT   Home receives w
 
 A cache writes back only dirty lines (M or O). Clean lines are dropped
 without a message. A home answers RD_SHARED and RD_UNIQUE with COMP_DATA,
-UPGRADE with COMP or COMP_DATA (when the requester's copy is gone), WB with
-WB_GRANT or with COMP (section 3.7), and any request with ERR when it
-refuses it. Completions of RD_SHARED, RD_UNIQUE and UPGRADE require a
-COMP_ACK from the requester. COMP of a writeback and ERR do not.
+UPGRADE with COMP or COMP_DATA (section 3.6), WB with WB_GRANT or with COMP
+(section 3.7), and any request with ERR when it refuses it. Completions of
+RD_SHARED, RD_UNIQUE and UPGRADE require a COMP_ACK from the requester. COMP
+of a writeback and ERR do not.
 
 3.4 Field use
 -------------
@@ -324,8 +329,8 @@ the link and on each die.
 8. Bridge A sends rsp COMP (tag t) to C and frees i.
 
 H may answer the req WB of step 5 with COMP at once, without WB_GRANT, when
-it does not need the data (the stale writeback of section 3.7). Bridge B
-then discards the buffered line and continues at step 7.
+it does not need the data (section 3.7). Bridge B then discards the
+buffered line and continues at step 7.
 
 **Snoop.** Here the home H is on socket A and the snooped caches are on
 socket B.
@@ -351,10 +356,17 @@ socket B.
    Bridge B frees the retained line.
 
 **Snoop retry.** If the snoop timer of s expires before a response is
-accepted, bridge A sends the snoop again with the same s and g and its
-current epoch, and the entry takes that epoch. A response that arrives in
-the same cycle as the expiry is accepted, and no retry is sent. A response
-with an older epoch is then dropped and counted (ERR_STALE_EPOCH).
+accepted, bridge A sends the snoop again with the same s and g and with the
+entry's epoch plus one, modulo 16, logs ERR_SNP_TIMEOUT and restarts the
+timer. From then on the entry accepts only responses that carry the new
+epoch, and a response with any other epoch is dropped and counted
+(ERR_STALE_EPOCH). A response that arrives in the same cycle as the expiry
+is accepted, and no retry is sent. After 15 retries the entry has used all
+16 epoch values, so it sends no further retry and waits for its response,
+or for the peer-lost cleanup of section 5.9. The epoch of a snoop therefore
+does not repeat while the snoop is open, and a late response to an
+earlier send cannot be taken for the answer to the latest one. Only a new
+snoop takes the current epoch of the map (step 2).
 
 **Errors.** H may answer a request with rsp ERR (tag j). Bridge B frees j
 (and the write-data buffer of a writeback) and sends ERR_RSP with id_a = i.
@@ -374,24 +386,36 @@ Request       Completion           Granted state
 RD_SHARED     COMP_DATA            S, or E when no other cache holds the line
 RD_UNIQUE     COMP_DATA            E, or M when dirty data is passed to the requester
 UPGRADE       COMP or COMP_DATA    E or M
-WB            COMP                 None. The cache holds I after sending WB_DATA.
+WB            COMP                 None. The cache holds I after COMP.
 ============  ===================  ===============================================
+
+A home answers an UPGRADE with COMP only when its directory shows that the
+requester still holds a copy. When the requester has lost the line since it
+sent the UPGRADE, for example to a SNP_INV that overtook the request, the
+home answers with COMP_DATA. Before it grants an UPGRADE from a peer cache
+in S, a home whose line is held in O by a cache on its own socket writes the
+line back to memory. The grant invalidates the O copy, and without the write
+the latest value would rest only in copies that can be lost before the COMP
+arrives.
 
 The outcome of a snoop depends on the state of the snooped line, as listed
 below. With SNP_DATA, a final state of O means the cache keeps ownership of
 the dirty line and the data is a copy. Any other final state passes the
-dirty data to the home.
+dirty data to the home. A cache has a writeback open from its req WB until
+the COMP, and it keeps the line and its data for that whole time, also
+after it has sent WB_DATA.
 
-===========  ============  ==============================  =====================
-Snoop        Cache state   Response                        Final state
-===========  ============  ==============================  =====================
-SNP_SHARED   I             SNP_RSP                         I
-SNP_SHARED   S             SNP_RSP                         S or I
-SNP_SHARED   E             SNP_RSP or SNP_DATA             S or I
-SNP_SHARED   O or M        SNP_DATA                        O, S or I
-SNP_INV      I, S or E     SNP_RSP (E may use SNP_DATA)    I
-SNP_INV      O or M        SNP_DATA                        I
-===========  ============  ==============================  =====================
+===========  ==============  ==============================  =====================
+Snoop        Cache state     Response                        Final state
+===========  ==============  ==============================  =====================
+SNP_SHARED   I               SNP_RSP                         I
+SNP_SHARED   S               SNP_RSP                         S or I
+SNP_SHARED   E               SNP_RSP or SNP_DATA             S or I
+SNP_SHARED   O or M          SNP_DATA                        O, S or I
+SNP_INV      I, S or E       SNP_RSP (E may use SNP_DATA)    I
+SNP_INV      O or M          SNP_DATA                        I
+Either       Writeback open  SNP_DATA                        I
+===========  ==============  ==============================  =====================
 
 3.7 Meeting on one line or one resource
 ---------------------------------------
@@ -404,22 +428,21 @@ which two messages can meet on one line or one resource is listed below.
 Case                             Outcome
 ===============================  =================================================================
 Request on a busy line           Forwarded to the home like any other. The home serializes it.
-Writeback crossing a snoop,      The cache answers the snoop with SNP_DATA and final state I from
-snoop before the cache sent      the line it is writing back, then still sends WB_DATA after
-WB_DATA                          WB_GRANT. The home completes that writeback as stale, with COMP
-                                 and without a write.
-Writeback crossing a snoop,      The cache answers SNP_RSP with final state I. The dirty data is
-snoop after the cache sent       in the writeback, which can reach the home before or after the
-WB_DATA                          snoop response. The home must wait for the writeback.
+Writeback crossing a snoop       The cache answers with SNP_DATA and final state I from the line
+                                 it is writing back (section 3.6), before or after it sends
+                                 WB_DATA, and the home takes the dirty data from that answer. A
+                                 home whose directory no longer shows the writer as owner (O or
+                                 M) completes the writeback with COMP and without a write, at once
+                                 or after taking its WB_DATA.
 Read following a writeback from  The writeback's req WB reaches the home only after its data has
 the same socket                  crossed, so the read can reach the home first.
 Snoop crossing a completion      Free. A completion and a snoop for one line can pass each other.
                                  A home must not snoop a requester for a line before it has the
                                  requester's COMP_ACK for its read of that line.
 Retry meeting a late response    A response in the same cycle as the timer expiry wins, and no
-                                 retry is sent. A response with a stale epoch, or for an ID no
-                                 longer active or of the other generation, is dropped and
-                                 counted (ERR_STALE_EPOCH).
+                                 retry is sent. A response with an epoch other than the entry's,
+                                 or for an ID no longer active or of the other generation, is
+                                 dropped and counted (ERR_STALE_EPOCH).
 Repeated snoop ID, (s, g)        Retry. Suppressed. The entry records the new epoch and answers
 active                           with it.
 Repeated snoop ID, (s, g)        Retry. Answered again from the retained line with the new epoch.
@@ -428,8 +451,20 @@ Repeated snoop ID, (s, g)        Taken as a new snoop. The caches are snooped ag
 answered without data            carries the new epoch.
 Snoop ID s retained under the    The new snoop waits at the head of its stream's snoop queue
 other generation                 until the SNP_ACK for the old generation frees the line.
-SNP_ACK for a (s, g) that is     Dropped and logged (ERR_UNKNOWN_ID).
-not retained
+Snoop ID s active under the      Does not occur with a peer that follows section 3.5. The peer
+other generation                 reuses an ID only after it has accepted the answer to the latest
+                                 send of its last use, which the bridge sends only after it has
+                                 freed the entry. The bridge holds such a snoop at the head of
+                                 its stream's snoop queue until the die's answer frees the old
+                                 entry, and logs no error.
+New snoop while every retained   The snoop waits at the head of its stream's snoop queue, and the
+line is held                     snoops behind it wait too, until a SNP_RSP from the die or a
+                                 SNP_ACK from the peer frees a line. Their SNP credits return only
+                                 when they are taken. Every snoop sent to the die holds a line
+                                 reserved for its answer, so a SNP_DATA from the die does not
+                                 wait for a line.
+SNP_ACK for a (s, g) that is     Dropped and logged (ERR_UNKNOWN_ID). This includes a SNP_ACK of
+not retained                     the right generation for an ID that holds no retained line.
 Request with the requester ID    Dropped and logged (ERR_DUP_REQ). The bridge frees an entry
 of an active in_trk entry        before the completion that lets the requester reuse its ID, so
                                  a conforming peer cannot cause this.
@@ -605,8 +640,8 @@ as below.
 ========  ==============  =====================================================
 Bits      Field           Meaning
 ========  ==============  =====================================================
-10:7      ``epoch``       Epoch of the issue (requests, snoops, snoop
-                          responses)
+10:7      ``epoch``       Epoch of a request or snoop send (section 3.5),
+                          returned in snoop responses
 11        ``gen``         Snoop ID generation bit
 21:12     ``id_a``        Names the receiver's entry
 31:22     ``id_b``        Handle for the answer
@@ -969,6 +1004,16 @@ flits. Errors in the pattern confirm the lane as faulty. It stays isolated
 and ERR_LANE_FAULT is logged. A clean check returns the lane with LC_UNSPARE
 or LC_FULL.
 
+These rules do not localize every transition-only fault. Such a fault
+changes a bit only where its lane changes value from the bit sent before
+it. When a lane carries the same value in rows 3 to 62 of every flit, the
+fault changes only rows 0 to 3 and 63, which the compare of rows 4 to 62
+does not read. This happens on columns 8 to 15 when the slot data is the
+same in every row, because row 3 of those columns holds slot bits as well.
+If the fault also never fails its column check, the lane shows as
+uncorrectable flits and replays but is not moved to the spare, and target 3
+of section 8 is not met for such traffic.
+
 5.5 Lane-change handshake
 -------------------------
 
@@ -1024,10 +1069,13 @@ listed below, from the view of each side.
    delivered once. Its receive count for plane p advances with each.
 5. After the last tunneled flit, new stream-p traffic is released on
    plane q.
-6. The trackers count their entries issued in an older epoch. Recovery is
-   complete when the count reaches zero (INT_STATUS.RECOVERY_DONE). If
-   entries are still open RECOVERY_TIMEOUT cycles after the handoff,
-   ERR_RECOVERY_TMO is logged and the entries stay open.
+6. The trackers count their open entries that were last sent, or for
+   in_trk allocated, in an older epoch. A snoop retry is a send, and the
+   epoch that a retry carries (section 3.5) plays no part in the count.
+   Recovery is complete when the count reaches zero
+   (INT_STATUS.RECOVERY_DONE). If entries are still open RECOVERY_TIMEOUT
+   cycles after the handoff, ERR_RECOVERY_TMO is logged and the entries
+   stay open.
 
 The tunneled flits carry their original messages with their stream fields,
 so requests, responses, data and credit returns all reach the same stream
@@ -1149,8 +1197,8 @@ Code  Name                Condition and action                         ERR_CTX a
                           bad link header (section 4.5). Dropped.      received, [31] 1 for the die.
 5     ERR_STALE_EPOCH     Snoop response dropped (epoch, ID or         [7:0] snoop ID, [8] gen,
                           generation does not match).                  [19:16] epoch. PLANE, STREAM.
-6     ERR_SNP_TIMEOUT     Snoop timer expired. Retry sent.             [7:0] snoop ID, [8] gen,
-                                                                       [19:16] epoch of the retry.
+6     ERR_SNP_TIMEOUT     Snoop timer expired and a retry sent         [7:0] snoop ID, [8] gen,
+                          (section 3.5).                               [19:16] epoch of the retry.
                                                                        STREAM.
 7     ERR_LINK_DOWN       Plane-down report from the peer. Failover,   [7:0] last good sequence number.
                           retrain.                                     PLANE.
