@@ -1,0 +1,94 @@
+# =============================================================================
+# bench.mk : two-socket top-level bench
+# =============================================================================
+
+TESTS += test-top
+
+TOP_DIR      := $(THC_ROOT)/build/test/top
+TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
+TOP_REDUCED_F := $(THC_ROOT)/dv/top/tb_top_reduced.f
+TOP_MODEL_F  := $(THC_ROOT)/dv/top/tb_top_model_check.f
+
+# build:test:seed, one log each
+TOP_RUNS ?= full:smoke:1 \
+            full:smoke_one_plane:1 \
+            full:random:2 \
+            full:random:3 \
+            full:latency:4 \
+            full:target1:5 \
+            full:target1_both:5 \
+            full:even_mix:6 \
+            full:even_mix_both:6 \
+            full:reset_mid_traffic:7 \
+            full:dr1_wb_burst:8 \
+            full:dr2_snp_id_reuse:9 \
+            reduced:smoke:11 \
+            reduced:random:12 \
+            reduced:dr2_snp_id_reuse:13
+
+# written, not yet in the default run
+TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22
+
+.PHONY: test-top test-top-extra test-top-model
+
+# Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
+# the reference model must report; fault 6 is a legal snoop retry.
+TOP_MODEL_RUNS ?= 0:pass 6:pass 1:fail 2:fail 3:fail 4:fail 5:fail
+
+test-top-model:
+	@mkdir -p $(TOP_DIR)
+	@status=0; \
+	for run in $(TOP_MODEL_RUNS); do \
+	  fault=$${run%%:*}; want=$${run##*:}; log=$(TOP_DIR)/model_check.$$fault.log; \
+	  (cd $(TOP_DIR) && $(SIM) -f $(TOP_MODEL_F) $(SIM_TOP) tb_top_model_check $(SIM_SEED) 1 \
+	    +fault=$$fault) > $$log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS model_check$$' $$log; then got=pass; \
+	  elif [ $$rc -ne 0 ] && grep -q '^FAIL model_check' $$log; then got=fail; \
+	  else got=broken; fi; \
+	  if [ $$got != $$want ]; then \
+	    echo "FAIL model_check: fault $$fault expected $$want, got $$got, see $$log"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS model_check"; fi; \
+	exit $$status
+
+# one run: $(call top_run,build:test:seed)
+define top_run_script
+build=$$(echo $$run | cut -d: -f1); test=$$(echo $$run | cut -d: -f2); \
+seed=$$(echo $$run | cut -d: -f3); log=$(TOP_DIR)/$$build.$$test.$$seed.log; \
+if [ $$build = reduced ]; then \
+  list=$(TOP_REDUCED_F); defs="$(SIM_DEF)THC_REDUCED"; \
+  test -f $(THC_ROOT)/rtl/thc_reduced.f || { echo "FAIL $$test ($$build): rtl/thc_reduced.f missing"; status=1; continue; }; \
+else \
+  list=$(TOP_FULL_F); defs=""; \
+  test -f $(THC_ROOT)/rtl/thc_full.f || { echo "FAIL $$test ($$build): rtl/thc_full.f missing"; status=1; continue; }; \
+fi; \
+(cd $(TOP_DIR) && $(SIM) -f $$list $(SIM_TOP) tb_top $(SIM_SEED) $$seed $$defs +test=$$test) > $$log 2>&1; \
+rc=$$?; \
+result=$$(grep -E "^(PASS|FAIL) $$test" $$log | tail -n 1); \
+asserts=$$(grep -c '^ERROR: .*assertion' $$log); \
+if [ $$rc -eq 0 ] && [ "$$result" = "PASS $$test" ]; then \
+  echo "PASS $$test ($$build, seed $$seed)"; \
+else \
+  echo "FAIL $$test ($$build, seed $$seed): $${result:-no result line}, exit $$rc, $$asserts assertion failures, see $$log"; \
+  status=1; \
+fi
+endef
+
+test-top: test-top-model
+	@mkdir -p $(TOP_DIR)
+	@status=0; \
+	for run in $(TOP_RUNS); do \
+	  $(top_run_script); \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS test-top"; else echo "FAIL test-top"; fi; \
+	exit $$status
+
+test-top-extra:
+	@mkdir -p $(TOP_DIR)
+	@status=0; \
+	for run in $(TOP_EXTRA_RUNS); do \
+	  $(top_run_script); \
+	done; \
+	exit $$status

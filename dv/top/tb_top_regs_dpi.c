@@ -1,0 +1,40 @@
+/* =============================================================================
+ * tb_top_regs_dpi.c : register offsets and fields for the top bench
+ * ========================================================================== */
+
+#include "../../sw/thc_regs.h"
+
+/* offsets */
+int thc_top_off_id(void) { return (int)THC_ID_OFFSET; }
+int thc_top_off_version(void) { return (int)THC_VERSION_OFFSET; }
+int thc_top_off_ctrl(void) { return (int)THC_CTRL_OFFSET; }
+int thc_top_off_status(void) { return (int)THC_STATUS_OFFSET; }
+int thc_top_off_err_log(void) { return (int)THC_ERR_LOG_OFFSET; }
+int thc_top_off_int_status(void) { return (int)THC_INT_STATUS_OFFSET; }
+
+int thc_top_off_lane_map(int plane)
+{
+  return (int)(plane ? THC_P1_LANE_MAP_OFFSET : THC_P0_LANE_MAP_OFFSET);
+}
+
+/* plane counters in register order: TX_FLITS, RX_FLITS, REPLAYS, NAKS,
+   CORRECTED, SNP_RETRIES, STALE_RSP */
+int thc_top_off_counter(int plane, int index)
+{
+  unsigned base = plane ? THC_P1_TX_FLITS_OFFSET : THC_P0_TX_FLITS_OFFSET;
+  return (int)(base + 4u * (unsigned)index);
+}
+
+/* reset values and fields */
+int thc_top_id_reset(void) { return (int)THC_ID_RESET; }
+int thc_top_version_reset(void) { return (int)THC_VERSION_RESET; }
+int thc_top_version_reduced_mask(void) { return (int)THC_VERSION_REDUCED_MASK; }
+int thc_top_status_plane_up_mask(void) { return (int)THC_STATUS_PLANE_UP_MASK; }
+int thc_top_status_peer_state_mask(void) { return (int)THC_STATUS_PEER_STATE_MASK; }
+int thc_top_status_peer_state_shift(void) { return (int)THC_STATUS_PEER_STATE_SHIFT; }
+int thc_top_status_cleanup_mask(void) { return (int)THC_STATUS_CLEANUP_MASK; }
+int thc_top_int_err_mask(void) { return (int)THC_INT_STATUS_ERR_MASK; }
+int thc_top_err_log_code_mask(void) { return (int)THC_ERR_LOG_CODE_MASK; }
+int thc_top_err_log_code_shift(void) { return (int)THC_ERR_LOG_CODE_SHIFT; }
+int thc_top_lane_map_tx_mask(void) { return (int)THC_P0_LANE_MAP_TX_MAP_MASK; }
+int thc_top_lane_map_rx_mask(void) { return (int)THC_P0_LANE_MAP_RX_MAP_MASK; }
