@@ -18,9 +18,9 @@ snoops.
 
 thc_snp_retry holds the snoops that local homes send to the peer. It gives
 each one a snoop ID and a generation bit, times it, sends it again with the
-current epoch when the timer expires, and delivers the accepted answer to
-the home. It also holds the line storage of the retained-response buffer,
-which in_trk uses on the responding side.
+next epoch of that snoop when the timer expires, and delivers the accepted
+answer to the home. It also holds the line storage of the retained-response
+buffer, which in_trk uses on the responding side.
 
 The flows are those of the Thurso-CCB interface specification, section 3.5,
 and the outcomes of repeated IDs are those of its section 3.7. Both units run
@@ -214,6 +214,12 @@ latest e). SNP_ACK (s, g) frees a retained word of generation g and its
 line. Any other SNP_ACK, and a cache answer for a free entry, is dropped and
 flagged (ERR_UNKNOWN_ID).
 
+A snoop entry keeps the epoch of the last snoop received for its ID, with
+no comparison. The copies of one snoop arrive in the order they were sent,
+because they travel in one stream, so the last one received carries the
+newest epoch even when the epoch has wrapped. A retry that meets a retained
+word is answered with its own epoch.
+
 The snoop section has answer queues of its own, four deep per stream and
 class, whose messages fill the pack lanes that the request section leaves
 free. An operation enters stage 1 only while the answer queues of its
@@ -291,9 +297,12 @@ entry, snoop entry, write-data buffer and acknowledgement entry is free.
 ---------------------------
 
 Every request and snoop entry records ``epoch_i`` at allocation. A request
-or snoop entry that is open with another epoch is old. The old entries are
-counted by a two-cycle adder tree, so ``old_count_o`` lags by two cycles and
-``old_open_o`` is high while it is not zero.
+or snoop entry that is open with another epoch is old. A snoop ID of
+snp_retry does not keep route's epoch (section 3.3), so it has an old flag
+instead. The flag is set by every change of ``epoch_i`` and cleared when
+the ID is allocated or retried. The old entries are counted by a two-cycle
+adder tree, so ``old_count_o`` lags by two cycles and ``old_open_o`` is high
+while it is not zero.
 
 3 snp_retry
 ===========
@@ -338,19 +347,30 @@ stages:
 
 1. The sweep RAMs are read.
 2. An active ID is due when the time since its issue is at least
-   ``cfg_timeout_i``, or when it is marked expired. An ID allocated in the
-   cycle of the read is skipped.
+   ``cfg_timeout_i``, or when it is marked expired, unless its retry count
+   in the sweep record has reached 15. An ID allocated in the cycle of the
+   read is skipped.
 3. The retry is sent if the ID is still active, no answer for it is accepted
-   in this cycle, and the stream's snoop queue has room. The ID takes the
-   current ``epoch_i`` and a new issue time, and the retry is queued in the
-   next cycle with the same ID and generation. Without room, the ID is
-   marked expired and is retried at a later visit.
+   in this cycle, and the stream's snoop queue has room. The ID takes its
+   own epoch plus one (modulo 16) and a new issue time, and the retry is
+   queued in the next cycle with the same ID, generation and new epoch.
+   Without room, the ID is marked expired and is retried at a later visit.
 
 With a timeout of T cycles, the retry of a snoop leaves stage 3 between T+1
 and T+SnpIds/2 cycles after its issue. Stage 3 is the expiry cycle. An
 answer whose check cycle is the expiry cycle (taken from unpack one cycle
 before it) is accepted and no retry is sent. Each retry counts on the plane
-of its stream (``retry_count_o``) and flags ERR_SNP_TIMEOUT.
+of its stream (``retry_count_o``) and flags ERR_SNP_TIMEOUT with the
+retry's epoch.
+
+A retry never takes ``epoch_i``, which changes only with the stream map and
+would usually repeat the epoch of the first send. The first send's late
+answer would then be accepted after the retry had left, and the peer would
+take the retry as a new snoop once the ID was freed. Its answer, possibly
+dirty, would be dropped as stale and never acknowledged, which holds the
+peer's retained line and blocks the next generation of the ID. An ID that
+has been retried 15 times stays active and waits for the answer to its last
+send, as the interface specification requires (section 3.5, snoop retry).
 
 3.4 Retained lines
 ------------------
@@ -362,6 +382,11 @@ final state, address and data) and the free lists of its two banks. in_trk
 reserves a line with every new snoop entry, so a SNP_DATA from a cache always
 finds its line, and a snoop waits when no line is free. The lines are
 released by SNP_RSP, by SNP_ACK and by ``keep_flush_i``.
+
+A snoop that waits for a line holds only the snoop queue of its stream.
+The SNP_ACK that frees a line arrives through the acknowledgement lanes and
+is picked ahead of every snoop, so the wait always ends once the home side
+acknowledges the data answer.
 
 3.5 Peer lost
 -------------
@@ -383,52 +408,52 @@ and the unpack ports carry only the message types named here, so the top
 sorts unpack's response and data outputs by type and merges the pack inputs
 of the three trackers.
 
-==============================  ===  ==============================================
-Port                            Dir  Meaning
-==============================  ===  ==============================================
-``epoch_i``                     in   Current epoch, from route
-``peer_lost_i``                 in   Pulse, start the cleanup
-``cleanup_o``                   out  Cleanup in progress
-``old_open_o``, ``old_count_o``  out  Entries open from an older epoch
-``unpack_req_*``                in   RD_SHARED, RD_UNIQUE, UPGRADE, WB_REQ
-``unpack_snp_*``                in   SNP_SHARED, SNP_INV
-``unpack_rsp_*``                in   COMP_ACK, SNP_ACK
-``unpack_wdat_*``               in   WB_DATA
-``pack_rsp_*``                  out  WB_GRANT, COMP, ERR_RSP, SNP_RSP
-``pack_rdat_*``                 out  COMP_DATA, SNP_DATA
-``rsp_*``, ``dat_*``            in   fab_port ``in_trk_rsp_``, ``in_trk_dat_``
-``b2d_req_*``, ``b2d_snp_*``    out  fab_port ``in_trk_b2d_req_``, ``in_trk_b2d_snp_``
-``b2d_rsp_*``, ``b2d_dat_*``    out  fab_port ``in_trk_b2d_rsp_``, ``in_trk_b2d_dat_``
-``keep_*``                      --   Retained lines, to thc_snp_retry
-``err_dup_req_o``               out  Duplicate requester ID, with ``err_dup_info_o``
-``err_unknown_id_o``            out  Unknown ID or tag, with ``err_unknown_info_o``
-==============================  ===  ==============================================
+====================================  ===  ==============================================
+Port                                  Dir  Meaning
+====================================  ===  ==============================================
+``epoch_i``                           in   Current epoch, from route
+``peer_lost_i``                       in   Pulse, start the cleanup
+``cleanup_o``                         out  Cleanup in progress
+``old_open_o``, ``old_count_o``       out  Entries open from an older epoch
+``unpack_req_*``                      in   RD_SHARED, RD_UNIQUE, UPGRADE, WB_REQ
+``unpack_snp_*``                      in   SNP_SHARED, SNP_INV
+``unpack_rsp_*``                      in   COMP_ACK, SNP_ACK
+``unpack_wdat_*``                     in   WB_DATA
+``pack_rsp_*``                        out  WB_GRANT, COMP, ERR_RSP, SNP_RSP
+``pack_rdat_*``                       out  COMP_DATA, SNP_DATA
+``rsp_*``, ``dat_*``                  in   fab_port ``in_trk_rsp_``, ``in_trk_dat_``
+``b2d_req_*``, ``b2d_snp_*``          out  fab_port ``in_trk_b2d_req_``, ``in_trk_b2d_snp_``
+``b2d_rsp_*``, ``b2d_dat_*``          out  fab_port ``in_trk_b2d_rsp_``, ``in_trk_b2d_dat_``
+``keep_*``                            --   Retained lines, to thc_snp_retry
+``err_dup_req_o``                     out  Duplicate requester ID, with ``err_dup_info_o``
+``err_unknown_id_o``                  out  Unknown ID or tag, with ``err_unknown_info_o``
+====================================  ===  ==============================================
 
 The ports of thc_snp_retry are listed below.
 
-==============================  ===  ==============================================
-Port                            Dir  Meaning
-==============================  ===  ==============================================
-``epoch_i``                     in   Current epoch, from route
-``stream_plane_i``              in   Plane of each stream, for the counts
-``cfg_timeout_i``               in   SNP_TIMEOUT.CYCLES (20 bits)
-``peer_lost_i``                 in   Pulse, start the walk
-``reject_i``                    in   Answer new snoops with ERR
-``cleanup_o``                   out  Walk in progress
-``old_open_o``, ``old_count_o``  out  IDs open from an older epoch
-``empty_o``                     out  No ID open
-``snp_*``                       in   fab_port ``snp_retry_snp_``
-``b2d_rsp_*``, ``b2d_dat_*``    out  fab_port ``snp_retry_b2d_rsp_``, ``_dat_``
-``pack_snp_*``                  out  SNP_SHARED, SNP_INV
-``pack_rsp_*``                  out  SNP_ACK
-``unpack_rsp_*``                in   SNP_RSP, lane 0 only
-``unpack_rdat_*``               in   SNP_DATA
-``keep_*``                      --   Retained lines, from thc_in_trk
-``retry_count_o``               out  Retries per plane this cycle (0 to 2)
-``stale_count_o``               out  Stale answers per plane this cycle (0 to 2)
-``err_stale_o``                 out  ERR_STALE_EPOCH, with ``err_stale_info_o``
-``err_timeout_o``               out  ERR_SNP_TIMEOUT, with ``err_timeout_info_o``
-==============================  ===  ==============================================
+====================================  ===  ==============================================
+Port                                  Dir  Meaning
+====================================  ===  ==============================================
+``epoch_i``                           in   Current epoch, from route
+``stream_plane_i``                    in   Plane of each stream, for the counts
+``cfg_timeout_i``                     in   SNP_TIMEOUT.CYCLES (20 bits)
+``peer_lost_i``                       in   Pulse, start the walk
+``reject_i``                          in   Answer new snoops with ERR
+``cleanup_o``                         out  Walk in progress
+``old_open_o``, ``old_count_o``       out  IDs open from an older epoch
+``empty_o``                           out  No ID open
+``snp_*``                             in   fab_port ``snp_retry_snp_``
+``b2d_rsp_*``, ``b2d_dat_*``          out  fab_port ``snp_retry_b2d_rsp_``, ``_dat_``
+``pack_snp_*``                        out  SNP_SHARED, SNP_INV
+``pack_rsp_*``                        out  SNP_ACK
+``unpack_rsp_*``                      in   SNP_RSP, lane 0 only
+``unpack_rdat_*``                     in   SNP_DATA
+``keep_*``                            --   Retained lines, from thc_in_trk
+``retry_count_o``                     out  Retries per plane this cycle (0 to 2)
+``stale_count_o``                     out  Stale answers per plane this cycle (0 to 2)
+``err_stale_o``                       out  ERR_STALE_EPOCH, with ``err_stale_info_o``
+``err_timeout_o``                     out  ERR_SNP_TIMEOUT, with ``err_timeout_info_o``
+====================================  ===  ==============================================
 
 The retained-line ports, driven by in_trk and served by snp_retry, are
 listed below. Line indices are {row, bank}.
@@ -441,7 +466,7 @@ Port (in_trk side)           Lanes       Meaning
 ``keep_take_o``              2           Line taken for a new snoop entry
 ``keep_write_o``             1           SNP_DATA line written, with line and data
 ``keep_read_o``              1           Line read, data one cycle later
-``keep_release_o``           4           Lines freed by SNP_RSP (2) and SNP_ACK (2)
+``keep_release_o``           1           Line freed by SNP_RSP or SNP_ACK
 ``keep_flush_o``             1           Free every line (peer lost)
 ===========================  ==========  =========================================
 
@@ -475,10 +500,11 @@ Random traffic         Every peer request reaches a home once and completes once
                        the caches once and its answer carries the cache's data
                        and the latest epoch. Every home snoop gets the peer's
                        answer once. Retries leave between T and T+SnpIds/2+4
-                       cycles after the previous send. Stale answers counted
-                       equal the answers taken minus those accepted, SNP_ACK
-                       equals the accepted data answers, retries counted equal
-                       retries seen.
+                       cycles after the previous send, each with the epoch of
+                       the previous send plus one, and at most 15 times.
+                       Stale answers counted equal the answers taken minus
+                       those accepted, SNP_ACK equals the accepted data
+                       answers, retries counted equal retries seen.
 Duplicate              A request with the ID of an open entry is dropped and
                        flagged with its ID.
 Retained lines         Per round: a retry while the cache holds its answer is
@@ -487,8 +513,26 @@ Retained lines         Per round: a retry while the cache holds its answer is
                        a retry is answered again from the line, and the ID is
                        reused on the other stream before its SNP_ACK, which
                        keeps the new snoop from the caches until the SNP_ACK.
+Lines held             Every retained line is held by an unacknowledged data
+                       answer. A new snoop does not reach the caches within
+                       200 cycles, and reaches them within 100 cycles of one
+                       SNP_ACK.
 Expiry race            The peer's answer is checked in the expiry cycle of its
                        ID. It is delivered and no retry is sent.
+Retry loop             snp_retry's snoops, answers and SNP_ACK pass through
+                       in_trk in an order set by the case. A clean first
+                       answer held until the retry has left is dropped as
+                       stale, in_trk takes the retry as a new snoop, and the
+                       caches' dirty answer to it reaches the home and is
+                       acknowledged. A first data answer held in the same
+                       way is dropped, and the retry is answered from the
+                       retained line with its own epoch and accepted. In both
+                       cases no retained line is left, the next generation
+                       of the ID reaches the caches at once, and late copies
+                       of the old answers are dropped as stale. A snoop whose
+                       answers are all held is retried exactly 15 times with
+                       consecutive epochs, while route's epoch moves, and is
+                       then closed by the answer to its last retry.
 Table collisions       A cache answer and a retry of its snoop reach in_trk
                        from 8 cycles before to 10 cycles after each other,
                        with and without data, so that they meet in every
@@ -524,6 +568,8 @@ The limits of this version are listed below.
 * The stale count is charged to the plane that carries the stream when the
   answer is taken, because unpack does not give the plane of delivery.
 * A snoop whose ID is active under the other generation waits (section 2.4).
+* A home snoop that has been retried 15 times waits for its answer without
+  a bound. It is closed only by an answer or by the peer-lost cleanup.
 * The testbench does not drive unknown die tags, link messages of a wrong
   type or IDs beyond the table sizes, so those error paths are not run.
 * ``make test-intrk`` simulates in four states, every flop unknown until

@@ -12,6 +12,8 @@ module tb_intrk;
   localparam int DrainLimit = 30000;
   localparam int SnpTimeout = 400;
   localparam int SweepSlack = SnpIdRows + 4;
+  // a snoop's epoch must not repeat while it is open
+  localparam int RetryLimit = 2 ** EpochW - 1;
 
   // ===========================================================================
   // Clock, reset and bench state
@@ -253,6 +255,20 @@ module tb_intrk;
       .err_timeout_o      (sr_err_timeout),
       .err_timeout_info_o (sr_err_timeout_info)
   );
+
+  // snoop retry loop through in_trk
+  typedef struct {
+    txn_msg_t   msg;
+    line_data_t data;
+  } loop_msg_t;
+
+  bit loop_mode;
+  txn_msg_t loop_snp[$];
+  loop_msg_t loop_ans[$];
+  txn_msg_t loop_ack[$];
+  fab_msg_t loop_cache[$];
+  int loop_cases;
+  int lines_held_cases;
 
   // ===========================================================================
   // Queues toward the units
@@ -598,6 +614,7 @@ module tb_intrk;
     preq_t entry;
     if (msg.mtype inside {MSG_SNP_RSP, MSG_SNP_DATA}) begin
       if (hit_mode) hit_answer(msg, data);
+      else if (loop_mode) loop_answer(msg, data);
       else peer_snoop_answer(msg, data, stream);
       return;
     end
@@ -741,6 +758,10 @@ module tb_intrk;
       hit_snooped(msg);
       return;
     end
+    if (loop_mode) begin
+      loop_cache.push_back(msg);
+      return;
+    end
     if (!addr_sid.exists(msg.addr)) begin
       fail($sformatf("cache got a snoop for unknown line %h", msg.addr));
       return;
@@ -838,7 +859,7 @@ module tb_intrk;
   pending_t pending     [$];
   bit       err_allowed;
 
-  task automatic issue_home_snoop();
+  task automatic issue_home_snoop(int forced_inv = -1);
     hsnp_t    entry;
     fab_msg_t msg;
     do begin
@@ -847,7 +868,7 @@ module tb_intrk;
         hs_next
     ));
     entry.addr = fresh_addr($urandom_range(1));
-    entry.inv = chance(50);
+    entry.inv = forced_inv < 0 ? chance(50) : forced_inv[0];
     entry.done = 0;
     entry.sid = -1;
     hsnp[hs_next] = entry;
@@ -899,13 +920,20 @@ module tb_intrk;
         end
       end
       if (race_mode) fail($sformatf("retry of ID %0d sent although its answer won", sid));
+      if (msg.body.epoch != epoch_t'(entry.epoch + 1'b1)) begin
+        fail($sformatf("retry of ID %0d, epoch %0d after %0d", sid, msg.body.epoch, entry.epoch));
+      end
       entry.sends++;
       entry.sent_cycle = cycle;
-      // a late answer to the previous send, stale unless the epoch is unchanged
+      if (entry.sends > RetryLimit + 1) fail($sformatf("snoop ID %0d retried past the limit", sid));
+      // a late answer to the previous send, which must be stale
       if (chance(40)) schedule_answer(sid, $urandom_range(1, 30));
       entry.epoch = msg.body.epoch;
       rsnp[sid]   = entry;
-      if (!chance(pct_drop)) schedule_answer(sid, $urandom_range(1, SnpTimeout / 2));
+      // the last send the timer allows is always answered
+      if (entry.sends == RetryLimit + 1 || !chance(pct_drop)) begin
+        schedule_answer(sid, $urandom_range(1, SnpTimeout / 2));
+      end
     end else begin
       // new snoop, earlier answers to this ID are withdrawn
       if (hsnp[hs].sid != -1) fail($sformatf("home snoop %0d issued twice", hs));
@@ -1107,6 +1135,10 @@ module tb_intrk;
             if (lost_mode && !lost_grace) fail("snoop to the peer during cleanup");
             else if (lost_mode) begin
               // taken in the cycle of the loss, dropped with the link
+            end else if (loop_mode) begin
+              if (stream != (^sr_pack_snp[stream][lane].body.addr))
+                fail("snoop on the wrong stream");
+              loop_snp.push_back(sr_pack_snp[stream][lane]);
             end else peer_takes_snoop(sr_pack_snp[stream][lane], stream);
           end
         end
@@ -1117,7 +1149,10 @@ module tb_intrk;
             txn_msg_t msg;
             msg = sr_pack_rsp[stream][lane];
             snp_acks++;
-            if (msg.mtype != MSG_SNP_ACK || !data_episodes.exists(
+            if (loop_mode) begin
+              if (msg.mtype != MSG_SNP_ACK) fail("snp_retry sent a response other than SNP_ACK");
+              loop_ack.push_back(msg);
+            end else if (msg.mtype != MSG_SNP_ACK || !data_episodes.exists(
                     {int'(msg.body.id_a), msg.body.gen}
                 ) || data_episodes[{int'(msg.body.id_a), msg.body.gen}] == 0) begin
               fail($sformatf("SNP_ACK for ID %0d without a data answer", msg.body.id_a));
@@ -1470,6 +1505,308 @@ module tb_intrk;
   endtask
 
   // ===========================================================================
+  // Snoop retry looped through in_trk
+  // ===========================================================================
+
+  // snp_retry's snoops and SNP_ACK are handed to in_trk, and in_trk's answers
+  // back to snp_retry, only when a case lets them through. That gives the
+  // orders of the message model's retry counterexample.
+
+  task automatic loop_answer(txn_msg_t msg, line_data_t data);
+    loop_msg_t entry;
+    entry.msg  = msg;
+    entry.data = data;
+    loop_ans.push_back(entry);
+  endtask
+
+  // next message of a loop queue, or a failure after a time-out
+  task automatic loop_wait_snoop(output txn_msg_t msg);
+    int start;
+    start = cycle;
+    while (loop_snp.size() == 0 && cycle - start < 2 * (SnpTimeout + SweepSlack)) @(posedge clk);
+    #2;
+    if (loop_snp.size() == 0) begin
+      fail("no snoop from snp_retry");
+      msg = '0;
+    end else begin
+      msg = loop_snp.pop_front();
+    end
+  endtask
+
+  task automatic loop_wait_answer(output loop_msg_t entry);
+    int start;
+    start = cycle;
+    while (loop_ans.size() == 0 && cycle - start < 200) @(posedge clk);
+    #2;
+    if (loop_ans.size() == 0) begin
+      fail("no snoop answer from in_trk");
+      entry = '{default: 0};
+    end else begin
+      entry = loop_ans.pop_front();
+    end
+  endtask
+
+  task automatic loop_wait_cache(output fab_msg_t msg);
+    int start;
+    start = cycle;
+    while (loop_cache.size() == 0 && cycle - start < 200) @(posedge clk);
+    #2;
+    if (loop_cache.size() == 0) begin
+      fail("no snoop reached the caches");
+      msg = '0;
+    end else begin
+      msg = loop_cache.pop_front();
+    end
+  endtask
+
+  // the cache answers a die snoop, and home snoop hs expects that answer
+  task automatic loop_cache_answer(int hs, fab_msg_t snoop, bit with_data, moesi_e state,
+                                   line_data_t data);
+    fab_dat_t dat;
+    if (hs >= 0) begin
+      hsnp[hs].with_data   = with_data;
+      hsnp[hs].final_state = state;
+      hsnp[hs].data        = data;
+    end
+    if (with_data) begin
+      dat.hdr  = die_msg(FOP_SNP_DATA, snoop.tag, 0, state, snoop.addr);
+      dat.data = data;
+      q_die_dat.push_back(dat);
+    end else begin
+      q_die_rsp.push_back(die_msg(FOP_SNP_RSP, snoop.tag, 0, state, snoop.addr));
+    end
+  endtask
+
+  task automatic loop_to_home(loop_msg_t entry);
+    if (entry.msg.mtype == MSG_SNP_DATA) begin
+      txn_dat_t dat;
+      dat.msg  = entry.msg;
+      dat.data = entry.data;
+      q_ans_dat[^entry.msg.body.addr].push_back(dat);
+    end else begin
+      q_ans_rsp[^entry.msg.body.addr].push_back(entry.msg);
+    end
+  endtask
+
+  // An answer must be dropped: the stale count moves, the home hears
+  // nothing and no SNP_ACK leaves.
+  task automatic loop_expect_stale(loop_msg_t entry, int hs, string what);
+    int stale_before;
+    int done_before;
+    stale_before = stale_counted;
+    done_before  = home_done;
+    loop_to_home(entry);
+    repeat (20) @(posedge clk);
+    #2;
+    if (stale_counted != stale_before + 1) fail($sformatf("%s not counted as stale", what));
+    if (home_done != done_before || (hs >= 0 && !hsnp.exists(hs))) begin
+      fail($sformatf("%s reached the home", what));
+    end
+    if (loop_ack.size() != 0) fail($sformatf("SNP_ACK sent for %s", what));
+  endtask
+
+  // An answer must be accepted: the home gets the cache's answer, and a
+  // data answer's SNP_ACK goes back to in_trk.
+  task automatic loop_expect_accept(loop_msg_t entry, int hs, string what);
+    loop_to_home(entry);
+    repeat (20) @(posedge clk);
+    #2;
+    if (hsnp.exists(hs)) fail($sformatf("%s did not reach the home", what));
+    if (entry.msg.mtype == MSG_SNP_DATA) begin
+      if (loop_ack.size() != 1) begin
+        fail($sformatf("%0d SNP_ACK for %s", loop_ack.size(), what));
+      end else begin
+        if (loop_ack[0].body.id_a != entry.msg.body.id_a ||
+            loop_ack[0].body.gen != entry.msg.body.gen) begin
+          fail($sformatf("SNP_ACK for %s names the wrong ID", what));
+        end
+        q_ack[^entry.msg.body.addr].push_back(loop_ack.pop_front());
+      end
+    end else if (loop_ack.size() != 0) begin
+      fail($sformatf("SNP_ACK for the clean %s", what));
+    end
+  endtask
+
+  task automatic loop_check_answer(loop_msg_t entry, txn_msg_t snoop, bit with_data,
+                                   line_data_t data, string what);
+    if (entry.msg.body.id_a != snoop.body.id_a || entry.msg.body.gen != snoop.body.gen ||
+        entry.msg.body.epoch != snoop.body.epoch) begin
+      fail($sformatf(
+           "%s carries ID %0d gen %0d epoch %0d, snoop had %0d %0d %0d",
+           what,
+           entry.msg.body.id_a,
+           entry.msg.body.gen,
+           entry.msg.body.epoch,
+           snoop.body.id_a,
+           snoop.body.gen,
+           snoop.body.epoch
+           ));
+    end
+    if ((entry.msg.mtype == MSG_SNP_DATA) != with_data || (with_data && entry.data != data)) begin
+      fail($sformatf("%s does not carry the cache's answer", what));
+    end
+  endtask
+
+  // a home snoop and its first send
+  task automatic loop_issue(bit inv, output int hs, output txn_msg_t first);
+    #2 issue_home_snoop(int'(inv));
+    hs = hs_next;
+    loop_wait_snoop(first);
+    if (first.body.epoch != epoch) fail("a new snoop did not take route's epoch");
+    hsnp[hs].sid = first.body.id_a;
+  endtask
+
+  // a retry of snoop first, the given number of sends after it
+  task automatic loop_retry(txn_msg_t first, int sends, output txn_msg_t retry);
+    loop_wait_snoop(retry);
+    retries_seen++;
+    if (retry.body.id_a != first.body.id_a || retry.body.gen != first.body.gen) begin
+      fail("retry with another ID or generation");
+    end
+    if (retry.body.epoch != epoch_t'(first.body.epoch + sends)) begin
+      fail($sformatf(
+           "retry %0d with epoch %0d after first epoch %0d",
+           sends,
+           retry.body.epoch,
+           first.body.epoch
+           ));
+    end
+  endtask
+
+  // The original's clean answer arrives after the retry is sent, and the
+  // caches answer the retry with dirty data.
+  task automatic loop_late_original();
+    int         hs;
+    txn_msg_t   first;
+    txn_msg_t   retry;
+    fab_msg_t   snoop;
+    loop_msg_t  answer0;
+    loop_msg_t  answer1;
+    line_data_t dirty;
+    loop_issue(1'b1, hs, first);
+    q_snp[^first.body.addr].push_back(first);
+    loop_wait_cache(snoop);
+    #2 loop_cache_answer(hs, snoop, 0, ST_I, '0);
+    loop_wait_answer(answer0);
+    loop_check_answer(answer0, first, 0, '0, "first answer");
+
+    // the first answer is held while the timer expires
+    loop_retry(first, 1, retry);
+    loop_expect_stale(answer0, hs, "first answer after the retry");
+
+    // in_trk takes the retry as a new snoop, and the line is dirty by now
+    q_snp[^retry.body.addr].push_back(retry);
+    loop_wait_cache(snoop);
+    dirty = random_line();
+    #2 loop_cache_answer(hs, snoop, 1, ST_I, dirty);
+    loop_wait_answer(answer1);
+    loop_check_answer(answer1, retry, 1, dirty, "retry answer");
+    loop_expect_accept(answer1, hs, "retry answer");
+    repeat (20) @(posedge clk);
+    if (!keep_empty) fail("retained line left after the SNP_ACK");
+
+    // the ID is reused, then copies of both old answers arrive
+    loop_reuse(first);
+    loop_expect_stale(answer0, -1, "late copy of the first answer");
+    loop_expect_stale(answer1, -1, "late copy of the retry answer");
+    loop_cases++;
+  endtask
+
+  // The caches answer the original with data, and the retry is answered
+  // from the retained line with the retry's epoch.
+  task automatic loop_retained_retry();
+    int         hs;
+    txn_msg_t   first;
+    txn_msg_t   retry;
+    fab_msg_t   snoop;
+    loop_msg_t  answer0;
+    loop_msg_t  answer1;
+    line_data_t dirty;
+    loop_issue(1'b1, hs, first);
+    q_snp[^first.body.addr].push_back(first);
+    loop_wait_cache(snoop);
+    dirty = random_line();
+    #2 loop_cache_answer(hs, snoop, 1, ST_I, dirty);
+    loop_wait_answer(answer0);
+    loop_check_answer(answer0, first, 1, dirty, "first answer");
+
+    loop_retry(first, 1, retry);
+    q_snp[^retry.body.addr].push_back(retry);
+    loop_wait_answer(answer1);
+    loop_check_answer(answer1, retry, 1, dirty, "retained answer");
+    if (loop_cache.size() != 0) fail("retry of a retained answer reached the caches");
+
+    loop_expect_stale(answer0, hs, "first answer after the retry");
+    loop_expect_accept(answer1, hs, "retained answer");
+    repeat (20) @(posedge clk);
+    if (!keep_empty) fail("retained line left after the SNP_ACK");
+    loop_reuse(first);
+    loop_expect_stale(answer0, -1, "late copy of the first answer");
+    loop_cases++;
+  endtask
+
+  // The original's answer is held while every retry is sent. The snoop
+  // stops after RetryLimit retries and is then answered through the last one.
+  task automatic loop_retry_limit();
+    int        hs;
+    txn_msg_t  first;
+    txn_msg_t  retry;
+    fab_msg_t  snoop;
+    loop_msg_t answer0;
+    loop_msg_t answer1;
+    txn_msg_t  sends   [$];
+    int        start;
+    loop_issue(1'b0, hs, first);
+    // route moves on, which a retry must not follow
+    epoch = epoch + epoch_t'(3);
+    sends.push_back(first);
+    for (int count = 1; count <= RetryLimit; count++) begin
+      loop_retry(first, count, retry);
+      sends.push_back(retry);
+    end
+    start = cycle;
+    while (loop_snp.size() == 0 && cycle - start < 3 * (SnpTimeout + SweepSlack)) @(posedge clk);
+    if (loop_snp.size() != 0) fail("retry sent beyond the limit");
+
+    // the first send reaches in_trk, its answer comes back stale
+    q_snp[^first.body.addr].push_back(first);
+    loop_wait_cache(snoop);
+    #2 loop_cache_answer(hs, snoop, 0, ST_S, '0);
+    loop_wait_answer(answer0);
+    loop_check_answer(answer0, first, 0, '0, "first answer");
+    loop_expect_stale(answer0, hs, "first answer after the last retry");
+
+    // the last retry is taken as a new snoop and its answer is accepted
+    q_snp[^retry.body.addr].push_back(retry);
+    loop_wait_cache(snoop);
+    #2 loop_cache_answer(hs, snoop, 0, ST_S, '0);
+    loop_wait_answer(answer1);
+    loop_check_answer(answer1, retry, 0, '0, "last retry answer");
+    loop_expect_accept(answer1, hs, "last retry answer");
+    loop_cases++;
+  endtask
+
+  // The peer's next generation of the ID reaches in_trk. It must go to the
+  // caches at once, because nothing of the old generation may be left, and
+  // its answer means nothing to snp_retry, where the ID is free.
+  task automatic loop_reuse(txn_msg_t old);
+    txn_msg_t  next;
+    fab_msg_t  snoop;
+    loop_msg_t answer;
+    next            = old;
+    next.body.gen   = !old.body.gen;
+    next.body.epoch = epoch;
+    next.body.addr  = fresh_addr(^old.body.addr);
+    #2 q_snp[^next.body.addr].push_back(next);
+    loop_wait_cache(snoop);
+    if (snoop.addr != next.body.addr) fail("reused snoop ID reached the caches with another line");
+    #2 loop_cache_answer(-1, snoop, 0, ST_I, '0);
+    loop_wait_answer(answer);
+    loop_check_answer(answer, next, 0, '0, "answer of the reused ID");
+    loop_expect_stale(answer, -1, "answer of the reused ID");
+  endtask
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
 
@@ -1721,6 +2058,37 @@ module tb_intrk;
     quiesce();
 
     // -------------------------------------------------------------------------
+    // Every retained line is held by an unacknowledged data answer. A new
+    // snoop must wait for a line before it reaches the caches.
+    phase = "lines held";
+    force_data = 1;
+    retained_auto = 0;
+    begin
+      int held  [$];
+      int extra;
+      for (int count = 0; count < RetainLines; count++) begin
+        held.push_back(sid_pool.pop_front());
+        #2 issue_peer_snoop(held[count], count % 2);
+        @(posedge clk);
+      end
+      foreach (held[index]) begin
+        while (psnp[held[index]].phase != S_RETAINED) @(posedge clk);
+      end
+      if (keep_avail != '0) fail("a retained line is free with every line held");
+      extra = sid_pool.pop_front();
+      #2 issue_peer_snoop(extra, 0);
+      repeat (200) @(posedge clk);
+      if (psnp[extra].snooped) fail("snoop reached the caches with no retained line free");
+      #2 peer_snoop_ack(held[0]);
+      repeat (100) @(posedge clk);
+      if (!psnp[extra].snooped) fail("snoop still waits after a retained line was freed");
+      lines_held_cases++;
+    end
+    force_data = 0;
+    retained_auto = 1;
+    quiesce();
+
+    // -------------------------------------------------------------------------
     phase = "race";
     race_mode = 1;
     race_sid = -1;
@@ -1761,6 +2129,19 @@ module tb_intrk;
     end
     hit_mode = 0;
     quiesce();
+
+    // -------------------------------------------------------------------------
+    phase = "retry loop";
+    loop_mode = 1;
+    retained_auto = 0;
+    loop_late_original();
+    loop_retained_retry();
+    loop_retry_limit();
+    loop_mode = 0;
+    retained_auto = 1;
+    quiesce();
+    if (loop_cases != 3) fail("retry loop cases did not all run");
+    if (lines_held_cases != 1) fail("held retained line case did not run");
 
     phase = "backpressure";
     pct_ready = 35;
@@ -1860,9 +2241,9 @@ module tb_intrk;
 
     if (timeout_checks == 0) fail("no retry timing was checked");
     if (dr2_cases == 0) fail("no snoop ID was reused before its SNP_ACK");
-    $display(
-        "requests %0d, peer snoop answers %0d, reused IDs %0d, timer checks %0d, late retries %0d",
-        completed, snp_answers, dr2_cases, timeout_checks, late_seen);
+    $display("requests %0d, peer snoop answers %0d, reused IDs %0d, timer checks %0d, %s",
+             completed, snp_answers, dr2_cases, timeout_checks,
+             $sformatf("late retries %0d, retry loop cases %0d", late_seen, loop_cases));
     if (errors == 0) $display("PASS intrk");
     else $display("FAIL intrk: %0d errors", errors);
     $finish;

@@ -38,6 +38,10 @@ package thc_in_trk_pkg;
   localparam int unsigned TimeoutW = 20;
   localparam int unsigned StampW = TimeoutW + 1;
 
+  // A retry takes the next epoch of its snoop, so a snoop stops retrying
+  // before its epoch could come round to one already sent.
+  localparam int unsigned MaxRetries = 2 ** EpochW - 1;
+
   // ===========================================================================
   // Queues in flops
   // ===========================================================================
@@ -134,6 +138,7 @@ package thc_in_trk_pkg;
   // read by the retry sweep
   typedef struct packed {
     logic [StampW-1:0] stamp;
+    epoch_t            retries;
     line_addr_t        addr;
     logic              inv;
     logic              stream;

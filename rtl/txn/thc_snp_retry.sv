@@ -95,6 +95,9 @@ module thc_snp_retry
   logic       [                NumBanks-1:0][   SnpRowW-1:0] id_row;
   logic       [                NumBanks-1:0]                 id_empty;
   logic       [                  StampW-1:0]                 now_q;
+  logic       [                NumBanks-1:0][ SnpIdRows-1:0] old_q;
+  epoch_t                                                    route_epoch_q;
+  logic                                                      epoch_moved;
 
   // cleanup
   logic                                                      live_q;
@@ -169,6 +172,8 @@ module thc_snp_retry
   logic       [                NumBanks-1:0]                 fire_q;
   txn_msg_t   [                NumBanks-1:0]                 fire_msg_q;
   logic       [                NumBanks-1:0]                 fire_stream_q;
+  epoch_t     [                NumBanks-1:0]                 next_epoch;
+  logic       [                NumBanks-1:0]                 spent;
   logic       [                NumBanks-1:0]                 sweep_we;
   sweep_rec_t [                NumBanks-1:0]                 sweep_wdata;
   logic       [                NumBanks-1:0][   SnpRowW-1:0] sweep_waddr;
@@ -449,6 +454,7 @@ module thc_snp_retry
       elapsed = now_q - sweep_rdata[bank].stamp;
       reused = hazard_q[bank] && hazard_row_q[bank] == sweep_row_q;
       due[bank] = sweep_valid_q && active_q[bank][sweep_row_q] && !reused &&
+                  sweep_rdata[bank].retries != EpochW'(MaxRetries) &&
                   (expired_q[bank][sweep_row_q] || elapsed >= StampW'(cfg_timeout_i));
     end
   end
@@ -492,9 +498,18 @@ module thc_snp_retry
       fire_msg_q[bank].mtype      <= due_rec_q[bank].inv ? MSG_SNP_INV : MSG_SNP_SHARED;
       fire_msg_q[bank].body.id_a  <= IdW'({due_row_q, 1'(bank)});
       fire_msg_q[bank].body.gen   <= gen_q[bank][due_row_q];
-      fire_msg_q[bank].body.epoch <= epoch_i;
+      fire_msg_q[bank].body.epoch <= next_epoch[bank];
       fire_msg_q[bank].body.addr  <= due_rec_q[bank].addr;
       fire_stream_q[bank]         <= due_rec_q[bank].stream;
+    end
+  end
+
+  // A retry never takes route's epoch. It takes the one after its snoop's
+  // own, so an answer to an earlier send can no longer match.
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      next_epoch[bank] = epoch_q[bank][due_row_q] + 1'b1;
+      spent[bank]      = due_rec_q[bank].retries == EpochW'(MaxRetries);
     end
   end
 
@@ -506,6 +521,7 @@ module thc_snp_retry
       sweep_wdata[bank] = fire[bank] ?
       '{
           stamp: now_q,
+          retries: due_rec_q[bank].retries + 1'b1,
           addr: due_rec_q[bank].addr,
           inv: due_rec_q[bank].inv,
           stream: due_rec_q[bank].stream
@@ -513,6 +529,7 @@ module thc_snp_retry
       :
       '{
           stamp: now_q,
+          retries: '0,
           addr: in_head[bank_lane[bank]].addr,
           inv: in_head[bank_lane[bank]].op == FOP_SNP_INV,
           stream: in_stream[bank_lane[bank]]
@@ -553,7 +570,7 @@ module thc_snp_retry
           expired_q[bank][id_row[bank]] <= 1'b0;
         end
         if (fire[bank]) begin
-          epoch_q[bank][due_row_q]   <= epoch_i;
+          epoch_q[bank][due_row_q]   <= next_epoch[bank];
           expired_q[bank][due_row_q] <= 1'b0;
         end
         if (late[bank]) begin
@@ -791,10 +808,34 @@ module thc_snp_retry
   // Status, counts and errors
   // ===========================================================================
 
+  // An ID is old from the first epoch change after its last send until it
+  // is sent again or freed. Its own epoch no longer follows route's.
+  assign epoch_moved = epoch_i != route_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_epoch_q <= '0;
+      old_q         <= '0;
+    end else begin
+      route_epoch_q <= epoch_i;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned row = 0; row < SnpIdRows; row++) begin
+          if (epoch_moved) begin
+            old_q[bank][row] <= 1'b1;
+          end
+          if ((bank_alloc[bank] && id_row[bank] == SnpRowW'(row)) ||
+              (fire[bank] && due_row_q == SnpRowW'(row))) begin
+            old_q[bank][row] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       for (int unsigned row = 0; row < SnpIdRows; row++) begin
-        old_bits[row*NumBanks+bank] = active_q[bank][row] && epoch_q[bank][row] != epoch_i;
+        old_bits[row*NumBanks+bank] = active_q[bank][row] && old_q[bank][row];
       end
     end
   end
@@ -846,7 +887,7 @@ module thc_snp_retry
         timeout_info.stream          = due_rec_q[bank].stream;
         timeout_info.ctx[SnpIdW-1:0] = {due_row_q, 1'(bank)};
         timeout_info.ctx[8]          = gen_q[bank][due_row_q];
-        timeout_info.ctx[19:16]      = epoch_i;
+        timeout_info.ctx[19:16]      = next_epoch[bank];
       end
     end
   end
@@ -878,6 +919,7 @@ module thc_snp_retry
   `THC_ASSERT(snp_retry_alloc_free, bank_alloc[0] |-> !active_q[0][id_row[0]], clk_i, rst_ni)
   `THC_ASSERT(snp_retry_no_alloc_on_retry_write,
               !(bank_alloc[0] && fire[0]) && !(bank_alloc[1] && fire[1]), clk_i, rst_ni)
+  `THC_ASSERT(snp_retry_retry_bound, (fire & spent) == '0, clk_i, rst_ni)
   `THC_ASSERT(snp_retry_answer_banks, &ans_accept |-> ans_bank[0] != ans_bank[1], clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_retry_valid_known, {snp_valid_i, unpack_rsp_valid_i, unpack_rdat_valid_i,
                                             peer_lost_i, reject_i}, clk_i, rst_ni)
