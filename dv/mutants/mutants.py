@@ -62,8 +62,12 @@ def unit_list(root, unit):
     return None
 
 
+# units whose bench target is not named after their file list
+TEST_OF_UNIT = {"thc_fab": "test-outtrk", "thc_top": "test-top-quick"}
+
+
 def test_of(unit):
-    return "test-" + unit.removeprefix("thc_")
+    return TEST_OF_UNIT.get(unit, "test-" + unit.removeprefix("thc_"))
 
 
 # -----------------------------------------------------------------------------
