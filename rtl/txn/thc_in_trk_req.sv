@@ -78,6 +78,32 @@ module thc_in_trk_req
     fab_dat_t msg;
   } answer_t;
 
+  // one-hot entry named by a request ID, zero when the ID is out of range
+  function automatic logic [NumBanks-1:0][ReqRows-1:0] entry_sel(msg_id_t id);
+    logic [NumBanks-1:0][ReqRows-1:0] sel;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned row = 0; row < ReqRows; row++) begin
+        sel[bank][row] = id == IdW'(row * NumBanks + bank);
+      end
+    end
+    return sel;
+  endfunction
+
+  // entries that the die answer actions free
+  function automatic logic [NumBanks-1:0][ReqRows-1:0] act_frees(
+      act_e [NumBanks-1:0] lane_act, logic [NumBanks-1:0] bank,
+      logic [NumBanks-1:0][ReqRowW-1:0] row);
+    logic [NumBanks-1:0][ReqRows-1:0] frees;
+    frees = '0;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      if (lane_act[lane] inside {ACT_COMP_DATA, ACT_COMP_UPG, ACT_COMP_WB, ACT_ERR_READ, ACT_ERR_WB})
+      begin
+        frees[bank[lane]][row[lane]] = 1'b1;
+      end
+    end
+    return frees;
+  endfunction
+
   // entry state in flops
   req_state_e [     NumBanks-1:0][ReqRows-1:0]             state_q;
   logic       [     NumBanks-1:0][ReqRows-1:0]             stream_q;
@@ -90,6 +116,8 @@ module thc_in_trk_req
   logic       [     NumBanks-1:0][ReqRowW-1:0]             entry_row;
   logic       [     NumBanks-1:0]                          entry_take;
   logic       [     NumBanks-1:0][ReqRows-1:0]             entry_free;
+  logic       [     NumBanks-1:0][ReqRows-1:0]             entry_done;
+  logic       [     NumBanks-1:0][ReqRows-1:0]             entry_grant;
   logic       [     NumBanks-1:0]                          entry_empty;
   logic                                                    buf_avail;
   logic       [       WrBufW-1:0]                          buf_index;
@@ -131,8 +159,10 @@ module thc_in_trk_req
   txn_dat_t                                                wdat_line_q;
   logic                                                    wdat_stream_q;
   txn_dat_t                                                wdat;
-  logic       [      ReqRowW-1:0]                          wdat_row;
-  logic                                                    wdat_bank;
+  logic       [     NumBanks-1:0][ReqRows-1:0]             wdat_sel;
+  logic       [     NumBanks-1:0][ReqRows-1:0]             wdat_sel_q;
+  logic       [     NumBanks-1:0][ReqRows-1:0]             wdat_match;
+  logic       [       WrBufW-1:0]                          wdat_buf;
   logic                                                    wdat_hit;
   logic                                                    wdat_go;
   logic                                                    wdat_q;
@@ -303,16 +333,22 @@ module thc_in_trk_req
   // ===========================================================================
 
   // The line is taken into a register first and written from there, which
-  // keeps the port off the entry state update.
+  // keeps the port off the entry state update. Its entry is decoded into a
+  // one-hot select as it is loaded, so the WB_WAIT check and the state update
+  // are one gate per entry and the buffer index an AND-OR of the entries.
   assign wdat_pick = link_wdat_valid_i[wdat_pick_q] ? wdat_pick_q : !wdat_pick_q;
   assign wdat_load = !wdat_held_q || wdat_go;
   assign wdat      = wdat_line_q;
 
+  assign wdat_sel  = entry_sel(link_wdat_i[wdat_pick].msg.body.id_a);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wdat_held_q <= 1'b0;
+      wdat_sel_q  <= '0;
     end else if (wdat_load) begin
       wdat_held_q <= link_wdat_valid_i[wdat_pick];
+      wdat_sel_q  <= wdat_sel;
     end
   end
 
@@ -322,11 +358,20 @@ module thc_in_trk_req
       wdat_stream_q <= wdat_pick;
     end
   end
-  assign wdat_bank = wdat.msg.body.id_a[0];
-  assign wdat_row = wdat.msg.body.id_a[ReqRowW:1];
-  assign wdat_hit  = wdat.msg.body.id_a[IdW-1:ReqIdxW] == '0 && 32'(wdat_row) < ReqRows &&
-                     state_q[wdat_bank][wdat_row] == REQ_WB_WAIT && !cleanup_i;
-  assign wdat_go = wdat_held_q && die_req_room_i;
+
+  always_comb begin
+    wdat_buf = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned row = 0; row < ReqRows; row++) begin
+        wdat_match[bank][row] = wdat_sel_q[bank][row] && state_q[bank][row] == REQ_WB_WAIT &&
+                                !cleanup_i;
+        wdat_buf |= buf_q[bank][row] & {WrBufW{wdat_sel_q[bank][row]}};
+      end
+    end
+  end
+
+  assign wdat_hit = |wdat_match;
+  assign wdat_go  = wdat_held_q && die_req_room_i;
 
   always_comb begin
     link_wdat_ready_o            = '0;
@@ -428,14 +473,47 @@ module thc_in_trk_req
   // Entry state
   // ===========================================================================
 
+  // The answers are matched against every entry's own state rather than
+  // through the looked-up state and act, which keeps the state update one
+  // tag compare and a few gates deep. act_frees checks that the two agree.
   always_comb begin
-    entry_free = '0;
+    entry_done  = '0;
+    entry_grant = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned row = 0; row < ReqRows; row++) begin
+        req_state_e entry_state;
+        entry_state = state_q[bank][row];
+        for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+          if (die_valid_i[lane] && die_i[lane].hdr.tag == FabTagW'(row * NumBanks + bank)) begin
+            case (die_i[lane].hdr.op)
+              FOP_COMP_DATA: begin
+                if (entry_state inside {REQ_READ, REQ_UPGRADE}) entry_done[bank][row] = 1'b1;
+              end
+              FOP_COMP: begin
+                if (entry_state inside {REQ_UPGRADE, REQ_WB_HOME, REQ_WB_SENT}) begin
+                  entry_done[bank][row] = 1'b1;
+                end
+              end
+              FOP_WB_GRANT: begin
+                if (entry_state == REQ_WB_HOME) entry_grant[bank][row] = 1'b1;
+              end
+              FOP_ERR: begin
+                if (entry_state inside {REQ_READ, REQ_UPGRADE, REQ_WB_HOME, REQ_WB_SENT}) begin
+                  entry_done[bank][row] = 1'b1;
+                end
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    entry_free = entry_done;
     buf_free   = '0;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      if (act[lane] inside {ACT_COMP_DATA, ACT_COMP_UPG, ACT_COMP_WB, ACT_ERR_READ, ACT_ERR_WB})
-      begin
-        entry_free[die_bank[lane]][die_row[lane]] = 1'b1;
-      end
       if (act[lane] inside {ACT_COMP_WB, ACT_ERR_WB}) begin
         buf_free[buf_q[die_bank[lane]][die_row[lane]]] = 1'b1;
       end
@@ -465,16 +543,18 @@ module thc_in_trk_req
           endcase
         end
       end
-      if (wdat_go && wdat_hit) begin
-        state_q[wdat_bank][wdat_row] <= REQ_WB_HOME;
-      end
-      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-        if (act[lane] == ACT_GRANT) begin
-          state_q[die_bank[lane]][die_row[lane]] <= REQ_WB_SENT;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned row = 0; row < ReqRows; row++) begin
+          if (wdat_go && wdat_match[bank][row]) begin
+            state_q[bank][row] <= REQ_WB_HOME;
+          end
         end
       end
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         for (int unsigned row = 0; row < ReqRows; row++) begin
+          if (entry_grant[bank][row]) begin
+            state_q[bank][row] <= REQ_WB_SENT;
+          end
           if (entry_free[bank][row]) begin
             state_q[bank][row] <= REQ_FREE;
           end
@@ -574,7 +654,7 @@ module thc_in_trk_req
   ) u_lines (
       .clk_i  (clk_i),
       .we_i   (wdat_go && wdat_hit),
-      .waddr_i(buf_q[wdat_bank][wdat_row]),
+      .waddr_i(wdat_buf),
       .wdata_i(wb_line_t'{state: wdat.msg.body.state, addr: wdat.msg.body.addr, data: wdat.data}),
       .re_i   (line_re),
       .raddr_i(line_raddr),
@@ -757,8 +837,13 @@ module thc_in_trk_req
       req_die_banks_differ,
       &die_valid_i |-> die_i[0].hdr.tag[0] != die_i[1].hdr.tag[0] || die_i[0].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA} || die_i[1].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA},
       clk_i, rst_ni)
+  `THC_ASSERT(req_answer_frees, entry_done == act_frees(act, die_bank, die_row), clk_i, rst_ni)
+  `THC_ASSERT(req_answer_grants, |entry_grant == (act[0] == ACT_GRANT || act[1] == ACT_GRANT),
+              clk_i, rst_ni)
   `THC_ASSERT(req_one_grant, !(act[0] == ACT_GRANT && act[1] == ACT_GRANT), clk_i, rst_ni)
   `THC_ASSERT(req_wb_one_buffer, !(&in_wb), clk_i, rst_ni)
+  `THC_ASSERT(req_wdat_sel_line, !wdat_held_q || wdat_sel_q == entry_sel(wdat.msg.body.id_a),
+              clk_i, rst_ni)
   `THC_ASSERT(
       req_ready_prefix,
       (link_req_ready_o[0] & (link_req_ready_o[0] + 1'b1)) == '0 && (link_req_ready_o[1] & (link_req_ready_o[1] + 1'b1)) == '0,
