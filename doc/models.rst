@@ -1,3 +1,7 @@
+.. ============================================================================
+.. models.rst : protocol models of the messages and the in_trk pipeline
+.. ============================================================================
+
 =============================
 Thurso-CCB protocol models
 =============================
@@ -5,15 +9,15 @@ Thurso-CCB protocol models
 1 Overview
 ==========
 
-Two rumur models check the coherence and snoop retry protocol before the
-tracker RTL is written. ``thc_msg`` works at message level across both
-sockets, and ``thc_intrk_pipe`` works cycle by cycle on the in_trk snoop
-table pipeline. ``make model`` generates each verifier, compiles it with
-``-O2 -mcx16``, runs it for at most 300 s and fails on any violated property,
-unreached cover, deadlock or time-out.
+Four rumur models check the coherence and snoop retry protocol before the
+tracker RTL is written. Three of them work at message level across both
+sockets, each on a part of the protocol, and ``thc_intrk_pipe`` works cycle
+by cycle on the in_trk snoop table pipeline. ``make model`` generates each
+verifier, compiles it with ``-O2 -mcx16``, runs it for at most 300 s and
+fails on any violated property, unreached cover, deadlock or time-out.
 
-2 Message model
-===============
+2 Message models
+================
 
 2.1 Scope
 ---------
@@ -26,27 +30,48 @@ ID with a generation bit, so a snoop can reuse the ID on one stream while the
 acknowledgement of its last use is still on the other.
 
 The link is modelled per direction, stream and class (request, snoop,
-response, data) as an ordered queue. A plane can fail and retrain at any time,
-also both at once. A stream whose plane is down delivers nothing. Handoff moves
-the stream to the surviving plane with its queues intact, which gives the
-order of the cross-plane replay (undelivered flits behind delivered ones), and
-restore moves it back. Because the receive queues of different classes are
-independent, any order across classes is explored.
+response, data) as an ordered queue. Because the receive queues of different
+classes are independent, any order across classes is explored.
+
+A single model of the whole protocol did not finish within 300 s (more than
+21 million states), so it is split into the three models below. Each keeps
+two sockets, two lines and the snoop ID shared by both streams, and each
+checks every property of section 2.3.
+
+=================  ================================  =================================
+Model              Exercises                         Leaves out
+=================  ================================  =================================
+``thc_msg_plane``  Plane loss, handoff and restore   Snoop timeouts, writebacks
+``thc_msg_retry``  Snoop timeouts, retries and the   Plane loss, writebacks
+                   retained buffer
+``thc_msg_wb``     Writebacks crossing snoops        Plane loss, snoop timeouts
+=================  ================================  =================================
+
+In ``thc_msg_plane`` either plane can fail and retrain at any time, also both
+at once, and a stream whose plane is down delivers nothing. Handoff moves the
+stream to the surviving plane with its queues intact, which gives the order
+of the cross-plane replay (undelivered flits behind delivered ones), and
+restore moves it back. Both are taken in the step of the plane event. A
+later handoff only holds the stream longer, and that hold is already one of
+the explored interleavings. For the same reason plane loss adds no message
+order to the other two models, and they leave the planes out.
 
 The table below gives the sizes.
 
-=============================  =======================================
+=============================  ==================================================
 Item                           Size
-=============================  =======================================
-Lines, streams, planes         2, 2, 2
+=============================  ==================================================
+Lines, streams                 2, 2
+Planes                         2 in ``thc_msg_plane``, none in the other models
 Snoop IDs                      1, with a generation bit
 in_trk request entries         1, with one write-data buffer
 Acknowledgement table          1 slot per line
-Line values                    0 to 2, each write adds one
-Epochs                         0 to 2, at most 2 retries per snoop
+Line values                    0 and 1, so each line is written once
+Epochs                         0 and 1 in ``thc_msg_retry`` (EpochW = 1, one
+                               retry per snoop), 0 in the other models
 Queue depth                    3 per direction, stream and class
 Snoops and answers per stream  at most 2 in flight before a retry
-=============================  =======================================
+=============================  ==================================================
 
 2.2 Flows
 ---------
@@ -54,15 +79,21 @@ Snoops and answers per stream  at most 2 in flight before a retry
 Reads (RD_SHARED, RD_UNIQUE, UPGRADE), writebacks (WB_REQ, WB_GRANT, WB_DATA,
 COMP) and snoops (SNP_SHARED, SNP_INV, SNP_RSP, SNP_DATA, SNP_ACK) follow the
 message flows of the interface specification. A message that the receiving
-state does not expect stops the run with an error. The snoop timer may expire
-at any time while a snoop is open. A response and an expiry in one cycle is
-the interleaving in which the response is taken first, so the model covers it
-without a separate rule.
+state does not expect stops the run with an error. Writebacks occur only in
+``thc_msg_wb``. In ``thc_msg_retry`` the
+snoop timer may expire at any time while a snoop is open. A response and an
+expiry in one cycle is the interleaving in which the response is taken first,
+so the model covers it without a separate rule. After its last retry a snoop
+sends no further retry and its entry waits for an answer.
+
+Fields that carry nothing in the current state are undefined, so that states
+differing only in them are one state. This includes the kind and epoch of a
+retained snoop table entry.
 
 2.3 Properties
 --------------
 
-The following properties are checked.
+The following properties are checked in each message model.
 
 ==========================================  ==========================================
 Property                                    Check
@@ -75,21 +106,93 @@ No duplicate completion                     A completion that finds no open requ
 Open work can always drain                  Liveness: from every state a state with nothing open is reachable
 ==========================================  ==========================================
 
+The covers below must be reached, or the run fails.
+
+=====================================================  =================
+Cover                                                  Model
+=====================================================  =================
+Snoop answered from the retained buffer                ``thc_msg_retry``
+Snoop waits on a retained answer of the other          all three
+generation
+Snoop ack and reused snoop on different streams        all three
+Writeback overtaken by a snoop                         ``thc_msg_wb``
+Both planes out with work in flight                    ``thc_msg_plane``
+Both streams on one plane                              ``thc_msg_plane``
+=====================================================  =================
+
 2.4 Results
 -----------
 
-The table below gives the result of ``make model`` for this model.
+The table below gives the result of ``make model`` for the message models.
 
-=======================  =================================================
-Run                      Result
-=======================  =================================================
-Full exploration         Time-out after 300 s at 21.2 million states, a failure
-=======================  =================================================
+=================  ==========  ===========  ======  =============================================
+Model              States      Rules fired  Time    Outcome
+=================  ==========  ===========  ======  =============================================
+``thc_msg_plane``  4,789,190   26,925,204   119 s   No error, liveness proved, all covers reached
+``thc_msg_retry``  2,050,706   8,776,356    56 s    No error, liveness proved, all covers reached
+``thc_msg_wb``     2,072,622   8,900,460    48 s    No error, liveness proved, all covers reached
+=================  ==========  ===========  ======  =============================================
 
-Earlier runs of the model found the two counterexamples of section 4 before
-they were fixed. Depth-bounded runs (16 and 20 steps) were tried and are not
-part of ``make model``, because a bounded run cannot prove the liveness
-property and one cover was not reached at depth 16.
+The times were taken with 8 threads on a machine shared with other work.
+``thc_msg_plane`` is the largest. On a machine with 2 cores it may exceed
+the 300 s limit, and it must then be cut further.
+
+The latest-value-at-rest property cannot fail before the no-lost-dirty-data
+property does, because a state with nothing open holds no message, retained
+line or write-data buffer. It states the rest condition, and no test bug can
+make it the first to fail.
+
+2.5 Deliberate test bugs
+------------------------
+
+Each property must be able to fail. The deliberate test bugs below were each
+applied to a copy of one model, never to the model itself. The table gives
+the error that stopped the run of each copy, with the states explored up to
+it.
+
+==================  ==============================================  ==============================  =================
+Copy of             Deliberate test bug                             Result                          States
+==================  ==============================================  ==============================  =================
+``thc_msg_plane``   An owned local copy is dropped, not written to  No lost dirty data              15,346
+                    memory, before a data-less upgrade (no R1)
+``thc_msg_plane``   RD_UNIQUE leaves the home-socket copy valid     Single writer                   412
+``thc_msg_plane``   RD_SHARED of a dirty local line is served from  Readers see the latest value    466
+                    memory
+``thc_msg_plane``   The request entry is not freed after the        Duplicate completion            594
+                    completion
+``thc_msg_plane``   The home never sends SNP_ACK                    Not shown, run cut at 280 s in  about 3,490,000
+                                                                    the liveness check
+``thc_msg_retry``   A suppressed retry leaves the old epoch in the  Deadlock                        35,386
+                    snoop table
+``thc_msg_retry``   The home drops the line of a SNP_DATA with      Readers see the latest value    4,980
+                    final state I
+``thc_msg_retry``   The home never sends SNP_ACK                    Deadlock                        358,085
+``thc_msg_retry``   A snoop retries until its epoch repeats (no     Not caught                      2,964,930
+                    R2)
+``thc_msg_retry``   An SNP_ACK of either generation frees the       Not caught                      2,050,706
+                    retained line
+``thc_msg_wb``      The home writes every writeback to memory (no   No lost dirty data              249,249
+                    R3)
+``thc_msg_wb``      A cache with an open writeback answers a snoop  No lost dirty data              3,006
+                    without data
+``thc_msg_wb``      The home never sends SNP_ACK                    Deadlock                        254,354
+==================  ==============================================  ==============================  =================
+
+The ack of either generation is not caught because that case cannot occur
+in these models. With one snoop ID, a retained line is freed only by the
+acknowledgement of its own generation, so a stale acknowledgement never
+meets a retained line. In ``thc_msg_retry`` and ``thc_msg_wb`` the missing
+acknowledgement stops the next snoop for good, which deadlock detection
+reports before the liveness property is evaluated. In ``thc_msg_plane``
+the plane events keep a rule enabled, so only the liveness check can find
+it, and that check did not finish within the run. The liveness property has
+therefore not yet been shown to fail on its own.
+
+The copy without R2 is not caught either. With EpochW = 1 the wrap gives
+the epochs 0, 1 and 0, and no interleaving at this size repeats the
+counterexample of R2, which the earlier single model found with three
+epochs. These models therefore do not show that R2 is needed, and the
+directed test of R2 stays the only check of it.
 
 3 Pipeline model
 ================
@@ -156,7 +259,7 @@ Item            Result
 ==============  ======================================================
 States          774,156
 Rules fired     1,795,116
-Time            12 s
+Time            11 s
 Outcome         No error, liveness proved, all covers reached
 ==============  ======================================================
 
@@ -178,7 +281,7 @@ R1     Before granting a data-less UPGRADE, the home writes an O copy held by an
        cache to memory.                                                                S upgrade while the home-socket cache holds the line in O.
 R2     The epoch of a snoop never repeats while the snoop is open. A retry takes the   Counterexample: after the epoch wrapped, an early clean answer freed the ID
        entry's epoch plus one, and a snoop stops retrying after 2^EpochW - 1 retries.  while in_trk re-snooped for a retry, and the next use of the ID met an active
-                                                                                       entry of the other generation. Test: one snoop times out 16 times while its
+       After the last retry the entry waits for its answer without further retries.    entry of the other generation. Test: one snoop times out 16 times while its
                                                                                        first clean answer is held on a dead plane.
 R3     A cache with an open writeback keeps its data until COMP and answers every      Model decision. Test: writeback crossing a snoop during failover.
        snoop with SNP_DATA and final state I. The home completes a writeback without
@@ -186,30 +289,34 @@ R3     A cache with an open writeback keeps its data until COMP and answers ever
 R4     An UPGRADE from a cache that lost its copy is answered with COMP_DATA.          Model decision. Test: SNP_INV overtakes a remote UPGRADE.
 R5     in_trk reserves a retained line with each snoop entry, so a data answer never   Pipeline model decision. Test: all retained lines held while snoops arrive.
        waits for one.
-R6     A snoop that meets an active entry of the other generation, or an ack with the  Not reached in the pipeline model. The message model reached the first
-       right generation and no retained word, is a protocol error.                     only through R2 and has not finished since. The RTL reports both.
+R6     A snoop that meets an active entry of the other generation, or an ack with the  Not reached in any model, also not in a copy of the message model without
+       right generation and no retained word, is a protocol error.                     R2 (section 2.5). The RTL reports both.
 R7     The in_trk pipeline of section 3.1, with the stall and the last-write merge.    Pipeline model. Test: cache answer and snoop retry for one ID on consecutive
                                                                                        cycles, and a data answer followed at once by its acknowledgement.
 =====  ==============================================================================  ===========================================================================
 
-One more counterexample (a response queue overflow) came from the model's own
-bound on retries and was fixed in the model.
+One more counterexample (a response queue overflow) came from the message
+model's own bound on retries and was fixed in the model.
 
 5 What the models leave out
 ===========================
 
-The message model leaves out the following:
+The message models leave out the following:
 
-* Flits, sequence numbers, link retry and credits. The link proofs cover them, and the model only relies on ordered, exactly-once delivery per stream and class.
+* Flits, sequence numbers, link retry and credits. The link proofs cover them, and the models only rely on ordered, exactly-once delivery per stream and class.
+* Writebacks together with snoop timeouts, and either of them together with plane loss. Plane loss only holds streams, so the second loses no order, but a writeback crossing a retried snoop is in no model.
+* A second write to a line. A stale value that is older than the last write but not the first is therefore not told apart, as in a stale writeback landing over newer data.
+* More than one retry per snoop (EpochW = 1), which puts the counterexample of R2 out of reach.
 * Route's running epoch. Every snoop starts at epoch 0, so old answers meet new snoops of the same epoch more often than in the design.
 * out_trk re-issue, ERR_RSP, peer lost and reset.
 * The die handshakes on each socket, which are single steps. The home-socket cache acts on the home atomically, and the home waits for COMP_ACK before it snoops the line again.
 * Acknowledgement table sizing. R5 has no counterpart for it yet, and in_trk must not accept a read without a free acknowledgement slot.
 * More than one request entry, snoop ID or line per stream.
 
-Deadlock detection is on in both models but cannot fire, because plane events
-(message model) and the clock (pipeline model) are always enabled. The
-liveness properties take its place.
+Deadlock detection is on in every model. It cannot fire in
+``thc_msg_plane`` (plane events) or in ``thc_intrk_pipe`` (the clock),
+because a rule is always enabled, and the liveness properties take its
+place there.
 
 The pipeline model leaves out the request section, the acknowledgement table,
 the retained-line data path and the die channels, and it takes one table

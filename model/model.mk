@@ -3,7 +3,7 @@
 # =============================================================================
 
 MODEL_OUT     := build/model
-MODEL_NAMES   := thc_msg thc_intrk_pipe
+MODEL_NAMES   := thc_msg_plane thc_msg_retry thc_msg_wb thc_intrk_pipe
 MODEL_LIMIT   ?= 300
 RUMUR         ?= rumur
 MODEL_CC      ?= cc
@@ -13,8 +13,9 @@ MODEL_CFLAGS  := -O2 -mcx16
 
 MODELS += $(MODEL_NAMES:%=model-%)
 
+# static pattern, because make skips implicit rules for phony targets
 .PHONY: $(MODEL_NAMES:%=model-%)
-model-%: $(MODEL_OUT)/%.bin
+$(MODEL_NAMES:%=model-%): model-%: $(MODEL_OUT)/%.bin
 	sh model/run_model.sh $* $(MODEL_OUT) $(MODEL_LIMIT)
 
 $(MODEL_OUT)/%.c: model/%.m

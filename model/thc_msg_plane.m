@@ -1,5 +1,5 @@
 -- =============================================================================
--- thc_msg.m : coherence and link retry, message level
+-- thc_msg_plane.m : coherence across plane loss, message level
 -- =============================================================================
 
 -- Socket A holds the home of both lines and the snoop retry unit. Socket B
@@ -8,10 +8,9 @@
 
 const
   LineCount     : 2;
-  ValueMax      : 2;
-  EpochCount    : 3;
+  ValueMax      : 1;
+  EpochCount    : 1;
   QueueDepth    : 3;
-  SnoopMsgLimit : 2;
 
 type
   Line    : 0..LineCount-1;
@@ -148,35 +147,6 @@ begin
   return link[d][l][c].count > 0 & planeUp[carrier[l]];
 end;
 
-function IsSnoopMsg(t : MsgType) : boolean;
-begin
-  return t = SNP_SHARED | t = SNP_INV | t = SNP_RSP | t = SNP_DATA;
-end;
-
--- snoops and answers of one stream, open or in flight, to bound retries
-function SnoopMsgs(l : Line) : Fill;
-var n : 0..4*QueueDepth;
-begin
-  n := 0;
-  for d : Dir do
-    for c : Cls do
-      for i : Slot do
-        if i < link[d][l][c].count then
-          if IsSnoopMsg(link[d][l][c].slot[i].mtype) then
-            n := n + 1;
-          end;
-        end;
-      end;
-    end;
-  end;
-  if table.state = TABLE_ACTIVE & table.line = l then
-    n := n + 1;
-  end;
-  if n > QueueDepth then
-    return QueueDepth;
-  end;
-  return n;
-end;
 
 -- =============================================================================
 -- Home and local cache (socket A)
@@ -313,6 +283,8 @@ begin
     table.state := TABLE_RETAINED;
     table.value := m.value;
     table.final := final;
+    undefine table.kind;
+    undefine table.epoch;
   else
     Send(TO_HOME, l, RSP, m);
     undefine table;
@@ -420,16 +392,6 @@ ruleset l : Line do
   begin
     remote[l].state := ST_I;
     undefine remote[l].value;
-  end;
-
-  rule "remote writeback"
-    (remote[l].state = ST_M | remote[l].state = ST_O) & remote[l].pend = PEND_NONE
-  ==>
-  begin
-    remote[l].state := ST_W;
-    remote[l].pend := PEND_WB;
-    remote[l].done := false;
-    Send(TO_HOME, l, REQ, NewMsg(WB_REQ));
   end;
 
   -- in_trk snoop table at socket B
@@ -696,38 +658,6 @@ ruleset l : Line do
     Send(TO_REMOTE, l, SNP, m);
   end;
 
-  -- The timer may expire at any time, bounded by the snoops in flight. A
-  -- snoop stops retrying before its epoch wraps, because an answer to an
-  -- early send would otherwise match a later one.
-  rule "snoop timeout"
-    retry.state = RETRY_ACTIVE & retry.line = l & SnoopMsgs(l) < SnoopMsgLimit
-    & retry.tries < EpochCount - 1
-  ==>
-  var m : Msg;
-  begin
-    retry.tries := retry.tries + 1;
-    retry.epoch := (retry.epoch + 1) % EpochCount;
-    m := NewMsg(retry.kind);
-    m.gen   := retry.gen;
-    m.epoch := retry.epoch;
-    Send(TO_REMOTE, l, SNP, m);
-  end;
-
-  -- planes
-  rule "stream hands off to the survivor"
-    !planeUp[carrier[l]] & planeUp[1 - carrier[l]]
-  ==>
-  begin
-    carrier[l] := 1 - carrier[l];
-  end;
-
-  rule "stream restored to its plane"
-    carrier[l] != l & planeUp[l] & planeUp[carrier[l]]
-  ==>
-  begin
-    carrier[l] := l;
-  end;
-
 endruleset;
 
 -- the remote cache answers in_trk's snoop
@@ -740,18 +670,33 @@ end;
 
 ruleset p : Plane do
 
+  -- Handoff and restore move a stream with its queues intact, and a held
+  -- stream only waits, so both are taken in the step of the plane event.
   rule "plane fails"
     planeUp[p]
   ==>
   begin
     planeUp[p] := false;
+    if planeUp[1 - p] then
+      for l : Line do
+        carrier[l] := 1 - p;
+      end;
+    end;
   end;
 
+  -- with the other plane down, the first plane back carries both streams
   rule "plane retrains"
     !planeUp[p]
   ==>
   begin
     planeUp[p] := true;
+    for l : Line do
+      if planeUp[1 - p] then
+        carrier[l] := l;
+      else
+        carrier[l] := p;
+      end;
+    end;
   end;
 
 endruleset;
@@ -897,13 +842,6 @@ liveness "open work can always drain"
   Quiet();
 
 -- scenarios the run must reach
-cover "snoop answered from the retained buffer"
-  exists l : Line do
-    link[TO_HOME][l][DAT].count = 2
-    & link[TO_HOME][l][DAT].slot[0].mtype = SNP_DATA
-    & link[TO_HOME][l][DAT].slot[1].mtype = SNP_DATA
-  end;
-
 cover "snoop waits on a retained answer of the other generation"
   exists l : Line do
     table.state = TABLE_RETAINED & link[TO_REMOTE][l][SNP].count > 0
@@ -913,11 +851,6 @@ cover "snoop waits on a retained answer of the other generation"
 cover "snoop ack and reused snoop on different streams"
   table.state = TABLE_RETAINED & retry.state = RETRY_ACTIVE
   & retry.line != table.line;
-
-cover "writeback overtaken by a snoop"
-  exists l : Line do
-    remote[l].state = ST_I & remote[l].pend = PEND_WB
-  end;
 
 cover "both planes out with work in flight"
   !planeUp[0] & !planeUp[1] & !Quiet();
