@@ -25,7 +25,7 @@ include $(wildcard dv/*/bench.mk)
 include $(wildcard formal/*/proof.mk)
 include $(wildcard model/model.mk)
 
-.PHONY: all lint lint-one test elab formal model mutants compile synth tools-check clean
+.PHONY: all lint lint-one test elab formal model mutants compile compile-full synth tools-check clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -109,6 +109,10 @@ mutants:
 compile:
 	$(SIM_COMPILE) $(addprefix -f ,$(COMMON_F) $(wildcard $(dir $(UNIT_F))*_pkg.f) $(UNIT_F)) \
 	  $(SIM_TOP) $(UNIT_TOP)
+
+# build check of the whole design, as a mutated copy is compiled
+compile-full:
+	$(SIM_COMPILE) -f rtl/thc_full.f $(SIM_TOP) $(TOP)
 
 # -----------------------------------------------------------------------------
 # Synthesis, full size at the slow corner

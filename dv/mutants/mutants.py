@@ -422,10 +422,7 @@ def run(args):
             indent = re.match(r"\s*", lines[index]).group(0)
             lines[index] = indent + row["new"] + "\n"
             path.write_text("".join(lines))
-            list_file = unit_list(tree, row["unit"])
-            code, output = make(
-                tree, "compile", args.timeout, [f"UNIT_TOP={row['unit']}", f"UNIT_F={list_file}"]
-            )
+            code, output = make(tree, "compile-full", args.timeout)
             (tree / "compile.log").write_text(output)
             if code != 0:
                 status = "build error"
