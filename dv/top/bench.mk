@@ -26,10 +26,17 @@ TOP_RUNS ?= full:smoke:1 \
             reduced:random:12 \
             reduced:dr2_snp_id_reuse:13
 
+# Runs that fail on the current design, each with its reason. They still run;
+# a listed run that passes fails the target until it is taken off the list.
+TOP_KNOWN := $(THC_ROOT)/dv/top/known_failures
+
+# short set for the mutants of the top-level modules
+TOP_QUICK_RUNS ?= full:smoke:1 full:random:2 reduced:smoke:11
+
 # written, not yet in the default run
 TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22
 
-.PHONY: test-top test-top-extra test-top-model
+.PHONY: test-top test-top-extra test-top-model test-top-quick
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -68,8 +75,15 @@ fi; \
 rc=$$?; \
 result=$$(grep -E "^(PASS|FAIL) $$test" $$log | tail -n 1); \
 asserts=$$(grep -c '^ERROR: .*assertion' $$log); \
+known=$$(grep -v '^#' $(TOP_KNOWN) | grep -c "^$$build:$$test:$$seed " || true); \
 if [ $$rc -eq 0 ] && [ "$$result" = "PASS $$test" ]; then \
-  echo "PASS $$test ($$build, seed $$seed)"; \
+  if [ $$known -ne 0 ]; then \
+    echo "XPASS $$test ($$build, seed $$seed): listed in $(notdir $(TOP_KNOWN)) but passes"; status=1; \
+  else \
+    echo "PASS $$test ($$build, seed $$seed)"; \
+  fi; \
+elif [ $$known -ne 0 ]; then \
+  echo "XFAIL $$test ($$build, seed $$seed): known issue, $${result:-no result line}, exit $$rc"; \
 else \
   echo "FAIL $$test ($$build, seed $$seed): $${result:-no result line}, exit $$rc, $$asserts assertion failures, see $$log"; \
   status=1; \
@@ -91,4 +105,13 @@ test-top-extra:
 	for run in $(TOP_EXTRA_RUNS); do \
 	  $(top_run_script); \
 	done; \
+	exit $$status
+
+test-top-quick:
+	@mkdir -p $(TOP_DIR)
+	@status=0; \
+	for run in $(TOP_QUICK_RUNS); do \
+	  $(top_run_script); \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS test-top-quick"; else echo "FAIL test-top-quick"; fi; \
 	exit $$status
