@@ -170,10 +170,13 @@ hand the peer its initial credits.
 
 One MSG_CREDIT header carries the pending counts of all five classes of one
 stream, each capped at 255, and the sent amounts are taken off the pending
-counts. A stream's returns are sent on the plane that carries the stream. A
-return is urgent when any class has a quarter of its queue size pending or
-when a non-zero count has waited 8 cycles. An urgent return goes ahead of all
-traffic. Any other non-zero return takes a header slot that no message needs.
+counts. A stream's returns are sent on the plane that carries the stream, and
+like its messages they wait while the stream is held. A return built for a
+plane that is down would stay in that builder's flit register and never reach
+the peer. A return is urgent when any class has a quarter of its queue size
+pending or when a non-zero count has waited 8 cycles. An urgent return goes
+ahead of all traffic. Any other non-zero return takes a header slot that no
+message needs.
 
 3.4 Flit builder
 ----------------
@@ -427,7 +430,10 @@ Saturation            Channel delay 96 cycles each way, all ports offering and
                       taking every cycle, data-slot occupancy over 4,000
                       cycles must be at least 90%
 Reset                 Side 0 reset and side 1 flushed in mid-traffic, no
-                      tracker port ready in reset, traffic resumes after it
+                      tracker port ready in reset, traffic resumes after it.
+                      Plane 1 takes no flit from the reset on and is down
+                      until the phase drains, so every initial credit return
+                      must come over plane 0
 Errors                Flits put into the channel with an undefined type, two
                       data headers, a credit return above the queue size, one
                       stream on both planes at once, and snoops past the
@@ -459,6 +465,10 @@ the reduced build about 0.04, and 256 response credits about 1.2 responses.
 ===================
 
 * The failover and restore machine of route is not built (section 5.2).
+* A flit that waits in a builder's register when its plane goes down is not
+  sent until that plane is up again, and its messages then arrive after later
+  messages of their streams on the survivor. The failover machine must hand
+  this flit over with the replay.
 * The testbench runs the flush of one side only together with a reset of the
   other side, as on a peer loss. A flush alone is not tested.
 * The testbench does not start the units from a random state. Two seeds with

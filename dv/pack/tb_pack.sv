@@ -40,6 +40,7 @@ module tb_pack;
   class_bits_t                                 gen_on;
   class_bits_t                                 take_block;
   logic        [NumPlanes-1:0]                 plane_up;
+  logic        [NumPlanes-1:0]                 chan_open;  // link retry of the plane takes flits
   int unsigned                                 latency;  // channel delay each way
 
   // ===========================================================================
@@ -467,7 +468,7 @@ module tb_pack;
             sat_data[side][p]++;
           end
         end
-        tx_ready[side][p]  <= chance(tx_pct);
+        tx_ready[side][p]  <= chance(tx_pct) && chan_open[p];
 
         // deliver
         dlv_valid[side][p] <= 1'b0;
@@ -842,6 +843,7 @@ module tb_pack;
     take_pct    = 100;
     tx_pct      = 100;
     plane_up <= 2'b11;
+    chan_open   = '1;
     latency     = ShortLatency;
     sat_measure = 1'b0;
     sat_cycles  = 0;
@@ -947,19 +949,26 @@ module tb_pack;
     drain("saturation");
     latency = ShortLatency;
 
-    // reset of side 0 in mid-traffic, side 1 flushed as on peer loss
+    // Reset of side 0 in mid-traffic, side 1 flushed as on peer loss. Plane 1
+    // takes no flit from the reset on and is down after it, so every initial
+    // credit return must find its way onto plane 0. The flush ends two cycles
+    // after the reset, once pack holds the new map, because a flit loaded for
+    // plane 1 under the old map would never leave.
     fork
       random_traffic(2500, 60, 75, 85);
       begin
         repeat (400 + $urandom % 400) @(posedge clk);
         accepted_before = total_accepted();
-        rst_n[0] <= 1'b0;
-        flush[1] <= 1'b1;
+        rst_n[0]  <= 1'b0;
+        flush[1]  <= 1'b1;
+        chan_open <= 2'b01;
         @(posedge clk);
         clear_model();
         repeat (3) @(posedge clk);
         clear_model();
         rst_n[0] <= 1'b1;
+        plane_up <= 2'b01;
+        repeat (2) @(posedge clk);
         flush[1] <= 1'b0;
         $display("reset: side 0 reset at cycle %0d after %0d messages", cycle, accepted_before);
         repeat (3) @(posedge clk);
@@ -970,6 +979,9 @@ module tb_pack;
       end
     join
     drain("reset");
+    plane_up  <= 2'b11;
+    chan_open <= '1;
+    repeat (8) @(posedge clk);
 
     // error cases at the end, since they leave credits unbalanced
     error_cases();

@@ -7,7 +7,10 @@
 module thc_pack
   import thc_pkg::*;
   import thc_txn_pkg::*;
-(
+#(
+    parameter crd_vec_t    CrdSize  = CrdMax,     // the peer's receive queue sizes
+    parameter int unsigned DatDepth = TxDatDepth  // transmit data queues
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic                                      flush_i,
@@ -60,7 +63,6 @@ module thc_pack
   logic         [NumStreams-1:0]                                     stream_ovf;
 
   logic         [ NumPlanes-1:0][NumStreams-1:0]                     stream_en;
-  logic         [ NumPlanes-1:0][NumStreams-1:0]                     crd_en;
   logic         [ NumPlanes-1:0][NumStreams-1:0][ NumHdrQc-1:0][2:0] plane_hdr_pop;
   logic         [ NumPlanes-1:0][NumStreams-1:0][          1:0]      plane_dat_pop;
   logic         [ NumPlanes-1:0][NumStreams-1:0]                     plane_crd_take;
@@ -152,7 +154,10 @@ module thc_pack
     assign dat_pop[stream]      = plane_dat_pop[plane_q[stream]][stream];
     assign crd_take[stream]     = plane_crd_take[plane_q[stream]][stream];
 
-    thc_pack_stream u_stream (
+    thc_pack_stream #(
+        .CrdSize (CrdSize),
+        .DatDepth(DatDepth)
+    ) u_stream (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .flush_i       (flush_i),
@@ -188,9 +193,11 @@ module thc_pack
   // ===========================================================================
 
   for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_plane
+    // Credit returns wait out a hold like messages do. A return built for a
+    // plane that is down would stay in its flit register and never reach the
+    // peer.
     for (genvar stream = 0; stream < NumStreams; stream++) begin : g_en
-      assign crd_en[plane][stream]    = (plane_q[stream] == 1'(plane));
-      assign stream_en[plane][stream] = crd_en[plane][stream] && !hold_q[stream];
+      assign stream_en[plane][stream] = (plane_q[stream] == 1'(plane)) && !hold_q[stream];
     end
 
     thc_pack_flit u_flit (
@@ -198,7 +205,6 @@ module thc_pack
         .rst_ni       (rst_ni),
         .flush_i      (flush_i),
         .stream_en_i  (stream_en[plane]),
-        .crd_en_i     (crd_en[plane]),
         .hdr_head_i   (hdr_head),
         .hdr_avail_i  (hdr_avail),
         .hdr_pop_o    (plane_hdr_pop[plane]),

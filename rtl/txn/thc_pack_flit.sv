@@ -13,7 +13,6 @@ module thc_pack_flit
     input  logic                                                       flush_i,
     // streams
     input  logic         [NumStreams-1:0]                              stream_en_i,
-    input  logic         [NumStreams-1:0]                              crd_en_i,
     input  txn_msg_t     [NumStreams-1:0][NumHdrQc-1:0][HdrWindow-1:0] hdr_head_i,
     input  logic         [NumStreams-1:0][NumHdrQc-1:0][HdrWindow-1:0] hdr_avail_i,
     output logic         [NumStreams-1:0][NumHdrQc-1:0][          2:0] hdr_pop_o,
@@ -122,9 +121,9 @@ module thc_pack_flit
     for (int unsigned rank = 0; rank < NumStreams; rank++) begin
       logic stream;
       stream = order[rank];
-      demand[GCrdHi0+rank] = {3'b000, crd_en_i[stream] && crd_urgent_i[stream]};
+      demand[GCrdHi0+rank] = {3'b000, stream_en_i[stream] && crd_urgent_i[stream]};
       demand[GCrdLo0+rank] = {
-        3'b000, crd_en_i[stream] && crd_pend_i[stream] && !crd_urgent_i[stream]
+        3'b000, stream_en_i[stream] && crd_pend_i[stream] && !crd_urgent_i[stream]
       };
       if (stream_en_i[stream]) begin
         demand[GRsp0+rank] = hdr_avail_i[stream][QcRsp];

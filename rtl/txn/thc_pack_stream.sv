@@ -7,7 +7,10 @@
 module thc_pack_stream
   import thc_pkg::*;
   import thc_txn_pkg::*;
-(
+#(
+    parameter crd_vec_t    CrdSize  = CrdMax,     // the peer's receive queue sizes
+    parameter int unsigned DatDepth = TxDatDepth  // transmit data queues
+) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  logic                                       flush_i,
@@ -40,8 +43,9 @@ module thc_pack_stream
 );
 
   localparam int unsigned HdrCntW = $clog2(TxHdrDepth + 1);
-  localparam int unsigned DatCntW = $clog2(TxDatDepth + 1);
+  localparam int unsigned DatCntW = $clog2(DatDepth + 1);
   localparam int unsigned SumW = LinkCrdW + 3;
+  localparam crd_vec_t CrdLevel = crd_urgent_of(CrdSize);
 
   logic     [NumHdrQc-1:0][HdrCntW-1:0] hdr_count;
   logic     [         1:0][DatCntW-1:0] dat_count;
@@ -81,7 +85,7 @@ module thc_pack_stream
 
   for (genvar pool = 0; pool < 2; pool++) begin : g_dat_queue
     thc_pack_queue #(
-        .Depth   (TxDatDepth),
+        .Depth   (DatDepth),
         .Width   (TxnDatBits),
         .InLanes (TxLanes),
         .OutLanes(1)
@@ -147,8 +151,8 @@ module thc_pack_stream
       for (int unsigned count = 0; count <= HdrWindow; count++) begin
         if (sent[qc] == LinkCrdW'(count)) begin
           sum          = base - SumW'(count);
-          overflow[qc] = sum > SumW'(CrdMax[qc]);
-          credit_d[qc] = overflow[qc] ? CrdMax[qc] : LinkCrdW'(sum);
+          overflow[qc] = sum > SumW'(CrdSize[qc]);
+          credit_d[qc] = overflow[qc] ? CrdSize[qc] : LinkCrdW'(sum);
         end
       end
     end
@@ -172,7 +176,7 @@ module thc_pack_stream
       amount = LinkCrdW'(field_of(pending_q[qc]));
       kept = pending_q[qc] + LinkCrdW'(crd_free_i[qc]);
       pending_d[qc] = crd_take_i ? kept - amount : kept;
-      class_urgent[qc] = pending_d[qc] >= CrdUrgent[qc];
+      class_urgent[qc] = pending_d[qc] >= CrdLevel[qc];
     end
   end
 
@@ -204,13 +208,13 @@ module thc_pack_stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q      <= '0;
-      pending_q     <= CrdMax;
+      pending_q     <= CrdSize;
       age_q         <= '0;
       urgent_q      <= 1'b1;
       err_crd_ovf_o <= 1'b0;
     end else if (flush_i) begin
       credit_q      <= '0;
-      pending_q     <= CrdMax;
+      pending_q     <= CrdSize;
       age_q         <= '0;
       urgent_q      <= 1'b1;
       err_crd_ovf_o <= 1'b0;
@@ -231,9 +235,9 @@ module thc_pack_stream
   // ===========================================================================
 
   for (genvar qc = 0; qc < NumQc; qc++) begin : g_check
-    `THC_ASSERT(credit_not_above_max, credit_q[qc] <= CrdMax[qc], clk_i, rst_ni)
+    `THC_ASSERT(credit_not_above_max, credit_q[qc] <= CrdSize[qc], clk_i, rst_ni)
     `THC_ASSERT(credit_covers_sent, sent[qc] <= credit_q[qc], clk_i, rst_ni)
-    `THC_ASSERT(pending_not_above_max, pending_q[qc] <= CrdMax[qc], clk_i, rst_ni)
+    `THC_ASSERT(pending_not_above_max, pending_q[qc] <= CrdSize[qc], clk_i, rst_ni)
   end
   `THC_ASSERT(credit_take_has_pending, crd_take_i |-> crd_pend_o, clk_i, rst_ni)
   `THC_ASSERT(credit_clamp_flagged, (overflow != '0) |=> err_crd_ovf_o || $past(flush_i), clk_i,

@@ -62,14 +62,16 @@ package thc_txn_pkg;
     LinkCrdW'(ReqCredits)
   };
 
-  // return a class as soon as this much is pending
-  localparam crd_vec_t CrdUrgent = {
-    LinkCrdW'(WdatCredits / 4),
-    LinkCrdW'(RdatCredits / 4),
-    LinkCrdW'(RspCredits / 4),
-    LinkCrdW'(SnpCredits / 4),
-    LinkCrdW'(ReqCredits / 4)
-  };
+  // return a class as soon as a quarter of its queue is pending
+  function automatic crd_vec_t crd_urgent_of(crd_vec_t size);
+    crd_vec_t level;
+    for (int unsigned qc = 0; qc < NumQc; qc++) begin
+      level[qc] = size[qc] / 4;
+    end
+    return level;
+  endfunction
+
+  localparam crd_vec_t CrdUrgent = crd_urgent_of(CrdMax);
 
   // ===========================================================================
   // Tracker messages

@@ -7,7 +7,9 @@
 module thc_unpack
   import thc_pkg::*;
   import thc_txn_pkg::*;
-(
+#(
+    parameter crd_vec_t CrdSize = CrdMax  // receive queue sizes
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic                                      flush_i,
@@ -85,7 +87,9 @@ module thc_unpack
     txn_dat_t [         1:0]              dat_msg;
     logic     [         1:0]              dat_ready;
 
-    thc_unpack_stream u_stream (
+    thc_unpack_stream #(
+        .CrdSize(CrdSize)
+    ) u_stream (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .flush_i     (flush_i),

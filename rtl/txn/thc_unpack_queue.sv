@@ -31,7 +31,9 @@ module thc_unpack_queue #(
   localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
   localparam int unsigned BankShift = $clog2(Banks);
   localparam int unsigned RowDepth = Depth / Banks;
-  localparam int unsigned RowW = $clog2(RowDepth);
+  // A queue of one row per bank still gets two-row RAMs, row 1 unused.
+  localparam int unsigned RamRows = (RowDepth > 1) ? RowDepth : 2;
+  localparam int unsigned RowW = $clog2(RamRows);
   localparam int unsigned InW = $clog2(Banks + 1);
   localparam int unsigned BufDepth = 4 * OutLanes;
   localparam int unsigned BufPtrW = $clog2(BufDepth);
@@ -68,6 +70,10 @@ module thc_unpack_queue #(
     return BankW'(ptr & PtrW'(Banks - 1));
   endfunction
 
+  function automatic logic [RowW-1:0] row_of(logic [PtrW-1:0] ptr);
+    return RowW'(ptr >> BankShift);
+  endfunction
+
   // ===========================================================================
   // Write side
   // ===========================================================================
@@ -94,8 +100,8 @@ module thc_unpack_queue #(
       lane_count = '0;
       lane_count[BankW-1:0] = lane;
       bank_we[bank] = accept && (lane_count < in_count);
-      bank_waddr[bank] = wr_ptr_q[PtrW-1:BankShift];
-      if (BankW'(bank) < bank_of(wr_ptr_q)) begin
+      bank_waddr[bank] = row_of(wr_ptr_q);
+      if (RowDepth > 1 && BankW'(bank) < bank_of(wr_ptr_q)) begin
         bank_waddr[bank] = bank_waddr[bank] + 1'b1;
       end
       bank_wdata[bank] = in_data_i[lane];
@@ -127,14 +133,14 @@ module thc_unpack_queue #(
       ptr = rd_ptr_q + PtrW'(lane);
       if (TakeW'(lane) < fetch) begin
         bank_re[bank_of(ptr)]    = 1'b1;
-        bank_raddr[bank_of(ptr)] = ptr[PtrW-1:BankShift];
+        bank_raddr[bank_of(ptr)] = row_of(ptr);
       end
     end
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     thc_ram_1r1w #(
-        .Depth(RowDepth),
+        .Depth(RamRows),
         .Width(Width)
     ) u_ram (
         .clk_i  (clk_i),
@@ -225,7 +231,7 @@ module thc_unpack_queue #(
   // ===========================================================================
 
   `THC_ASSERT_INIT(unpack_queue_banks, (Banks & (Banks - 1)) == 0 && OutLanes <= Banks)
-  `THC_ASSERT_INIT(unpack_queue_depth, (Depth & (Depth - 1)) == 0 && Depth >= 2 * Banks)
+  `THC_ASSERT_INIT(unpack_queue_depth, (Depth & (Depth - 1)) == 0 && Depth >= Banks)
   `THC_ASSERT(unpack_queue_free_range, free_q <= CntW'(Depth), clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_buf_range, buf_cnt_q <= BufCntW'(BufDepth), clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_drop_flagged, (in_count != '0) && !accept |-> in_drop_o, clk_i, rst_ni)

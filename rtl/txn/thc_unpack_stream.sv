@@ -7,7 +7,9 @@
 module thc_unpack_stream
   import thc_pkg::*;
   import thc_txn_pkg::*;
-(
+#(
+    parameter crd_vec_t CrdSize = CrdMax  // receive queue sizes
+) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  logic                                   flush_i,
@@ -29,7 +31,9 @@ module thc_unpack_stream
 );
 
   localparam int unsigned HdrTakeW = $clog2(RxLanes + 1);
-  localparam int unsigned HdrDepth[NumHdrQc] = '{ReqCredits, SnpCredits, RspCredits};
+  localparam int unsigned HdrDepth[NumHdrQc] = '{
+      int'(CrdSize[QcReq]), int'(CrdSize[QcSnp]), int'(CrdSize[QcRsp])
+  };
 
   rx_part_t                                 part;
   logic                                     part_valid;
@@ -112,7 +116,7 @@ module thc_unpack_stream
   // ===========================================================================
 
   for (genvar pool = 0; pool < 2; pool++) begin : g_dat_queue
-    localparam int unsigned PoolDepth = (pool == 0) ? RdatCredits : WdatCredits;
+    localparam int unsigned PoolDepth = int'(CrdSize[QcRdat+pool]);
     logic [$clog2(PoolDepth+1)-1:0] count;
     logic in_valid;
 
