@@ -1,0 +1,2 @@
+${THC_ROOT}/formal/credit/thc_credit_check.sv
+${THC_ROOT}/formal/credit/thc_credit_bind.sv
