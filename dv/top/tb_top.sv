@@ -946,8 +946,9 @@ module tb_top;
     $display("reset of socket 0 at cycle %0d with %0d open home transactions on socket 1, %0d open requests from socket 1",
              cycle, open_home_lines.size(), caches[1].open_count);
 
-    // the socket and its die endpoints go down together
-    @(posedge clk);
+    // The socket and its die endpoints go down together, between clock edges,
+    // so the output check at the next edge sees the reset values.
+    @(negedge clk);
     rst_n[0] = 1'b0;
     reset_cycle = cycle;
     relink_state = '{0, 0};
