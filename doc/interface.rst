@@ -788,6 +788,8 @@ boundary after a switch and after a replay. The receiver keeps its
 two-cycle phase while the framing word appears where it expects the second
 cycle, and it moves to a cycle in which the word appears at position 8 in
 the other phase. The plane carries one flit every two cycles in half width.
+Every flit, idle flits and replays included, is sent once over its two
+cycles, and the idle fill steps once per flit.
 
 4.8 Training blocks
 -------------------
@@ -1025,10 +1027,10 @@ flits of the opposite direction.
    LC_GO.
 2. The transmitter answers with LC_GO in every flit it sends, replays
    included, until it receives LC_ACK, and ignores other requests until
-   then. S-1 is the lowest-numbered sequenced flit that it has sent with
-   LC_GO. A replay that sends an older flit with LC_GO therefore moves S-1
-   back to that flit. Without traffic, an empty sequenced flit carries
-   LC_GO.
+   then. S-1 is the first new sequenced flit that it sends with LC_GO.
+   Replayed flits carry LC_GO as well but never become S-1, because an
+   earlier copy of the same flit sent without LC_GO may already have been
+   delivered. Without traffic, an empty sequenced flit carries LC_GO.
 3. The transmitter sends flits numbered S-1 or lower under the old map, and
    later flits, idle ones included, under the new map. During a spare
    change, the columns of both maps are driven until the ACK.
@@ -1039,6 +1041,12 @@ flits of the opposite direction.
    decode and are replayed.
 5. After the first LC_ACK, the transmitter drives the check pattern on the
    released lane.
+
+Replays of flits numbered up to S-1 therefore still go out under the old
+map until the ACK arrives. A receiver that has already changed map cannot
+decode them, and more than UNDEC_LIMIT of them in a row take the plane down
+(section 5.2). Spare changes are not affected, because both lanes of the
+spared column are driven until the ACK.
 
 One lane_code field carries both handshakes of a side, the one it runs as
 receiver and the one it runs as transmitter. When more than one code is

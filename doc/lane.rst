@@ -12,12 +12,15 @@ Lane unit (thc_lane)
 One thc_lane runs on each plane between thc_llr and thc_train. Its
 transmitter encodes every payload that link retry sends into the parity
 product code of the interface specification (section 4.2) and steers the 17
-logical columns onto the 18 physical lanes under the transmit lane map. Its
-receiver selects the columns from the physical lanes under the receive lane
-map, forms the 64 row checks and 17 column checks, corrects a single flipped
-bit and flags every other non-zero syndrome as uncorrectable. Lane health
-watches the check results, localizes a faulty lane and moves its column onto
-the spare through the lane-code handshake.
+logical columns onto the physical lanes under the transmit lane map, either
+on 17 of the 18 lanes in one cycle (full width) or on 9 lanes over two
+cycles (half width). Its receiver selects the columns from the physical
+lanes under the receive lane map, forms the 64 row checks and 17 column
+checks, corrects a single flipped bit and flags every other non-zero
+syndrome as uncorrectable. Lane health watches the check results, localizes
+a faulty lane, moves its column onto the spare and, for a second faulty
+lane, takes the plane to half width. Every map change runs the lane-code
+handshake of the interface specification (section 5.5).
 
 The lane-health scheme follows the statistical detector and isolation-and-check
 of "An on-communication multiple-TSV defects detection and localization for
@@ -33,16 +36,14 @@ low). Its modules are listed in the table below.
 Module            Contents
 ================  ==========================================================
 thc_lane          Ports of section 2 around the modules below
-thc_lane_pkg      Check pattern, compare rows, counter widths
-thc_lane_enc      Parity generation, spare steering, check pattern insertion
-thc_lane_dec      Column select, syndrome, classification, correction
+thc_lane_pkg      Check pattern, half-width lane shifts, counter widths
+thc_lane_enc      Parity generation, spare and half-width steering, check
+                  pattern, framing word
+thc_lane_dec      Half-width framing, column select, syndrome,
+                  classification, correction
 thc_lane_health   Raw-copy compare, per-lane counters, window, suspect
 thc_lane_ctl      Lane maps, lane-code handshake, isolation check
 ================  ==========================================================
-
-Half width is not built. The map fields ``half`` and ``half_bad`` must be
-zero, which assertions in the encoder and decoder check, and the codes
-LC_HALF and LC_FULL are ignored (section 9).
 
 2 Ports
 =======
@@ -54,10 +55,13 @@ Port                 Dir   Type           Function
 ==================== ===== ============== =============================================
 tx_valid_i           in    logic          A flit from link retry, every cycle while up
 tx_payload_i         in    payload_t      Its payload, control field and CRC filled
+tx_ready_o           out   logic          tx_payload_i is taken in this cycle (low in
+                                          the second cycle of a half-width flit)
 lane_tx_o            out   phy_word_t     Coded, steered physical lanes
 lane_rx_i            in    phy_word_t     Physical lanes from training
 lane_rx_valid_i      in    logic          lane_rx_i carries flits (plane up)
-rx_valid_o           out   logic          A decoded flit, 3 cycles after lane_rx_valid_i
+rx_valid_o           out   logic          A decoded flit, 3 cycles after its last cycle
+                                          on lane_rx_i
 rx_payload_o         out   payload_t      Corrected payload
 rx_corrected_o       out   logic          A single flip was corrected
 rx_uncorrectable_o   out   logic          The code check failed
@@ -65,7 +69,8 @@ dlv_valid_i          in    logic          Link retry delivered the flit dlv_seq_
 dlv_seq_i            in    seq_t          Its sequence number
 exp_seq_i            in    seq_t          Next sequence number link retry expects
 lc_tx_o              out   [5:0]          Lane code for outgoing control fields
-lc_rx_valid_i        in    logic          lc_rx_i is the code of a delivered flit
+lc_rx_valid_i        in    logic          lc_rx_i is the code of a flit that passed its
+                                          code and CRC checks
 lc_rx_i              in    [5:0]          That code
 tx_map_init_i        in    lane_map_t     Transmit map from training
 rx_map_init_i        in    lane_map_t     Receive map at link-up
@@ -76,25 +81,36 @@ cfg_threshold_i      in    [7:0]          Suspect threshold (default 4)
 cfg_check_len_i      in    [15:0]         Isolation check length in flits (default 2048)
 col_err_o            out   col_vec_t      Column checks of the flit on rx_valid_o
 lane_fault_o         out   logic          Pulse: a lane is confirmed faulty
-lane_fault_idx_o     out   [4:0]          That physical lane
+lane_fault_idx_o     out   [4:0]          That physical lane (0 to 17)
 ==================== ===== ============== =============================================
+
+In half width the encoder takes a flit only every second cycle, and
+``tx_ready_o`` is low in the cycle between. Link retry holds the offered flit
+while it is low. ``tx_ready_o`` depends only on encoder registers, never on
+``tx_valid_i``, and it is never low for two cycles in a row. In full width it
+is always high.
 
 3 Pipeline
 ==========
 
-Both directions run at a fixed latency, so no flit is held or reordered.
-The transmitter takes two cycles from ``tx_valid_i`` to ``lane_tx_o``. The
-receiver takes three cycles from ``lane_rx_valid_i`` to ``rx_valid_o``, and
-``col_err_o``, ``rx_corrected_o`` and ``rx_uncorrectable_o`` come with
-``rx_valid_o``. The stages are listed in the table below.
+Both directions run at a fixed latency. The transmitter takes two cycles
+from ``tx_valid_i`` to the first cycle of the flit on ``lane_tx_o``. The
+receiver takes three cycles from the last cycle of a flit on
+``lane_rx_i`` (the only cycle in full width, the second in half width) to
+``rx_valid_o``, and ``col_err_o``, ``rx_corrected_o`` and
+``rx_uncorrectable_o`` come with ``rx_valid_o``. The decoder registers the
+receive map, so a new map applies to the lanes one cycle after ``rx_map_o``
+changes. The stages are listed in the table below.
 
 =========  ===========================================================================
 Stage      Work
 =========  ===========================================================================
-Enc 1      Row parities of rows 0 to 62, column parities of columns 0 to 15
-Enc 2      Overall parity u, spare mux (17:1), check pattern on free lanes
-Dec 1      Column select (2:1 per column), 64 row checks, 17 column checks,
-           check-pattern compare on every physical lane
+Enc 1      Row parities of rows 0 to 62, column parities of columns 0 to 15, flit
+           map and lane shifts
+Enc 2      Overall parity u, spare mux (17:1) or half-width position mux (3:1),
+           check pattern on free lanes, framing word
+Dec 1      Half-width position mux (3:1) and first-cycle register, column select,
+           64 row checks, 17 column checks, check-pattern compare on every lane
 Dec 2      At least one and at least two failing rows and columns, clean and single
 Dec 3      Correction of the bit at the failing row and column, output registers
 =========  ===========================================================================
@@ -108,14 +124,19 @@ its payload is the received payload without correction.
 
 While the plane is down (``tx_valid_i`` low for the transmit map,
 ``lane_rx_valid_i`` low for the receive map), each map follows its init
-input. Once the plane is up, only the handshake of section 7 changes a map.
+input. Once the plane is up, only the handshake of section 8 changes a map.
 
-The transmitter places column c on lane c and, when the map has
-``spare_used`` set, also on lane 17 through a 17:1 mux. The column stays on
-its own lane as well until the change is acknowledged, after which that lane
-is released and carries its check pattern. The receiver takes column c from
-lane 17 when the receive map spares it and from lane c otherwise, so each
-column needs one 2:1 mux.
+In full width the transmitter places column c on lane c and, when the map
+has ``spare_used`` set, also on lane 17 through a 17:1 mux. The column stays
+on its own lane as well until the change is acknowledged, after which that
+lane is released and carries its check pattern. The receiver takes column c
+from lane 17 when the receive map spares it and from lane c otherwise.
+
+In half width position i (0 to 8) is placed on the i-th lane that the map
+does not exclude, which is lane i, i+1 or i+2. The lane shift of each
+position is worked out from the map in the cycle before it is used, so the
+datapath has one 3:1 mux per position in each direction. Positions never
+reach past lane 10.
 
 A physical lane that carries no column carries its check pattern, which is
 the base word 0x3C5A96F0E1A50F69 rotated left by the lane number (bit i is
@@ -124,7 +145,35 @@ in every flit. Neither training marker (0xC5A3, 0x3A5C) appears in it at any
 bit offset, so a lane that carries it never forms a training block. Every
 lane carries its pattern while ``tx_valid_i`` is low.
 
-5 Raw-copy compare
+5 Half width
+============
+
+A half-width flit takes two cycles on positions 0 to 8 as the interface
+specification places them (section 4.7). The first cycle carries columns 0
+to 8 and the second columns 9 to 16 with the framing word (``HalfFrameWord``)
+at position 8.
+
+The encoder holds its first stage for the second cycle, so the flit map,
+the parities and the shifts stay the same for both cycles. ``tx_ready_o`` is
+low in that cycle, and link retry keeps the same flit on ``tx_payload_i``
+until it is taken. The transmitter keeps its two-cycle rhythm across
+replays, because link retry only changes which flit it offers.
+
+The receiver keeps the positions of every cycle for one cycle. In the cycle
+it expects to be a second cycle, it joins the kept positions (columns 0 to
+8) with the current ones (columns 9 to 16) and decodes the flit. In the
+cycle it expects to be a first cycle, a framing word at position 8 makes it
+take that cycle as a second cycle instead, which moves its phase. The phase
+starts over whenever the receive map is not half width or
+``lane_rx_valid_i`` is low. After a switch to half width, and after a slip
+of one cycle, the first flit decoded out of phase fails and is replayed,
+and the next framing word restores the phase. The framing word itself is
+not checked when it arrives in phase. The check pattern of a lane counts as
+failed if either cycle of the flit differs from it.
+
+In half width the detector still counts, but no further lane is isolated.
+
+6 Raw-copy compare
 ==================
 
 A lane that drops every one it carries makes an even number of flips in its
@@ -133,26 +182,35 @@ check therefore passes and only rows fail. The same holds for a transition
 fault under repeated column data. The raw-copy compare finds such lanes.
 
 When a flit fails decode, rows 4 to 62 of its received code word (after the
-column select) are kept with the value of ``exp_seq_i`` in the cycle the flit
-is presented on ``rx_valid_o``. The next flit that decodes clean or
-corrected with that sequence number (``seqd`` set) has its rows 4 to 62
-kept as the clean copy. When ``dlv_valid_i`` arrives with ``dlv_seq_i``
-equal to the kept number, the two copies are compared column by column and
-the raw copy is dropped. Rows 4 to 62 hold slot bits only, which are the
-same on every transmission of a flit.
+column select) are kept. Its sequence number is taken from ``exp_seq_i``
+DeliverWait (4) cycles after the flit leaves the decoder. By then link retry
+has handled every flit ahead of it, and a replay of the failed flit cannot
+have been delivered yet, because it needs a round trip. The bound holds for
+any link retry that updates ``exp_seq_i`` and raises ``dlv_valid_i`` within
+four cycles of ``rx_valid_o`` (thc_llr takes three).
+
+The next flit that decodes clean or corrected with that sequence number
+(``seqd`` set) has its rows 4 to 62 kept as the clean copy. A clean copy
+that is not delivered within four cycles failed its CRC and may be replaced
+by a later copy, while a fresh one is kept for its delivery. When
+``dlv_valid_i`` arrives with ``dlv_seq_i`` equal to the kept number and a
+fresh clean copy, the two copies are compared column by column and the raw
+copy is dropped. Rows 4 to 62 hold slot bits only, which are the same on
+every transmission of a flit.
 
 If one or two columns differ, their lanes are counted by the detector. A
 comparison with more than two differing columns is discarded, because the
 failed flit was then another flit (for example an idle flit sent while that
 number was expected) and not the same flit with a lane fault.
 
-6 Statistical detector
+7 Statistical detector
 ======================
 
 Each physical lane has an 8-bit saturating counter. For every decoded flit
 the lanes of the failing columns of ``col_err_o`` are counted (greedy
 localization), and each lane found by the raw-copy compare is counted once
-more. A window counter counts decoded flits. When it reaches
+more. In half width a lane carries two columns, and a failure in either
+counts for it. A window counter counts decoded flits. When it reaches
 ``cfg_window_i`` the counters are cleared, and every lane whose counter was
 at or past ``cfg_threshold_i`` (and not zero) is a suspect. The suspect with
 the highest count (the lower lane number on a tie) is chosen by a comparison
@@ -160,66 +218,155 @@ tree with one registered level per cycle, six cycles after the window end.
 A window of zero turns the detector off. The counters and the window hold
 while a lane change is in progress.
 
-7 Lane changes and isolation check
+8 Lane changes and isolation check
 ==================================
 
 Every change of lane map is agreed through the lane-management codes of the
 interface specification (section 4.6). The receive side of the unit asks
-and the transmit side of the peer's unit answers. The steps are listed in
-the table below.
+and the transmit side of the peer's unit answers. A suspect is isolated as
+listed in the table below, and only while the transmit side is idle.
+
+================================  ==========================================
+Receive map                       Request for suspect lane l
+================================  ==========================================
+Full width, spare free            LC_SPARE(l) for l below 17
+Full width, spare taken           LC_HALF(l), for any lane l that carries a
+                                  column, lane 17 included
+Half width                        None
+================================  ==========================================
+
+The steps of a change are listed in the table below.
 
 ====  ==========================  =========================================================
 Step  Side                        Action
 ====  ==========================  =========================================================
-1     Receiver                    Sends LC_SPARE(c) for the suspect column c, or LC_UNSPARE
-2     Transmitter                 Sends LC_GO. The first sequenced flit sent with GO is
-                                  S-1, and every flit numbered after S-1 (sequenced or
-                                  idle) uses the new map
+1     Receiver                    Sends the request in every flit
+2     Transmitter                 Sends LC_GO. The first new sequenced flit sent with GO
+                                  is S-1, and every flit after S-1 (sequenced or idle)
+                                  uses the new map
 3     Receiver                    Takes the new map when it delivers a flit with GO, and
-                                  sends LC_ACK
+                                  sends LC_ACK until it receives a code other than GO
 4     Transmitter                 Takes the new map for every flit on LC_ACK, releases the
                                   spared lane to its check pattern and stops GO
-5     Receiver                    Leaves LC_ACK on the first delivered flit without GO
+5     Receiver                    Starts the isolation check on the first code that is
+                                  neither GO nor ACK
 ====  ==========================  =========================================================
 
-A replay can send a flit numbered before S-1 with GO, and the receiver then
-switches on that flit. The transmitter therefore moves S-1 back to the
-lowest number it has sent with GO. Flits that reach the receiver under the
-other map fail decode and are replayed by link retry.
+During a spare change the transmitter sends the spared column on both its
+lanes in every flit from the request to the LC_ACK, replays included, so
+the receiver decodes every flit with either map and the switch point only
+matters for a change of width. A flit is after S-1 when its number lies
+between S-1 and the next number never sent, because up to 255 flits can be
+outstanding.
 
-Only one code is sent at a time. LC_ACK goes first, then LC_GO, then the
-receiver's request. A request is started only while the transmit side is
-idle.
+One code is sent at a time, LC_ACK first, then LC_GO, then the request. A
+flit that would have carried GO then carries LC_ACK, which gives two hazards
+that the unit handles as follows.
 
-After a change to the spare, the receiver checks the released lane against
-its check pattern on every decoded flit. The first 16 flits are skipped,
-because they can have left the transmitter before it released the lane. An
-error confirms the lane, which pulses ``lane_fault_o`` with its number and
-leaves the column on the spare. A clean run of ``cfg_check_len_i`` flits
-returns the column to its lane with LC_UNSPARE.
+* A new flit is one whose number has not been sent before. Only a new flit
+  can be S-1, because the peer may have delivered an older flit from a copy
+  sent without GO. A replay that sends an older flit with GO therefore does
+  not move S-1. If the peer delivers that flit and switches early, the
+  flits up to S-1 fail under its new map until its LC_ACK arrives, and they
+  are then sent again under the new map.
+* A transmission of S-1 without GO drops the switch point, and the next new
+  flit with GO becomes S-1. An LC_ACK ends the change in either state,
+  because the peer has switched.
 
-8 Verification
+A receiver that sees GO outside its own request sends LC_ACK again until it
+receives a code other than GO, because the transmitter has not seen its
+acknowledgement. A request is not started while an LC_ACK is due.
+
+A side sends neither GO nor ACK only when its transmit side is idle, and
+its transmit side leaves the change only after it has released the lane for
+every flit from then on. The first code that is neither GO nor ACK therefore
+proves that every later flit carries the check pattern on the isolated lane,
+whatever the round trip. The receiver then skips 16 flits more and checks
+the isolated lane (the spared column's lane, or ``half_bad``) against its
+check pattern on every decoded flit. An error confirms the lane, which
+pulses ``lane_fault_o`` with its number and keeps it isolated. A clean run of
+``cfg_check_len_i`` flits returns the lane with LC_UNSPARE from the spare or
+LC_FULL from half width.
+
+9 Verification
 ==============
 
 The unit testbench (dv/lane, ``make test-lane``, seeds 1 to 3) loops the
 transmitter back into the receiver and checks against a reference model of
-the code written in the testbench. It runs the following cases:
+the code written in the testbench, with its own placement of half-width
+positions from the interface specification. Its cases are listed in the
+table below.
 
-* random payloads under the straight map and with columns 0, 7 and 16 on the
-  spare, with zero, one, two, three and three to eight random flips per flit,
-  checking the encoder output, flags, payload and ``col_err_o`` against the
-  model,
-* four flips on the corners of a rectangle, which the code cannot see,
-* a reset in mid-traffic, with a flit in the first cycle after reset,
-* a lane that drops every one it carries, active on 1% of flits, which must
-  be moved to the spare and confirmed without its column check ever failing,
-* a transition fault on 1% of flits under repeated slot data,
-* a fault that stops once its column is on the spare, which must return to
-  its lane after a clean check.
+=========================================  ==================================================
+Case                                       Checks
+=========================================  ==================================================
+Random flits, straight map, columns 0, 7   Every lane of every cycle against the model,
+and 16 on the spare, four half-width maps  flags, payload and ``col_err_o``, with 0 to 8
+(half_bad 3, 17, 8, 0)                     random flips per flit
+Rectangle of four flips                    Passes clean, as the code allows
+Reset in mid-traffic                       Outputs quiet in reset, flit in the first cycle
+Flip-ones lane 5, 1%                       Spared and confirmed, column check never fails
+Transition lane 12, 1%, repeated data      Spared and confirmed
+Transient flip-ones lane 9, 5%             Spared, clean check, returned to its lane
+Two lanes, flip-ones 3 and transition 11   Both confirmed, half width, both lanes isolated
+Lane 17 while it carries column 4          LC_HALF(17), lane 17 confirmed
+Transient lane 7 with column 2 spared      Half width, clean check, LC_FULL, full width
+Lane 7 with column 2 spared, flit after    Replay within 40 cycles, 1000 flits delivered
+S-1 corrupted (DR-8)                       after the switch, lane 7 confirmed
+Half width with 1% corrupted flits and a   Every slip realigned by the framing word,
+one-cycle slip every 397 cycles            delivery goes on
+=========================================  ==================================================
 
-A stand-in for link retry in the testbench replays with go-back-N and
-accepts a flit only if it equals the flit sent. Every flit that passes the
-code check under a one-lane fault must be intact.
+A stand-in for link retry in the testbench replays with go-back-N from the
+oldest unacknowledged flit, with acks 24 cycles late, and accepts a flit only
+if it equals a flit that was sent. Lane codes of delivered flits come through
+the loopback, and in other cycles the codes of a clean reverse direction
+arrive with the loopback delay (8 cycles). Every flit that passes the code
+check under a one-lane fault in full width must be intact. Under two faulty
+lanes and in half width a lane fault can be miscorrected, which the CRC
+rejects, so those flits are counted and not failed. After each fault case the
+plane must deliver at least 800 flits in 2000 cycles (400 in half width).
+
+In the loopback the receive and transmit sides of the unit always run the
+same change. A second testbench in dv/lane (tb_lane_pair, run by the same
+target) therefore connects two units back to back, each direction with its
+own stand-in and faults, so that changes in the two directions overlap. Its
+cases are listed in the table below.
+
+=========================================  ==================================================
+Case                                       Checks
+=========================================  ==================================================
+Flip-ones lane 4 one way, transition       Both spared and confirmed, maps of each
+lane 9 the other                           direction equal at both ends
+Two lanes each way (2 and 13, 6 and 16)    All four confirmed, half width both ways
+The same two lanes each way (5 and 10)     As above, with the changes nearly in step
+Column 2 spared, both detectors forced to  S-1 of unit A lost until A owes an ACK, then
+name lane 4 in one cycle                   sent with LC_ACK. Both directions go to half
+                                           width and come back to full width
+Transient lane 7 each way, channels of 96  Spared, clean check, returned, no lane
+cycles each way                            confirmed, with a lane-code round trip of
+                                           about 200 cycles
+=========================================  ==================================================
+
+The link testbench (dv/link, ``make test-link``) runs thc_train, thc_lane
+and thc_llr on both sides of one plane. It compares ``lane_tx_o`` with a
+product code computed in the testbench from each flit that ``tx_ready_o``
+shows taken. In full width the straight map and a spare map held from
+power-up are read, and in half width both cycles are read with position i
+on the i-th lane that the map leaves in use and the framing word at
+position 8 of the second cycle. A flit is skipped while a change of map may
+apply to it, which is when it carries LC_GO or LC_ACK in half width, or when
+the transmit map differs between the cycle it is taken and the cycle it
+leaves. A run that takes more than 100 flits in half width in one direction
+and checks none of them fails. With the half-width lane shift moved by one lane (on a copy of
+thc_lane_pkg, a deliberate test bug), the heavy run of seed 4 reports the
+first half-width flit as wrong.
+
+The forced case drives the detector outputs of both units with ``force`` for
+one cycle, and it reproduces the hazard of two changes at once. With the rule
+that drops the switch point removed (on a copy of thc_lane_ctl, a deliberate
+test bug), the direction from A stops delivering and the case ends at the
+watchdog.
 
 The outcomes of the random flips on seed 1 of ``make test-lane`` are listed
 in the table below. Three flips can be miscorrected, as the product code
@@ -229,11 +376,11 @@ clean syndrome.
 ======  =======  ===============  ===============  ===========
 Flips   Flits    Uncorrectable    Miscorrected     Clean
 ======  =======  ===============  ===============  ===========
-1       2,981    0                0                0
-2       1,748    1,748            0                0
-3       1,181    1,175            6                0
-4       306      305              0                1 (rectangle)
-5 to 8  1,217    1,217            0                0
+1       3,768    0                0                0
+2       2,459    2,459            0                0
+3       1,610    1,599            11               0
+4       398      397              0                1 (rectangle)
+5 to 8  1,628    1,628            0                0
 ======  =======  ===============  ===============  ===========
 
 The code proofs (``make formal-pc``) run at full flit size with the ABC
@@ -243,10 +390,11 @@ the payload, the row parities, the column parities and u (the XOR of all
 them. The decoder task proves, for any 64 by 17 word whose rows and columns
 are all even and any one or two distinct flipped bits, that a single flip is
 corrected to the original word, that a double is flagged uncorrectable and
-that an unflipped word passes clean. The depths are listed in the table
-below. The harnesses hold no state besides the pipelines and take free
-inputs in every cycle, so the first checked cycle stands for every later
-one. A cover task for each shows that the check is reached.
+that an unflipped word passes clean. Both run on the straight map. The
+depths are listed in the table below. The harnesses hold no state besides
+the pipelines and take free inputs in every cycle, so the first checked
+cycle stands for every later one. A cover task for each shows that the
+check is reached.
 
 =========  =======  ====================  =====================================
 Task       Depth    First checked cycle   Properties
@@ -261,16 +409,30 @@ code words from the reference model, together with an end-to-end check from
 encoder through flips to decoder (pc_single_corrected, pc_double_flagged,
 pc_clean_passed).
 
-9 Known issues
-==============
+Synthesis of thc_lane alone (``make synth SYN_TOP=thc_lane``) meets the
+480 MHz clock at the slow corner. Its worst setup slack is 175 ps with an
+ideal clock and 24 ps by the layout estimate, on the decoder's column
+select and column check, with 33,859 cells.
+
+10 Known issues
+===============
 
 The open items are listed in the table below.
 
 ======================================  =====================================================
 Item                                    Reason or state
 ======================================  =====================================================
-Half width, LC_HALF, LC_FULL, framing   Not built. A second suspect while the spare is taken
-word                                    is not acted on.
+Replays after a change of width         Once the receiver has switched, replayed flits up
+                                        to S-1 still go out under the old map until the
+                                        LC_ACK arrives, and fail (interface specification,
+                                        section 5.5). A replay of more than UNDEC_LIMIT of
+                                        them in a row takes the plane down. No test reaches
+                                        that case.
+Detector under random errors            Random flips at the rate of the link testbench's
+                                        heavy case confirm two lanes that have no fault and
+                                        take the plane to half width. Seeds 4 and 5 of the
+                                        heavy case end in half width in one direction and
+                                        still deliver every flit exactly once.
 End-to-end code proof                   One proof from encoder through flips to decoder was
                                         not decided (ABC and SMT engines stopped after 10 to
                                         15 minutes). It needs the identity that the XOR of the
@@ -278,19 +440,18 @@ End-to-end code proof                   One proof from encoder through flips to 
                                         which the SAT engines did not prove in five minutes
                                         even for 8 columns. The proof is therefore split into
                                         the encoder and decoder tasks, and that identity, which
-                                        is algebra, is checked in simulation only.
-Changes in both directions at once      LC_ACK goes ahead of LC_GO, so a replay of S-1 can
-                                        go out without GO. The receiver then never switches
-                                        and the plane fails until retraining. Not tested.
-Suspect on the spare lane               A fault on lane 17 while it carries a column is not
-                                        acted on.
-Expected sequence number                The raw copy takes ``exp_seq_i`` in the cycle of
-                                        ``rx_valid_o``. If link retry updates it later, the
-                                        copy is compared with the wrong flit and discarded by
-                                        the two-column rule.
-Clean copy                              The last good decode with the kept number is used.
-                                        A later copy that decodes but fails its CRC replaces
-                                        it until the next delivery.
-Bench link partner                      The lane-change tests use a loopback of one unit and a
-                                        link retry stand-in, not thc_llr and a second unit.
+                                        is algebra, is checked in simulation only. The proofs
+                                        do not cover half-width steering.
+Column 8 equal to the framing word      A flit whose column 8 equals the framing word moves
+                                        the receive phase, and the flits around it are
+                                        replayed. The framing word is not checked when it
+                                        arrives in phase.
+Isolation check start                   With the check started on any code other than GO (a
+                                        copy of thc_lane_ctl, a deliberate test bug), only
+                                        seed 2 of the 96-cycle case fails (lane 7 confirmed
+                                        falsely). Seeds 1 and 3 pass.
+Bench link partner                      The lane-change tests use link retry stand-ins, not
+                                        thc_llr. The early-switch path (an ACK while waiting
+                                        for GO) was reached in the loopback on some seeds
+                                        only and has no directed case.
 ======================================  =====================================================

@@ -12,7 +12,8 @@ Link-level retry (thc_llr)
 One thc_llr runs on each plane between pack and unpack on one side and
 thc_lane on the other. Its transmitter numbers every sequenced flit that pack
 offers, keeps the slots in a 256-flit replay RAM and sends a flit to thc_lane
-in every cycle while the plane is up, idle when there is nothing to send. Its
+in every cycle while the plane is up, idle when there is nothing to send. A
+flit that thc_lane does not take in a cycle is held until it is. Its
 receiver checks the CRC of each flit that thc_lane decoded, delivers the
 sequenced flits in order and returns the cumulative ack, the NAK flag and the
 lane code in the control field of every flit of the reverse direction. Lost
@@ -60,6 +61,7 @@ tx_slots_i           in     slots_t       Its slots
 tx_ready_o           out    logic         The flit is taken in this cycle
 tx_valid_o           out    logic         A flit to thc_lane, every cycle while up
 tx_payload_o         out    payload_t     Flit with control field and CRC
+tx_ready_i           in     logic         thc_lane takes ``tx_payload_o`` in this cycle
 lc_tx_i              in     [5:0]         Lane code for the next transmitted flit
 rx_valid_i           in     logic         A decoded flit from thc_lane
 rx_payload_i         in     payload_t     Its payload after correction
@@ -108,17 +110,19 @@ Stage        Work
              CRC fold and output register.
 ============ ===============================================================
 
-A flit taken in cycle t leaves on ``tx_payload_o`` in cycle t+4. Stage 1
+A flit taken in cycle t leaves on ``tx_payload_o`` in cycle t+4, later by
+one cycle for every cycle that ``tx_ready_i`` holds the pipeline. Stage 1
 has a register of its own because the RAM wrapper's hold select and the
 source select both fan out to all 952 slot bits, which does not fit in front
 of the CRC tree in one cycle. The lane code on ``lc_tx_i`` and the
 receiver's last good sequence number in cycle c go into the flit that leaves
-in cycle c+1, so the ack is never older than one cycle.
+in cycle c+1, so the ack is never older than one cycle in full width.
 
 ``tx_ready_o`` is high when the plane is up and running, no replay is in
-progress or about to start, and fewer than MaxOutstanding flits are
-unacknowledged. It comes from a register and does not depend on
-``tx_valid_i``. Since a new flit is written and a replayed flit is read in
+progress or about to start, fewer than MaxOutstanding flits are
+unacknowledged and ``tx_ready_i`` is high. Apart from ``tx_ready_i``, which
+thc_lane drives from its own registers, it comes from a register and does
+not depend on ``tx_valid_i``. Since a new flit is written and a replayed flit is read in
 different cycles, the replay RAM is single-port (thc_ram_1p, 256 x 952, read
 data one cycle after the address).
 
@@ -129,6 +133,21 @@ one sent after ``up_i`` rises. The LFSR register holds the fill of the last
 idle flit sent, and the flit in the output register counts as soon as it
 leaves, so the LFSR steps once per idle flit sent and never for a flit
 composed while ``up_i`` is low.
+
+In half width thc_lane takes a flit every second cycle and holds
+``tx_ready_i`` low in the cycle between. While ``tx_ready_i`` is low and
+``up_i`` is high, the whole pipeline holds: the output flit with its control
+field and CRC, the three stages behind it, the replay pointer and the RAM
+read, and nothing is taken from pack. A held flit counts as sent only in the
+cycle it is taken, for the NAK flag and the idle fill alike. Its ack and lane
+code are those of the cycle it was composed in, so they can be one cycle
+older than in full width. The CRC's first stage runs without an enable, so
+it is fed the stage 2 slots that will be in the stage register next cycle,
+which are the held ones during a hold. While ``up_i`` is low the pipeline
+moves on whatever ``tx_ready_i`` says, so a flit held across a link-down is
+composed again with the ack of the new link. Without this, the proof of
+section 9 found a resumed peer accepting a stale ack that had wrapped into
+its window.
 
 The flit composed while ``up_i`` is low is the first one of the next link,
 so it is composed for the start that ``resume_i`` announces. For a link that
@@ -314,7 +333,10 @@ the phases below.
 5. A loss of ``up_i`` on both units with 2% of each error and ``resume_i``
    set, so the link resumes with flits outstanding (a full window in seeds 2
    and 3) and nothing may be lost or duplicated.
-6. Random traffic with 3% of each error.
+6. Random traffic with 2% of each error while ``tx_ready_i`` of each unit is
+   low in 30% of the cycles, drawn at random, for 10,000 cycles, then a
+   drain with no link-down. Elsewhere ``tx_ready_i`` is tied high.
+7. Random traffic with 3% of each error.
 
 The checks are listed below.
 
@@ -334,6 +356,9 @@ The checks are listed below.
 * The ack field of every flit against the last in-order sequence number of
   the cycle before, and that number against the deliveries. After each
   link-down, ``up_i`` stays high for 50 cycles before the link restarts.
+* Only flits taken by the lane (``tx_ready_i`` high) enter the channel and
+  the transmit checks, and the expected ack and lane code are those of the
+  last cycle in which a flit was composed.
 * No more NAKs than failed flits, idle fill against a model LFSR, lane code
   insertion, a flit in every cycle of up, link-down and retrain within a bound
   for each cause, and the replay count at the limit.
@@ -355,7 +380,9 @@ points, so a good flit may also be rejected. The proof therefore assumes that
 every corrupted flit fails its code or CRC check, which the bench checks
 against zlib. It covers safety (nothing lost, duplicated or reordered among
 the flits delivered), not progress. ``up_i`` of both cores can fall in any
-cycle and rise in the next. The first link starts empty, and every later link
+cycle and rise in the next. ``tx_ready_i`` of each core is a free input, so
+holds of any length come in any cycle, and a channel carries a flit only in
+a cycle where its ``tx_ready_i`` is high. The first link starts empty, and every later link
 resumes, with each core's ``peer_last_good_i`` taken from the other core's
 ``last_good_o``. A cover reaches a resume with a flit taken and not yet
 delivered, followed by its delivery.
@@ -366,15 +393,18 @@ The results are listed in the table below.
 Make target          Result                                 Conditions
 ==================== ====================================== ==================
 test-llr             Seeds 1, 2 and 3 pass                  Assertions on
-formal-llr           Proved (unbounded), all 3 covers hit   abc pdr
-synth (thc_llr)      Slack +198 ps ideal clock, +371 ps     Slow corner,
+formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 17 min
+synth (thc_llr)      Slack +247 ps ideal clock, +3 ps       Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
 The synthesis figure was measured with ``make synth SYN_TOP=thc_llr
 SYN_F="rtl/common/common.f rtl/link/thc_llr.f"``, with the replay RAM on four
-256 x 256 macros. The worst path runs from ``up_i`` through the idle fill
-select and the CRC fold to the output register of the transmitter.
+256 x 256 macros. By the layout estimate the worst path runs from ``up_i``
+through the pacing select of the stage 2 slots (section 3) into the first
+CRC stage. The margin is small because ``up_i`` is timed as a port with an
+input delay of 417 ps, while in the plane it comes from a register of
+thc_train.
 
 10 Not built
 ============

@@ -41,6 +41,14 @@ module thc_backplane
   int unsigned fault_kind  = FaultNone;
   int unsigned fault_lane  = 0;
   int unsigned fault_ppm   = 0;
+  bit          fault_even  = 1'b0;
+  int unsigned fault2_kind = FaultNone;
+  int unsigned fault2_lane = 0;
+  int unsigned fault2_ppm  = 0;
+  int unsigned idle_req    = 0;
+  int unsigned idle_row    = 0;
+  int unsigned idle_col_a  = 0;
+  int unsigned idle_col_b  = 1;
   bit          killed      = 1'b0;
   int unsigned kill_mode   = KillNoise;
   bit          reversed    = 1'b0;
@@ -57,6 +65,9 @@ module thc_backplane
   longint unsigned cnt_fault_bits;
   longint unsigned cnt_kill_cycles;
   longint unsigned cnt_reseats;
+  longint unsigned cnt_fault2_flits;
+  longint unsigned cnt_idle_hits;
+  longint unsigned cnt_flits;        // clean code words sent, idle or sequenced
 
   // channel state
   phy_word_t            ring     [Depth];
@@ -66,6 +77,7 @@ module thc_backplane
   int unsigned          skew     [NumLanes];
   int unsigned          wr_ptr;
   int unsigned          reseat_seen;
+  int unsigned          idle_seen;
   int unsigned          next_flip_lane;
   logic [31:0]          random_state;
   bit                   trace = $test$plusargs("trace");
@@ -108,6 +120,27 @@ module thc_backplane
     fault_kind = kind;
     fault_lane = lane;
     fault_ppm  = ppm;
+  endfunction
+
+  // Fault only flits where it flips a nonzero, even number of bits in its
+  // lane, so that the column check of that lane never fails.
+  function automatic void set_fault_even(bit on);
+    fault_even = on;
+  endfunction
+
+  // a second faulty lane, same kinds as set_fault
+  function automatic void set_fault2(int unsigned kind, int unsigned lane, int unsigned ppm);
+    fault2_kind = kind;
+    fault2_lane = lane;
+    fault2_ppm  = ppm;
+  endfunction
+
+  // flip two bits of one row in the next idle flit sent, which makes it uncorrectable
+  function automatic void corrupt_idle(int unsigned row, int unsigned col_a, int unsigned col_b);
+    idle_row   = row;
+    idle_col_a = col_a;
+    idle_col_b = col_b;
+    idle_req   = idle_req + 1;
   endfunction
 
   function automatic void set_reversed(bit on);
@@ -163,6 +196,24 @@ module thc_backplane
     return count;
   endfunction
 
+  // a transmitted word that is a clean code word on lanes 0 to 16, that is a flit
+  function automatic bit is_flit(phy_word_t word);
+    logic [UiPerFlit-1:0] rows;
+    rows = '0;
+    for (int c = 0; c < NumCols; c++) begin
+      if (^word[c]) return 1'b0;
+      rows ^= word[c];
+    end
+    return rows == '0;
+  endfunction
+
+  function automatic logic [UiPerFlit-1:0] fault_word(int unsigned kind,
+                                                      logic [UiPerFlit-1:0] lane_word,
+                                                      logic [UiPerFlit-1:0] previous);
+    if (kind == FaultOnes) return '0;
+    return {lane_word[UiPerFlit-2:0], previous[UiPerFlit-1]};
+  endfunction
+
   task automatic draw_lanes();
     int unsigned low;
     int unsigned high;
@@ -209,21 +260,39 @@ module thc_backplane
       cnt_fault_bits  = 0;
       cnt_kill_cycles = 0;
       cnt_reseats     = 0;
+      cnt_idle_hits   = 0;
+      cnt_flits       = 0;
+      idle_seen       = idle_req;
+      cnt_fault2_flits = 0;
       draw_lanes();
       rx_o <= '0;
     end else begin
       word = tx_i;
 
+      if (is_flit(word)) cnt_flits++;
+
+      // one idle flit made uncorrectable, seqd is payload bit 16 in row 1 column 0
+      if (idle_seen != idle_req && is_flit(word) && word[0][1] == 1'b0) begin
+        idle_seen = idle_req;
+        word[idle_col_a][idle_row] = ~word[idle_col_a][idle_row];
+        word[idle_col_b][idle_row] = ~word[idle_col_b][idle_row];
+        cnt_idle_hits++;
+        if (trace) $display("%t %m: idle flit hit in row %0d", $time, idle_row);
+      end
+
       // lane fault on one lane, a whole flit at a time
       if (fault_kind != FaultNone && fault_lane < NumLanes && chance(fault_ppm)) begin
-        if (fault_kind == FaultOnes) begin
-          faulty = '0;
-        end else begin
-          faulty = {word[fault_lane][UiPerFlit-2:0], last_in[fault_lane][UiPerFlit-1]};
+        faulty = fault_word(fault_kind, word[fault_lane], last_in[fault_lane]);
+        if (!fault_even || (faulty != word[fault_lane] && !(^(faulty ^ word[fault_lane])))) begin
+          cnt_fault_flits++;
+          cnt_fault_bits += popcount(faulty ^ word[fault_lane]);
+          word[fault_lane] = faulty;
         end
-        cnt_fault_flits++;
-        cnt_fault_bits += popcount(faulty ^ word[fault_lane]);
-        word[fault_lane] = faulty;
+      end
+      if (fault2_kind != FaultNone && fault2_lane < NumLanes && chance(fault2_ppm)) begin
+        faulty = fault_word(fault2_kind, word[fault2_lane], last_in[fault2_lane]);
+        cnt_fault2_flits++;
+        word[fault2_lane] = faulty;
       end
       for (int i = 0; i < NumLanes; i++) last_in[i] = tx_i[i];
 

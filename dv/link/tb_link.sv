@@ -17,6 +17,7 @@ module tb_link;
   localparam int unsigned AckTimeout  = 512;
   localparam int unsigned CheckLen    = 2048;
   localparam int unsigned TargetFlits = 65536;
+  localparam int unsigned NakWindow   = 4096;
 
   localparam int unsigned FaultOnes       = 1;
   localparam int unsigned FaultTransition = 2;
@@ -24,6 +25,7 @@ module tb_link;
   localparam int unsigned KillNoise       = 1;
   localparam int unsigned PatternRandom   = 0;
   localparam int unsigned PatternRows     = 1;
+  localparam int unsigned PatternRepeat   = 2;
 
   // Bench allowances for pipeline and training time. The specification gives
   // the limits in flits and replays, not the latency around them.
@@ -115,6 +117,22 @@ module tb_link;
     errors += count;
   endfunction
 
+  // Set only where the map holds the spare from power-up on. Around a lane
+  // change the columns of both maps are driven, so the code is then not read.
+  bit spare_code_check = 1'b0;
+
+  function automatic bit code_readable(lane_map_t map);
+    if (map == LaneMapStraight) return 1'b1;
+    return spare_code_check && map.spare_used && !map.half;
+  endfunction
+
+  function automatic code_word_t code_view(phy_word_t lanes, lane_map_t map);
+    code_word_t code;
+    code = code_word_t'(lanes[NumCols-1:0]);
+    if (code_readable(map) && map.spare_used) code[map.spare_col] = lanes[SpareLane];
+    return code;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     sb_ab.now = cycle;
@@ -123,12 +141,14 @@ module tb_link;
     // transmit side
     if (u_a.llr_rst_n && u_a.src_valid && u_a.src_ready) sb_ab.accept(u_a.src_slots);
     if (u_b.llr_rst_n && u_b.src_valid && u_b.src_ready) sb_ba.accept(u_b.src_slots);
-    sb_ab.encode(rst_a_n, u_a.llr_rst_n && u_a.llr_tx_valid, u_a.llr_tx_payload,
-                 code_word_t'(u_a.lane_tx[NumCols-1:0]), u_a.tx_map == LaneMapStraight);
-    sb_ba.encode(rst_b_n, u_b.llr_rst_n && u_b.llr_tx_valid, u_b.llr_tx_payload,
-                 code_word_t'(u_b.lane_tx[NumCols-1:0]), u_b.tx_map == LaneMapStraight);
-    if (u_a.llr_rst_n && u_a.llr_tx_valid) sb_ab.transmit(u_a.llr_tx_payload);
-    if (u_b.llr_rst_n && u_b.llr_tx_valid) sb_ba.transmit(u_b.llr_tx_payload);
+    sb_ab.encode(rst_a_n, u_a.llr_rst_n && u_a.llr_tx_valid && u_a.lane_tx_ready,
+                 u_a.llr_tx_payload, u_a.tx_map, u_a.lane_tx, code_view(u_a.lane_tx, u_a.tx_map),
+                 code_readable(u_a.tx_map));
+    sb_ba.encode(rst_b_n, u_b.llr_rst_n && u_b.llr_tx_valid && u_b.lane_tx_ready,
+                 u_b.llr_tx_payload, u_b.tx_map, u_b.lane_tx, code_view(u_b.lane_tx, u_b.tx_map),
+                 code_readable(u_b.tx_map));
+    if (u_a.llr_rst_n && u_a.llr_tx_valid && u_a.lane_tx_ready) sb_ab.transmit(u_a.llr_tx_payload);
+    if (u_b.llr_rst_n && u_b.llr_tx_valid && u_b.lane_tx_ready) sb_ba.transmit(u_b.llr_tx_payload);
 
     // receive side
     if (u_b.llr_rst_n && u_b.dlv_valid) begin
@@ -185,6 +205,19 @@ module tb_link;
       end
     end
   end
+
+  // ===========================================================================
+  // Lane-change codes, a to b direction
+  // ===========================================================================
+
+  // b asks and acknowledges, a answers with GO
+  int unsigned     watch_col      = 0;
+  bit              seen_request   = 1'b0;
+  bit              seen_go        = 1'b0;
+  bit              seen_ack       = 1'b0;
+  longint unsigned request_cycle  = 0;
+  bit              seen_half      = 1'b0;
+  int unsigned     half_lane      = 0;
 
   // ===========================================================================
   // Watchdog
@@ -424,7 +457,7 @@ module tb_link;
     bit              spared;
     bit              reported;
 
-    lane = $urandom % NumCols;
+    lane = lane_arg($urandom % NumCols);
     power_up(1'b0, 4);
     traffic(70, pattern);
     tick(300);
@@ -467,6 +500,236 @@ module tb_link;
     if (u_a.tx_map != u_b.rx_map) fail("a transmit map and b receive map differ");
     $display("fault flits %0d, bits %0d", u_ab.cnt_fault_flits, u_ab.cnt_fault_bits);
     expect_delivered(500);
+  endtask
+
+  function automatic int unsigned lane_arg(int unsigned fallback);
+    int unsigned lane;
+    if ($value$plusargs("lane=%d", lane)) return lane;
+    return fallback;
+  endfunction
+
+  function automatic string map_text(lane_map_t map);
+    return $sformatf("spare_used %0d spare_col %0d half %0d half_bad %0d", map.spare_used,
+                     map.spare_col, map.half, map.half_bad);
+  endfunction
+
+  // One idle flit lost while flit S is expected must cost one NAK and one
+  // replay. The replayed flits that were already delivered are dropped
+  // without a NAK, so no second replay follows.
+  task automatic test_nak();
+    int unsigned     naks_b;
+    int unsigned     naks_a;
+    int unsigned     replays_a;
+    int unsigned     replays_b;
+    int unsigned     bad_b;
+    longint unsigned again;
+    longint unsigned sent;
+    longint unsigned delivered;
+    longint unsigned start;
+    seq_t            expected;
+
+    power_up(1'b0, 4);
+    traffic(100, PatternRandom);
+    settle();
+    tick(2000 + $urandom % 1000);
+    mark_clean_window();
+    naks_b    = u_b.n_nak;
+    naks_a    = u_a.n_nak;
+    replays_a = u_a.n_replay;
+    replays_b = u_b.n_replay;
+    bad_b     = u_b.n_uncorrectable;
+
+    // A saturated source leaves no idle flit, so a holds back for one cycle.
+    u_ab.corrupt_idle($urandom % UiPerFlit, 3, 9);
+    start = cycle;
+    while (u_ab.cnt_idle_hits == 0) begin
+      if (cycle - start > 2000) begin
+        fail("no idle flit sent a to b after a one-cycle gap in the traffic");
+        return;
+      end
+      if ((cycle - start) % 200 == 0) begin
+        u_a.set_source(1'b1, 0, PatternRandom);
+        @(posedge clk);
+        u_a.set_source(1'b1, 100, PatternRandom);
+      end
+      @(posedge clk);
+    end
+    expected  = u_b.exp_seq;
+    again     = sb_ab.sent_again;
+    sent      = sb_ab.sent_seqd;
+    delivered = sb_ab.delivered;
+    $display("%0d: idle flit corrupted a to b, b expects seq %0d", cycle, expected);
+
+    tick(NakWindow);
+    again     = sb_ab.sent_again - again;
+    sent      = sb_ab.sent_seqd - sent;
+    delivered = sb_ab.delivered - delivered;
+    $display("%0d cycles after the event: sent %0d (%0d again), delivered %0d, duplicates %0.1f%%",
+             NakWindow, sent, again, delivered, 100.0 * real'(again) / real'(sent));
+    $display("a to b: NAKs %0d, replays %0d, uncorrectable %0d", u_b.n_nak - naks_b,
+             u_a.n_replay - replays_a, u_b.n_uncorrectable - bad_b);
+
+    if (u_b.n_uncorrectable - bad_b != 1) begin
+      fail($sformatf("%0d uncorrectable flits at b, 1 injected", u_b.n_uncorrectable - bad_b));
+    end
+    if (u_b.n_nak - naks_b != 1) begin
+      fail($sformatf("%0d NAKs from b for one lost idle flit", u_b.n_nak - naks_b));
+    end
+    if (u_a.n_replay - replays_a != 1) begin
+      fail($sformatf("%0d replays at a for one lost idle flit", u_a.n_replay - replays_a));
+    end
+    if (u_a.n_nak != naks_a || u_b.n_replay != replays_b) begin
+      fail("NAK or replay in the clean direction b to a");
+    end
+
+    // one replay sends at most the unacknowledged flits again
+    if (again > MaxOutstanding) fail($sformatf("%0d flits sent again for one replay", again));
+    if (u_a.n_link_down + u_b.n_link_down != base_down) fail("link-down after one lost idle flit");
+
+    drain();
+    expect_delivered(1000);
+  endtask
+
+  // DR-3 case: a transition fault under repeated slot data, fired only on
+  // flits where it leaves its column check even. The column check of the lane
+  // must stay quiet until the lane is isolated, so only rows report it. With
+  // PatternRows every slot row is equal, so the fault shows in rows 4 to 62
+  // only at the row 3 to row 4 boundary, and on columns 8 to 15 not at all.
+  task automatic test_masked(int unsigned pattern);
+    int unsigned     lane;
+    int unsigned     flits_start;
+    int unsigned     wire_start;
+    longint unsigned col_hits;
+    longint unsigned faulted;
+    longint unsigned wire_flits;
+    bit              spared;
+
+    lane      = lane_arg($urandom % NumCols);
+    watch_col = lane;
+    power_up(1'b0, 4);
+    traffic(70, pattern);
+    settle();
+    tick(300);
+    $display("%0d: masked transition fault on lane %0d", cycle, lane);
+    flits_start = u_b.n_flits_in;
+    wire_start  = int'(u_ab.cnt_flits);
+    u_ab.set_fault_even(1'b1);
+    u_ab.set_fault(FaultTransition, lane, 60_000);
+
+    col_hits = 0;
+    spared   = 1'b0;
+    while (!spared) begin
+      @(posedge clk);
+      if (!seen_request && u_b.lane_rx_valid_out && u_b.col_err[lane]) col_hits++;
+      spared = u_b.rx_map.spare_used && u_b.rx_map.spare_col == LaneIdxW'(lane) && u_b.up;
+      if (u_b.n_flits_in - flits_start > TargetFlits) begin
+        fail($sformatf("lane %0d not on the spare within %0d flits", lane, TargetFlits));
+        break;
+      end
+      if (cycle > CycleLimit - DrainBound) begin
+        fail($sformatf("lane %0d not on the spare after %0d flits", lane, u_b.n_flits_in - flits_start));
+        break;
+      end
+    end
+
+    faulted    = u_ab.cnt_fault_flits;
+    wire_flits = u_ab.cnt_flits - wire_start;
+    $display("%0d: lane %0d %s after %0d flits, fault on %0d of %0d flits sent (%0.2f%%)", cycle,
+             lane, spared ? "on the spare" : "not spared", u_b.n_flits_in - flits_start, faulted,
+             wire_flits, 100.0 * real'(faulted) / real'(wire_flits));
+    $display("column %0d check failed on %0d flits before the request", lane, col_hits);
+    $display("b rx_map (LANE_MAP RX_MAP) %03h: %s", u_b.rx_map, map_text(u_b.rx_map));
+    $display("code exchange: request %0b GO %0b", seen_request, seen_go);
+    if (faulted * 100 < wire_flits) fail("fault active on less than 1% of flits");
+    if (col_hits != 0) begin
+      fail($sformatf("column %0d check failed %0d times, data did not mask it", lane, col_hits));
+    end
+
+    tick(3000);
+    drain();
+    if (spared && !(seen_request && seen_go && seen_ack)) begin
+      fail($sformatf("lane change without the code exchange: request %0b GO %0b ACK %0b",
+                     seen_request, seen_go, seen_ack));
+    end
+    if (u_a.tx_map != u_b.rx_map) fail("a transmit map and b receive map differ");
+    expect_delivered(500);
+  endtask
+
+  // A lane that reads as zeros from power-up fails block lock, so training
+  // puts its column on the spare. A transition fault on every flit only
+  // delays its lane by one UI, which block lock takes as another offset, so
+  // that plane must come up with the lane in use and run clean.
+  task automatic test_stuck(int unsigned kind);
+    int unsigned lane;
+    lane = lane_arg($urandom % NumCols);
+    spare_code_check = 1'b1;
+    u_ab.set_fault(kind, lane, 1_000_000);
+    u_ba.set_fault(kind, lane, 1_000_000);
+    $display("fault kind %0d on lane %0d both ways from power-up", kind, lane);
+    power_up(1'b0, 4);
+    tick(2);
+    $display("b rx_map %s, lock_fail %05h", map_text(u_b.rx_map), u_b.lock_fail_seen);
+    if (kind == FaultOnes) begin
+      if (!(u_b.map_q.spare_used && u_b.map_q.spare_col == LaneIdxW'(lane))) begin
+        fail($sformatf("plane up without lane %0d on the spare: %s", lane, map_text(u_b.map_q)));
+      end
+      if (!u_b.lock_fail_seen[lane]) fail($sformatf("lane %0d not in lock_fail_o", lane));
+    end
+    settle();
+    traffic(70, PatternRandom);
+    tick(4000);
+    drain();
+    if (u_a.tx_map != u_b.rx_map) fail("a transmit map and b receive map differ");
+    if (u_b.tx_map != u_a.rx_map) fail("b transmit map and a receive map differ");
+    expect_clean_link("stuck lane");
+    expect_delivered(1000);
+  endtask
+
+  // Target 3 with two faulty lanes: both must be localized and the plane in
+  // half width. A case that is not there within the flit budget is a miss.
+  task automatic test_two_lanes();
+    int unsigned     lanes[2];
+    int unsigned     kinds[2];
+    int unsigned     flits_start;
+    longint unsigned slack;
+    bit              done;
+    lanes[0] = $urandom % NumCols;
+    lanes[1] = (lanes[0] + 1 + $urandom % (NumCols - 1)) % NumCols;
+    kinds[0] = 1 + $urandom % 2;
+    kinds[1] = 1 + $urandom % 2;
+    power_up(1'b0, 4);
+    traffic(70, PatternRandom);
+    tick(300);
+    $display("%0d: faults on lane %0d (kind %0d) and lane %0d (kind %0d), 1%% of flits each", cycle,
+             lanes[0], kinds[0], lanes[1], kinds[1]);
+    flits_start = u_b.n_flits_in;
+    u_ab.set_fault(kinds[0], lanes[0], 10_000);
+    u_ab.set_fault2(kinds[1], lanes[1], 10_000);
+
+    // slack for the last lane change and the retraining that may follow
+    slack = 4 * CheckLen;
+    done  = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      done = u_b.up && u_b.rx_map.half && u_a.tx_map == u_b.rx_map &&
+             ((u_b.rx_map.spare_used && u_b.rx_map.spare_col == LaneIdxW'(lanes[0]) &&
+               u_b.rx_map.half_bad == LaneIdxW'(lanes[1])) ||
+              (u_b.rx_map.spare_used && u_b.rx_map.spare_col == LaneIdxW'(lanes[1]) &&
+               u_b.rx_map.half_bad == LaneIdxW'(lanes[0])));
+      if (u_b.n_flits_in - flits_start > TargetFlits + slack) break;
+      if (cycle > CycleLimit - DrainBound) break;
+    end
+    if (done) begin
+      $display("%0d: lanes %0d and %0d localized, half width after %0d flits", cycle, lanes[0],
+               lanes[1], u_b.n_flits_in - flits_start);
+    end else begin
+      fail($sformatf("miss: lanes %0d and %0d, kinds %0d and %0d, after %0d flits: %s, LC_HALF %s",
+                     lanes[0], lanes[1], kinds[0], kinds[1], u_b.n_flits_in - flits_start,
+                     map_text(u_b.rx_map),
+                     seen_half ? $sformatf("asked for lane %0d", half_lane) : "never asked"));
+    end
+    u_ab.set_fault(0, 0, 0);
+    u_ab.set_fault2(0, 0, 0);
   endtask
 
   task automatic test_reverse();
@@ -598,6 +861,8 @@ module tb_link;
   function automatic void finish();
     side_check("a", u_a.n_delivered, u_a.n_rx_flit, u_a.n_train_err);
     side_check("b", u_b.n_delivered, u_b.n_rx_flit, u_b.n_train_err);
+    if (sb_ab.half_taken > 100 && sb_ab.half_checked == 0) fail("a: half-width lane_tx_o never checked");
+    if (sb_ba.half_taken > 100 && sb_ba.half_checked == 0) fail("b: half-width lane_tx_o never checked");
     if (sb_ab.sent_seqd != 0 && sb_ab.code_latency < 0) fail("a: lane_tx_o never carried the code of a payload");
     if (sb_ba.sent_seqd != 0 && sb_ba.code_latency < 0) fail("b: lane_tx_o never carried the code of a payload");
     earliest(u_a.errors, u_a.first_error_cycle, u_a.first_error);
@@ -612,6 +877,8 @@ module tb_link;
              sb_ab.accepted, sb_ab.delivered, sb_ab.flushed, sb_ab.sent_seqd, sb_ab.sent_idle);
     $display("b to a: accepted %0d delivered %0d lost to reset %0d, sent %0d sequenced %0d idle",
              sb_ba.accepted, sb_ba.delivered, sb_ba.flushed, sb_ba.sent_seqd, sb_ba.sent_idle);
+    $display("lane code checks: a %0d full-width and %0d half-width cycles, b %0d and %0d",
+             sb_ab.code_checked, sb_ab.half_checked, sb_ba.code_checked, sb_ba.half_checked);
     $display("side a: replays %0d naks %0d corrected %0d/%0d uncorrectable %0d link-downs %0d ups %0d cleanups %0d",
              u_a.n_replay, u_a.n_nak, u_a.n_corrected_lane, u_a.n_corrected_llr,
              u_a.n_uncorrectable, u_a.n_link_down, u_a.n_up, u_a.n_cleanup);
@@ -650,6 +917,13 @@ module tb_link;
       "ones1":   test_lane_fault(FaultOnes, 10_000, PatternRandom);
       "ones100": test_lane_fault(FaultOnes, 1_000_000, PatternRandom);
       "trans":   test_lane_fault(FaultTransition, 10_000, PatternRows);
+      "trans1":  test_lane_fault(FaultTransition, 10_000, PatternRandom);
+      "nak":     test_nak();
+      "masked":  test_masked(PatternRepeat);
+      "masked_rows": test_masked(PatternRows);
+      "stuck":   test_stuck(FaultOnes);
+      "trans100": test_stuck(FaultTransition);
+      "twolane": test_two_lanes();
       "reverse": test_reverse();
       "reset":   test_reset();
       "first":   test_first();
@@ -658,6 +932,21 @@ module tb_link;
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
     finish();
+  end
+
+  // Kept after the test thread. Processes take their seeds in declaration
+  // order, and the fixed-seed runs depend on the seeds of those above.
+  always @(posedge clk) begin
+    if (rst_b_n && !seen_request && u_b.lc_tx == LaneCodeW'(LC_SPARE_BASE + watch_col)) begin
+      seen_request  = 1'b1;
+      request_cycle = cycle;
+    end
+    if (rst_a_n && seen_request && u_a.lc_tx == LC_GO) seen_go = 1'b1;
+    if (rst_b_n && seen_go && u_b.lc_tx == LC_ACK) seen_ack = 1'b1;
+    if (rst_b_n && !seen_half && u_b.lc_tx >= LC_HALF_BASE && u_b.lc_tx <= LcHalfLast) begin
+      seen_half = 1'b1;
+      half_lane = int'(u_b.lc_tx) - int'(LC_HALF_BASE);
+    end
   end
 
 endmodule

@@ -44,6 +44,38 @@ package tb_link_pkg;
     return code;
   endfunction
 
+  // ===========================================================================
+  // Reference half-width layout
+  // ===========================================================================
+
+  localparam logic [UiPerFlit-1:0] FramingWord = 64'hB4E1_9C2D_7A63_0F58;
+  localparam int unsigned HalfPositions = 9;
+
+  // position i is the i-th lane that the map leaves in use
+  function automatic int unsigned half_lane(lane_map_t map, int unsigned position);
+    int unsigned found = 0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (lane == int'(map.half_bad)) continue;
+      if (map.spare_used && lane == int'(map.spare_col)) continue;
+      if (found == position) return lane;
+      found++;
+    end
+    return NumLanes;
+  endfunction
+
+  // lane words of the first or second cycle of a half-width flit
+  function automatic bit half_match(phy_word_t lanes, lane_map_t map, code_word_t code,
+                                    bit second);
+    for (int unsigned p = 0; p < HalfPositions; p++) begin
+      logic [UiPerFlit-1:0] word;
+      if (!second) word = code[p];
+      else if (p < HalfPositions - 1) word = code[HalfPositions+p];
+      else word = FramingWord;
+      if (lanes[half_lane(map, p)] !== word) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // every row and every column of a code word has even weight
   function automatic bit code_clean(code_word_t code);
     logic [UiPerFlit-1:0] rows;
@@ -76,6 +108,8 @@ package tb_link_pkg;
     longint unsigned flushed;
     longint unsigned sent_seqd;
     longint unsigned sent_idle;
+    longint unsigned sent_again;
+    seq_t            next_new_seq;
     longint unsigned last_delivery;
     int unsigned     errors;
     string           first_error;
@@ -84,8 +118,11 @@ package tb_link_pkg;
 
     payload_t        sent[8];
     bit              sent_valid[8];
+    lane_map_t       sent_map[8];
     int              code_latency;
     longint unsigned code_checked;
+    longint unsigned half_checked;
+    longint unsigned half_taken;
 
     bit              fill_seen;
     logic [31:0]     fill_last;
@@ -101,9 +138,12 @@ package tb_link_pkg;
       flushed       = 0;
       sent_seqd     = 0;
       sent_idle     = 0;
+      sent_again    = 0;
       last_delivery = 0;
       code_latency  = -1;
       code_checked  = 0;
+      half_checked  = 0;
+      half_taken    = 0;
       for (int i = 0; i < 8; i++) sent_valid[i] = 1'b0;
       restart();
     endfunction
@@ -174,6 +214,8 @@ package tb_link_pkg;
       if (payload.ctrl.seqd) begin
         sent_seqd++;
         seq      = payload.ctrl.seq;
+        if (seq == next_new_seq) next_new_seq++;
+        else sent_again++;
         distance = next_tx_seq - seq;
         // a flit delivered but not yet acknowledged can still be replayed
         if (!history_valid[seq] || distance == 0) begin
@@ -212,9 +254,10 @@ package tb_link_pkg;
     endfunction
 
     // The lane unit's output is compared with the product code of the payload
-    // the llr sent a fixed number of cycles earlier, found on the first match.
-    function void encode(bit active, bit payload_valid, payload_t payload, code_word_t code,
-                         bit straight);
+    // the lane unit took a fixed number of cycles earlier, found on the first
+    // match. payload_valid is set only in cycles where the flit is taken.
+    function void encode(bit active, bit payload_valid, payload_t payload, lane_map_t map,
+                         phy_word_t lanes, code_word_t code, bit straight);
       if (!active) begin
         for (int i = 0; i < 8; i++) sent_valid[i] = 1'b0;
         return;
@@ -222,10 +265,18 @@ package tb_link_pkg;
       for (int i = 7; i > 0; i--) begin
         sent[i]       = sent[i-1];
         sent_valid[i] = sent_valid[i-1];
+        sent_map[i]   = sent_map[i-1];
       end
       sent[0]       = payload;
       sent_valid[0] = payload_valid;
+      sent_map[0]   = map;
+      if (payload_valid && map.half) half_taken++;
+      encode_half(lanes);
       if (!straight) return;
+
+      // a link-down returns the map to its initial value while the last
+      // flits taken under the old one are still in the encoder
+      if (code_latency >= 0 && sent_map[code_latency] != map) return;
 
       if (code_latency < 0) begin
         if (!code_clean(code)) return;
@@ -248,6 +299,49 @@ package tb_link_pkg;
       end
     endfunction
 
+    // A flit is checked in half width only if the map was half width when the
+    // lane unit took it and the flit carries neither LC_GO nor LC_ACK. Any
+    // width change in progress puts LC_GO in the flits that may take the other
+    // map, or LC_ACK where that code goes first.
+    function bit half_readable(int k);
+      lane_code_e code;
+      if (k < 0 || k > 7 || !sent_valid[k] || !sent_map[k].half) return 1'b0;
+      code = lane_code_e'(sent[k].ctrl.lane_code);
+      return code != LC_GO && code != LC_ACK;
+    endfunction
+
+    function void encode_half(phy_word_t lanes);
+      if (code_latency < 0) begin
+        for (int k = 0; k < 7; k++) begin
+          if (!half_readable(k)) continue;
+          if (half_match(lanes, sent_map[k], reference_code(sent[k]), 1'b0)) begin
+            code_latency = k;
+            $display("%s: lane_tx_o carries the half-width code of the flit taken %0d cycles earlier",
+                     name, k);
+            return;
+          end
+        end
+        return;
+      end
+
+      if (half_readable(code_latency)) begin
+        half_checked++;
+        if (!half_match(lanes, sent_map[code_latency], reference_code(sent[code_latency]),
+                        1'b0)) begin
+          error($sformatf("first half-width cycle differs from the code of seq %0d (seqd %0b)",
+                          sent[code_latency].ctrl.seq, sent[code_latency].ctrl.seqd));
+        end
+      end
+      if (half_readable(code_latency + 1)) begin
+        half_checked++;
+        if (!half_match(lanes, sent_map[code_latency+1], reference_code(sent[code_latency+1]),
+                        1'b1)) begin
+          error($sformatf("second half-width cycle differs from the code of seq %0d (seqd %0b)",
+                          sent[code_latency+1].ctrl.seq, sent[code_latency+1].ctrl.seqd));
+        end
+      end
+    endfunction
+
     // --------------------------------------------------------------------------
     // Resets
     // --------------------------------------------------------------------------
@@ -262,6 +356,7 @@ package tb_link_pkg;
       need_tx_reset = 1'b0;
       next_tx_seq   = '0;
       next_dlv_seq  = '0;
+      next_new_seq  = '0;
       restart_fill();
     endfunction
 
@@ -276,7 +371,8 @@ package tb_link_pkg;
       end
       expect_q.delete();
       for (int i = 0; i < ReplayDepth; i++) history_valid[i] = 1'b0;
-      next_tx_seq = '0;
+      next_tx_seq  = '0;
+      next_new_seq = '0;
       restart_fill();
     endfunction
 

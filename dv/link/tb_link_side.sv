@@ -18,14 +18,17 @@ module tb_link_side
   localparam int unsigned CleanupCycles = 16;
   localparam int unsigned PatternRandom = 0;
   localparam int unsigned PatternRows   = 1;
+  localparam int unsigned PatternRepeat = 2;
 
   // written only by the functions below
-  bit          src_enable  = 1'b0;
-  int unsigned src_percent = 70;
-  int unsigned src_pattern = PatternRandom;
-  bit          first_offer = 1'b0;
+  bit          src_enable   = 1'b0;
+  int unsigned src_percent  = 70;
+  int unsigned src_pattern  = PatternRandom;
+  bit          first_offer  = 1'b0;
+  slots_t      repeat_slots = '0;
 
   function automatic void set_source(bit enable, int unsigned percent, int unsigned pattern);
+    if (pattern == PatternRepeat && src_pattern != PatternRepeat) repeat_slots = random_slots();
     src_enable  = enable;
     src_percent = percent;
     src_pattern = pattern;
@@ -57,6 +60,7 @@ module tb_link_side
 
   logic                 llr_tx_valid;
   payload_t             llr_tx_payload;
+  logic                 lane_tx_ready;
   logic                 lane_rx_valid_out;
   payload_t             lane_rx_payload;
   logic                 rx_corrected;
@@ -127,6 +131,7 @@ module tb_link_side
       .rst_ni            (rst_ni),
       .tx_valid_i        (llr_tx_valid),
       .tx_payload_i      (llr_tx_payload),
+      .tx_ready_o        (lane_tx_ready),
       .lane_tx_o         (lane_tx),
       .lane_rx_i         (lane_rx),
       .lane_rx_valid_i   (lane_rx_valid),
@@ -160,10 +165,15 @@ module tb_link_side
       .tx_ready_o        (src_ready),
       .tx_valid_o        (llr_tx_valid),
       .tx_payload_o      (llr_tx_payload),
+      .tx_ready_i        (lane_tx_ready),
       .lc_tx_i           (lc_tx),
       .rx_valid_i        (lane_rx_valid_out),
       .rx_payload_i      (lane_rx_payload),
       .rx_uncorrectable_i(rx_uncorrectable),
+      .rx_corrected_i    (rx_corrected),
+      .resume_i          (kept_q),
+      .peer_last_good_i  (peer_last_good[0]),
+      .down_cause_o      (),
       .dlv_valid_o       (dlv_valid),
       .dlv_slots_o       (dlv_slots),
       .dlv_seq_o         (dlv_seq),
@@ -359,9 +369,6 @@ module tb_link_side
   function automatic slots_t draw_slots();
     slots_t      slots;
     logic [15:0] row;
-    int unsigned data_hdr;
-    msg_type_e   types[8] = '{MSG_NONE, MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_WB_REQ,
-                              MSG_SNP_SHARED, MSG_COMP, MSG_COMP_DATA, MSG_CREDIT};
     if (src_pattern == PatternRows) begin
       // Every slot row carries the same 16 bits, so no lane toggles in rows 4
       // to 62. Slot bit i is payload bit i + 56, in column (i + 56) % 16.
@@ -369,7 +376,15 @@ module tb_link_side
       for (int i = 0; i < SlotBits; i++) slots[i] = row[(i + 8) % PayCols];
       return slots;
     end
+    if (src_pattern == PatternRepeat) return repeat_slots;
+    return random_slots();
+  endfunction
 
+  function automatic slots_t random_slots();
+    slots_t      slots;
+    int unsigned data_hdr;
+    msg_type_e   types[8] = '{MSG_NONE, MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_WB_REQ,
+                              MSG_SNP_SHARED, MSG_COMP, MSG_COMP_DATA, MSG_CREDIT};
     for (int i = 0; i < DataBits / 32; i++) slots.data[i*32+:32] = $urandom;
     data_hdr = $urandom % (NumHdrSlots + 1);
     for (int h = 0; h < NumHdrSlots; h++) begin

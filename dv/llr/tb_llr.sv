@@ -46,6 +46,7 @@ module tb_llr;
   logic [7:0] replay_limit = 8'd8;
   logic [7:0] undec_limit = 8'd64;
   int unsigned load_pct = 70;
+  int unsigned hold_pct = 0;
 
   // ===========================================================================
   // Units and channels
@@ -57,6 +58,7 @@ module tb_llr;
     logic                 tx_ready;
     logic                 out_valid;
     payload_t             out_payload;
+    logic                 lane_ready;
     logic [LaneCodeW-1:0] lc_tx;
     logic                 rx_valid;
     payload_t             rx_payload;
@@ -91,6 +93,7 @@ module tb_llr;
       .tx_ready_o        (a.tx_ready),
       .tx_valid_o        (a.out_valid),
       .tx_payload_o      (a.out_payload),
+      .tx_ready_i        (a.lane_ready),
       .lc_tx_i           (a.lc_tx),
       .rx_valid_i        (a.rx_valid),
       .rx_payload_i      (a.rx_payload),
@@ -128,6 +131,7 @@ module tb_llr;
       .tx_ready_o        (b.tx_ready),
       .tx_valid_o        (b.out_valid),
       .tx_payload_o      (b.out_payload),
+      .tx_ready_i        (b.lane_ready),
       .lc_tx_i           (b.lc_tx),
       .rx_valid_i        (b.rx_valid),
       .rx_payload_i      (b.rx_payload),
@@ -160,7 +164,7 @@ module tb_llr;
   tb_llr_channel u_ab (
       .clk_i              (clk),
       .flush_i            (flush),
-      .in_valid_i         (a.out_valid),
+      .in_valid_i         (a.out_valid && a.lane_ready),
       .in_payload_i       (a.out_payload),
       .out_valid_o        (b.rx_valid),
       .out_payload_o      (b.rx_payload),
@@ -170,7 +174,7 @@ module tb_llr;
   tb_llr_channel u_ba (
       .clk_i              (clk),
       .flush_i            (flush),
-      .in_valid_i         (b.out_valid),
+      .in_valid_i         (b.out_valid && b.lane_ready),
       .in_payload_i       (b.out_payload),
       .out_valid_o        (a.rx_valid),
       .out_payload_o      (a.rx_payload),
@@ -253,6 +257,19 @@ module tb_llr;
     b.tx_slots = {offer_b[SlotBits-1:TagW], tag_b};
   end
 
+  // The lane unit takes the output flit only while lane_ready is high. Low
+  // cycles are drawn at random in one phase, where a real lane unit would
+  // never leave it low for two cycles in a row.
+  initial begin
+    a.lane_ready = 1'b1;
+    b.lane_ready = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    a.lane_ready <= ($urandom_range(99) >= hold_pct);
+    b.lane_ready <= ($urandom_range(99) >= hold_pct);
+  end
+
   // hold an offer until taken, then draw the next one
   always @(posedge clk) begin
     a.lc_tx <= LaneCodeW'($urandom());
@@ -308,7 +325,8 @@ module tb_llr;
       delivered_ba++;
       delivered_total++;
     end
-    if (a.tx_valid && !a.tx_ready && up_a && !u_a.u_core.u_tx.replay_q) window_full++;
+    if (a.tx_valid && !a.tx_ready && a.lane_ready && up_a && !u_a.u_core.u_tx.replay_q)
+      window_full++;
     if (a.cnt_replay) replays++;
     if (a.cnt_replay) replays_a++;
     if (b.cnt_replay) replays++;
@@ -339,12 +357,14 @@ module tb_llr;
     return slots;
   endfunction
 
+  // A held flit keeps the lane code of the cycle it was composed in. While
+  // up is low a flit is composed in every cycle.
   always @(posedge clk) begin
-    lc_a_q <= a.lc_tx;
-    lc_b_q <= b.lc_tx;
+    if (a.lane_ready || !up_a) lc_a_q <= a.lc_tx;
+    if (b.lane_ready || !up_b) lc_b_q <= b.lc_tx;
     if (!up_a && !resume) lfsr_a <= 32'h1;
     if (!up_b && !resume) lfsr_b <= 32'h1;
-    if (a.out_valid) begin
+    if (a.out_valid && a.lane_ready) begin
       crc_checked++;
       if (!crc_ok(a.out_payload)) fail("A: transmitted CRC differs from zlib");
       if (a.out_payload.ctrl.lane_code != lc_a_q) fail("A: lane code not inserted");
@@ -354,7 +374,7 @@ module tb_llr;
         lfsr_a <= lfsr_next(lfsr_a);
       end
     end
-    if (b.out_valid) begin
+    if (b.out_valid && b.lane_ready) begin
       crc_checked++;
       if (!crc_ok(b.out_payload)) fail("B: transmitted CRC differs from zlib");
       if (b.out_payload.ctrl.lane_code != lc_b_q) fail("B: lane code not inserted");
@@ -459,11 +479,11 @@ module tb_llr;
     // every NAK answers a flit that failed, none answers a good flit
     if (a.rx_valid && (a.rx_uncorr || !crc_ok(a.rx_payload))) bad_rx_a++;
     if (b.rx_valid && (b.rx_uncorr || !crc_ok(b.rx_payload))) bad_rx_b++;
-    if (a.out_valid && a.out_payload.ctrl.nak) begin
+    if (a.out_valid && a.lane_ready && a.out_payload.ctrl.nak) begin
       nak_tx_a++;
       if (nak_tx_a > bad_rx_a) fail("A: more NAKs than failed flits");
     end
-    if (b.out_valid && b.out_payload.ctrl.nak) begin
+    if (b.out_valid && b.lane_ready && b.out_payload.ctrl.nak) begin
       nak_tx_b++;
       if (nak_tx_b > bad_rx_b) fail("B: more NAKs than failed flits");
     end
@@ -490,13 +510,19 @@ module tb_llr;
   bit   fresh_b_q;
 
   always @(posedge clk) begin
-    last_good_a_q <= a.last_good;
-    last_good_b_q <= b.last_good;
-    fresh_a_q     <= (!up_a && !resume) || restart_a;
-    fresh_b_q     <= (!up_b && !resume) || restart_b;
-    if (a.out_valid && a.out_payload.ctrl.ack != (fresh_a_q ? 8'hFF : last_good_a_q))
+    if (a.lane_ready || !up_a) begin
+      last_good_a_q <= a.last_good;
+      fresh_a_q     <= (!up_a && !resume) || restart_a;
+    end
+    if (b.lane_ready || !up_b) begin
+      last_good_b_q <= b.last_good;
+      fresh_b_q     <= (!up_b && !resume) || restart_b;
+    end
+    if (a.out_valid && a.lane_ready &&
+        a.out_payload.ctrl.ack != (fresh_a_q ? 8'hFF : last_good_a_q))
       fail("A: ack field differs from the last in-order sequence");
-    if (b.out_valid && b.out_payload.ctrl.ack != (fresh_b_q ? 8'hFF : last_good_b_q))
+    if (b.out_valid && b.lane_ready &&
+        b.out_payload.ctrl.ack != (fresh_b_q ? 8'hFF : last_good_b_q))
       fail("B: ack field differs from the last in-order sequence");
   end
 
@@ -720,6 +746,18 @@ module tb_llr;
     drain("after resume");
     resume = 0;
     if (delivered_total - delivered_before < 500) fail("resume: too few flits");
+
+    // lane holds at random with errors on, nothing lost or repeated
+    set_errors(2, 2, 2);
+    hold_pct = 30;
+    delivered_before = delivered_total;
+    downs = link_downs_a + link_downs_b;
+    wait_cycles(10_000);
+    drain("lane holds");
+    expect_no_link_down("lane holds", downs);
+    hold_pct = 0;
+    $display("lane holds: %0d flits delivered", delivered_total - delivered_before);
+    if (delivered_total - delivered_before < 1000) fail("lane holds: too few flits");
 
     // traffic again, errors on
     set_errors(3, 3, 3);

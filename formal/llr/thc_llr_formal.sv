@@ -17,6 +17,8 @@ module thc_llr_formal #(
     input logic                 rst_ni,
     input logic                 a_offer_i,
     input logic                 b_offer_i,
+    input logic                 a_hold_i,
+    input logic                 b_hold_i,
     input logic                 ab_drop_i,
     input logic                 ab_bad_i,
     input logic [ PayloadW-1:0] ab_garbage_i,
@@ -79,7 +81,8 @@ module thc_llr_formal #(
   // ===========================================================================
 
   // A flit is delivered intact, dropped, or replaced by anything at all and
-  // flagged, which stands for a failed code or CRC check.
+  // flagged, which stands for a failed code or CRC check. The lane unit takes
+  // the output flit only in cycles without a hold, and holds come at random.
   logic                a_tx_valid;
   logic                b_tx_valid;
   logic [PayloadW-1:0] a_tx_payload;
@@ -89,9 +92,9 @@ module thc_llr_formal #(
   logic [PayloadW-1:0] ab_payload;
   logic [PayloadW-1:0] ba_payload;
 
-  assign ab_valid   = a_tx_valid && !ab_drop_i;
+  assign ab_valid   = a_tx_valid && !a_hold_i && !ab_drop_i;
   assign ab_payload = ab_bad_i ? ab_garbage_i : a_tx_payload;
-  assign ba_valid   = b_tx_valid && !ba_drop_i;
+  assign ba_valid   = b_tx_valid && !b_hold_i && !ba_drop_i;
   assign ba_payload = ba_bad_i ? ba_garbage_i : b_tx_payload;
 
   // ===========================================================================
@@ -138,6 +141,7 @@ module thc_llr_formal #(
       .tx_ready_o        (a_ready),
       .tx_valid_o        (a_tx_valid),
       .tx_payload_o      (a_tx_payload),
+      .tx_ready_i        (!a_hold_i),
       .lc_tx_i           (a_lc_i),
       .rx_valid_i        (ba_valid),
       .rx_payload_i      (ba_payload),
@@ -184,6 +188,7 @@ module thc_llr_formal #(
       .tx_ready_o        (b_ready),
       .tx_valid_o        (b_tx_valid),
       .tx_payload_o      (b_tx_payload),
+      .tx_ready_i        (!b_hold_i),
       .lc_tx_i           (b_lc_i),
       .rx_valid_i        (ab_valid),
       .rx_payload_i      (ab_payload),

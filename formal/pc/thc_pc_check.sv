@@ -44,16 +44,20 @@ module thc_pc_check
   logic       corrected;
   logic       uncorrectable;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   thc_lane_enc u_enc (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (1'b1),
       .payload_i(payload_i),
       .map_i    (LaneMapStraight),
+      .shift_i  ('0),
       .release_i('0),
+      .ready_o  (),
       .valid_o  (tx_valid),
       .lane_o   (lane_tx)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   flip_t flip_in;
   flip_t [EncStages-1:0] flip_q;

@@ -19,16 +19,20 @@ module thc_pc_enc_check
   logic      valid;
   phy_word_t lane;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   thc_lane_enc u_enc (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (1'b1),
       .payload_i(payload_i),
       .map_i    (LaneMapStraight),
+      .shift_i  ('0),
       .release_i('0),
+      .ready_o  (),
       .valid_o  (valid),
       .lane_o   (lane)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   payload_t [Stages-1:0] payload_q;
 

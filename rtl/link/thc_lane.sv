@@ -12,6 +12,7 @@ module thc_lane
     input  logic                      rst_ni,
     input  logic                      tx_valid_i,
     input  payload_t                  tx_payload_i,
+    output logic                      tx_ready_o,
     output phy_word_t                 lane_tx_o,
     input  phy_word_t                 lane_rx_i,
     input  logic                      lane_rx_valid_i,
@@ -41,28 +42,32 @@ module thc_lane
   // Control and maps
   // ===========================================================================
 
-  lane_map_t                 tx_flit_map;
-  lane_vec_t                 tx_release;
-  logic                      dec_valid;
-  logic                      dec_bad;
-  code_word_t                dec_code;
-  lane_vec_t                 pattern_err;
-  logic                      raw_valid;
-  logic                      raw_bad;
-  code_word_t                raw_code;
-  logic                      suspect_valid;
-  logic       [LaneIdxW-1:0] suspect_lane;
-  lane_vec_t                 suspect_vec;
-  logic                      pause;
-  logic                      cmp_valid;
-  col_vec_t                  cmp_cols;
+  lane_map_t                  tx_flit_map;
+  half_shift_t                tx_flit_shift;
+  lane_vec_t                  tx_release;
+  logic                       tx_ready;
+  logic                       dec_valid;
+  logic                       dec_bad;
+  code_word_t                 dec_code;
+  lane_vec_t                  pattern_err;
+  logic                       raw_valid;
+  logic                       raw_bad;
+  code_word_t                 raw_code;
+  logic                       suspect_valid;
+  logic        [LaneIdxW-1:0] suspect_lane;
+  lane_vec_t                  suspect_vec;
+  logic                       pause;
+  logic                       cmp_valid;
+  col_vec_t                   cmp_cols;
 
   thc_lane_ctl u_ctl (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tx_valid_i      (tx_valid_i),
+      .tx_ready_i      (tx_ready),
       .tx_payload_i    (tx_payload_i),
       .tx_flit_map_o   (tx_flit_map),
+      .tx_flit_shift_o (tx_flit_shift),
       .tx_release_o    (tx_release),
       .rx_up_i         (lane_rx_valid_i),
       .dec_valid_i     (dec_valid),
@@ -71,6 +76,7 @@ module thc_lane
       .suspect_lane_i  (suspect_lane),
       .pause_o         (pause),
       .lc_tx_o         (lc_tx_o),
+      .dlv_valid_i     (dlv_valid_i),
       .lc_rx_valid_i   (lc_rx_valid_i),
       .lc_rx_i         (lc_rx_i),
       .tx_map_init_i   (tx_map_init_i),
@@ -86,6 +92,7 @@ module thc_lane
   // Transmit
   // ===========================================================================
 
+  // In half width the encoder takes a flit every second cycle.
   logic tx_lane_valid;
 
   thc_lane_enc u_enc (
@@ -94,7 +101,9 @@ module thc_lane
       .valid_i  (tx_valid_i),
       .payload_i(tx_payload_i),
       .map_i    (tx_flit_map),
+      .shift_i  (tx_flit_shift),
       .release_i(tx_release),
+      .ready_o  (tx_ready),
       .valid_o  (tx_lane_valid),
       .lane_o   (lane_tx_o)
   );
@@ -120,6 +129,7 @@ module thc_lane
       .pattern_err_o  (pattern_err)
   );
 
+  assign tx_ready_o         = tx_ready;
   assign rx_valid_o         = dec_valid;
   assign rx_uncorrectable_o = dec_bad;
   assign rx_payload_o       = code_to_payload(dec_code);
@@ -156,8 +166,12 @@ module thc_lane
   // Assertions
   // ===========================================================================
 
-  `THC_ASSERT(lane_tx_valid_follows, tx_lane_valid == $past(tx_valid_i, 2), clk_i, rst_ni)
-  `THC_ASSERT(lane_rx_latency, rx_valid_o == $past(lane_rx_valid_i, 3), clk_i, rst_ni)
+  `THC_ASSERT(lane_tx_valid_follows, $past(tx_ready, 2) |-> tx_lane_valid == $past(tx_valid_i, 2),
+              clk_i, rst_ni)
+  `THC_ASSERT(lane_ready_low_once, !tx_ready |=> tx_ready, clk_i, rst_ni)
+  `THC_ASSERT(lane_rx_latency, rx_valid_o |-> $past(lane_rx_valid_i, 3), clk_i, rst_ni)
+  `THC_ASSERT(lane_rx_full_latency, $past(lane_rx_valid_i, 3) && !$past(rx_map_o.half, 4)
+                                    |-> rx_valid_o, clk_i, rst_ni)
   `THC_ASSERT(lane_flags_with_valid, (rx_corrected_o || rx_uncorrectable_o) |-> rx_valid_o, clk_i,
               rst_ni)
   `THC_ASSERT(lane_cmp_cols_known, cmp_valid |-> !$isunknown(cmp_cols), clk_i, rst_ni)

@@ -8,43 +8,46 @@ module thc_lane_ctl
   import thc_pkg::*;
   import thc_lane_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // transmit flit, for the switch point
-    input  logic                      tx_valid_i,
+    input  logic                        tx_valid_i,
+    input  logic                        tx_ready_i,
     // only the control field is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  payload_t                  tx_payload_i,
+    input  payload_t                    tx_payload_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lane_map_t                 tx_flit_map_o,
-    output lane_vec_t                 tx_release_o,
+    output lane_map_t                   tx_flit_map_o,
+    output half_shift_t                 tx_flit_shift_o,
+    output lane_vec_t                   tx_release_o,
     // receive side
-    input  logic                      rx_up_i,
-    input  logic                      dec_valid_i,
-    input  lane_vec_t                 pattern_err_i,
-    input  logic                      suspect_valid_i,
-    input  logic      [ LaneIdxW-1:0] suspect_lane_i,
-    output logic                      pause_o,
+    input  logic                        rx_up_i,
+    input  logic                        dec_valid_i,
+    input  lane_vec_t                   pattern_err_i,
+    input  logic                        suspect_valid_i,
+    input  logic        [ LaneIdxW-1:0] suspect_lane_i,
+    output logic                        pause_o,
     // lane codes
-    output logic      [LaneCodeW-1:0] lc_tx_o,
-    input  logic                      lc_rx_valid_i,
-    input  logic      [LaneCodeW-1:0] lc_rx_i,
+    output logic        [LaneCodeW-1:0] lc_tx_o,
+    input  logic                        dlv_valid_i,
+    input  logic                        lc_rx_valid_i,
+    input  logic        [LaneCodeW-1:0] lc_rx_i,
     // maps
-    input  lane_map_t                 tx_map_init_i,
-    input  lane_map_t                 rx_map_init_i,
-    output lane_map_t                 rx_map_o,
-    output lane_map_t                 tx_map_o,
-    input  logic      [         15:0] cfg_check_len_i,
-    output logic                      lane_fault_o,
-    output logic      [ LaneIdxW-1:0] lane_fault_idx_o
+    input  lane_map_t                   tx_map_init_i,
+    input  lane_map_t                   rx_map_init_i,
+    output lane_map_t                   rx_map_o,
+    output lane_map_t                   tx_map_o,
+    input  logic        [         15:0] cfg_check_len_i,
+    output logic                        lane_fault_o,
+    output logic        [ LaneIdxW-1:0] lane_fault_idx_o
 );
 
   localparam int unsigned SettleW = $clog2(CheckSettle + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     RX_IDLE,
     RX_REQ,
-    RX_ACK,
+    RX_SETTLE,
     RX_CHECK
   } rx_state_e;
 
@@ -53,6 +56,33 @@ module thc_lane_ctl
     TX_WAIT_GO,
     TX_SWITCH
   } tx_state_e;
+
+  // ===========================================================================
+  // Codes from the peer
+  // ===========================================================================
+
+  logic peer_go;
+  logic peer_go_delivered;
+  logic peer_ack;
+  logic peer_quiet;
+  logic peer_spare;
+  logic peer_unspare;
+  logic peer_half;
+  logic peer_full;
+
+  assign peer_go = lc_rx_valid_i && (lc_rx_i == LC_GO);
+  assign peer_go_delivered = peer_go && dlv_valid_i;
+  assign peer_ack = lc_rx_valid_i && (lc_rx_i == LC_ACK);
+  assign peer_spare = lc_rx_valid_i && (lc_rx_i >= LaneCodeW'(LC_SPARE_BASE)) &&
+      (lc_rx_i <= LaneCodeW'(LcSpareLast));
+  assign peer_unspare = lc_rx_valid_i && (lc_rx_i == LC_UNSPARE);
+  assign peer_half = lc_rx_valid_i && (lc_rx_i >= LaneCodeW'(LC_HALF_BASE)) &&
+      (lc_rx_i <= LaneCodeW'(LcHalfLast));
+  assign peer_full = lc_rx_valid_i && (lc_rx_i == LC_FULL);
+
+  // The peer sends neither GO nor ACK only while its transmit side is idle,
+  // which it reaches after releasing the lane.
+  assign peer_quiet = lc_rx_valid_i && (lc_rx_i != LC_GO) && (lc_rx_i != LC_ACK);
 
   // ===========================================================================
   // Receive side: request, acknowledge, check
@@ -65,14 +95,11 @@ module thc_lane_ctl
   logic [LaneIdxW-1:0] check_lane_q, check_lane_d;
   logic [15:0] check_count_q, check_count_d;
   logic check_fail_q, check_fail_d;
+  logic isolate_q, isolate_d;
+  logic ack_owed_q, ack_owed_d;
   logic [SettleW-1:0] settle_q, settle_d;
   logic fault_d;
   logic tx_busy;
-  logic peer_go;
-  logic peer_ack;
-
-  assign peer_go  = lc_rx_valid_i && (lc_rx_i == LC_GO);
-  assign peer_ack = lc_rx_valid_i && (lc_rx_i == LC_ACK);
 
   always_comb begin
     rx_state_d    = rx_state_q;
@@ -82,43 +109,60 @@ module thc_lane_ctl
     check_lane_d  = check_lane_q;
     check_count_d = check_count_q;
     check_fail_d  = check_fail_q;
+    isolate_d     = isolate_q;
+    ack_owed_d    = ack_owed_q;
     settle_d      = settle_q;
     fault_d       = 1'b0;
 
+    // A GO outside a request means the peer has not seen an ACK yet.
+    if (peer_go && (rx_state_q != RX_REQ)) begin
+      ack_owed_d = 1'b1;
+    end else if (lc_rx_valid_i && !peer_go) begin
+      ack_owed_d = 1'b0;
+    end
+
     unique case (rx_state_q)
+      // first suspect to the spare, a second one to half width
       RX_IDLE: begin
-        // A suspect on a payload lane goes to the spare while it is free.
-        // Half width for a second suspect is not built.
-        if (suspect_valid_i && !tx_busy && !rx_map_q.spare_used &&
-            (suspect_lane_i < LaneIdxW'(NumCols))) begin
-          rx_next_d            = rx_map_q;
-          rx_next_d.spare_used = 1'b1;
-          rx_next_d.spare_col  = suspect_lane_i;
-          rx_code_d            = LaneCodeW'(LC_SPARE_BASE) + LaneCodeW'(suspect_lane_i);
-          check_lane_d         = suspect_lane_i;
-          rx_state_d           = RX_REQ;
+        if (suspect_valid_i && !tx_busy && !ack_owed_q && !peer_go && !rx_map_q.half) begin
+          if (!rx_map_q.spare_used && (suspect_lane_i < LaneIdxW'(NumCols))) begin
+            rx_next_d            = rx_map_q;
+            rx_next_d.spare_used = 1'b1;
+            rx_next_d.spare_col  = suspect_lane_i;
+            rx_code_d            = LaneCodeW'(LC_SPARE_BASE) + LaneCodeW'(suspect_lane_i);
+            check_lane_d         = suspect_lane_i;
+            isolate_d            = 1'b1;
+            rx_state_d           = RX_REQ;
+          end else if (rx_map_q.spare_used && (suspect_lane_i != rx_map_q.spare_col)) begin
+            rx_next_d          = rx_map_q;
+            rx_next_d.half     = 1'b1;
+            rx_next_d.half_bad = suspect_lane_i;
+            rx_code_d          = LaneCodeW'(LC_HALF_BASE) + LaneCodeW'(suspect_lane_i);
+            check_lane_d       = suspect_lane_i;
+            isolate_d          = 1'b1;
+            rx_state_d         = RX_REQ;
+          end
         end
       end
 
-      // new map from the flit after the one carrying GO
+      // new map from the delivered flit that carries GO
       RX_REQ: begin
-        if (peer_go) begin
+        if (peer_go_delivered) begin
           rx_map_d   = rx_next_q;
-          rx_state_d = RX_ACK;
+          ack_owed_d = 1'b1;
+          rx_state_d = RX_SETTLE;
         end
       end
 
-      RX_ACK: begin
-        if (lc_rx_valid_i && (lc_rx_i != LC_GO)) begin
+      RX_SETTLE: begin
+        if (peer_quiet) begin
           check_count_d = '0;
           check_fail_d  = 1'b0;
           settle_d      = SettleW'(CheckSettle);
-          rx_state_d    = rx_map_q.spare_used ? RX_CHECK : RX_IDLE;
+          rx_state_d    = isolate_q ? RX_CHECK : RX_IDLE;
         end
       end
 
-      // The first flits are skipped because they can have left the
-      // transmitter before it released the lane.
       RX_CHECK: begin
         if (dec_valid_i && (settle_q != '0)) begin
           settle_d = settle_q - 1'b1;
@@ -134,11 +178,18 @@ module thc_lane_ctl
           fault_d    = 1'b1;
           rx_state_d = RX_IDLE;
         end else if (check_count_d >= cfg_check_len_i) begin
-          rx_next_d            = rx_map_q;
-          rx_next_d.spare_used = 1'b0;
-          rx_next_d.spare_col  = '0;
-          rx_code_d            = LaneCodeW'(LC_UNSPARE);
-          rx_state_d           = RX_REQ;
+          rx_next_d = rx_map_q;
+          if (rx_map_q.half) begin
+            rx_next_d.half     = 1'b0;
+            rx_next_d.half_bad = '0;
+            rx_code_d          = LaneCodeW'(LC_FULL);
+          end else begin
+            rx_next_d.spare_used = 1'b0;
+            rx_next_d.spare_col  = '0;
+            rx_code_d            = LaneCodeW'(LC_UNSPARE);
+          end
+          isolate_d  = 1'b0;
+          rx_state_d = RX_REQ;
         end
       end
 
@@ -149,6 +200,7 @@ module thc_lane_ctl
     if (!rx_up_i) begin
       rx_state_d = RX_IDLE;
       rx_map_d   = rx_map_init_i;
+      ack_owed_d = 1'b0;
     end
   end
 
@@ -161,6 +213,8 @@ module thc_lane_ctl
       check_lane_q     <= '0;
       check_count_q    <= '0;
       check_fail_q     <= 1'b0;
+      isolate_q        <= 1'b0;
+      ack_owed_q       <= 1'b0;
       settle_q         <= '0;
       lane_fault_o     <= 1'b0;
       lane_fault_idx_o <= '0;
@@ -172,6 +226,8 @@ module thc_lane_ctl
       check_lane_q  <= check_lane_d;
       check_count_q <= check_count_d;
       check_fail_q  <= check_fail_d;
+      isolate_q     <= isolate_d;
+      ack_owed_q    <= ack_owed_d;
       settle_q      <= settle_d;
       lane_fault_o  <= fault_d;
       if (fault_d) begin
@@ -180,7 +236,7 @@ module thc_lane_ctl
     end
   end
 
-  assign pause_o  = (rx_state_q == RX_REQ) || (rx_state_q == RX_ACK);
+  assign pause_o  = (rx_state_q == RX_REQ) || (rx_state_q == RX_SETTLE);
   assign rx_map_o = rx_map_q;
 
   // ===========================================================================
@@ -192,18 +248,42 @@ module thc_lane_ctl
   lane_map_t tx_next_q, tx_next_d;
   lane_vec_t release_q, release_d;
   seq_t go_seq_q, go_seq_d;
-  logic peer_spare;
-  logic peer_unspare;
-  logic tx_go_flit;
+  seq_t new_seq_q, new_seq_d;
+  half_shift_t tx_shift_q;
+  half_shift_t tx_next_shift_q;
+  logic tx_take;
+  logic tx_seqd;
+  logic tx_go;
+  logic tx_new;
   seq_t tx_after;
+  seq_t go_span;
+  logic tx_later;
 
-  assign peer_spare = lc_rx_valid_i && (lc_rx_i >= LaneCodeW'(LC_SPARE_BASE)) &&
-      (lc_rx_i <= LaneCodeW'(LcSpareLast));
-  assign peer_unspare = lc_rx_valid_i && (lc_rx_i == LC_UNSPARE);
-  assign tx_go_flit = tx_valid_i && tx_payload_i.ctrl.seqd &&
-      (tx_payload_i.ctrl.lane_code == LC_GO);
+  assign tx_take  = tx_valid_i && tx_ready_i;
+  assign tx_seqd  = tx_take && tx_payload_i.ctrl.seqd;
+  assign tx_go    = tx_payload_i.ctrl.lane_code == LC_GO;
   assign tx_after = tx_payload_i.ctrl.seq - go_seq_q;
+  assign go_span  = new_seq_q - go_seq_q;
+  assign tx_new   = tx_seqd && (tx_payload_i.ctrl.seq == new_seq_q);
 
+  // Up to 255 flits can be outstanding, so a flit is after S-1 only if it
+  // lies between S-1 and the next new number, not by the sign of the gap.
+  assign tx_later = !tx_payload_i.ctrl.seqd || ((tx_after != '0) && (tx_after <= go_span));
+
+  // next number never sent, from idle flits and first transmissions
+  always_comb begin
+    new_seq_d = new_seq_q;
+    if (tx_take && !tx_payload_i.ctrl.seqd) begin
+      new_seq_d = tx_payload_i.ctrl.seq;
+    end else if (tx_new) begin
+      new_seq_d = tx_payload_i.ctrl.seq + 1'b1;
+    end
+  end
+
+  // S-1 is the first new flit sent with GO, because the peer may have
+  // delivered an older flit from a copy sent without GO. A copy of S-1 that
+  // goes out without GO (an ACK was due) can be the one the peer delivers, so
+  // the switch point is dropped and taken again from the next new flit.
   always_comb begin
     tx_state_d = tx_state_q;
     tx_map_d   = tx_map_q;
@@ -213,45 +293,52 @@ module thc_lane_ctl
 
     unique case (tx_state_q)
       TX_IDLE: begin
-        if (peer_spare && !tx_map_q.spare_used) begin
-          tx_next_d            = tx_map_q;
+        tx_next_d = tx_map_q;
+        if (peer_spare && !tx_map_q.spare_used && !tx_map_q.half) begin
           tx_next_d.spare_used = 1'b1;
           tx_next_d.spare_col  = LaneIdxW'(lc_rx_i - LaneCodeW'(LC_SPARE_BASE));
           tx_state_d           = TX_WAIT_GO;
-        end else if (peer_unspare && tx_map_q.spare_used) begin
-          tx_next_d            = tx_map_q;
+        end else if (peer_unspare && tx_map_q.spare_used && !tx_map_q.half) begin
           tx_next_d.spare_used = 1'b0;
           tx_next_d.spare_col  = '0;
           tx_state_d           = TX_WAIT_GO;
+        end else if (peer_half && !tx_map_q.half) begin
+          tx_next_d.half     = 1'b1;
+          tx_next_d.half_bad = LaneIdxW'(lc_rx_i - LaneCodeW'(LC_HALF_BASE));
+          tx_state_d         = TX_WAIT_GO;
+        end else if (peer_full && tx_map_q.half) begin
+          tx_next_d.half     = 1'b0;
+          tx_next_d.half_bad = '0;
+          tx_state_d         = TX_WAIT_GO;
         end
       end
 
-      // the first sequenced flit that carries GO is S-1
       TX_WAIT_GO: begin
-        if (tx_go_flit) begin
+        if (tx_new && tx_go) begin
           go_seq_d   = tx_payload_i.ctrl.seq;
           tx_state_d = TX_SWITCH;
         end
       end
 
-      // A replay can send an older flit with GO, and the receiver switches
-      // on the first one it delivers. S-1 therefore moves back to it.
       TX_SWITCH: begin
-        if (tx_go_flit && tx_after[SeqW-1]) begin
-          go_seq_d = tx_payload_i.ctrl.seq;
-        end
-        if (peer_ack) begin
-          tx_map_d  = tx_next_q;
-          release_d = '0;
-          if (tx_next_q.spare_used) begin
-            release_d[tx_next_q.spare_col] = 1'b1;
-          end
-          tx_state_d = TX_IDLE;
+        if (tx_seqd && !tx_go && (tx_after == '0)) begin
+          tx_state_d = TX_WAIT_GO;
         end
       end
 
       default: tx_state_d = TX_IDLE;
     endcase
+
+    // An ACK can come while waiting for GO when the peer delivered a replayed
+    // GO flit before the switch point was dropped.
+    if ((tx_state_q != TX_IDLE) && peer_ack) begin
+      tx_map_d  = tx_next_q;
+      release_d = '0;
+      if (tx_next_q.spare_used && !tx_next_q.half) begin
+        release_d[tx_next_q.spare_col] = 1'b1;
+      end
+      tx_state_d = TX_IDLE;
+    end
 
     if (!tx_valid_i) begin
       tx_state_d = TX_IDLE;
@@ -262,28 +349,46 @@ module thc_lane_ctl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_state_q <= TX_IDLE;
-      tx_map_q   <= LaneMapStraight;
-      tx_next_q  <= LaneMapStraight;
-      release_q  <= '0;
-      go_seq_q   <= '0;
+      tx_state_q      <= TX_IDLE;
+      tx_map_q        <= LaneMapStraight;
+      tx_next_q       <= LaneMapStraight;
+      release_q       <= '0;
+      go_seq_q        <= '0;
+      new_seq_q       <= '0;
+      tx_shift_q      <= '0;
+      tx_next_shift_q <= '0;
     end else begin
-      tx_state_q <= tx_state_d;
-      tx_map_q   <= tx_map_d;
-      tx_next_q  <= tx_next_d;
-      release_q  <= release_d;
-      go_seq_q   <= go_seq_d;
+      tx_state_q      <= tx_state_d;
+      tx_map_q        <= tx_map_d;
+      tx_next_q       <= tx_next_d;
+      release_q       <= release_d;
+      go_seq_q        <= go_seq_d;
+      new_seq_q       <= new_seq_d;
+      tx_shift_q      <= half_shift(tx_map_d);
+      tx_next_shift_q <= half_shift(tx_next_d);
     end
   end
 
-  // Flits after S-1 (sequenced or idle) take the new map. They release no
-  // lane until the acknowledgement, so every column of either map is sent.
+  // A spare change sends the spared column on both its lanes in every flit
+  // until the ACK, so either map decodes every flit, replays included. A
+  // change of width cannot, and flits after S-1 take the new map. The lane
+  // shifts of both maps are kept in registers to keep the sequence compare
+  // off the shift logic.
+  logic spare_change;
+
+  assign spare_change = (tx_state_q != TX_IDLE) && !tx_map_q.half && !tx_next_q.half;
+
   always_comb begin
-    tx_flit_map_o = tx_map_q;
-    tx_release_o  = release_q;
-    if ((tx_state_q == TX_SWITCH) && (tx_after != '0) && !tx_after[SeqW-1]) begin
-      tx_flit_map_o = tx_next_q;
+    tx_flit_map_o   = tx_map_q;
+    tx_flit_shift_o = tx_shift_q;
+    tx_release_o    = release_q;
+    if (spare_change) begin
+      tx_flit_map_o = tx_next_q.spare_used ? tx_next_q : tx_map_q;
       tx_release_o  = '0;
+    end else if ((tx_state_q == TX_SWITCH) && tx_later) begin
+      tx_flit_map_o   = tx_next_q;
+      tx_flit_shift_o = tx_next_shift_q;
+      tx_release_o    = '0;
     end
   end
 
@@ -294,11 +399,9 @@ module thc_lane_ctl
   // Lane code out
   // ===========================================================================
 
-  // An acknowledgement goes ahead of GO so two changes in opposite
-  // directions cannot wait on each other.
   always_comb begin
     lc_tx_o = LC_NOP;
-    if (rx_state_q == RX_ACK) begin
+    if (ack_owed_q) begin
       lc_tx_o = LC_ACK;
     end else if (tx_state_q != TX_IDLE) begin
       lc_tx_o = LC_GO;
@@ -312,10 +415,13 @@ module thc_lane_ctl
   // ===========================================================================
 
   `THC_ASSERT(ctl_release_spared, tx_release_o != '0 |-> tx_map_o.spare_used, clk_i, rst_ni)
-  `THC_ASSERT(ctl_fault_in_range, lane_fault_o |-> lane_fault_idx_o < LaneIdxW'(NumCols), clk_i,
+  `THC_ASSERT(ctl_fault_in_range, lane_fault_o |-> lane_fault_idx_o < LaneIdxW'(NumLanes), clk_i,
               rst_ni)
   `THC_ASSERT(ctl_rx_spare_range, rx_map_o.spare_used |-> rx_map_o.spare_col < LaneIdxW'(NumCols),
               clk_i, rst_ni)
+  `THC_ASSERT(ctl_no_ack_in_request, rx_state_q == RX_REQ |-> !ack_owed_q, clk_i, rst_ni)
+  `THC_ASSERT(ctl_switch_changes_map, tx_state_q == TX_SWITCH |-> tx_next_q != tx_map_q, clk_i,
+              rst_ni)
   `THC_ASSERT_KNOWN(ctl_lc_known, lc_tx_o, clk_i, rst_ni)
 
 endmodule

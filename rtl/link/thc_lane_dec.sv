@@ -27,17 +27,77 @@ module thc_lane_dec
 );
 
   // ===========================================================================
+  // Receive map and half-width framing
+  // ===========================================================================
+
+  // The map is registered with its lane shifts, so a new map applies one
+  // cycle after map_i changes.
+  lane_map_t   map_q;
+  half_shift_t shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_q   <= LaneMapStraight;
+      shift_q <= '0;
+    end else begin
+      map_q   <= map_i;
+      shift_q <= half_shift(map_i);
+    end
+  end
+
+  half_word_t position;
+  lane_vec_t  pattern_err_d;
+  half_word_t first_q;
+  lane_vec_t  first_err_q;
+  logic       frame_seen;
+  logic       second_q;
+  logic       half_flit;
+
+  always_comb begin
+    for (int unsigned i = 0; i < HalfLanes; i++) begin
+      position[i] = lane_i[i];
+      if (shift_q[i] == HalfShiftW'(1)) begin
+        position[i] = lane_i[i+1];
+      end else if (shift_q[i] == HalfShiftW'(2)) begin
+        position[i] = lane_i[i+2];
+      end
+    end
+  end
+
+  assign frame_seen = (position[FramePos] == HalfFrameWord);
+
+  // A cycle ends a flit when the phase expects a second cycle, or when the
+  // framing word shows up out of phase, which moves the phase to it.
+  assign half_flit  = valid_i && map_q.half && (second_q || frame_seen);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else begin
+      second_q <= valid_i && map_q.half && !half_flit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    first_q     <= position;
+    first_err_q <= pattern_err_d;
+  end
+
+  // ===========================================================================
   // Stage 1: column select and syndrome
   // ===========================================================================
 
   code_word_t code_d;
   row_vec_t   row_syn_d;
   col_vec_t   col_syn_d;
-  lane_vec_t  pattern_err_d;
+  lane_vec_t  flit_err_d;
+  logic       flit_valid;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCols; c++) begin
-      if (map_i.spare_used && (map_i.spare_col == LaneIdxW'(c))) begin
+      if (map_q.half) begin
+        code_d[c] = (c < HalfLanes) ? first_q[c%HalfLanes] : position[c%HalfLanes];
+      end else if (map_q.spare_used && (map_q.spare_col == LaneIdxW'(c))) begin
         code_d[c] = lane_i[SpareLane];
       end else begin
         code_d[c] = lane_i[c];
@@ -62,6 +122,10 @@ module thc_lane_dec
     end
   end
 
+  // a half-width flit reports the pattern errors of both its cycles
+  assign flit_err_d = map_q.half ? (pattern_err_d | first_err_q) : pattern_err_d;
+  assign flit_valid = valid_i && (!map_q.half || half_flit);
+
   logic       s1_valid_q;
   code_word_t s1_code_q;
   row_vec_t   s1_row_syn_q;
@@ -72,7 +136,7 @@ module thc_lane_dec
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= valid_i;
+      s1_valid_q <= flit_valid;
     end
   end
 
@@ -80,7 +144,7 @@ module thc_lane_dec
     s1_code_q        <= code_d;
     s1_row_syn_q     <= row_syn_d;
     s1_col_syn_q     <= col_syn_d;
-    s1_pattern_err_q <= pattern_err_d;
+    s1_pattern_err_q <= flit_err_d;
   end
 
   // ===========================================================================
@@ -197,7 +261,9 @@ module thc_lane_dec
 
   `THC_ASSERT(dec_flags_exclusive, !(corrected_o && uncorrectable_o), clk_i, rst_ni)
   `THC_ASSERT(dec_flags_with_valid, (corrected_o || uncorrectable_o) |-> valid_o, clk_i, rst_ni)
-  `THC_ASSERT(dec_no_half, valid_i |-> !map_i.half && (map_i.half_bad == '0), clk_i, rst_ni)
+  `THC_ASSERT(dec_half_bad_range, map_q.half |-> map_q.half_bad < LaneIdxW'(NumLanes), clk_i,
+              rst_ni)
+  `THC_ASSERT(dec_one_flit_per_cycle, s1_valid_q |-> $past(valid_i), clk_i, rst_ni)
   `THC_ASSERT_KNOWN(dec_valid_known, valid_o, clk_i, rst_ni)
 
 endmodule

@@ -8,30 +8,35 @@ module thc_lane_enc
   import thc_pkg::*;
   import thc_lane_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      valid_i,
-    input  payload_t  payload_i,
-    input  lane_map_t map_i,
-    input  lane_vec_t release_i,
-    output logic      valid_o,
-    output phy_word_t lane_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        valid_i,
+    input  payload_t    payload_i,
+    input  lane_map_t   map_i,
+    input  half_shift_t shift_i,
+    input  lane_vec_t   release_i,
+    output logic        ready_o,
+    output logic        valid_o,
+    output phy_word_t   lane_o
 );
 
   // ===========================================================================
   // Stage 1: row and column parities
   // ===========================================================================
 
-  code_word_t               data_d;
-  logic       [PayRows-1:0] row_par_d;
-  logic       [PayCols-1:0] col_par_d;
+  code_word_t                data_d;
+  logic        [PayRows-1:0] row_par_d;
+  logic        [PayCols-1:0] col_par_d;
 
-  code_word_t               data_q;
-  logic       [PayRows-1:0] row_par_q;
-  logic       [PayCols-1:0] col_par_q;
-  lane_map_t                map_q;
-  lane_vec_t                release_q;
-  logic                     valid_q;
+  code_word_t                data_q;
+  logic        [PayRows-1:0] row_par_q;
+  logic        [PayCols-1:0] col_par_q;
+  lane_map_t                 map_q;
+  lane_vec_t                 release_q;
+  half_shift_t               shift_q;
+  logic                      valid_q;
+  logic                      second_q;
+  logic                      take;
 
   assign data_d = payload_to_code(payload_i);
 
@@ -49,20 +54,31 @@ module thc_lane_enc
     end
   end
 
+  // A half-width flit holds stage 1 for its second cycle.
+  assign ready_o = !(valid_q && map_q.half && !second_q);
+  assign take    = ready_o;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
+      valid_q  <= 1'b0;
+      second_q <= 1'b0;
     end else begin
-      valid_q <= valid_i;
+      second_q <= !ready_o;
+      if (take) begin
+        valid_q <= valid_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    data_q    <= data_d;
-    row_par_q <= row_par_d;
-    col_par_q <= col_par_d;
-    map_q     <= map_i;
-    release_q <= release_i;
+    if (take) begin
+      data_q    <= data_d;
+      row_par_q <= row_par_d;
+      col_par_q <= col_par_d;
+      map_q     <= map_i;
+      release_q <= release_i;
+      shift_q   <= shift_i;
+    end
   end
 
   // ===========================================================================
@@ -70,6 +86,7 @@ module thc_lane_enc
   // ===========================================================================
 
   code_word_t code;
+  half_word_t position;
   phy_word_t  lane_d;
   phy_word_t  lane_q;
   logic       lane_valid_q;
@@ -85,20 +102,41 @@ module thc_lane_enc
     code[RowParCol][ColParRow] = ^row_par_q;
   end
 
+  // half-width cycle contents
+  always_comb begin
+    for (int unsigned i = 0; i < HalfCols; i++) begin
+      position[i] = second_q ? code[HalfLanes+i] : code[i];
+    end
+    position[FramePos] = second_q ? HalfFrameWord : code[FramePos];
+  end
+
   // Every lane carries its check pattern while no flit is sent. A spared
   // column stays on its own lane as well until release_i frees that lane.
   always_comb begin
-    for (int unsigned l = 0; l < NumCols; l++) begin
-      if (!valid_q || release_q[l]) begin
-        lane_d[l] = check_pattern(l);
-      end else begin
-        lane_d[l] = code[l];
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_d[l] = check_pattern(l);
+    end
+
+    if (valid_q && !map_q.half) begin
+      for (int unsigned l = 0; l < NumCols; l++) begin
+        if (!release_q[l]) begin
+          lane_d[l] = code[l];
+        end
+      end
+      for (int unsigned c = 0; c < NumCols; c++) begin
+        if (map_q.spare_used && (map_q.spare_col == LaneIdxW'(c))) begin
+          lane_d[SpareLane] = code[c];
+        end
       end
     end
-    lane_d[SpareLane] = check_pattern(SpareLane);
-    for (int unsigned c = 0; c < NumCols; c++) begin
-      if (valid_q && map_q.spare_used && (map_q.spare_col == LaneIdxW'(c))) begin
-        lane_d[SpareLane] = code[c];
+
+    if (valid_q && map_q.half) begin
+      for (int unsigned l = 0; l < HalfReach; l++) begin
+        for (int unsigned s = 0; s <= 2; s++) begin
+          if ((l >= s) && (l - s < HalfLanes) && (shift_q[l-s] == HalfShiftW'(s))) begin
+            lane_d[l] = position[l-s];
+          end
+        end
       end
     end
   end
@@ -124,7 +162,9 @@ module thc_lane_enc
 
   `THC_ASSERT(enc_spare_col_range,
               valid_q && map_q.spare_used |-> map_q.spare_col < LaneIdxW'(NumCols), clk_i, rst_ni)
-  `THC_ASSERT(enc_no_half, valid_q |-> !map_q.half && (map_q.half_bad == '0), clk_i, rst_ni)
+  `THC_ASSERT(enc_half_bad_range, valid_q && map_q.half |-> map_q.half_bad < LaneIdxW'(NumLanes),
+              clk_i, rst_ni)
+  `THC_ASSERT(enc_second_after_first, second_q |-> valid_q && map_q.half, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(enc_valid_known, valid_o, clk_i, rst_ni)
 
 endmodule

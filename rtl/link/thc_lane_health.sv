@@ -43,43 +43,66 @@ module thc_lane_health
   // Raw copy of the last flit that failed decode
   // ===========================================================================
 
-  cmp_word_t raw_q;
-  cmp_word_t clean_q;
-  logic      raw_held_q;
-  logic      seq_take_q;
-  logic      clean_held_q;
-  seq_t      raw_seq_q;
+  localparam int unsigned WaitW = $clog2(DeliverWait + 2);
+
+  cmp_word_t             raw_q;
+  cmp_word_t             clean_q;
+  logic                  raw_held_q;
+  logic                  clean_held_q;
+  logic      [WaitW-1:0] seq_wait_q;
+  logic      [WaitW-1:0] clean_age_q;
+  seq_t                  raw_seq_q;
   // Only the control field of the decoded payload is read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  payload_t  dec_payload;
+  payload_t              dec_payload;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      take_raw;
-  logic      take_clean;
-  logic      compare;
+  logic                  raw_ready;
+  logic                  clean_fresh;
+  logic                  take_raw;
+  logic                  take_clean;
+  logic                  compare;
 
   assign dec_payload = code_to_payload(dec_code_i);
 
   assign take_raw = raw_valid_i && raw_bad_i;
 
-  // The expected number is taken one cycle after the raw bits, in the cycle
-  // the failing flit is presented to link retry.
-  assign take_clean = dec_valid_i && !dec_bad_i && dec_payload.ctrl.seqd &&
-      (dec_payload.ctrl.seq == raw_seq_q) && raw_held_q && !seq_take_q && !take_raw;
+  // The expected number is sampled DeliverWait cycles after the failing
+  // flit leaves the decoder, when link retry has handled every flit ahead of
+  // it and no replay of it can have been delivered yet.
+  assign raw_ready = raw_held_q && (seq_wait_q == '0);
 
-  assign compare = dlv_valid_i && (dlv_seq_i == raw_seq_q) && raw_held_q && clean_held_q &&
-      !seq_take_q && !take_raw;
+  // A clean copy not delivered within DeliverWait cycles failed its CRC, so
+  // a later copy may replace it. A fresh one is kept for the delivery.
+  assign clean_fresh = clean_held_q && (clean_age_q <= WaitW'(DeliverWait));
+
+  assign take_clean = dec_valid_i && !dec_bad_i && dec_payload.ctrl.seqd &&
+      (dec_payload.ctrl.seq == raw_seq_q) && raw_ready && !clean_fresh && !take_raw;
+
+  assign compare = dlv_valid_i && (dlv_seq_i == raw_seq_q) && raw_ready && clean_fresh && !take_raw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_held_q   <= 1'b0;
-      seq_take_q   <= 1'b0;
       clean_held_q <= 1'b0;
+      seq_wait_q   <= '0;
+      clean_age_q  <= '0;
       raw_seq_q    <= '0;
     end else begin
-      seq_take_q <= take_raw;
-      if (seq_take_q) begin
+      if (seq_wait_q == WaitW'(1)) begin
         raw_seq_q <= exp_seq_i;
       end
+      if (take_raw) begin
+        seq_wait_q <= WaitW'(DeliverWait + 1);
+      end else if (seq_wait_q != '0) begin
+        seq_wait_q <= seq_wait_q - 1'b1;
+      end
+
+      if (take_clean) begin
+        clean_age_q <= '0;
+      end else if (clean_age_q <= WaitW'(DeliverWait)) begin
+        clean_age_q <= clean_age_q + 1'b1;
+      end
+
       if (take_raw) begin
         raw_held_q   <= 1'b1;
         clean_held_q <= 1'b0;
@@ -143,10 +166,10 @@ module thc_lane_health
     lane_vec_t lanes;
     lanes = '0;
     for (int unsigned c = 0; c < NumCols; c++) begin
-      if (lane_of_col(map, c) == LaneIdxW'(SpareLane)) begin
-        lanes[SpareLane] |= cols[c];
-      end else begin
-        lanes[c] |= cols[c];
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (lane_of_col(map, c) == LaneIdxW'(l)) begin
+          lanes[l] |= cols[c];
+        end
       end
     end
     return lanes;
@@ -259,7 +282,8 @@ module thc_lane_health
 
   `THC_ASSERT(health_suspect_in_vec, suspect_valid_o |-> suspect_vec_o[suspect_lane_o], clk_i,
               rst_ni)
-  `THC_ASSERT(health_compare_held, compare |-> clean_held_q, clk_i, rst_ni)
+  `THC_ASSERT(health_compare_held, compare |-> clean_held_q && raw_held_q, clk_i, rst_ni)
+  `THC_ASSERT(health_clean_after_seq, take_clean |-> seq_wait_q == '0, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(health_suspect_known, suspect_valid_o, clk_i, rst_ni)
 
 endmodule

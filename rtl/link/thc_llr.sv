@@ -14,6 +14,7 @@ module thc_llr
     output logic                        tx_ready_o,
     output logic                        tx_valid_o,
     output payload_t                    tx_payload_o,
+    input  logic                        tx_ready_i,
     input  logic        [LaneCodeW-1:0] lc_tx_i,
     input  logic                        rx_valid_i,
     input  payload_t                    rx_payload_i,
@@ -60,6 +61,7 @@ module thc_llr
       .tx_ready_o        (tx_ready_o),
       .tx_valid_o        (tx_valid_o),
       .tx_payload_o      (tx_payload_o),
+      .tx_ready_i        (tx_ready_i),
       .lc_tx_i           (lc_tx_i),
       .rx_valid_i        (rx_valid_i),
       .rx_payload_i      (rx_payload_i),
@@ -91,5 +93,6 @@ module thc_llr
 
   `THC_ASSERT_INIT(llr_ctrl_width, $bits(ctrl_t) == 2 * SeqW + 2 + LaneCodeW)
   `THC_ASSERT_KNOWN(llr_ready_known, tx_ready_o, clk_i, rst_ni)
+  `THC_ASSERT(llr_hold_keeps_flit, !tx_ready_i && up_i |=> $stable(tx_payload_o), clk_i, rst_ni)
 
 endmodule

@@ -30,6 +30,7 @@ module thc_llr_tx #(
     output logic                 tx_ready_o,
     output logic                 tx_valid_o,
     output logic [ PayloadW-1:0] tx_payload_o,
+    input  logic                 tx_ready_i,
     input  logic [LaneCodeW-1:0] lc_tx_i,
     input  logic                 ack_valid_i,
     input  logic [     SeqW-1:0] ack_seq_i,
@@ -71,6 +72,19 @@ module thc_llr_tx #(
   assign resume = start_i && resume_i;
 
   // ===========================================================================
+  // Lane pacing
+  // ===========================================================================
+
+  // The lane leaves tx_ready_i low in the second cycle of a half-width flit.
+  // The output flit, every stage behind it and the replay pointer then hold.
+  // The pipeline moves on while up_i is low whatever the lane says, so that
+  // a flit held across a link-down is composed again and no stale ack goes
+  // out on the new link.
+  logic advance;
+
+  assign advance = tx_ready_i || !up_i;
+
+  // ===========================================================================
   // Window and acknowledgements
   // ===========================================================================
 
@@ -107,7 +121,7 @@ module thc_llr_tx #(
     end
   end
 
-  assign tx_ready_o = ready_q && run_i && up_i;
+  assign tx_ready_o = ready_q && run_i && up_i && advance;
   assign accept     = tx_valid_i && tx_ready_o;
   assign next_seq_d = clear ? '0 : next_seq_q + seq_t'(accept);
 
@@ -146,7 +160,7 @@ module thc_llr_tx #(
     if (start) begin
       replay_d     = 1'b1;
       replay_ptr_d = acked_q + SeqOne;
-    end else if (replaying) begin
+    end else if (replaying && advance) begin
       replay_ptr_d = replay_ptr_q + SeqOne;
       replay_d     = (replay_ptr_q + SeqOne != next_seq_q);
     end
@@ -226,7 +240,9 @@ module thc_llr_tx #(
   logic [AddrW-1:0] ram_addr;
   logic [SlotW-1:0] ram_rdata;
 
-  assign ram_req  = accept || replaying;
+  // A read is issued only when stage 1 moves, so the read data waits in the
+  // RAM output across a hold.
+  assign ram_req  = accept || (replaying && advance);
   assign ram_addr = accept ? next_seq_q[AddrW-1:0] : replay_ptr_q[AddrW-1:0];
 
   thc_ram_1p #(
@@ -259,7 +275,7 @@ module thc_llr_tx #(
       s1_seqd_q  <= 1'b0;
       s1_ram_q   <= 1'b0;
       s1_seq_q   <= '0;
-    end else begin
+    end else if (advance) begin
       s1_valid_q <= 1'b1;
       s1_seqd_q  <= accept || replaying;
       s1_ram_q   <= replaying;
@@ -289,7 +305,7 @@ module thc_llr_tx #(
       s2_valid_q <= 1'b0;
       s2_seqd_q  <= 1'b0;
       s2_seq_q   <= '0;
-    end else begin
+    end else if (advance) begin
       s2_valid_q <= s1_valid_q;
       s2_seqd_q  <= s1_seqd_q;
       s2_seq_q   <= s1_seq_q;
@@ -297,7 +313,9 @@ module thc_llr_tx #(
   end
 
   always_ff @(posedge clk_i) begin
-    s2_slots_q <= s1_ram_q ? ram_rdata : s1_slots_q;
+    if (advance) begin
+      s2_slots_q <= s1_ram_q ? ram_rdata : s1_slots_q;
+    end
   end
 
   // ===========================================================================
@@ -305,9 +323,16 @@ module thc_llr_tx #(
   // ===========================================================================
 
   logic             s3_valid_q;
+  logic             s3_valid_d;
   logic             s3_seqd_q;
   seq_t             s3_seq_q;
   logic [SlotW-1:0] s3_slots_q;
+  logic [SlotW-1:0] s3_slots_d;
+
+  // The CRC partials run free, so they are fed the next stage 3 slots, which
+  // are the held ones during a hold.
+  assign s3_valid_d = advance ? s2_valid_q : s3_valid_q;
+  assign s3_slots_d = advance ? s2_slots_q : s3_slots_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,14 +340,16 @@ module thc_llr_tx #(
       s3_seqd_q  <= 1'b0;
       s3_seq_q   <= '0;
     end else begin
-      s3_valid_q <= s2_valid_q;
-      s3_seqd_q  <= s2_seqd_q;
-      s3_seq_q   <= s2_seq_q;
+      s3_valid_q <= s3_valid_d;
+      if (advance) begin
+        s3_seqd_q <= s2_seqd_q;
+        s3_seq_q  <= s2_seq_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s3_slots_q <= s2_slots_q;
+    s3_slots_q <= s3_slots_d;
   end
 
   // ===========================================================================
@@ -348,7 +375,7 @@ module thc_llr_tx #(
   logic nak_pending_q, nak_pending_d;
 
   assign compose_idle = !s3_seqd_q;
-  assign sent         = s3_valid_q && up_i;
+  assign sent         = s3_valid_q && up_i && advance;
 
   // The LFSR holds the fill of the last idle flit sent, and the output
   // register's flit counts once it leaves. The flit composed while up is low
@@ -384,8 +411,8 @@ module thc_llr_tx #(
   ) u_crc (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (s2_valid_q),
-      .early_i  (s2_slots_q),
+      .valid_i  (s3_valid_d),
+      .early_i  (s3_slots_d),
       .late_i   (ctrl),
       .fill_en_i(compose_idle),
       .fill_i   (fill_lfsr),
@@ -411,17 +438,19 @@ module thc_llr_tx #(
       cnt_replay_q   <= 1'b0;
     end else begin
       nak_pending_q  <= nak_pending_d;
-      out_valid_q    <= s3_valid_q;
-      out_idle_q     <= compose_idle;
-      out_fill_q     <= fill_lfsr;
       replay_limit_q <= limit_hit;
       cnt_tx_flit_q  <= accept;
       cnt_replay_q   <= start;
+      if (advance) begin
+        out_valid_q <= s3_valid_q;
+        out_idle_q  <= compose_idle;
+        out_fill_q  <= fill_lfsr;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s3_valid_q) begin
+    if (s3_valid_q && advance) begin
       out_payload_q <= {compose_idle ? idle_fill(fill_lfsr) : s3_slots_q, crc, ctrl};
     end
   end

@@ -122,6 +122,7 @@ module thc_plane
 
   logic                     llr_tx_valid;
   payload_t                 llr_tx_payload;
+  logic                     lane_tx_ready;
   logic                     rx_valid;
   payload_t                 rx_payload;
   logic                     rx_uncorrectable;
@@ -138,6 +139,7 @@ module thc_plane
       .rst_ni            (rst_ni),
       .tx_valid_i        (llr_tx_valid),
       .tx_payload_i      (llr_tx_payload),
+      .tx_ready_o        (lane_tx_ready),
       .lane_tx_o         (lane_tx),
       .lane_rx_i         (lane_rx),
       .lane_rx_valid_i   (lane_rx_valid),
@@ -175,6 +177,7 @@ module thc_plane
       .tx_ready_o        (tx_ready_o),
       .tx_valid_o        (llr_tx_valid),
       .tx_payload_o      (llr_tx_payload),
+      .tx_ready_i        (lane_tx_ready),
       .lc_tx_i           (lc_tx),
       .rx_valid_i        (rx_valid),
       .rx_payload_i      (rx_payload),
