@@ -95,6 +95,7 @@ module thc_snp_retry
   logic       [                NumBanks-1:0][   SnpRowW-1:0] id_row;
   logic       [                NumBanks-1:0]                 id_empty;
   logic       [                  StampW-1:0]                 now_q;
+  logic       [                  StampW-1:0]                 due_now_q;
   logic       [                NumBanks-1:0][ SnpIdRows-1:0] old_q;
   epoch_t                                                    route_epoch_q;
   logic                                                      epoch_moved;
@@ -160,9 +161,17 @@ module thc_snp_retry
 
   // sweep
   logic       [                 SnpRowW-1:0]                 sweep_q;
+  sweep_rec_t [                NumBanks-1:0]                 sweep_rdata;
+  logic       [                 SnpRowW-1:0]                 timer_row_q;
+  logic       [                NumBanks-1:0]                 write_q;
+  logic       [                NumBanks-1:0][   SnpRowW-1:0] write_row_q;
+  sweep_rec_t [                NumBanks-1:0]                 write_rec_q;
+  sweep_rec_t [                NumBanks-1:0]                 timer_rec;
+  logic       [                NumBanks-1:0][    StampW-1:0] elapsed;
+  logic       [                NumBanks-1:0][    StampW-1:0] elapsed_q;
+  sweep_rec_t [                NumBanks-1:0]                 check_rec_q;
   logic                                                      sweep_valid_q;
   logic       [                 SnpRowW-1:0]                 sweep_row_q;
-  sweep_rec_t [                NumBanks-1:0]                 sweep_rdata;
   logic       [                NumBanks-1:0]                 due;
   logic       [                NumBanks-1:0]                 due_q;
   logic       [                 SnpRowW-1:0]                 due_row_q;
@@ -226,10 +235,12 @@ module thc_snp_retry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q      <= '0;
+      due_now_q  <= StampW'(1);
       cleanup_q  <= 1'b0;
       walk_row_q <= '0;
     end else begin
-      now_q <= now_q + 1'b1;
+      now_q     <= now_q + 1'b1;
+      due_now_q <= due_now_q + 1'b1;
       if (peer_lost_q && !cleanup_q) begin
         cleanup_q  <= 1'b1;
         walk_row_q <= '0;
@@ -445,20 +456,47 @@ module thc_snp_retry
   // ===========================================================================
 
   // The first stage reads the issue time of one row in each bank, the second
-  // compares and the third sends the retry. An answer checked in the cycle
-  // of the third stage wins.
+  // compares it with the timeout, the third finds the ID due and the fourth
+  // sends the retry. An answer checked in the cycle of the fourth stage wins.
+  // The read starts one row ahead, so row 0 is at the due stage in the first
+  // cycle after reset.
+
+  // timer stage
+  // A write in the cycle of the read is not seen by it, so its record is
+  // forwarded. That stamp is exactly two cycles old at the due stage. The
+  // time is counted here and compared with the timeout at the due stage.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      logic [StampW-1:0] elapsed;
-      logic              reused;
-      elapsed = now_q - sweep_rdata[bank].stamp;
-      reused = hazard_q[bank] && hazard_row_q[bank] == sweep_row_q;
-      due[bank] = sweep_valid_q && active_q[bank][sweep_row_q] && !reused &&
-                  sweep_rdata[bank].retries != EpochW'(MaxRetries) &&
-                  (expired_q[bank][sweep_row_q] || elapsed >= StampW'(cfg_timeout_i));
+      logic forward;
+      forward = write_q[bank] && write_row_q[bank] == timer_row_q;
+      timer_rec[bank] = forward ? write_rec_q[bank] : sweep_rdata[bank];
+      elapsed[bank] = forward ? StampW'(2) : due_now_q - sweep_rdata[bank].stamp;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    sweep_row_q <= timer_row_q;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      write_row_q[bank] <= sweep_waddr[bank];
+      write_rec_q[bank] <= sweep_wdata[bank];
+      elapsed_q[bank]   <= elapsed[bank];
+      check_rec_q[bank] <= timer_rec[bank];
+    end
+  end
+
+  // due stage
+  // An ID allocated in the cycle of the timer stage has a stale record.
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      logic reused;
+      reused = hazard_q[bank] && hazard_row_q[bank] == sweep_row_q;
+      due[bank] = sweep_valid_q && active_q[bank][sweep_row_q] && !reused &&
+                  check_rec_q[bank].retries != EpochW'(MaxRetries) &&
+                  (expired_q[bank][sweep_row_q] || elapsed_q[bank] >= StampW'(cfg_timeout_i));
+    end
+  end
+
+  // retry stage
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       logic answered;
@@ -477,12 +515,16 @@ module thc_snp_retry
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q       <= '0;
+      sweep_q       <= SnpRowW'(1);
+      timer_row_q   <= '0;
+      write_q       <= '0;
       sweep_valid_q <= 1'b0;
       due_q         <= '0;
       fire_q        <= '0;
     end else begin
       sweep_q       <= sweep_q + 1'b1;
+      timer_row_q   <= sweep_q;
+      write_q       <= sweep_we;
       sweep_valid_q <= !cleanup_q;
       due_q         <= due;
       fire_q        <= fire;
@@ -490,9 +532,8 @@ module thc_snp_retry
   end
 
   always_ff @(posedge clk_i) begin
-    sweep_row_q <= sweep_q;
-    due_row_q   <= sweep_row_q;
-    due_rec_q   <= sweep_rdata;
+    due_row_q <= sweep_row_q;
+    due_rec_q <= check_rec_q;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       fire_msg_q[bank]            <= '0;
       fire_msg_q[bank].mtype      <= due_rec_q[bank].inv ? MSG_SNP_INV : MSG_SNP_SHARED;
