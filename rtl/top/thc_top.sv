@@ -368,6 +368,7 @@ module thc_top
   logic        [NumStreams-1:0]              crd_rx_valid;
   crd_rx_vec_t [NumStreams-1:0]              crd_rx;
   crd_free_t   [NumStreams-1:0]              crd_free;
+  crd_free_t   [NumStreams-1:0]              crd_free_q;
   crd_vec_t    [NumStreams-1:0]              pack_credit;
   crd_vec_t    [NumStreams-1:0]              pack_pending;
   crd_vec_t    [NumStreams-1:0]              unpack_count;
@@ -402,7 +403,7 @@ module thc_top
       .pdown_ready_o (pack_pdown_ready),
       .crd_rx_valid_i(crd_rx_valid),
       .crd_rx_i      (crd_rx),
-      .crd_free_i    (crd_free),
+      .crd_free_i    (crd_free_q),
       .tx_valid_o    (tx_valid),
       .tx_slots_o    (tx_slots),
       .tx_ready_i    (tx_ready),
@@ -442,6 +443,16 @@ module thc_top
       .err_bad_opcode_o(err_unpack_opcode),
       .err_clash_o     (err_unpack_clash)
   );
+
+  // Freed receive entries reach pack's return counters a cycle later, to
+  // keep the unpack queue pop off the path into pack's return arithmetic.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_free_q <= '0;
+    end else begin
+      crd_free_q <= crd_free;
+    end
+  end
 
   // ===========================================================================
   // Response merge and dispatch
