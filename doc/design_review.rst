@@ -13,8 +13,9 @@ R2-5) covered the plan after the first fixes. Each finding was shown with a
 failing case, and the plan was then fixed. Fixes name the section of the
 Thurso-CCB interface specification that now states the rule.
 
-No covering test has been written yet. The last column names the test or
-run that is intended to cover each finding.
+The last column names the test or run that covers each finding, with its
+result on the current design. Findings that came later, from the protocol
+models and from the testbenches, are in section 2.
 
 1 Findings
 ==========
@@ -40,7 +41,8 @@ The findings are listed below.
      - Separate response-data and writeback pools per stream. A writeback
        is a request first and its data moves only after a buffer grant, on
        both dies and on the link (sections 3.2, 3.5 and 4.9).
-     - Not yet written. Intended: dv/top directed case dr1_wb_burst.
+     - dv/top run dr1_wb_burst (``make test-top``): 2,042 writebacks on one
+       stream while 1,036 reads wait for snoop data; all complete.
    * - DR-2
      - The acknowledgement of a data-carrying snoop response is held up by
        a replay, and the home side reuses the snoop ID for a line in the
@@ -51,7 +53,10 @@ The findings are listed below.
        A snoop whose ID is retained under the other generation waits at its
        queue head. Unmatched acknowledgements are dropped (sections 3.5 and
        3.7).
-     - Not yet written. Intended: dv/top directed case dr2_snp_id_reuse.
+     - dv/intrk phase of retained lines with the ID reused before its
+       acknowledgement (``make test-intrk``) passes. dv/top run
+       dr2_snp_id_reuse (``make test-top``) reaches the reuse case but fails
+       on transactions left open after the drain, listed as a known issue.
    * - DR-3
      - A lane that flips each one it carries, or flips on transitions under
        repeated data, makes an even number of flips in its column, so only
@@ -61,9 +66,11 @@ The findings are listed below.
      - Replay-compare localization of rows 4 to 62 against the clean copy.
        Link-down counts only replays that deliver no flit (sections 5.2 and
        5.4).
-     - Not yet written. Intended: lane bench cases dr3_ones_fault and
-       dr3_transition_fault, the target-3 run, and dv/top directed case
-       lane_transition_masked.
+     - dv/lane flip-ones and transition cases (``make test-lane``) and
+       dv/link runs masked, ones1, trans1 and stuck (``make test-link``)
+       pass. The masked_rows runs fail and are listed as known issues
+       (finding V-3). The two-lane target-3 run (``make target3``) is below
+       its 95% figure, listed as a known issue.
    * - DR-4
      - Single-write class queues cannot take four headers of one class from
        one flit. An even mix of reads, writebacks and snoops with clean
@@ -73,8 +80,8 @@ The findings are listed below.
      - Target missed
      - Banked class queues that take a whole flit's headers in one cycle.
        Four-wide die response channel (section 3.1).
-     - Not yet written. Intended: target-1 run with the even mix and clean
-       snoop responses, and the target-1 run at the figure's mix.
+     - dv/top runs even_mix_both and target1_both (``make test-top``)
+       measure the figure. Both are below 90% and listed as known issues.
    * - DR-5
      - After a peer reset or peer loss, local homes wait forever for
        completion acknowledgements, because in_trk frees a read entry when
@@ -82,7 +89,9 @@ The findings are listed below.
      - Hang
      - Acknowledgement table of 512 home tags. On peer lost, in_trk sends
        the acknowledgements still owed (section 5.9).
-     - Not yet written. Intended: dv/top directed case reset_mid_traffic.
+     - dv/intrk peer-lost phase (``make test-intrk``) and dv/top run
+       reset_mid_traffic (``make test-top``): every open home transaction
+       of the other socket closes and later accesses complete.
    * - DR-6
      - The link comes back before peer-lost cleanup ends, so the peer's
        first request meets an old entry with the same requester ID and is
@@ -92,16 +101,20 @@ The findings are listed below.
      - A plane links only when both sides report the same kept or empty
        state and no cleanup is in progress (sections 5.3 and 5.9). This
        replaces the session number of the first fix (R2-1).
-     - Not yet written. Intended: dv/top directed cases
-       reset_first_access and restore_between_timeouts.
+     - dv/train reset of one side with cleanup (``make test-train``),
+       dv/link runs reset and first (``make test-link``) and dv/top run
+       reset_mid_traffic with an access in the first cycle the credits
+       allow. A restore between the two sides' peer-lost time-outs is not
+       yet tested.
    * - DR-7
      - The reduced build holds fewer snoop entries than the peer's snoop
        IDs, so a snoop is dropped, retried and dropped again.
      - Hang in the placed build
      - One snoop-entries parameter sizes snp_retry, in_trk's snoop section,
        the retained lines and the snoop credits (section 1.3).
-     - Not yet written. Intended: the dv/top tests run on the reduced
-       build as well as the full one.
+     - Reduced-build runs of ``make test-pack``, ``make test-outtrk``,
+       ``make test-intrk`` and the dv/top runs smoke, random and
+       dr2_snp_id_reuse on the reduced build.
    * - DR-8
      - After a switch to half width, and after each replay in half width,
        the receiver does not know which cycle starts a flit. A pairing one
@@ -109,8 +122,10 @@ The findings are listed below.
      - Hang of the plane
      - Framing word in the free ninth position of the second half-width
        cycle (section 4.7).
-     - Not yet written. Intended: dv/top directed case half_entry_replay,
-       with the flit after the switch point corrupted.
+     - dv/lane DR-8 case (``make test-lane``): half-width entry with the
+       flit after the switch point corrupted, so a replay follows at once;
+       the plane keeps delivering. dv/link heavy runs enter half width and
+       deliver exactly once.
    * - R2-1
      - A session number advanced by reset cannot survive the reset it
        should report. The reset side can come back with the number the
@@ -119,8 +134,8 @@ The findings are listed below.
      - The training blocks carry a state-kept bit in place of the session
        number. Reset empties a side, and a kept side that sees the peer
        empty cleans up before linking (section 5.9).
-     - Not yet written. Intended: dv/top directed cases reset_mid_traffic
-       and both_sides_peer_lost.
+     - dv/train reset of one side with cleanup (``make test-train``) and
+       dv/link runs reset (``make test-link``).
    * - R2-2
      - Both planes drop for a short time without peer loss. The first plane
        back does not know which flits of the other plane, direct or
@@ -129,7 +144,7 @@ The findings are listed below.
      - The training blocks carry both planes' last in-order sequence
        numbers. The first plane back replays the plane that failed last,
        then the untunneled flits of the other plane (section 5.8).
-     - Not yet written. Intended: dv/top directed case both_planes_outage.
+     - Not yet covered, because the cross-plane handoff is not built.
    * - R2-3
      - A lane that flips ones in every flit fails all of them. No flit is
        delivered, the replay-compare has no clean copy, and the plane goes
@@ -137,7 +152,8 @@ The findings are listed below.
      - Loss of the plane
      - Training fails lanes that do not lock or do not fit the lane order
        and steers one to the spare, or two to half width (section 5.3).
-     - Not yet written. Intended: dv/top directed case train_lane_stuck.
+     - dv/link runs stuck on lanes 0, 7 and 16 (``make test-link``): the
+       plane comes up with the lane on the spare and traffic is clean.
    * - R2-4
      - One corrupted idle flit causes a NAK and a replay. The replayed flits
        arrive as duplicates, each duplicate causes another NAK, and the
@@ -146,8 +162,9 @@ The findings are listed below.
      - A NAK is sent only for a flit that fails its code or CRC check, and
        flits with an unexpected sequence number are dropped without one.
        The ack time-out covers silent loss (section 5.2).
-     - Not yet written. Intended: llr bench case idle_flit_corrupt,
-       checking one NAK and one replay.
+     - dv/link runs nak (``make test-link``): one corrupted idle flit under
+       saturated traffic gives one NAK and one replay, and 4.2% of the
+       following 4,096 flits are sent again.
    * - R2-5
      - With 64 snoop IDs tied to 64 snoop entries and retained lines, and
        64 writeback lines per stream, credits over a 200-cycle round trip
@@ -156,4 +173,70 @@ The findings are listed below.
      - 256 snoop IDs, separate from the 64 snoop entries and 64 retained
        lines, which are allocated from free lists. 128 writeback lines per
        stream (sections 1.3 and 4.9).
-     - Not yet written. Intended: target-1 run with the even mix.
+     - dv/top run even_mix_both (``make test-top``) measures the figure.
+       It is below 90% and listed as a known issue.
+
+2 Later findings
+================
+
+The findings below came from the protocol models and from the testbenches
+after design work started. Each was shown by a failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - M-1
+     - A home-socket cache holds the line in O while a remote S holder's
+       UPGRADE is granted without data. The O copy is dropped and the latest
+       value survives only in the requester's S copy.
+     - Data loss
+     - The home writes an O copy at its own socket back to memory before it
+       grants the upgrade (section 3.6).
+     - Message models (``make model``) pass with the rule and catch its
+       removal.
+   * - M-2
+     - A snoop retry carried the same epoch as the original, so a late
+       answer to the original was accepted while the retry was in flight.
+       The freed ID then met the retry as a new snoop, and a dirty answer
+       to it was dropped without acknowledgement.
+     - Data loss, hang
+     - A retry takes its entry's epoch plus one and the entry accepts only
+       that epoch. After 15 retries the entry waits (sections 3.5 and 3.7).
+     - dv/intrk retry-loop phase (``make test-intrk``). The one-bit epoch of
+       the retry model cannot show this case.
+   * - V-1
+     - The first two cycles after link-up carried no coded flit, because
+       training switched to the lane unit before its encoder had output.
+       Every link-up cost a NAK and a replay.
+     - Degraded
+     - Training raises up a fixed lead before it switches its transmit mux
+       (section 5.3).
+     - dv/link run clean (``make test-link``).
+   * - V-2
+     - After a plane was killed and revived with both sides kept, link
+       retry restarted from sequence 0, so undelivered flits were lost and
+       the plane stopped delivering.
+     - Hang
+     - Link retry resumes from the last good sequence numbers carried in
+       training (section 5.3).
+     - dv/link runs kill and killzero (``make test-link``).
+   * - V-3
+     - A transition-only fault on a lane of columns 8 to 15, under slot data
+       that is the same in every row, changes only rows 0 to 3 and 63 and
+       never fails its column check. The row compare cannot find it.
+     - Target missed
+     - None yet. The limit is stated in section 5.4.
+     - dv/link run masked_rows (``make test-link``) fails, listed as a known
+       issue.
+   * - V-4
+     - The response dispatch took the consumer from the header of an empty
+       unpack slot, so its ready reached unpack as an unknown value.
+     - Assertion, possible stall
+     - Ready is held low while the lane is not valid.
+     - dv/top runs (``make test-top``).
