@@ -342,22 +342,24 @@ plane that carries its stream (``stale_count_o``) and flagged
 Each ID has its issue time in the sweep RAM, written at allocation and at
 each retry from a free-running 21-bit cycle counter. A sweep reads one row
 of both banks every cycle, so each ID is checked once every SnpIds/2 cycles
-(128 in the full build, 16 in the reduced build). The sweep runs in three
+(128 in the full build, 16 in the reduced build). The sweep runs in four
 stages:
 
 1. The sweep RAMs are read.
-2. An active ID is due when the time since its issue is at least
+2. The time since issue is formed and registered for each bank. A sweep
+   record written in the read cycle is forwarded.
+3. An active ID is due when the time since its issue is at least
    ``cfg_timeout_i``, or when it is marked expired, unless its retry count
    in the sweep record has reached 15. An ID allocated in the cycle of the
-   read is skipped.
-3. The retry is sent if the ID is still active, no answer for it is accepted
+   timer stage is skipped.
+4. The retry is sent if the ID is still active, no answer for it is accepted
    in this cycle, and the stream's snoop queue has room. The ID takes its
    own epoch plus one (modulo 16) and a new issue time, and the retry is
    queued in the next cycle with the same ID, generation and new epoch.
    Without room, the ID is marked expired and is retried at a later visit.
 
-With a timeout of T cycles, the retry of a snoop leaves stage 3 between T+1
-and T+SnpIds/2 cycles after its issue. Stage 3 is the expiry cycle. An
+With a timeout of T cycles, the retry of a snoop leaves stage 4 between T+1
+and T+SnpIds/2 cycles after its issue. Stage 4 is the expiry cycle. An
 answer whose check cycle is the expiry cycle (taken from unpack one cycle
 before it) is accepted and no retry is sent. Each retry counts on the plane
 of its stream (``retry_count_o``) and flags ERR_SNP_TIMEOUT with the
