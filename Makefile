@@ -102,7 +102,7 @@ model:
 # -----------------------------------------------------------------------------
 
 mutants:
-	python3 dv/mutants/mutants.py run --table dv/mutants/mutants.tsv \
+	python3 dv/mutants/mutants.py --table dv/mutants/mutants.tsv run \
 	  --units dv/mutants/units_in_ci
 
 # build check of one mutated unit: make compile UNIT_TOP=thc_llr UNIT_F=rtl/link/thc_llr.f
