@@ -636,11 +636,6 @@ module thc_in_trk
 
   // A stage issues only while its queue has room for the most it can push in
   // the next cycle, on top of the pushes made in this one.
-  function automatic logic room_for(int unsigned count, int unsigned pushes, int unsigned depth,
-                                    int unsigned most);
-    return count + pushes + most <= depth;
-  endfunction
-
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned lane = 0; lane < LinkRspPush; lane++) begin

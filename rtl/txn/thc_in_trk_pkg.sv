@@ -148,6 +148,12 @@ package thc_in_trk_pkg;
   // Helpers
   // ===========================================================================
 
+  // room in an output queue for this cycle's pushes and at most `most` more
+  function automatic logic room_for(int unsigned count, int unsigned pushes, int unsigned depth,
+                                    int unsigned most);
+    return count + pushes + most <= depth;
+  endfunction
+
   function automatic fab_op_e fab_op_of(msg_type_e mtype);
     unique case (mtype)
       MSG_RD_SHARED: return FOP_RD_SHARED;

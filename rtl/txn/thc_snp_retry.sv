@@ -211,11 +211,6 @@ module thc_snp_retry
   logic                                                      timeout_any;
   err_info_t                                                 timeout_info;
 
-  function automatic logic room_for(int unsigned count, int unsigned pushes, int unsigned depth,
-                                    int unsigned most);
-    return count + pushes + most <= depth;
-  endfunction
-
   // ===========================================================================
   // Time and cleanup
   // ===========================================================================
