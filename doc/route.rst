@@ -1,0 +1,237 @@
+.. ============================================================================
+.. route.rst : stream map, failover and restore control
+.. ============================================================================
+
+=====================================
+Route: stream map, failover, restore
+=====================================
+
+1 Overview
+==========
+
+thc_route holds the stream-to-plane map and the epoch, and runs the
+failover, restore and outage rules of the Thurso-CCB interface
+specification, sections 5.6 to 5.9. It keeps one small state machine per
+plane for the plane's handoff, and per stream the map entry and the reasons
+that hold the stream. The link carries out what route asks for: it freezes
+a receiver, sends the report that pack builds from route's body, and sends
+the tunnel. Route itself moves no flit.
+
+Every output is a register. The next-state logic works on registered
+inputs from the planes and the trackers and on one report per plane from
+unpack, and has no wide arithmetic besides the 24-bit recovery timer.
+
+2 Ports
+=======
+
+The ports beyond the stream lookup and the map are listed below.
+
+========================  ===  ========================================================
+Port                      Dir  Use
+========================  ===  ========================================================
+``plane_up_i``            in   Plane trained and carrying flits
+``link_down_i``           in   One-cycle pulse from link retry when the plane went down
+``llr_idle_i``            in   Every flit sent on the plane is acknowledged
+``last_good_i``           in   Last in-order sequence number the receiver delivered
+``force_down_o``          out  One-cycle pulse that retrains the plane (thc_top ORs it
+                               into the plane's ``retrain_i``)
+``state_kept_i``          in   This side is kept (links resume rather than start empty)
+``peer_lost_i``           in   One-cycle pulse when the peer is declared lost
+``peer_seq_valid_i``      in   Per plane, the peer's training blocks carry last_good
+``peer_last_good_i``      in   Per plane, the peer's last_good of both planes
+``pdown_valid_o``         out  Report to send on that plane, held until taken
+``pdown_o``               out  Report body (tunnel clear)
+``pdown_ready_i``         in   Pack takes the report
+``pdown_rx_valid_i``      in   Plane-down message received on that plane
+``pdown_rx_i``            in   Its body. Tunnel headers are dropped here.
+``rx_freeze_o``           out  Level. The plane's receiver delivers nothing from the wire
+``tunnel_valid_o``        out  Level. Send this plane's flits after ``tunnel_from_o``
+                               over the other plane
+``tunnel_done_i``         in   Pulse when the last tunneled flit is taken
+``old_open_i``            in   A tracker holds an entry of an older epoch
+``recovering_o``          out  STATUS.RECOVERING
+``recovery_done_o``       out  Pulse for INT_STATUS.RECOVERY_DONE
+``err_recovery_tmo_o``    out  Pulse for ERR_RECOVERY_TMO
+``err_link_down_o``       out  Pulse for ERR_LINK_DOWN, with ``err_link_down_info_o``
+========================  ===  ========================================================
+
+3 Plane states
+==============
+
+Each plane is in one of the states below. A plane that is not in PL_UP has
+its receiver frozen. The states PL_FORCE to PL_TUNNEL are a failover
+handoff, which the other plane carries and which needs that plane in PL_UP.
+
+==========  ==================================================================
+State       Meaning
+==========  ==================================================================
+PL_DOWN     Down, no handoff open. Also the state of both planes in an outage.
+PL_UP       Usable. Only a PL_UP plane carries a stream.
+PL_FORCE    The peer reported the plane down while it was up here. Route has
+            pulsed ``force_down_o`` and waits for the plane to drop.
+PL_FREEZE   Two cycles in which the freeze takes hold. ``last_good_i`` is
+            sampled in the second, after the last possible delivery.
+PL_REPORT   The report (plane, g) is offered on the other plane.
+PL_WAIT     The report is taken. Route waits for the peer's report.
+PL_TUNNEL   ``tunnel_valid_o`` with the peer's g until ``tunnel_done_i``.
+==========  ==================================================================
+
+4 Transitions
+=============
+
+The transitions are listed below in the order of their priority within one
+cycle. The carrier is the other plane, and a handoff state is any of
+PL_FORCE to PL_TUNNEL.
+
+==============  =========================================  ==========  =====================================
+From            Event                                      To          Action
+==============  =========================================  ==========  =====================================
+PL_UP           ``link_down_i`` or ``plane_up_i`` low,     PL_FREEZE   Streams on the plane move to the
+                carrier in PL_UP                                       carrier and are held. Epoch + 1.
+PL_UP           Peer's report for the plane, carrier up    PL_FORCE    As above, ``force_down_o``,
+                                                                       ERR_LINK_DOWN
+PL_UP           Either of the above, carrier not up        PL_DOWN     Map kept, plane marked untunneled
+Handoff         Carrier leaves PL_UP                       PL_DOWN     Handoff abandoned, plane marked
+                                                                       untunneled, its stream holds move to
+                                                                       the outage rule
+PL_FORCE        Plane dropped (link-down or up low)        PL_FREEZE
+PL_FREEZE       Second cycle                               PL_REPORT   g = ``last_good_i``
+PL_REPORT       ``pdown_ready_i`` of the carrier           PL_WAIT
+PL_WAIT         Peer's report seen (stored from any        PL_TUNNEL   ``tunnel_from_o`` = peer's g
+                earlier state)
+PL_TUNNEL       ``tunnel_done_i``                          PL_DOWN     Streams held for the plane released
+PL_DOWN         ``plane_up_i`` after having been low,      PL_UP       Restore follows (section 6)
+                other plane in PL_UP
+PL_DOWN         Same, no plane in PL_UP                    PL_UP       First plane back (section 7)
+==============  =========================================  ==========  =====================================
+
+A plane returns to PL_UP only after ``plane_up_i`` has been low since it
+left PL_UP, so a plane that is still dropping is not taken back. No plane
+comes back in a cycle in which another leaves PL_UP.
+
+5 Stream holds
+==============
+
+A stream is held while any of the reasons below applies. ``stream_hold_o``
+and ``stream_plane_o`` change in the same cycle, and the epoch advances by
+one in the cycle after every map change and at no other time.
+
+=============================================================  ==========================================
+Reason                                                         Ends
+=============================================================  ==========================================
+No plane in PL_UP                                              A plane comes back (section 7)
+Handoff open for a plane the stream rode                       ``tunnel_done_i`` of that plane
+Restore drain of the stream                                    Move home, or the drain limit (section 6)
+Second drain round of the other stream                         Move home, or the drain limit (section 6)
+=============================================================  ==========================================
+
+6 Restore
+=========
+
+A stream s that rides the other plane starts a drain when plane s and the
+carrier are both in PL_UP, no handoff is open for s and no other drain or
+back-off is running. The drain holds s. After at least DrainSettle cycles
+(4), the first cycle with ``llr_idle_i`` of the carrier moves s home, which
+releases it and advances the epoch. The settle time covers pack's map
+register and flit register, so no stream-s flit can still be on its way to
+the carrier's link retry when the idle is read.
+
+The idle condition is stronger than the one the specification asks for
+(the ack of the last flit that carried stream s), because route sees no
+sequence numbers. Under steady traffic of the other stream the carrier
+never idles, so after DrainLimit cycles (2,048) without an idle cycle the
+drain holds every stream for a second round. The carrier then sends no new
+sequenced flit and idles within an ack round trip, after which s moves home
+and both streams are released. If the second round also reaches
+DrainLimit, for example while the carrier replays, the drain gives up,
+releases both streams on their planes and is tried again after
+DrainBackoff cycles (2,048). A drain therefore holds a stream for at most
+2 x DrainLimit + 3 cycles.
+
+7 Outage and peer lost
+======================
+
+A plane that goes down with no plane in PL_UP, or whose handoff is
+abandoned, is marked untunneled. The map is kept and both streams are held.
+
+The first plane r to come back takes every stream. Its own replay buffer
+replays at resume inside link retry. If the other plane o is untunneled,
+this side is kept and r's training blocks carried the peer's last_good
+values, route puts o in PL_TUNNEL with ``tunnel_from_o`` equal to the
+peer's last_good of o from r's training, and both streams stay held until
+``tunnel_done_i`` of o. Otherwise both streams are released at once. If
+both planes come back in one cycle, plane 0 is taken as first and plane 1
+still sends its tunnel, because a stream may have left plane 1 before all
+of its plane-1 flits were delivered. The plane that did not come back first
+returns to PL_UP when its tunnel is done, and its home stream then comes
+back by a restore.
+
+``peer_lost_i`` abandons every handoff, clears the untunneled marks and all
+holds except the one for no plane in PL_UP, and ends a recovery without
+RECOVERY_DONE. The links then start empty, so no tunnel follows.
+
+8 Recovery
+==========
+
+A recovery starts at every map change and ends when the trackers report no
+entry of an older epoch. The handoff is the cycle in which the last stream
+hold ends after the change: ``tunnel_done_i`` for a failover, the move for a
+restore, the release of the first plane back after an outage. The tracker
+count lags an epoch change by a few cycles, so ``old_open_i`` is trusted
+only OpenSettle cycles (8) after the last change and only with no stream
+held.
+
+The recovery signals behave as listed below.
+
+======================  ==============================================================
+Signal                  Behaviour
+======================  ==============================================================
+``recovering_o``        Set from the map change until recovery is complete
+``recovery_done_o``     One pulse when the count is zero after the handoff
+``err_recovery_tmo_o``  One pulse if the count is not zero RECOVERY_TIMEOUT cycles
+                        after the handoff, raised one cycle after that check.
+                        ``recovering_o`` stays set.
+======================  ==============================================================
+
+9 Top-level wiring
+==================
+
+``force_down_o`` is ORed into the plane's ``retrain_i``, so a report for an
+up plane takes it down through training. The llr then reports link-down
+with the training cause, which logs no error of its own. ERR_LINK_DOWN
+comes from route alone. ``old_open_i`` is the OR of the three trackers'
+flags.
+
+The planes of this build have no freeze or tunnel ports, so
+``rx_freeze_o``, ``tunnel_valid_o`` and ``tunnel_from_o`` are left
+unconnected and ``tunnel_done_i`` is tied low. A failover at the top level
+therefore stays in PL_TUNNEL and holds the failed plane's streams for good,
+and a return after an outage with kept state waits in the same way. The
+failover run of ``make test-top-extra`` hangs for this reason.
+
+10 Verification
+===============
+
+The checks of route are listed below.
+
+==========================  ==================================================================
+Check                       Covers
+==========================  ==================================================================
+``make test-route``         Unit bench with two plane models, a peer and a link model: kill of
+                            each plane, the peer's report before, with and after link-down,
+                            report for an up plane, tunnel header dropped, both planes down in
+                            both orders with the handoff open or complete, both back at once,
+                            peer lost, restore idle and under steady traffic, drain give-up
+                            and retry, recovery done and a 200-cycle RECOVERY_TIMEOUT
+``make formal-route``       Unbounded proof with free inputs (DrainLimit 6): a stream comes
+                            back on another plane only after that plane's tunnel was taken, a
+                            peer lost, a link from empty or a move home with the carrier
+                            idle. The epoch steps once per map change. A report never names a
+                            plane that carries a released stream. A hold ends the cycle after
+                            an accepted tunnel_done, and with both planes up and no events a
+                            hold lasts at most 2 x DrainLimit + 3 cycles.
+Assertions in thc_route     Hold while a handoff is open, handoff closed only by tunnel_done or
+                            with every stream held, epoch once per map change, no report for
+                            an up plane, released streams on PL_UP planes, tunnel only with
+                            the carrier up
+==========================  ==================================================================
