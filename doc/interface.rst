@@ -1062,9 +1062,13 @@ listed below, from the view of each side.
 1. The side freezes its plane-p receiver at the last in-order sequence
    number g and sends a plane-down report (plane p, last_good g) on plane q.
    A side that receives a report for an up plane takes the plane down
-   (ERR_LINK_DOWN) and sends its own report.
+   (ERR_LINK_DOWN) and sends its own report. ERR_LINK_DOWN is logged only
+   for such a report, with the report's plane and last_good as context. A
+   report for a plane that is already down on the receiving side is not an
+   error.
 2. The map moves stream p to plane q and the epoch advances (section 5.1).
-   Stream p is held from the moment plane p goes down.
+   Stream p is held from the moment plane p goes down. Every stream that
+   rode plane p at that moment moves and is held in the same way.
 3. On receiving the peer's report with g, the side sends on plane q a tunnel
    header (plane p, last_good g, tunnel_last equal to its last sequence
    number on plane p), followed at once by its plane-p flits g+1 to
@@ -1076,14 +1080,21 @@ listed below, from the view of each side.
    number is the next expected on plane p, so each plane-p flit is
    delivered once. Its receive count for plane p advances with each.
 5. After the last tunneled flit, new stream-p traffic is released on
-   plane q.
+   plane q. The handoff is the cycle in which the link reports the last
+   tunneled flit (or the header alone) taken by plane q.
 6. The trackers count their open entries that were last sent, or for
    in_trk allocated, in an older epoch. A snoop retry is a send, and the
    epoch that a retry carries (section 3.5) plays no part in the count.
-   Recovery is complete when the count reaches zero
+   Recovery is complete when the count reaches zero after the handoff
    (INT_STATUS.RECOVERY_DONE). If entries are still open RECOVERY_TIMEOUT
-   cycles after the handoff, ERR_RECOVERY_TMO is logged and the entries
-   stay open.
+   cycles after the handoff, ERR_RECOVERY_TMO is logged once, one cycle
+   later, and the entries stay open. STATUS.RECOVERING is set from the map
+   change until recovery is complete, so it stays set after the time-out.
+   A peer lost ends the recovery without RECOVERY_DONE.
+
+A side that is still waiting for the peer's report waits without a time
+limit while plane q is up. If plane q goes down before the handoff, the
+failover is abandoned and section 5.8 applies.
 
 The tunneled flits carry their original messages with their stream fields,
 so requests, responses, data and credit returns all reach the same stream
@@ -1096,8 +1107,17 @@ the handoff is target 2 of section 8.
 When plane p is up again while stream p runs on plane q, the side stops new
 stream-p traffic, waits until the plane-q ack covers the last flit that
 carried a stream-p message, and then moves stream p back to plane p, which
-advances the epoch. The drain keeps stream-p order across the move. Recovery complete
-and its time-out work as in section 5.6.
+advances the epoch. The drain keeps stream-p order across the move. A
+restore starts only when no failover handoff is open for stream p.
+
+The bridge waits for a stronger condition than the ack of the last stream-p
+flit: every flit sent on plane q is acknowledged, at least four cycles
+after stream p is held. If that does not happen within 2,048 cycles, as
+under steady stream-q traffic, stream q is held as well until plane q is
+idle, for at most another 2,048 cycles. Should that also fail, both streams
+are released on their planes and the restore is tried again 2,048 cycles
+later. The move back is the handoff of section 5.6, and recovery complete
+and its time-out work as there.
 
 5.8 Outage of both planes
 -------------------------

@@ -297,48 +297,33 @@ module tb_outtrk;
       .err_die_o          (err_die)
   );
 
-  // unread route outputs of the failover machine
-  logic        [NumStreams-1:0] stream_plane;
-  logic        [NumStreams-1:0] stream_hold;
-  logic                         epoch_adv;
-  logic        [ NumPlanes-1:0] route_pdown_valid;
-  pdown_body_t [ NumPlanes-1:0] route_pdown;
-  logic        [ NumPlanes-1:0] rx_freeze;
-  logic        [ NumPlanes-1:0] tunnel_valid;
-  seq_t        [ NumPlanes-1:0] tunnel_from;
-  logic                         recovery_done;
-  logic                         err_recovery_tmo;
+  // Route stand-in: stream hash, map and epoch. Streams move as soon as a
+  // plane goes down or comes back, and each move advances the epoch.
+  logic [NumStreams-1:0] route_map;
 
-  thc_route #(
-      .LookupLanes(ReqLanes)
-  ) u_route (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .plane_up_i        (plane_up),
-      .link_down_i       ('0),
-      .llr_idle_i        ('1),
-      .last_good_i       ('0),
-      .lookup_addr_i     (lookup_addr),
-      .lookup_stream_o   (lookup_stream),
-      .lookup_plane_o    (lookup_plane),
-      .stream_plane_o    (stream_plane),
-      .stream_hold_o     (stream_hold),
-      .epoch_o           (epoch),
-      .epoch_adv_o       (epoch_adv),
-      .pdown_valid_o     (route_pdown_valid),
-      .pdown_o           (route_pdown),
-      .pdown_ready_i     ('1),
-      .pdown_rx_valid_i  ('0),
-      .pdown_rx_i        ('0),
-      .rx_freeze_o       (rx_freeze),
-      .tunnel_valid_o    (tunnel_valid),
-      .tunnel_from_o     (tunnel_from),
-      .tunnel_done_i     ('0),
-      .old_open_i        (old_open),
-      .cfg_recovery_tmo_i(16'd1000),
-      .recovery_done_o   (recovery_done),
-      .err_recovery_tmo_o(err_recovery_tmo)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_map <= 2'b10;
+      epoch     <= '0;
+    end else begin
+      logic [NumStreams-1:0] next_map;
+      unique case (plane_up)
+        2'b11:   next_map = 2'b10;
+        2'b01:   next_map = 2'b00;
+        2'b10:   next_map = 2'b11;
+        default: next_map = route_map;
+      endcase
+      route_map <= next_map;
+      if (next_map != route_map) epoch <= epoch + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      lookup_stream[lane] = stream_of(lookup_addr[lane]);
+      lookup_plane[lane]  = route_map[lookup_stream[lane]];
+    end
+  end
 
   always_comb begin
     for (int unsigned stub = 0; stub < NumStubs; stub++) begin

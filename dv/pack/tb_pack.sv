@@ -70,13 +70,8 @@ module tb_pack;
   crd_vec_t    [ NumSides-1:0][NumStreams-1:0] rx_count;
   logic        [ NumSides-1:0][           3:0] dut_err;
 
-  line_addr_t  [ NumSides-1:0][           3:0] lookup_addr;
-  logic        [ NumSides-1:0][           3:0] lookup_stream;
-  logic        [ NumSides-1:0][           3:0] lookup_plane;
   logic        [ NumSides-1:0][NumStreams-1:0] route_plane;
   logic        [ NumSides-1:0][NumStreams-1:0] route_hold;
-  epoch_t      [ NumSides-1:0]                 epoch;
-  logic        [ NumSides-1:0]                 epoch_adv;
 
   // ===========================================================================
   // Devices under test
@@ -161,44 +156,6 @@ module tb_pack;
         wdat_out_ready[s]             = out_ready[side][s][QcWdat][0];
       end
     end
-
-    // outputs of the failover machine, not built yet
-    logic        [NumPlanes-1:0] route_pdown_valid;
-    pdown_body_t [NumPlanes-1:0] route_pdown;
-    logic        [NumPlanes-1:0] route_freeze;
-    logic        [NumPlanes-1:0] route_tunnel_valid;
-    seq_t        [NumPlanes-1:0] route_tunnel_from;
-    logic                        route_recovered;
-    logic                        route_err;
-
-    thc_route u_route (
-        .clk_i             (clk),
-        .rst_ni            (rst_n[side]),
-        .plane_up_i        (plane_up),
-        .link_down_i       ('0),
-        .llr_idle_i        ('1),
-        .last_good_i       ('0),
-        .lookup_addr_i     (lookup_addr[side]),
-        .lookup_stream_o   (lookup_stream[side]),
-        .lookup_plane_o    (lookup_plane[side]),
-        .stream_plane_o    (route_plane[side]),
-        .stream_hold_o     (route_hold[side]),
-        .epoch_o           (epoch[side]),
-        .epoch_adv_o       (epoch_adv[side]),
-        .pdown_valid_o     (route_pdown_valid),
-        .pdown_o           (route_pdown),
-        .pdown_ready_i     ('0),
-        .pdown_rx_valid_i  (pdown_rx_valid[side]),
-        .pdown_rx_i        (pdown_rx[side]),
-        .rx_freeze_o       (route_freeze),
-        .tunnel_valid_o    (route_tunnel_valid),
-        .tunnel_from_o     (route_tunnel_from),
-        .tunnel_done_i     ('0),
-        .old_open_i        (1'b0),
-        .cfg_recovery_tmo_i(16'd1024),
-        .recovery_done_o   (route_recovered),
-        .err_recovery_tmo_o(route_err)
-    );
 
     thc_pack u_pack (
         .clk_i         (clk),
@@ -519,11 +476,21 @@ module tb_pack;
   end
 
   // ===========================================================================
-  // Route model: stream hash, map and epoch
+  // Route model: map and stream holds
   // ===========================================================================
 
-  logic   [NumSides-1:0][NumStreams-1:0] model_map;
-  epoch_t [NumSides-1:0]                 model_epoch;
+  // The model stands in for route, whose failover needs a link and a peer.
+  // Streams move as soon as a plane goes down or comes back.
+  logic [NumSides-1:0][NumStreams-1:0] model_map;
+
+  always_comb begin
+    for (int side = 0; side < NumSides; side++) begin
+      route_plane[side] = model_map[side];
+      for (int s = 0; s < NumStreams; s++) begin
+        route_hold[side][s] = !plane_up[model_map[side][s]];
+      end
+    end
+  end
 
   function automatic logic [NumStreams-1:0] map_for(logic [NumPlanes-1:0] up,
                                                     logic [NumStreams-1:0] keep);
@@ -538,31 +505,9 @@ module tb_pack;
   always @(posedge clk) begin
     for (int side = 0; side < NumSides; side++) begin
       if (!rst_n[side]) begin
-        model_map[side]   <= 2'b10;
-        model_epoch[side] <= '0;
+        model_map[side] <= 2'b10;
       end else begin
-        for (int lane = 0; lane < 4; lane++) begin
-          logic stream;
-          stream = 1'($countones(lookup_addr[side][lane]) % 2);
-          if (lookup_stream[side][lane] !== stream ||
-              lookup_plane[side][lane] !== model_map[side][stream]) begin
-            $error("side %0d: lookup of %h gave stream %b plane %b", side, lookup_addr[side][lane],
-                   lookup_stream[side][lane], lookup_plane[side][lane]);
-            errors++;
-          end
-        end
-        if (route_plane[side] !== model_map[side] || epoch[side] !== model_epoch[side]) begin
-          $error("side %0d: map %b epoch %0d, model %b %0d", side, route_plane[side], epoch[side],
-                 model_map[side], model_epoch[side]);
-          errors++;
-        end
-        if (map_for(plane_up, model_map[side]) != model_map[side]) begin
-          model_epoch[side] <= model_epoch[side] + 1'b1;
-        end
         model_map[side] <= map_for(plane_up, model_map[side]);
-      end
-      for (int lane = 0; lane < 4; lane++) begin
-        lookup_addr[side][lane] <= line_addr_t'({$urandom, $urandom});
       end
     end
   end

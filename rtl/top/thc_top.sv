@@ -82,6 +82,7 @@ module thc_top
 
   logic      [  NumPlanes-1:0]               plane_en;
   logic      [  NumPlanes-1:0]               retrain;
+  logic      [  NumPlanes-1:0]               force_down;
   lane_vec_t [  NumPlanes-1:0]               lane_en;
   logic      [           15:0]               cfg_window;
   logic      [            7:0]               cfg_threshold;
@@ -129,10 +130,13 @@ module thc_top
   logic                                      hold;
   logic                                      flush;
   logic      [            1:0]               peer_state;
+  logic                                      recovering;
   logic                                      recovery_done;
   logic                                      err_peer_lost;
   logic                                      err_by_report;
   logic                                      err_recovery_tmo;
+  logic                                      err_link_down;
+  err_info_t                                 err_link_down_info;
   logic      [NumErrCodes-1:0]               err_valid;
   err_info_t [NumErrCodes-1:0]               err_info;
 
@@ -169,7 +173,7 @@ module thc_top
       .peer_state_i      (peer_state),
       .state_kept_i      (state_kept),
       .cleanup_i         (hold),
-      .recovering_i      (1'b0),
+      .recovering_i      (recovering),
       .recovery_done_i   (recovery_done),
       .plane_up_i        (plane_up),
       .training_i        (plane_training),
@@ -215,7 +219,7 @@ module thc_top
         .dlv_valid_o       (dlv_valid[p]),
         .dlv_slots_o       (dlv_slots[p]),
         .enable_i          (plane_en[p]),
-        .retrain_i         (retrain[p]),
+        .retrain_i         (retrain[p] || force_down[p]),
         .lane_en_i         (lane_en[p]),
         .state_kept_i      (state_kept),
         .hold_i            (hold),
@@ -290,7 +294,6 @@ module thc_top
   logic        [NumPlanes-1:0] rx_freeze;
   logic        [NumPlanes-1:0] tunnel_valid;
   seq_t        [NumPlanes-1:0] tunnel_from;
-  logic                        epoch_adv;
   logic                        out_old_open;
   logic                        in_old_open;
   logic                        snp_old_open;
@@ -298,32 +301,39 @@ module thc_top
   thc_route #(
       .LookupLanes(ReqLanes)
   ) u_route (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .plane_up_i        (plane_up),
-      .link_down_i       (plane_link_down),
-      .llr_idle_i        (plane_idle),
-      .last_good_i       (plane_last_good),
-      .lookup_addr_i     (lookup_addr),
-      .lookup_stream_o   (lookup_stream),
-      .lookup_plane_o    (lookup_plane),
-      .stream_plane_o    (stream_plane),
-      .stream_hold_o     (stream_hold),
-      .epoch_o           (epoch),
-      .epoch_adv_o       (epoch_adv),
-      .pdown_valid_o     (route_pdown_valid),
-      .pdown_o           (route_pdown),
-      .pdown_ready_i     (pack_pdown_ready),
-      .pdown_rx_valid_i  (unpack_pdown_valid),
-      .pdown_rx_i        (unpack_pdown),
-      .rx_freeze_o       (rx_freeze),
-      .tunnel_valid_o    (tunnel_valid),
-      .tunnel_from_o     (tunnel_from),
-      .tunnel_done_i     ('0),
-      .old_open_i        (out_old_open || in_old_open || snp_old_open),
-      .cfg_recovery_tmo_i(cfg_recovery_tmo),
-      .recovery_done_o   (recovery_done),
-      .err_recovery_tmo_o(err_recovery_tmo)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .plane_up_i          (plane_up),
+      .link_down_i         (plane_link_down),
+      .llr_idle_i          (plane_idle),
+      .last_good_i         (plane_last_good),
+      .force_down_o        (force_down),
+      .state_kept_i        (state_kept),
+      .peer_lost_i         (peer_lost),
+      .peer_seq_valid_i    (plane_peer_seq_valid),
+      .peer_last_good_i    (plane_peer_last_good),
+      .lookup_addr_i       (lookup_addr),
+      .lookup_stream_o     (lookup_stream),
+      .lookup_plane_o      (lookup_plane),
+      .stream_plane_o      (stream_plane),
+      .stream_hold_o       (stream_hold),
+      .epoch_o             (epoch),
+      .pdown_valid_o       (route_pdown_valid),
+      .pdown_o             (route_pdown),
+      .pdown_ready_i       (pack_pdown_ready),
+      .pdown_rx_valid_i    (unpack_pdown_valid),
+      .pdown_rx_i          (unpack_pdown),
+      .rx_freeze_o         (rx_freeze),
+      .tunnel_valid_o      (tunnel_valid),
+      .tunnel_from_o       (tunnel_from),
+      .tunnel_done_i       ('0),
+      .old_open_i          (out_old_open || in_old_open || snp_old_open),
+      .cfg_recovery_tmo_i  (cfg_recovery_tmo),
+      .recovering_o        (recovering),
+      .recovery_done_o     (recovery_done),
+      .err_recovery_tmo_o  (err_recovery_tmo),
+      .err_link_down_o     (err_link_down),
+      .err_link_down_info_o(err_link_down_info)
   );
 
   // ===========================================================================
@@ -915,10 +925,8 @@ module thc_top
     err_valid[ESnpTimeout] = err_snp_timeout;
     err_info[ESnpTimeout] = err_snp_timeout_info;
 
-    err_valid[ELinkDown] = |unpack_pdown_valid;
-    pl = first_plane(unpack_pdown_valid);
-    err_info[ELinkDown].plane = unpack_pdown[pl].plane;
-    err_info[ELinkDown].ctx[7:0] = unpack_pdown[pl].last_good;
+    err_valid[ELinkDown] = err_link_down;
+    err_info[ELinkDown] = err_link_down_info;
 
     err_valid[ETrain] = |plane_train_err;
     pl = first_plane(plane_train_err);
@@ -956,8 +964,7 @@ module thc_top
 
   logic unused;
   assign unused = ^{pack_credit, pack_pending, unpack_count, b2d_credit, out_open_count, rx_freeze,
-                    tunnel_valid, tunnel_from, epoch_adv, snp_empty, keep_empty,
-                    plane_peer_seq_valid, plane_peer_last_good};
+                    tunnel_valid, tunnel_from, snp_empty, keep_empty};
 
   // ===========================================================================
   // Assertions
