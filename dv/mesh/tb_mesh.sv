@@ -1,0 +1,1101 @@
+// =============================================================================
+// tb_mesh.sv : three sockets in a full mesh, six bridges
+// =============================================================================
+
+module tb_mesh;
+
+  import thc_pkg::*;
+  import tb_mesh_pkg::*;
+
+  import "DPI-C" function int thc_top_off_id();
+  import "DPI-C" function int thc_top_off_status();
+  import "DPI-C" function int thc_top_off_err_log();
+  import "DPI-C" function int thc_top_off_int_status();
+  import "DPI-C" function int thc_top_off_lane_map(int plane);
+  import "DPI-C" function int thc_top_off_counter(int plane, int index);
+  import "DPI-C" function int thc_top_id_reset();
+  import "DPI-C" function int thc_top_status_plane_up_mask();
+  import "DPI-C" function int thc_top_status_cleanup_mask();
+  import "DPI-C" function int thc_top_int_err_mask();
+  import "DPI-C" function int thc_top_err_log_code_mask();
+  import "DPI-C" function int thc_top_err_log_code_shift();
+  import "DPI-C" function int thc_top_lane_map_rx_mask();
+  import "DPI-C" function int thc_mesh_status_stream_plane_mask();
+  import "DPI-C" function int thc_mesh_status_stream_plane_shift();
+  import "DPI-C" function int thc_mesh_status_epoch_mask();
+  import "DPI-C" function int thc_mesh_status_epoch_shift();
+  import "DPI-C" function int thc_mesh_int_recovery_done_mask();
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned Delay      = 64;
+  localparam int unsigned LineCount  = 2048;
+  localparam int unsigned SpareBound = 65_536;
+
+  // Bench allowances, not limits of the block: training time, silence
+  // before a hang is called, and the drain after traffic stops.
+  localparam longint LinkBound   = 100_000;
+  localparam int unsigned ResumeBound = 2_000;
+
+  // The snoop timer runs 16,384 cycles by default, so a long run allows
+  // more silence than that before it calls a hang.
+  longint stall_limit;
+  longint drain_limit;
+
+  localparam int unsigned CntTxFlits    = 0;
+  localparam int unsigned CntReplays    = 2;
+  localparam int unsigned CntCorrected  = 4;
+  localparam int unsigned CntSnpRetries = 5;
+
+  localparam int unsigned FaultOnes       = 1;
+  localparam int unsigned FaultTransition = 2;
+  localparam int unsigned KillNoise       = 1;
+
+  // backplane commands
+  localparam int unsigned BpNone   = 0;
+  localparam int unsigned BpKill   = 1;
+  localparam int unsigned BpRevive = 2;
+  localparam int unsigned BpFault  = 3;
+
+  // ===========================================================================
+  // Clock, resets and signals
+  // ===========================================================================
+
+  logic   clk   = 1'b0;
+  logic   por_n = 1'b0;
+  longint cycle = 0;
+  logic   rst_n [NumSockets];
+
+  always #1 clk = ~clk;
+
+  // indexed by socket, then slot (the peer, as peer_of gives it)
+  phy_word_t [NumPlanes-1:0] phy_tx [NumSockets][NumPeers];
+  phy_word_t [NumPlanes-1:0] phy_rx [NumSockets][NumPeers];
+
+  logic     [ReqLanes-1:0] d2b_req_valid [NumSockets][NumPeers];
+  fab_msg_t [ReqLanes-1:0] d2b_req       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     d2b_req_crd   [NumSockets][NumPeers];
+  logic     [SnpLanes-1:0] d2b_snp_valid [NumSockets][NumPeers];
+  fab_msg_t [SnpLanes-1:0] d2b_snp       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     d2b_snp_crd   [NumSockets][NumPeers];
+  logic     [RspLanes-1:0] d2b_rsp_valid [NumSockets][NumPeers];
+  fab_msg_t [RspLanes-1:0] d2b_rsp       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     d2b_rsp_crd   [NumSockets][NumPeers];
+  logic     [DatLanes-1:0] d2b_dat_valid [NumSockets][NumPeers];
+  fab_dat_t [DatLanes-1:0] d2b_dat       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     d2b_dat_crd   [NumSockets][NumPeers];
+  logic     [ReqLanes-1:0] b2d_req_valid [NumSockets][NumPeers];
+  fab_msg_t [ReqLanes-1:0] b2d_req       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     b2d_req_crd   [NumSockets][NumPeers];
+  logic     [SnpLanes-1:0] b2d_snp_valid [NumSockets][NumPeers];
+  fab_msg_t [SnpLanes-1:0] b2d_snp       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     b2d_snp_crd   [NumSockets][NumPeers];
+  logic     [RspLanes-1:0] b2d_rsp_valid [NumSockets][NumPeers];
+  fab_msg_t [RspLanes-1:0] b2d_rsp       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     b2d_rsp_crd   [NumSockets][NumPeers];
+  logic     [DatLanes-1:0] b2d_dat_valid [NumSockets][NumPeers];
+  fab_dat_t [DatLanes-1:0] b2d_dat       [NumSockets][NumPeers];
+  logic     [CrdW-1:0]     b2d_dat_crd   [NumSockets][NumPeers];
+
+  logic                psel    [NumSockets][NumPeers];
+  logic                penable [NumSockets][NumPeers];
+  logic                pwrite  [NumSockets][NumPeers];
+  logic [ApbAddrW-1:0] paddr   [NumSockets][NumPeers];
+  logic [31:0]         pwdata  [NumSockets][NumPeers];
+  logic [3:0]          pstrb   [NumSockets][NumPeers];
+  logic [31:0]         prdata  [NumSockets][NumPeers];
+  logic                pready  [NumSockets][NumPeers];
+  logic                pslverr [NumSockets][NumPeers];
+  logic                irq     [NumSockets][NumPeers];
+
+  initial begin
+    for (int s = 0; s < NumSockets; s++) begin
+      rst_n[s] = 1'b0;
+      for (int k = 0; k < NumPeers; k++) begin
+        psel[s][k]    = 1'b0;
+        penable[s][k] = 1'b0;
+        pwrite[s][k]  = 1'b0;
+        paddr[s][k]   = '0;
+        pwdata[s][k]  = '0;
+        pstrb[s][k]   = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bridges, one per socket and peer
+  // ===========================================================================
+
+  for (genvar s = 0; s < NumSockets; s++) begin : g_socket
+    for (genvar k = 0; k < NumPeers; k++) begin : g_slot
+      thc_top u_dut (
+          .clk_i          (clk),
+          .rst_ni         (rst_n[s]),
+          .phy_tx_o       (phy_tx[s][k]),
+          .phy_rx_i       (phy_rx[s][k]),
+          .d2b_req_valid_i(d2b_req_valid[s][k]),
+          .d2b_req_i      (d2b_req[s][k]),
+          .d2b_req_crd_o  (d2b_req_crd[s][k]),
+          .d2b_snp_valid_i(d2b_snp_valid[s][k]),
+          .d2b_snp_i      (d2b_snp[s][k]),
+          .d2b_snp_crd_o  (d2b_snp_crd[s][k]),
+          .d2b_rsp_valid_i(d2b_rsp_valid[s][k]),
+          .d2b_rsp_i      (d2b_rsp[s][k]),
+          .d2b_rsp_crd_o  (d2b_rsp_crd[s][k]),
+          .d2b_dat_valid_i(d2b_dat_valid[s][k]),
+          .d2b_dat_i      (d2b_dat[s][k]),
+          .d2b_dat_crd_o  (d2b_dat_crd[s][k]),
+          .b2d_req_valid_o(b2d_req_valid[s][k]),
+          .b2d_req_o      (b2d_req[s][k]),
+          .b2d_req_crd_i  (b2d_req_crd[s][k]),
+          .b2d_snp_valid_o(b2d_snp_valid[s][k]),
+          .b2d_snp_o      (b2d_snp[s][k]),
+          .b2d_snp_crd_i  (b2d_snp_crd[s][k]),
+          .b2d_rsp_valid_o(b2d_rsp_valid[s][k]),
+          .b2d_rsp_o      (b2d_rsp[s][k]),
+          .b2d_rsp_crd_i  (b2d_rsp_crd[s][k]),
+          .b2d_dat_valid_o(b2d_dat_valid[s][k]),
+          .b2d_dat_o      (b2d_dat[s][k]),
+          .b2d_dat_crd_i  (b2d_dat_crd[s][k]),
+          .psel_i         (psel[s][k]),
+          .penable_i      (penable[s][k]),
+          .pwrite_i       (pwrite[s][k]),
+          .paddr_i        (paddr[s][k]),
+          .pwdata_i       (pwdata[s][k]),
+          .pstrb_i        (pstrb[s][k]),
+          .pprot_i        (3'b000),
+          .prdata_o       (prdata[s][k]),
+          .pready_o       (pready[s][k]),
+          .pslverr_o      (pslverr[s][k]),
+          .irq_o          (irq[s][k])
+      );
+    end
+
+    tb_mesh_fabric #(
+        .Socket   (s),
+        .LineCount(LineCount)
+    ) u_fabric (
+        .clk_i          (clk),
+        .rst_ni         (rst_n[s]),
+        .d2b_req_valid_o(d2b_req_valid[s]),
+        .d2b_req_o      (d2b_req[s]),
+        .d2b_req_crd_i  (d2b_req_crd[s]),
+        .d2b_snp_valid_o(d2b_snp_valid[s]),
+        .d2b_snp_o      (d2b_snp[s]),
+        .d2b_snp_crd_i  (d2b_snp_crd[s]),
+        .d2b_rsp_valid_o(d2b_rsp_valid[s]),
+        .d2b_rsp_o      (d2b_rsp[s]),
+        .d2b_rsp_crd_i  (d2b_rsp_crd[s]),
+        .d2b_dat_valid_o(d2b_dat_valid[s]),
+        .d2b_dat_o      (d2b_dat[s]),
+        .d2b_dat_crd_i  (d2b_dat_crd[s]),
+        .b2d_req_valid_i(b2d_req_valid[s]),
+        .b2d_req_i      (b2d_req[s]),
+        .b2d_req_crd_o  (b2d_req_crd[s]),
+        .b2d_snp_valid_i(b2d_snp_valid[s]),
+        .b2d_snp_i      (b2d_snp[s]),
+        .b2d_snp_crd_o  (b2d_snp_crd[s]),
+        .b2d_rsp_valid_i(b2d_rsp_valid[s]),
+        .b2d_rsp_i      (b2d_rsp[s]),
+        .b2d_rsp_crd_o  (b2d_rsp_crd[s]),
+        .b2d_dat_valid_i(b2d_dat_valid[s]),
+        .b2d_dat_i      (b2d_dat[s]),
+        .b2d_dat_crd_o  (b2d_dat_crd[s])
+    );
+  end
+
+  // ===========================================================================
+  // Backplane, one model per link (sending socket and slot) and plane
+  // ===========================================================================
+
+  // commands to one model, applied at the next edge
+  int unsigned bp_cmd      [NumSockets][NumPeers][NumPlanes];
+  int unsigned bp_serial   [NumSockets][NumPeers][NumPlanes];
+  int unsigned bp_arg_kind [NumSockets][NumPeers][NumPlanes];
+  int unsigned bp_arg_lane [NumSockets][NumPeers][NumPlanes];
+  int unsigned bp_arg_ppm  [NumSockets][NumPeers][NumPlanes];
+
+  // counts copied back from the models
+  longint unsigned bp_fault_flits [NumSockets][NumPeers][NumPlanes];
+  longint unsigned bp_kill_cycles [NumSockets][NumPeers][NumPlanes];
+
+  initial begin
+    foreach (bp_cmd[s, k, p]) begin
+      bp_cmd[s][k][p] = BpNone;
+      bp_serial[s][k][p] = 0;
+    end
+  end
+
+  for (genvar s = 0; s < NumSockets; s++) begin : g_link
+    for (genvar k = 0; k < NumPeers; k++) begin : g_slot
+      localparam int unsigned Peer     = (s + 1 + k) % NumSockets;
+      localparam int unsigned PeerSlot = (s + NumSockets - Peer - 1) % NumSockets;
+      for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
+        int unsigned seen = 0;
+
+        thc_backplane #(
+            .Delay(Delay),
+            .Salt (1 + (s * NumPeers + k) * NumPlanes + p)
+        ) u_bp (
+            .clk_i (clk),
+            .rst_ni(por_n),
+            .tx_i  (phy_tx[s][k][p]),
+            .rx_o  (phy_rx[Peer][PeerSlot][p])
+        );
+
+        always @(posedge clk) begin
+          if (seen != bp_serial[s][k][p]) begin
+            seen = bp_serial[s][k][p];
+            case (bp_cmd[s][k][p])
+              BpKill:   u_bp.kill(KillNoise);
+              BpRevive: u_bp.revive();
+              BpFault:  u_bp.set_fault(bp_arg_kind[s][k][p], bp_arg_lane[s][k][p],
+                                       bp_arg_ppm[s][k][p]);
+              default: ;
+            endcase
+          end
+          bp_fault_flits[s][k][p] = u_bp.cnt_fault_flits;
+          bp_kill_cycles[s][k][p] = u_bp.cnt_kill_cycles;
+        end
+      end
+    end
+  end
+
+  function automatic void backplane(int unsigned s, int unsigned k, int unsigned p,
+                                    int unsigned command, int unsigned kind = 0,
+                                    int unsigned lane = 0, int unsigned ppm = 0);
+    bp_cmd[s][k][p]      = command;
+    bp_arg_kind[s][k][p] = kind;
+    bp_arg_lane[s][k][p] = lane;
+    bp_arg_ppm[s][k][p]  = ppm;
+    bp_serial[s][k][p]++;
+  endfunction
+
+  // both directions of one plane between two sockets
+  task automatic link_command(input int unsigned a, input int unsigned b, input int unsigned p,
+                              input int unsigned command);
+    backplane(a, slot_of(a, b), p, command);
+    backplane(b, slot_of(b, a), p, command);
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Bench clock, watchdog and one-line results
+  // ===========================================================================
+
+  string  test_name;
+  bit     watch;
+  bit     finished;
+  string  failure_hint;
+  string  deferred_reason;
+
+  initial begin
+    watch = 1'b0;
+    finished = 1'b0;
+    failure_hint = "";
+    deferred_reason = "";
+  end
+
+  function automatic int unsigned open_total();
+    int unsigned total;
+    total = ref_model.in_flight;
+    for (int s = 0; s < NumSockets; s++) begin
+      total += caches[s].open_count + homes[s].open_count();
+      for (int k = 0; k < NumPeers; k++) total += ports[s][k].queued();
+    end
+    return total;
+  endfunction
+
+  // open transactions, for a hang or a drain that does not finish
+  function automatic void report_open(int unsigned limit);
+    int unsigned counts [NumSockets][NumSockets][NumStreams];
+    for (int s = 0; s < NumSockets; s++) begin
+      int unsigned shown = 0;
+      for (int k = 0; k < NumPeers; k++) ports[s][k].report();
+      $display("  socket %0d: cache requests open %0d, home transactions open %0d, snoops open %0d",
+               s, caches[s].open_count, homes[s].open_count(), homes[s].open_snoops);
+      for (int t = 0; t < CacheTags; t++) begin
+        int n;
+        n = caches[s].tag_line[t];
+        if (n < 0) continue;
+        if (shown < limit) begin
+          $display("    cache %0d tag %h: %s line %h homed on %0d stream %0d, open since %0d",
+                   s, t, caches[s].tag_op[t].name(), caches[s].lines[n],
+                   home_of(caches[s].lines[n]), stream_of(caches[s].lines[n]),
+                   caches[s].tag_time[t]);
+        end
+        shown++;
+      end
+      shown = 0;
+      foreach (homes[s].busy[n]) begin
+        if (homes[s].busy[n] == HOME_IDLE) continue;
+        if (shown < limit) begin
+          $display("    home %0d line %h stream %0d: %s with socket %0d, %0d snoop answers owed",
+                   s, homes[s].lines[n], stream_of(homes[s].lines[n]), homes[s].busy[n].name(),
+                   peer_of(s, homes[s].busy_slot[n]), homes[s].answers_owed[n]);
+        end
+        shown++;
+      end
+    end
+    ref_model.report_flight(limit);
+    ref_model.count_flight(counts);
+    for (int a = 0; a < NumSockets; a++) begin
+      for (int b = 0; b < NumSockets; b++) begin
+        if (a != b && (counts[a][b][0] != 0 || counts[a][b][1] != 0)) begin
+          $display("  owed from %0d to %0d: %0d on stream 0, %0d on stream 1", a, b,
+                   counts[a][b][0], counts[a][b][1]);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void finish_test(string reason);
+    if (finished) return;
+    finished = 1'b1;
+    if (reason == "" && ref_model.errors != 0) reason = ref_model.first_error;
+    if (reason != "" && failure_hint != "") reason = {reason, "; ", failure_hint};
+    if (reason == "") begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %s", test_name, reason);
+      $error("test %s failed", test_name);
+    end
+    $finish;
+  endfunction
+
+  // hook for a test to explain a failure from what is left open
+  function automatic void explain_failure();
+    if (test_name == "plane_kill") explain_kill();
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (ref_model != null) begin
+      ref_model.cycle = cycle;
+      if (!watch) ref_model.last_progress = cycle;
+      if (watch && cycle % 256 == 0 && cycle - ref_model.last_progress > stall_limit &&
+          open_total() != 0) begin
+        $display("watchdog: no message for %0d cycles at cycle %0d, %0d open", stall_limit,
+                 cycle, open_total());
+        report_open(20);
+        explain_failure();
+        finish_test($sformatf("hung at cycle %0d, nothing moved for %0d cycles", cycle,
+                              stall_limit));
+      end
+    end
+  end
+
+  // outputs while in reset and for two cycles after it ends
+  int unsigned since_rise [NumSockets] = '{0, 0, 0};
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NumSockets; s++) begin
+      if (!rst_n[s]) since_rise[s] = 0;
+      else if (since_rise[s] < 1000) since_rise[s]++;
+      for (int k = 0; k < NumPeers; k++) begin
+        if (ref_model != null && por_n && since_rise[s] <= 2) begin
+          if (phy_tx[s][k] != '0 || b2d_req_valid[s][k] != '0 || b2d_snp_valid[s][k] != '0 ||
+              b2d_rsp_valid[s][k] != '0 || b2d_dat_valid[s][k] != '0 ||
+              d2b_req_crd[s][k] != '0 || d2b_snp_crd[s][k] != '0 || d2b_rsp_crd[s][k] != '0 ||
+              d2b_dat_crd[s][k] != '0 || pready[s][k] !== 1'b0 || pslverr[s][k] !== 1'b0 ||
+              irq[s][k] !== 1'b0) begin
+            ref_model.error($sformatf("bridge %0d-%0d drives outputs %0d cycles after reset",
+                                      s, peer_of(s, k), since_rise[s]));
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // APB
+  // ===========================================================================
+
+  task automatic apb(input int unsigned s, input int unsigned k, input bit write,
+                     input int unsigned addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit slverr);
+    longint waited;
+    @(posedge clk);
+    psel[s][k]    <= 1'b1;
+    penable[s][k] <= 1'b0;
+    pwrite[s][k]  <= write;
+    paddr[s][k]   <= ApbAddrW'(addr);
+    pwdata[s][k]  <= wdata;
+    pstrb[s][k]   <= 4'hF;
+    @(posedge clk);
+    penable[s][k] <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (pready[s][k] !== 1'b1 && waited < 10_000);
+    rdata  = prdata[s][k];
+    slverr = pslverr[s][k];
+    if (pready[s][k] !== 1'b1) ref_model.error($sformatf("APB %0d-%0d: no pready at %h", s,
+                                                         peer_of(s, k), addr));
+    psel[s][k]    <= 1'b0;
+    penable[s][k] <= 1'b0;
+  endtask
+
+  task automatic reg_read(input int unsigned s, input int unsigned k, input int unsigned addr,
+                          output logic [31:0] data);
+    bit slverr;
+    apb(s, k, 1'b0, addr, '0, data, slverr);
+    if (slverr) ref_model.error($sformatf("APB %0d-%0d: read of %h answered an error", s,
+                                          peer_of(s, k), addr));
+  endtask
+
+  task automatic reg_write(input int unsigned s, input int unsigned k, input int unsigned addr,
+                           input logic [31:0] data);
+    logic [31:0] unused;
+    bit slverr;
+    apb(s, k, 1'b1, addr, data, unused, slverr);
+    if (slverr) ref_model.error($sformatf("APB %0d-%0d: write of %h answered an error", s,
+                                          peer_of(s, k), addr));
+  endtask
+
+  // ===========================================================================
+  // Common steps
+  // ===========================================================================
+
+  task automatic reset_all();
+    repeat (4) @(posedge clk);
+    por_n = 1'b1;
+    repeat (2) @(posedge clk);
+    for (int s = 0; s < NumSockets; s++) rst_n[s] = 1'b1;
+  endtask
+
+  // every bridge with the given planes up
+  task automatic wait_link(input logic [1:0] planes, input longint bound);
+    logic [31:0] status;
+    longint start;
+    bit all_up;
+    start = cycle;
+    forever begin
+      all_up = 1'b1;
+      for (int s = 0; s < NumSockets && all_up; s++) begin
+        for (int k = 0; k < NumPeers && all_up; k++) begin
+          reg_read(s, k, thc_top_off_status(), status);
+          if ((status & 32'(thc_top_status_plane_up_mask()) & planes) != planes) all_up = 1'b0;
+        end
+      end
+      if (all_up) break;
+      if (cycle - start > bound) begin
+        report_open(10);
+        finish_test($sformatf("planes %b not up on every bridge after %0d cycles", planes,
+                              bound));
+      end
+      repeat (200) @(posedge clk);
+    end
+    $display("planes %b up on every bridge at cycle %0d", planes, cycle);
+  endtask
+
+  task automatic traffic(input bit on);
+    for (int s = 0; s < NumSockets; s++) begin
+      caches[s].enabled = on;
+      homes[s].enabled = on;
+    end
+  endtask
+
+  // every line's value where it now lives: an owning cache, else memory
+  function automatic void check_lines();
+    int unsigned checked = 0;
+    for (int h = 0; h < NumSockets; h++) begin
+      foreach (homes[h].lines[n]) begin
+        line_addr_t addr;
+        line_data_t current;
+        string where;
+        addr = homes[h].lines[n];
+        current = homes[h].memory[n];
+        where = $sformatf("final value in home %0d memory", h);
+        for (int s = 0; s < NumSockets; s++) begin
+          if (s == h) continue;
+          if (caches[s].state[caches[s].index_of[addr]] inside {ST_E, ST_M, ST_O}) begin
+            current = caches[s].data[caches[s].index_of[addr]];
+            where = $sformatf("final value in cache %0d", s);
+          end
+          if (caches[s].state[caches[s].index_of[addr]] != ref_model.held[s][addr]) begin
+            ref_model.error($sformatf("cache %0d holds line %h in %s, reference shows %s", s,
+                                      addr, caches[s].state[caches[s].index_of[addr]].name(),
+                                      ref_model.held[s][addr].name()));
+          end
+        end
+        ref_model.check_holders(addr);
+        ref_model.check_value(where, addr, current);
+        checked++;
+      end
+    end
+    $display("final check of %0d lines", checked);
+  endfunction
+
+  task automatic drain(output string reason);
+    longint start;
+    traffic(1'b0);
+    start = cycle;
+    reason = "";
+    while (open_total() != 0 && cycle - start < drain_limit) @(posedge clk);
+    if (open_total() != 0) begin
+      report_open(20);
+      explain_failure();
+      reason = $sformatf("%0d transactions still open %0d cycles after traffic stopped",
+                         open_total(), drain_limit);
+    end
+  endtask
+
+  task automatic check_errors(input logic [31:0] allowed, inout string reason);
+    logic [31:0] value;
+    logic [31:0] log_value;
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int k = 0; k < NumPeers; k++) begin
+        reg_read(s, k, thc_top_off_int_status(), value);
+        value &= 32'(thc_top_int_err_mask());
+        if ((value & ~allowed) != 0 && reason == "") begin
+          reg_read(s, k, thc_top_off_err_log(), log_value);
+          reason = $sformatf("bridge %0d-%0d logged errors %h, first code %0d (ERR_LOG %h)", s,
+                             peer_of(s, k), value, (log_value & 32'(thc_top_err_log_code_mask()))
+                             >> thc_top_err_log_code_shift(), log_value);
+        end
+      end
+    end
+  endtask
+
+  task automatic print_counters();
+    logic [31:0] value [4];
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int k = 0; k < NumPeers; k++) begin
+        for (int p = 0; p < NumPlanes; p++) begin
+          reg_read(s, k, thc_top_off_counter(p, CntTxFlits), value[0]);
+          reg_read(s, k, thc_top_off_counter(p, CntReplays), value[1]);
+          reg_read(s, k, thc_top_off_counter(p, CntCorrected), value[2]);
+          reg_read(s, k, thc_top_off_counter(p, CntSnpRetries), value[3]);
+          $display("bridge %0d-%0d plane %0d: tx flits %0d replays %0d corrected %0d snoop retries %0d",
+                   s, peer_of(s, k), p, value[0], value[1], value[2], value[3]);
+        end
+      end
+    end
+  endtask
+
+  function automatic longint unsigned completed();
+    return ref_model.completions;
+  endfunction
+
+  function automatic void print_traffic();
+    longint unsigned fanouts = 0;
+    for (int s = 0; s < NumSockets; s++) begin
+      $display("socket %0d cache: reads %0d upgrades %0d wbs %0d errors %0d; home: requests %0d snoops %0d (%0d to both peers) stale wbs %0d snoop errors %0d",
+               s, caches[s].done[0] + caches[s].done[1], caches[s].done[2], caches[s].done[3],
+               caches[s].errs, homes[s].requests, homes[s].snoops_sent, homes[s].fanouts,
+               homes[s].stale_wbs, homes[s].snoop_errs);
+      fanouts += homes[s].fanouts;
+    end
+    $display("reference: %0d messages matched, %0d transactions completed, %0d value checks, %0d writes, %0d snoop retries seen, %0d cleanup answers, %0d cycles",
+             ref_model.matched_count, ref_model.completions, ref_model.value_checks,
+             ref_model.writes, ref_model.retries_seen, ref_model.cleanup_accepted, cycle);
+  endfunction
+
+  task automatic close_test(input logic [31:0] allowed_errors);
+    string reason;
+    drain(reason);
+    print_traffic();
+    print_counters();
+    if (reason == "") check_lines();
+    check_errors(allowed_errors, reason);
+    if (reason == "" && ref_model.completions == 0) reason = "no transaction completed";
+    if (reason == "") reason = deferred_reason;
+    for (int s = 0; s < NumSockets; s++) begin
+      if (reason == "" && homes[s].fanouts == 0)
+        reason = $sformatf("home %0d never snooped both peers at once", s);
+    end
+    finish_test(reason);
+  endtask
+
+  // ===========================================================================
+  // Traffic profiles
+  // ===========================================================================
+
+  // backpressure on the die channels: requests and snoops held at random,
+  // and few initial credits on them
+  function automatic void profile_random();
+    for (int s = 0; s < NumSockets; s++) begin
+      caches[s].issue_pct = 40;
+      homes[s].snoop_pct = 30;
+      homes[s].broadcast_pct = 50;
+      for (int k = 0; k < NumPeers; k++) begin
+        ports[s][k].hold_pct[ChReq] = 30;
+        ports[s][k].hold_pct[ChSnp] = 30;
+        ports[s][k].rx_initial[ChReq] = 8 + $urandom_range(56);
+        ports[s][k].rx_initial[ChSnp] = 1 + $urandom_range(31);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  longint traffic_cycles;
+
+  // a flipped data bit at one die port must be reported on its line
+  task automatic test_corrupt();
+    string expected;
+    corrupt_at = 200;
+    profile_random();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    while (ref_model.errors == 0 && cycle < traffic_cycles * 2) @(posedge clk);
+    expected = $sformatf("COMP_DATA line %h", corrupt_line);
+    $display("corrupted COMP_DATA %0d of line %h, model reported: %s", corrupt_seen,
+             corrupt_line, ref_model.first_error);
+    print_traffic();
+    if (ref_model.errors == 0) finish_test("the corrupted line was not reported");
+    for (int i = 0; i + expected.len() <= ref_model.first_error.len(); i++) begin
+      if (ref_model.first_error.substr(i, i + expected.len() - 1) == expected) begin
+        ref_model.errors = 0;
+        finish_test("");
+      end
+    end
+    finish_test($sformatf("the first error reported is not the corrupted line: %s",
+                          ref_model.first_error));
+  endtask
+
+  task automatic test_random();
+    profile_random();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (traffic_cycles) @(posedge clk);
+    close_test('0);
+  endtask
+
+  // completions per pair of sockets, either direction
+  function automatic longint unsigned pair_done(int unsigned a, int unsigned b);
+    return caches[a].done_slot[slot_of(a, b)] + caches[b].done_slot[slot_of(b, a)];
+  endfunction
+
+  // Plane 0 between sockets 0 and 1 is killed under traffic and restored.
+  // Messages lost with the plane show up as owed on that pair's stream 0.
+  localparam int unsigned KillA = 0;
+  localparam int unsigned KillB = 1;
+
+  string kill_reason = "";
+
+  function automatic void explain_kill();
+    int unsigned counts [NumSockets][NumSockets][NumStreams];
+    int unsigned killed_stream;
+    int unsigned elsewhere;
+    ref_model.count_flight(counts);
+    killed_stream = counts[KillA][KillB][0] + counts[KillB][KillA][0];
+    elsewhere = 0;
+    foreach (counts[a, b, st]) if (a != b) elsewhere += counts[a][b][st];
+    elsewhere -= killed_stream;
+    failure_hint = $sformatf("%s%s%0d messages owed on stream 0 between sockets %0d and %0d (the killed plane's stream), %0d elsewhere",
+                             kill_reason, (kill_reason == "") ? "" : "; ", killed_stream,
+                             KillA, KillB, elsewhere);
+  endfunction
+
+  int unsigned epoch_base [2];
+
+  // stream map and epoch of both bridges of the killed pair (sections 5.1
+  // and 5.6), and recovery complete once the map has moved
+  task automatic check_map(input logic [1:0] map, input int unsigned advance, input bit recovered,
+                           input string when);
+    int unsigned epoch;
+    for (int side = 0; side < 2; side++) begin
+      logic [31:0] status;
+      logic [31:0] events;
+      int unsigned s;
+      int unsigned k;
+      s = side ? KillB : KillA;
+      k = slot_of(s, side ? KillA : KillB);
+      reg_read(s, k, thc_top_off_status(), status);
+      reg_read(s, k, thc_top_off_int_status(), events);
+      epoch = (epoch_base[side] + advance) % 16;
+
+      // the next check sees only a recovery completed after this one
+      reg_write(s, k, thc_top_off_int_status(), 32'(thc_mesh_int_recovery_done_mask()));
+      if (when == "before the kill") epoch_base[side] = (status & 32'(thc_mesh_status_epoch_mask()))
+                                                        >> thc_mesh_status_epoch_shift();
+      $display("bridge %0d-%0d %s: STATUS %h INT_STATUS %h", s, peer_of(s, k), when, status,
+               events);
+      if (kill_reason != "" || when == "before the kill") continue;
+      if (((status & 32'(thc_mesh_status_stream_plane_mask())) >>
+           thc_mesh_status_stream_plane_shift()) != map)
+        kill_reason = $sformatf("bridge %0d-%0d %s: STATUS.STREAM_PLANE %b, expected %b", s,
+                                peer_of(s, k), when, (status & 32'(thc_mesh_status_stream_plane_mask()))
+                                >> thc_mesh_status_stream_plane_shift(), map);
+      else if (((status & 32'(thc_mesh_status_epoch_mask())) >> thc_mesh_status_epoch_shift()) !=
+               epoch)
+        kill_reason = $sformatf("bridge %0d-%0d %s: STATUS.EPOCH %0d, expected %0d", s,
+                                peer_of(s, k), when, (status & 32'(thc_mesh_status_epoch_mask()))
+                                >> thc_mesh_status_epoch_shift(), epoch);
+      else if (recovered && (events & 32'(thc_mesh_int_recovery_done_mask())) == 0)
+        kill_reason = $sformatf("bridge %0d-%0d %s: INT_STATUS.RECOVERY_DONE not set", s,
+                                peer_of(s, k), when);
+    end
+  endtask
+
+  task automatic test_plane_kill();
+    longint kill_window;
+    int unsigned stuck;
+    longint down_seen;
+    longint resumed;
+    longint unsigned others_before [3];
+    longint unsigned others_after [3];
+    longint killed;
+    profile_random();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (traffic_cycles / 4) @(posedge clk);
+
+    kill_window = (traffic_cycles / 4 > 4_000) ? traffic_cycles / 4 : 4_000;
+    others_before[0] = pair_done(0, 2);
+    others_before[1] = pair_done(1, 2);
+    others_before[2] = pair_done(KillA, KillB);
+    check_map(2'b10, 0, 1'b0, "before the kill");
+    killed = cycle;
+    $display("plane 0 between sockets %0d and %0d killed at cycle %0d", KillA, KillB, cycle);
+    link_command(KillA, KillB, 0, BpKill);
+    $display("%0d messages owed between sockets %0d and %0d at the kill",
+             ref_model.owed_between(KillA, KillB, killed), KillA, KillB);
+
+    // down when either side trains on plane 0, resumed when a stream-0
+    // message of the pair crosses plane 1
+    down_seen = -1;
+    resumed = -1;
+    while (cycle - killed < kill_window) begin
+      @(posedge clk);
+      for (int side = 0; side < 2; side++) begin
+        int unsigned s;
+        int unsigned k;
+        s = side ? KillB : KillA;
+        k = slot_of(s, side ? KillA : KillB);
+        if (down_seen < 0 && is_training(phy_tx[s][k][0])) down_seen = cycle;
+        if (down_seen >= 0 && resumed < 0 && is_sequenced(phy_tx[s][k][1]) &&
+            !is_training(phy_tx[s][k][1])) begin
+          for (int slot = 0; slot < NumHdrSlots; slot++) begin
+            hdr_t header;
+            header = header_at(phy_tx[s][k][1], slot);
+            if (header.mtype >= MSG_RD_SHARED && header.stream == 1'b0) resumed = cycle;
+          end
+        end
+      end
+    end
+    $display("plane 0 down at %0d, stream 0 of the pair on plane 1 at %0d", down_seen, resumed);
+
+    // With plane 1 up, what was sent before the kill must all arrive
+    // before plane 0 is restored. The handoff carries what plane 0 lost.
+    stuck = ref_model.owed_between(KillA, KillB, killed);
+    $display("%0d messages sent before the kill still owed %0d cycles after it", stuck,
+             cycle - killed);
+    if (stuck != 0 && kill_reason == "")
+      kill_reason = $sformatf("%0d messages sent between sockets %0d and %0d before the kill not delivered %0d cycles after it, with plane 1 up (failover handoff)",
+                              stuck, KillA, KillB, cycle - killed);
+    if (down_seen < 0) kill_reason = "plane 0 never went down after the kill";
+    else if (kill_reason == "" && (resumed < 0 || resumed - down_seen > ResumeBound))
+      kill_reason = $sformatf("stream 0 of sockets %0d and %0d did not resume on plane 1 within %0d cycles of link-down (target 2)",
+                              KillA, KillB, ResumeBound);
+    others_after[0] = pair_done(0, 2);
+    others_after[1] = pair_done(1, 2);
+    others_after[2] = pair_done(KillA, KillB);
+    $display("while killed: %0d transactions between 0 and 2, %0d between 1 and 2, %0d between 0 and 1",
+             others_after[0] - others_before[0], others_after[1] - others_before[1],
+             others_after[2] - others_before[2]);
+    if (others_after[0] == others_before[0] || others_after[1] == others_before[1])
+      finish_test("the other pairs carried no traffic while the plane was down");
+    check_map(2'b11, 1, 1'b1, "after the kill");
+
+    link_command(KillA, KillB, 0, BpRevive);
+    $display("plane 0 revived at cycle %0d", cycle);
+    wait_link(2'b11, LinkBound);
+    repeat (traffic_cycles / 4) @(posedge clk);
+    check_map(2'b10, 2, 1'b1, "after the restore");
+    deferred_reason = kill_reason;
+    close_test(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
+               32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH);
+  endtask
+
+  // Faults of both kinds on three links at once, each on its own plane and
+  // lane: the receiver must move the lane to the spare.
+  task automatic test_lane_faults();
+    int unsigned src  [3] = '{0, 1, 2};
+    int unsigned dst  [3] = '{1, 2, 0};
+    int unsigned pl   [3] = '{0, 1, 0};
+    int unsigned lane [3] = '{5, 9, 12};
+    int unsigned kind [3] = '{FaultOnes, FaultTransition, FaultOnes};
+    bit spared [3] = '{0, 0, 0};
+    int unsigned links;
+    int unsigned ppm;
+    longint start;
+    profile_random();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (2_000) @(posedge clk);
+
+    // 1% of flits unless a run asks for more
+    if (!$value$plusargs("fault_ppm=%d", ppm)) ppm = 10_000;
+
+    // a shorter case may keep only the first faulty links
+    if (!$value$plusargs("fault_links=%d", links) || links == 0 || links > 3) links = 3;
+    for (int f = links; f < 3; f++) spared[f] = 1'b1;
+    for (int f = 0; f < links; f++) begin
+      backplane(src[f], slot_of(src[f], dst[f]), pl[f], BpFault, kind[f], lane[f], ppm);
+      $display("fault %s on lane %0d, plane %0d, from socket %0d to %0d",
+               kind[f] == FaultOnes ? "ones only" : "transitions only", lane[f], pl[f], src[f],
+               dst[f]);
+    end
+    $display("faults on %0d of every million flits", ppm);
+    start = cycle;
+    while (!(spared[0] && spared[1] && spared[2])) begin
+      repeat (1_000) @(posedge clk);
+      for (int f = 0; f < 3; f++) begin
+        logic [31:0] map;
+        lane_map_t rx_map;
+        if (spared[f]) continue;
+        reg_read(dst[f], slot_of(dst[f], src[f]), thc_top_off_lane_map(pl[f]), map);
+        rx_map = lane_map_t'(map & 32'(thc_top_lane_map_rx_mask()));
+        if (rx_map.spare_used && rx_map.spare_col == lane[f]) begin
+          spared[f] = 1'b1;
+          $display("lane %0d from socket %0d to %0d spared after %0d cycles (%0d faulty flits)",
+                   lane[f], src[f], dst[f], cycle - start,
+                   bp_fault_flits[src[f]][slot_of(src[f], dst[f])][pl[f]]);
+        end
+      end
+      if (cycle - start > SpareBound) begin
+        for (int f = 0; f < 3; f++) begin
+          logic [31:0] map;
+          logic [31:0] log_value;
+          if (spared[f]) continue;
+          reg_read(dst[f], slot_of(dst[f], src[f]), thc_top_off_lane_map(pl[f]), map);
+          reg_read(dst[f], slot_of(dst[f], src[f]), thc_top_off_err_log(), log_value);
+          $display("lane %0d from socket %0d to %0d not spared: %0d faulty flits, lane map %h, ERR_LOG %h",
+                   lane[f], src[f], dst[f], bp_fault_flits[src[f]][slot_of(src[f], dst[f])][pl[f]],
+                   map, log_value);
+        end
+        print_counters();
+        finish_test($sformatf("lanes spared %b of 3 after %0d flits", {spared[2], spared[1],
+                                                                       spared[0]}, SpareBound));
+      end
+    end
+    for (int f = 0; f < links; f++) backplane(src[f], slot_of(src[f], dst[f]), pl[f], BpFault);
+    repeat (traffic_cycles / 2) @(posedge clk);
+    close_test(32'h1 << ERR_LANE_FAULT);
+  endtask
+
+  // Socket ResetSocket is reset under traffic. The bridges of its peers run
+  // peer-lost cleanup, then link again when it comes back.
+  localparam int unsigned ResetSocket = 2;
+
+  bit     relink_armed;
+  int     relink_state [NumSockets][NumPeers];
+  longint relink_seen  [NumSockets][NumPeers];
+
+  // A peer's bridge toward the reset socket has linked again when it sends
+  // flits after training. Cleanup is over by then, so what it still sent to
+  // the reset socket before then belongs to transactions the reset lost.
+  always @(posedge clk) begin
+    if (relink_armed) begin
+      for (int s = 0; s < NumSockets; s++) begin
+        int unsigned k;
+        if (s == ResetSocket) continue;
+        k = slot_of(s, ResetSocket);
+        if (relink_state[s][k] == 0 && is_training(phy_tx[s][k][0])) relink_state[s][k] = 1;
+        if (relink_state[s][k] == 1 && !is_training(phy_tx[s][k][0]) && phy_tx[s][k][0] != '0 &&
+            !is_training(phy_tx[s][k][1]) && phy_tx[s][k][1] != '0) begin
+          relink_state[s][k] = 2;
+          relink_seen[s][k] = cycle;
+          peer_back(s, k);
+        end
+      end
+    end
+  end
+
+  function automatic void peer_back(int unsigned s, int unsigned k);
+    $display("bridge %0d-%0d linked again at cycle %0d", s, ResetSocket, cycle);
+    homes[s].forget_peer(k);
+    homes[s].peer_down[k] = 1'b0;
+    caches[s].drop_peer_lines(k);
+    caches[s].peer_down[k] = 1'b0;
+    ref_model.drop_sent(s, ResetSocket, cycle);
+    ref_model.cleanup_allowed[s][ResetSocket] = 1'b0;
+  endfunction
+
+  task automatic test_reset_socket();
+    string reason;
+    longint rise;
+    longint apb_done [NumPeers];
+    longint first_credit [NumPeers];
+    longint first_send [NumPeers];
+    int unsigned first_line [NumPeers];
+    int unsigned open_lines [NumSockets];
+
+    profile_random();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (traffic_cycles / 3) @(posedge clk);
+
+    for (int s = 0; s < NumSockets; s++) begin
+      open_lines[s] = 0;
+      foreach (homes[s].busy[n]) if (homes[s].busy[n] != HOME_IDLE) open_lines[s]++;
+    end
+    $display("reset of socket %0d at cycle %0d: open home lines %0d %0d %0d, open requests %0d %0d %0d",
+             ResetSocket, cycle, open_lines[0], open_lines[1], open_lines[2],
+             caches[0].open_count, caches[1].open_count, caches[2].open_count);
+
+    // The socket and its die endpoints go down together, between clock edges,
+    // so that the output check at the next edge sees the reset values.
+    @(negedge clk);
+    rst_n[ResetSocket] = 1'b0;
+    caches[ResetSocket].enabled = 1'b0;
+    homes[ResetSocket].enabled = 1'b0;
+    ref_model.drop_socket(ResetSocket);
+    for (int s = 0; s < NumSockets; s++) begin
+      int unsigned k;
+      if (s == ResetSocket) continue;
+      k = slot_of(s, ResetSocket);
+      ref_model.cleanup_allowed[s][ResetSocket] = 1'b1;
+      homes[s].peer_down[k] = 1'b1;
+      homes[s].forget_peer(k);
+      caches[s].peer_down[k] = 1'b1;
+      relink_state[s][k] = 0;
+      relink_seen[s][k] = -1;
+    end
+    relink_armed = 1'b1;
+    repeat (20) @(posedge clk);
+
+    // An APB access and a request on each bridge already wait when the
+    // reset ends. Each request goes out as soon as its first credit is seen.
+    rise = -1;
+    fork
+      begin
+        logic [31:0] id_value;
+        reg_read(ResetSocket, 0, thc_top_off_id(), id_value);
+        apb_done[0] = cycle;
+        if (id_value != 32'(thc_top_id_reset()))
+          ref_model.error($sformatf("ID reads %h after reset", id_value));
+      end
+      begin
+        logic [31:0] id_value;
+        reg_read(ResetSocket, 1, thc_top_off_id(), id_value);
+        apb_done[1] = cycle;
+        if (id_value != 32'(thc_top_id_reset()))
+          ref_model.error($sformatf("ID reads %h after reset", id_value));
+      end
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        rst_n[ResetSocket] = 1'b1;
+        rise = cycle;
+        for (int k = 0; k < NumPeers; k++) begin
+          first_line[k] = k * LineCount + 3;
+          first_credit[k] = -1;
+          first_send[k] = -1;
+          caches[ResetSocket].issue(first_line[k], FOP_RD_SHARED);
+        end
+        while ((first_send[0] < 0 || first_send[1] < 0) && cycle - rise < 1_000) begin
+          @(posedge clk);
+          for (int k = 0; k < NumPeers; k++) begin
+            if (first_credit[k] < 0 && d2b_req_crd[ResetSocket][k] != 0) first_credit[k] = cycle;
+            if (first_send[k] < 0 && d2b_req_valid[ResetSocket][k] != 0) first_send[k] = cycle;
+          end
+        end
+      end
+    join
+    reason = "";
+    for (int k = 0; k < NumPeers; k++) begin
+      $display("bridge %0d-%0d: reset rose at %0d, APB access done at %0d, first request credit at %0d, first request sent at %0d",
+               ResetSocket, peer_of(ResetSocket, k), rise, apb_done[k], first_credit[k],
+               first_send[k]);
+      if (reason == "" && apb_done[k] - rise > 4)
+        reason = $sformatf("APB access on bridge %0d-%0d waited %0d cycles after reset",
+                           ResetSocket, peer_of(ResetSocket, k), apb_done[k] - rise);
+      if (reason == "" && first_send[k] < 0)
+        reason = $sformatf("no request credit on bridge %0d-%0d after the reset", ResetSocket,
+                           peer_of(ResetSocket, k));
+      else if (reason == "" && first_send[k] != first_credit[k] + 1)
+        reason = $sformatf("first request on bridge %0d-%0d not sent in the cycle after its credit",
+                           ResetSocket, peer_of(ResetSocket, k));
+    end
+
+    // both peers clean up and link again
+    wait_link(2'b11, LinkBound * 4);
+    while ((relink_state[peer_of(ResetSocket, 0)][slot_of(peer_of(ResetSocket, 0), ResetSocket)] != 2 ||
+            relink_state[peer_of(ResetSocket, 1)][slot_of(peer_of(ResetSocket, 1), ResetSocket)] != 2) &&
+           cycle - rise < LinkBound * 4)
+      @(posedge clk);
+    relink_armed = 1'b0;
+    for (int s = 0; s < NumSockets; s++) begin
+      logic [31:0] status;
+      int unsigned k;
+      if (s == ResetSocket) continue;
+      k = slot_of(s, ResetSocket);
+      if (reason == "" && relink_state[s][k] != 2)
+        reason = $sformatf("bridge %0d-%0d did not link again", s, ResetSocket);
+      reg_read(s, k, thc_top_off_status(), status);
+      if (reason == "" && (status & 32'(thc_top_status_cleanup_mask())) != 0)
+        reason = $sformatf("bridge %0d-%0d still in peer-lost cleanup after the link came back",
+                           s, ResetSocket);
+      reg_read(s, k, thc_top_off_int_status(), status);
+      if (reason == "" && status[ERR_PEER_LOST] != 1'b1)
+        reason = $sformatf("bridge %0d-%0d logged no ERR_PEER_LOST", s, ResetSocket);
+    end
+
+    // Memory of the reset socket is now the only copy of its lines, so a
+    // value lost with a peer's dirty copy is taken from the next reader.
+    foreach (homes[ResetSocket].lines[n]) begin
+      if (ref_model.value[homes[ResetSocket].lines[n]] != homes[ResetSocket].memory[n])
+        ref_model.forget(homes[ResetSocket].lines[n]);
+    end
+    if (reason != "") finish_test(reason);
+    traffic(1'b1);
+    repeat (traffic_cycles / 3) @(posedge clk);
+    close_test(32'h1 << ERR_PEER_LOST | 32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE |
+               32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_TRAIN);
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    longint limit;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("traffic=%d", traffic_cycles)) traffic_cycles = 20_000;
+    limit = 2_000_000;
+    void'($value$plusargs("cycles=%d", limit));
+    if (!$value$plusargs("stall=%d", stall_limit)) stall_limit = 20_000;
+    if (!$value$plusargs("drain=%d", drain_limit)) drain_limit = 40_000;
+    relink_armed = 1'b0;
+    wait (ref_model != null && caches[0] != null && caches[1] != null && caches[2] != null);
+    fork
+      begin
+        case (test_name)
+          "random":      test_random();
+          "plane_kill":  test_plane_kill();
+          "lane_faults": test_lane_faults();
+          "reset_socket": test_reset_socket();
+          "corrupt":      test_corrupt();
+          default:       finish_test($sformatf("no test named %s", test_name));
+        endcase
+      end
+      begin
+        wait (cycle >= limit);
+        report_open(20);
+        explain_failure();
+        finish_test($sformatf("cycle limit %0d reached", limit));
+      end
+    join_any
+  end
+
+endmodule
