@@ -34,9 +34,10 @@ The items below are built and covered by the tests named.
 | Inbound tracker with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with generation bits and retained responses | `make test-intrk` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
+| Three sockets in a full mesh (six bridges) with a fabric model per socket and one reference model of every line's value and holders: snoops to both peers, die backpressure, socket reset with peer-lost cleanup | `make test-mesh` |
 
-The failover and restore state machine with the cross-plane handoff, and
-the three-instance mesh bench, are not built yet.
+The failover and restore state machine with the cross-plane handoff is not
+built yet.
 
 ## Use
 
@@ -53,6 +54,8 @@ installs the packages it needs first). Other targets:
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
 | `make target3` | the 1,000 two-lane fault cases of target 3 (about two hours) |
+| `make test-mesh` | the three-socket mesh bench on short fixed seeds (part of `make test`) |
+| `make test-mesh-long` | the mesh bench on longer seeds, 1% lane faults |
 
 The full build has 512 out_trk entries, 256 in_trk entries, 64 snoop entries
 and 256 snoop IDs. `rtl/thc_reduced.f` selects the reduced build (64, 32, 8
@@ -79,17 +82,31 @@ named. The targets are those of the Thurso-CCB requirements.
 | Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -73.8 ps with an ideal clock, +5.8 ps by the layout estimate | `make synth` |
 | Link units alone, same corner and clock | no negative slack | thc_llr +247 ps, thc_train +206 ps, thc_lane +174 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
+| Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
+| Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
+| Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | failed: 217 messages sent before the kill still undelivered 5,000 cycles later, 2 lost at the restore, hang | `make test-mesh-long` (plane_kill:13) |
+| Mesh, faults of both kinds at 1% of flits on three links at once | each lane on the spare within 65,536 flits | passed, spared after 3,024, 11,072 and 11,075 flits, 48,321 transactions in 24,739 cycles | `make test-mesh-long` (lane_faults:14) |
+| Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
 
 ## Known issues
 
 Each line gives an open item and its reason. The listed bench runs still run
-and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`).
+and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
+`dv/mesh/known_failures`).
 
 - Failover: route keeps the stream map and epoch but has no failover and
   restore machine, no plane-down handoff and no tunneled replay, so a plane
   kill under traffic is not yet survived without loss (target 2 not met; the
   failover run of `make test-top-extra` measured 31.3% on the survivor). The
   rule for an outage of both planes (specification section 5.8) is not built.
+  The plane_kill runs of the mesh bench hang with messages of the killed
+  plane's stream lost between the two sockets of that plane.
+- Ones-only lane faults in the mesh bench: at 10% of flits on lanes 5 and 12
+  of plane 0 (sockets 0 to 1 and 2 to 0, run lane_faults:3 of
+  `make test-mesh`) neither lane is moved to the spare within 65,536 flits
+  and nothing is logged, while a transition-only lane on a third link is
+  spared after 3,024 flits (target 3 not met in that case). At 1% the same
+  links were spared within 11,075 flits in `make test-mesh-long`.
 - Target 1 on both planes is 45.6% to 45.8% and the even mix 42.0%: in_trk's
   64 write-data buffers are held from the writeback grant to the home's
   acceptance, about 330 cycles, which caps writebacks near 0.2 per cycle and
