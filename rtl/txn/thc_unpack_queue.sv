@@ -42,6 +42,8 @@ module thc_unpack_queue #(
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [CntW-1:0] free_q;
+  logic [TakeW-1:0] taken_q;
+  logic [CntW-1:0] free_now;
   logic [CntW-1:0] ram_cnt_q;
   logic [TakeW-1:0] inflight_q;
   logic [PtrW-1:0] inflight_ptr_q;
@@ -88,7 +90,10 @@ module thc_unpack_queue #(
     end
   end
 
-  assign accept    = free_q >= CntW'(in_count);
+  // Messages taken in the last cycle are added here instead of into free_q,
+  // because the take count arrives late through the consumers' ready.
+  assign free_now  = free_q + CntW'(taken_q);
+  assign accept    = free_now >= CntW'(in_count);
   assign in_drop_o = (in_count != '0) && !accept;
 
   // lane k goes to bank (wr_ptr + k) mod Banks
@@ -169,7 +174,7 @@ module thc_unpack_queue #(
   end
 
   assign taken_o = take;
-  assign count_o = CntW'(Depth) - free_q;
+  assign count_o = CntW'(Depth) - free_now;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < OutLanes; lane++) begin
@@ -183,10 +188,10 @@ module thc_unpack_queue #(
   // Pointers and counts
   // ===========================================================================
 
-  // Both sums are formed before the space check settles, which then only
+  // Both values are formed before the space check settles, which then only
   // selects one.
-  assign free_without_in = free_q + CntW'(take);
-  assign free_with_in    = free_without_in - CntW'(in_count);
+  assign free_without_in = free_now;
+  assign free_with_in    = free_now - CntW'(in_count);
   assign ram_without_in  = ram_cnt_q - CntW'(fetch);
   assign ram_with_in     = ram_without_in + CntW'(in_count);
 
@@ -195,6 +200,7 @@ module thc_unpack_queue #(
       wr_ptr_q       <= '0;
       rd_ptr_q       <= '0;
       free_q         <= CntW'(Depth);
+      taken_q        <= '0;
       ram_cnt_q      <= '0;
       inflight_q     <= '0;
       inflight_ptr_q <= '0;
@@ -205,6 +211,7 @@ module thc_unpack_queue #(
       wr_ptr_q       <= '0;
       rd_ptr_q       <= '0;
       free_q         <= CntW'(Depth);
+      taken_q        <= '0;
       ram_cnt_q      <= '0;
       inflight_q     <= '0;
       inflight_ptr_q <= '0;
@@ -217,6 +224,7 @@ module thc_unpack_queue #(
       end
       rd_ptr_q       <= rd_ptr_q + PtrW'(fetch);
       free_q         <= accept ? free_with_in : free_without_in;
+      taken_q        <= take;
       ram_cnt_q      <= accept ? ram_with_in : ram_without_in;
       inflight_q     <= fetch;
       inflight_ptr_q <= rd_ptr_q;
@@ -232,7 +240,7 @@ module thc_unpack_queue #(
 
   `THC_ASSERT_INIT(unpack_queue_banks, (Banks & (Banks - 1)) == 0 && OutLanes <= Banks)
   `THC_ASSERT_INIT(unpack_queue_depth, (Depth & (Depth - 1)) == 0 && Depth >= Banks)
-  `THC_ASSERT(unpack_queue_free_range, free_q <= CntW'(Depth), clk_i, rst_ni)
+  `THC_ASSERT(unpack_queue_free_range, free_now <= CntW'(Depth), clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_buf_range, buf_cnt_q <= BufCntW'(BufDepth), clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_drop_flagged, (in_count != '0) && !accept |-> in_drop_o, clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_in_contiguous, (in_valid_i & (in_valid_i + 1'b1)) == '0, clk_i, rst_ni)
