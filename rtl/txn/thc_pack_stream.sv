@@ -58,6 +58,8 @@ module thc_pack_stream
   logic     [ CrdAgeW-1:0]              age_q;
   logic     [ CrdAgeW-1:0]              age_d;
   logic     [   NumQc-1:0]              class_urgent;
+  logic     [   NumQc-1:0]              urgent_kept;
+  logic     [   NumQc-1:0]              urgent_rest;
   logic                                 urgent_q;
 
   // ===========================================================================
@@ -169,16 +171,23 @@ module thc_pack_stream
 
   // Pending returns start at the full queue size, so the first credit
   // messages after reset hand the peer its initial credits.
+  // Both outcomes of the take are compared before it settles, because the
+  // take comes late from the flit builder.
   always_comb begin
     for (int unsigned qc = 0; qc < NumQc; qc++) begin
       crd_cnt_t amount;
       crd_cnt_t kept;
+      crd_cnt_t rest;
       amount = LinkCrdW'(field_of(pending_q[qc]));
       kept = pending_q[qc] + LinkCrdW'(crd_free_i[qc]);
-      pending_d[qc] = crd_take_i ? kept - amount : kept;
-      class_urgent[qc] = pending_d[qc] >= CrdLevel[qc];
+      rest = kept - amount;
+      pending_d[qc] = crd_take_i ? rest : kept;
+      urgent_kept[qc] = kept >= CrdLevel[qc];
+      urgent_rest[qc] = rest >= CrdLevel[qc];
     end
   end
+
+  assign class_urgent = crd_take_i ? urgent_rest : urgent_kept;
 
   assign crd_body_o.rsvd = '0;
   assign crd_body_o.req = field_of(pending_q[QcReq]);
