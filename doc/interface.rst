@@ -200,8 +200,11 @@ Response and data messages must always be sunk. The receiver of the rsp and
 dat channels returns their credits without waiting for progress on any
 request or snoop, and sizes its buffers so that this holds. Requests and
 snoops may wait. The bridge meets this rule on the d2b channels, and the die
-must meet it on the b2d channels. A writeback is therefore a request first,
-and its data follows only after the receiver has granted a buffer for it.
+must meet it on the b2d channels. A writeback is therefore a request first
+on each die, and its data follows only after the receiver on that die has
+granted a buffer for it. On the link the line travels with the writeback
+itself, under a writeback-pool credit, and no grant crosses the link
+(section 3.5).
 
 3.3 Message set
 ---------------
@@ -222,7 +225,8 @@ SNP_SHARED    snp    Home snoops peer caches, keep shared        Caches are snoo
 SNP_INV       snp    Home snoops peer caches, invalidate         Caches are snooped by a peer home
 COMP          rsp    Home completes a peer UPGRADE or WB         Cache receives completion of UPGRADE or WB
 COMP_ACK      rsp    Cache acknowledges a peer completion        Home receives the peer acknowledgement
-WB_GRANT      rsp    Home grants a buffer for a peer WB          Cache may send its writeback data
+WB_GRANT      rsp    Home grants a buffer for a peer WB          Bridge grants room for a WB, cache may
+                                                                 send its writeback data
 SNP_RSP       rsp    Cache answers a peer snoop without data     Home receives a peer snoop answer
 ERR           rsp    Home refuses a peer request                 Cache request or home snoop failed
 COMP_DATA     dat    Home completes a peer read with data        Cache receives read data
@@ -312,25 +316,42 @@ their IDs. All messages of a flow travel in the stream of their line.
 7. C sends rsp COMP_ACK (tag k). Bridge A sends COMP_ACK with id_a = k.
 8. Bridge B sends rsp COMP_ACK (tag h) to H and frees k.
 
-**Writeback.** The data of a writeback moves only after a buffer grant, on
-the link and on each die.
+**Writeback.** On each die the data of a writeback moves only after a
+grant. On the link the line travels in the same message as the writeback
+(MSG_WB_DATA), under a writeback-pool credit of the line's stream, and the
+link carries no grant.
 
-1. C sends req WB (tag t, state M or O). Bridge A allocates i and sends
-   WB_REQ with id_a = i.
-2. Bridge B allocates request entry j and a write-data buffer and sends
-   WB_GRANT with id_a = i, id_b = j.
-3. Bridge A sends rsp WB_GRANT (tag t, ack_id i) to C.
-4. C sends dat WB_DATA (tag i). Bridge A sends WB_DATA with id_a = j.
-5. Bridge B copies the line into its buffer (the writeback credit returns)
-   and sends req WB (tag j) to H.
-6. H sends rsp WB_GRANT (tag j, ack_id h). Bridge B sends dat WB_DATA
-   (tag h) from the buffer.
-7. H sends rsp COMP (tag j). Bridge B frees j and sends COMP with id_a = i.
-8. Bridge A sends rsp COMP (tag t) to C and frees i.
+1. C sends req WB (tag t, state M or O) to bridge A. Bridge A allocates
+   out_trk entry i and sends rsp WB_GRANT (tag t, ack_id i) to C once it
+   holds room for the line (below).
+2. C sends dat WB_DATA (tag i). Bridge A sends WB_DATA with id_a = i, the
+   epoch of i, the state of the req WB, the address and the line.
+3. Bridge B takes the WB_DATA from its queue (the writeback credit
+   returns), allocates request entry j and a write-data buffer, copies the
+   line into the buffer and sends req WB (tag j, state as received) to H.
+4. H sends rsp WB_GRANT (tag j, ack_id h). Bridge B sends dat WB_DATA
+   (tag h) from the buffer and frees the buffer.
+5. H sends rsp COMP (tag j). Bridge B frees j and sends COMP with id_a = i.
+6. Bridge A sends rsp COMP (tag t) to C and frees i.
 
-H may answer the req WB of step 5 with COMP at once, without WB_GRANT, when
-it does not need the data (section 3.7). Bridge B then discards the
-buffered line and continues at step 7.
+Bridge A grants a WB only while the line's stream has a free place in its
+writeback line queue, which holds 16 lines per stream from the grant
+until the line is passed to the link. A place is counted as used from
+the WB_GRANT on, so the WB_DATA of step 2 is always sunk, whatever the
+state of the link credits. A WB that finds no free place waits at the head
+of the request channel, and the requests behind it wait too. This holds up
+the requests of both streams, also while the WB's stream is held for a
+failover (section 5.6).
+
+H may answer the req WB of step 3 with COMP at once, without WB_GRANT, when
+it does not need the data (section 3.7). Bridge B then frees the buffer
+without sending the line and continues at step 5.
+
+Bridge B treats the WB_DATA of step 2 as a request. It waits in the
+writeback queue of its stream (section 4.9) until a request entry and a
+write-data buffer are free, and its writeback credit returns only when it
+is taken. That queue is separate from the queue of response data, so a
+waiting writeback never holds up a COMP_DATA or SNP_DATA (section 3.7).
 
 **Snoop.** Here the home H is on socket A and the snooped caches are on
 socket B.
@@ -369,7 +390,8 @@ earlier send cannot be taken for the answer to the latest one. Only a new
 snoop takes the current epoch of the map (step 2).
 
 **Errors.** H may answer a request with rsp ERR (tag j). Bridge B frees j
-(and the write-data buffer of a writeback) and sends ERR_RSP with id_a = i.
+(and the write-data buffer of a writeback that still holds one) and sends
+ERR_RSP with id_a = i.
 Bridge A sends rsp ERR (tag t) to C and frees i. The bridge also completes
 requests and snoops with ERR when the peer is lost (section 5.9).
 
@@ -386,7 +408,7 @@ Request       Completion           Granted state
 RD_SHARED     COMP_DATA            S, or E when no other cache holds the line
 RD_UNIQUE     COMP_DATA            E, or M when dirty data is passed to the requester
 UPGRADE       COMP or COMP_DATA    E or M
-WB            COMP                 None. The cache holds I after COMP.
+WB            COMP or ERR          None. The cache holds I after COMP or ERR.
 ============  ===================  ===============================================
 
 A home answers an UPGRADE with COMP only when its directory shows that the
@@ -433,9 +455,27 @@ Writeback crossing a snoop       The cache answers with SNP_DATA and final state
                                  WB_DATA, and the home takes the dirty data from that answer. A
                                  home whose directory no longer shows the writer as owner (O or
                                  M) completes the writeback with COMP and without a write, at once
-                                 or after taking its WB_DATA.
-Read following a writeback from  The writeback's req WB reaches the home only after its data has
-the same socket                  crossed, so the read can reach the home first.
+                                 or after taking its WB_DATA. On the link the SNP_DATA and the
+                                 WB_DATA travel in different pools and either can arrive first.
+Request following a writeback    Not allowed. The die must send no request for a line while a
+from the same socket             writeback of that line from the same socket is open (from its
+                                 req WB until its COMP or ERR), whichever cache sends it. The
+                                 bridge does not check this. The req WB reaches the home only
+                                 after its line has crossed and bridge B has allocated it, so a
+                                 later read could reach the home first, and the home, which sees
+                                 one requester for the whole socket, would then write the stale
+                                 line over the newer value.
+Writeback waiting at bridge B    A WB_DATA from the link that finds no free request entry or
+                                 write-data buffer waits at the head of its stream's writeback
+                                 queue, and the writebacks behind it wait too. COMP_DATA and
+                                 SNP_DATA do not wait for it, because they arrive in the
+                                 response-data queue and go to out_trk and snp_retry. The
+                                 homes can therefore finish reads that wait for snoop data from
+                                 the writing side, and free the entries the writeback waits for.
+Writeback waiting for room at    The req WB waits at the head of the d2b request channel until its
+bridge A                         stream's writeback line queue has a free place. A WB_DATA from
+                                 the die is never refused or held for link credits, so SNP_DATA
+                                 behind it on the data channel never waits for it.
 Snoop crossing a completion      Free. A completion and a snoop for one line can pass each other.
                                  A home must not snoop a requester for a line before it has the
                                  requester's COMP_ACK for its read of that line.
@@ -465,9 +505,10 @@ line is held                     snoops behind it wait too, until a SNP_RSP from
                                  wait for a line.
 SNP_ACK for a (s, g) that is     Dropped and logged (ERR_UNKNOWN_ID). This includes a SNP_ACK of
 not retained                     the right generation for an ID that holds no retained line.
-Request with the requester ID    Dropped and logged (ERR_DUP_REQ). The bridge frees an entry
-of an active in_trk entry        before the completion that lets the requester reuse its ID, so
-                                 a conforming peer cannot cause this.
+Request or WB_DATA with the      Dropped and logged (ERR_DUP_REQ). The requester ID of a WB_DATA
+requester ID of an active        is its id_a. The bridge frees an entry before the completion
+in_trk entry                     that lets the requester reuse its ID, so a conforming peer
+                                 cannot cause this.
 Handle reuse                     A bridge handle (i, j, k, n) may be reused as soon as its
                                  transaction step is done. The die must answer each handle
                                  once.
@@ -490,7 +531,8 @@ seen at the die ports is listed below.
 Message pair (same stream)                   Order at the receiving die
 ===========================================  ==========================================
 Two requests other than WB                   Kept
-A WB and any other request                   Free (the WB waits for its data)
+A WB and any other request                   Free (the WB crosses the link in the
+                                             data class)
 Two snoops                                   Kept, except that a retried snoop whose
                                              first copy was lost arrives late
 Two responses, or two data messages          Free
@@ -664,26 +706,26 @@ MSG_PLANE_DOWN    2     LINK   pdown body    --      --          --       0
 MSG_RD_SHARED     4     REQ    i             --      epoch       --       0
 MSG_RD_UNIQUE     5     REQ    i             --      epoch       --       0
 MSG_UPGRADE       6     REQ    i             --      epoch       --       0
-MSG_WB_REQ        7     REQ    i             --      epoch       M, O     0
 MSG_SNP_SHARED    8     SNP    s             --      both        --       0
 MSG_SNP_INV       9     SNP    s             --      both        --       0
 MSG_COMP          12    RSP    i             k or 0  --          granted  0
 MSG_COMP_ACK      13    RSP    k             --      --          --       0
-MSG_WB_GRANT      14    RSP    i             j       --          --       0
 MSG_SNP_RSP       15    RSP    s             --      both        final    0
 MSG_SNP_ACK       16    RSP    s             --      gen         --       0
 MSG_ERR_RSP       17    RSP    i             --      --          --       0
 MSG_COMP_DATA     20    DAT    i             k       --          granted  1
 MSG_SNP_DATA      21    DAT    s             --      both        final    1
-MSG_WB_DATA       22    DAT    j             --      --          as WB    1
+MSG_WB_DATA       22    DAT    i             --      epoch       M, O     1
 ================  ====  =====  ============  ======  ==========  =======  ========
 
 COMP_DATA and SNP_DATA draw on the response-data pool and WB_DATA on the
-writeback pool (section 4.9). A flit holds at most one data message. The
-receiver takes the header slots of a flit in order 0 to 3, and a lower slot
-is older. A header with a type outside the table, a has_data bit that does
-not match its class, or a second data message in one flit is dropped as a
-bad opcode.
+writeback pool (section 4.9). WB_DATA is the whole writeback on the link.
+It carries the writer's out_trk entry i, the epoch of that entry, the state
+of the req WB, the line address and the line. A flit holds at most one data
+message. The receiver takes the header slots of a flit in order 0 to 3, and
+a lower slot is older. A header with a type outside the table (codes 7 and
+14 included), a has_data bit that does not match its class, or a second
+data message in one flit is dropped as a bad opcode.
 
 The credit return (``credit_body_t``) gives the credits freed for the
 header's stream, at most 255 per class in one message.
@@ -837,14 +879,23 @@ REQ                     256        in_trk takes the request from the queue
 SNP                     64 (8)     in_trk takes the snoop from the queue
 RSP                     256        the response leaves the queue
 DAT, response data      256 lines  the line leaves the data store
-DAT, writeback data     128 lines  in_trk copies the line into its write buffer
+DAT, writeback data     128 lines  in_trk takes the WB_DATA from the queue to
+                                   allocate it
 ======================  =========  ===============================================
 
-The figure in parentheses is the reduced build. A sender sets its counters
-to these values when a plane links with both sides empty (section 5.3), and
-keeps them across retraining, failover and restore. A link message that
-arrives when its class has no free space, and a credit return that would
-raise a counter above its initial value, are credit overflows.
+The figure in parentheses is the reduced build. The response-data and
+writeback pools of a stream are delivered through separate queues (writeback
+lines to in_trk, response data to out_trk and snp_retry), and a line at the
+head of one never holds up the other. The
+writeback pool is sized for the link round trip, because a WB_DATA holds its
+credit from its send until bridge B takes it for allocation. Bridge A never
+sends a WB_DATA without a writeback credit, and a line waiting for a credit
+waits in its writeback line queue (section 3.5), never on the die data
+channel. A sender sets its counters to these values when a plane links with
+both sides empty (section 5.3), and keeps them across retraining, failover
+and restore. A link message that arrives when its class has no free space,
+and a credit return that would raise a counter above its initial value, are
+credit overflows.
 
 5 Behaviour
 ===========
@@ -1123,15 +1174,20 @@ few cycles before the other side becomes kept. The side then runs the
 cleanup below, with STATUS.CLEANUP set and training held.
 
 * Each open out_trk entry completes to the die with rsp ERR (tag t). A
-  writeback entry that has sent WB_GRANT first waits for its WB_DATA from
-  the die and discards it.
+  writeback entry whose WB_DATA has not yet come from the die first waits
+  for it and discards it. Lines in the writeback line queues that have not
+  been sent are discarded, and their entries complete with ERR like the
+  others.
 * Each open snp_retry entry completes to its home with rsp ERR (tag hs,
   state I).
 * in_trk finishes its entries with the local homes. A read entry waits for
   its completion, drops it and sends COMP_ACK (tag h) to the home. A
-  writeback entry with its data buffered completes its writeback to the
-  home. A writeback entry without data is freed. A snoop entry waits for
-  the cache response and drops it.
+  writeback entry holds its line from allocation, so it completes its
+  writeback with the home (WB_DATA on the home's WB_GRANT, then COMP or
+  ERR) and sends nothing to the peer. A WB_DATA that is still in the
+  receive queues is discarded with them, and its line is lost like every
+  other dirty line the lost peer holds. A snoop entry waits for the cache
+  response and drops it.
 * Each entry of the acknowledgement table sends COMP_ACK (tag h) to its
   home.
 * Retained snoop lines are freed, link retry on both planes is cleared and
