@@ -18,8 +18,10 @@ channels under the die's credits.
 thc_out_trk holds the local caches' requests to homes on the peer. It
 allocates an entry for each request, sends the request to pack, matches the
 peer's answers to entries by id_a, completes the request to the cache
-through fab_port, and passes writeback data and COMP_ACK to the link. The
-flows are those of the Thurso-CCB interface specification, section 3.5.
+through fab_port, and passes COMP_ACK to the link. A writeback is granted
+on the die by out_trk itself, and its line goes to the link in one WB_DATA
+message that is the whole writeback. The flows are those of the Thurso-CCB
+interface specification, section 3.5.
 
 Both units run on ``clk_i`` and reset on ``rst_ni`` (asynchronous, active
 low). Every control register is reset. Payload registers and RAMs are not,
@@ -150,7 +152,8 @@ An entry index i is {bank, row, parity}. The bank is the stream of the
 line, so each stream owns half of the OutTrkEntries entries (512, or 64 in
 the reduced build). Within a bank, even and odd entries are kept apart, so
 two requests of one stream can be allocated in one cycle. The index is the
-id_a of the link request and the ack_id of the WB_GRANT sent to the die.
+id_a of the link request or WB_DATA and the ack_id of the WB_GRANT sent to
+the die.
 
 The state of every entry is in flops. The states are listed below.
 
@@ -160,9 +163,8 @@ State             Meaning
 ``ENT_FREE``      Not allocated
 ``ENT_READ``      RD_SHARED or RD_UNIQUE sent, waits for COMP_DATA or ERR_RSP
 ``ENT_UPGRADE``   UPGRADE sent, waits for COMP, COMP_DATA or ERR_RSP
-``ENT_WB_GRANT``  WB_REQ sent, waits for WB_GRANT or ERR_RSP
-``ENT_WB_DATA``   WB_GRANT passed to the die, waits for WB_DATA from the die
-``ENT_WB_COMP``   WB_DATA sent, waits for COMP or ERR_RSP
+``ENT_WB_DATA``   WB_GRANT sent to the die at allocation, waits for WB_DATA
+``ENT_WB_COMP``   WB_DATA passed to the link, waits for COMP or ERR_RSP
 ``ENT_WB_LOST``   Peer lost while in ENT_WB_DATA, waits for WB_DATA to discard
 ================  ==============================================================
 
@@ -171,8 +173,7 @@ tag, the opcode, the state of a writeback, the plane and the epoch. It is
 written once at allocation into thc_ram_1r1w RAMs. Each bank has one RAM
 per parity and each RAM has two copies, one read by the response lookup and
 one by the writeback stage, so every RAM sees one write and one read a
-cycle. The peer's in_trk entry of a granted writeback (id_b of WB_GRANT) is
-written into a further RAM per bank, indexed by the entry.
+cycle.
 
 Free entries of each bank and parity come from a counter of rows not used
 since reset, and then from a queue of freed rows. Nothing has to be filled
@@ -190,6 +191,17 @@ request queue to pack has room, and the second only when the first is
 taken. Two requests of one bank take the even and the odd half. A
 request whose bank is full waits, and holds up the request behind it, so a
 full tracker stops the die's request channel by keeping its credits.
+
+A writeback is granted in the cycle it is allocated. In place of room in
+the link request queue it needs a free place for its line and room in the
+die response queue, and rsp WB_GRANT (tag t, ack_id i) is pushed into the
+die response queue in that cycle. Each stream has 16 places, one per line
+of its link writeback queue. A place is held from the grant until the bank
+passes the line to that queue or discards it, and then for as long as the
+line waits there. The die's WB_DATA therefore always finds room and never
+waits for link credits, so the snoop data behind it on the die data
+channel does not wait either. A writeback without a free place waits at
+the head of the queue like a request whose bank is full.
 
 While ``reject_i``, ``peer_lost_i`` or the peer-lost walk is active, a
 request is not allocated. It is answered at once with ERR (tag t).
@@ -217,9 +229,7 @@ Message        Entry state                 To the die                       Next
 COMP_DATA      READ, UPGRADE               dat COMP_DATA (t, k, state)      FREE
 COMP           UPGRADE                     rsp COMP (t, k, state)           FREE
 COMP           WB_COMP                     rsp COMP (t)                     FREE
-WB_GRANT       WB_GRANT                    rsp WB_GRANT (t, ack_id i)       WB_DATA
-ERR_RSP        READ, UPGRADE, WB_GRANT,    rsp ERR (t)                      FREE
-               WB_COMP
+ERR_RSP        READ, UPGRADE, WB_COMP      rsp ERR (t)                      FREE
 =============  ==========================  ===============================  ==============
 
 3.4 Writeback data and COMP_ACK
@@ -228,8 +238,9 @@ ERR_RSP        READ, UPGRADE, WB_GRANT,    rsp ERR (t)                      FREE
 WB_DATA from the die names the entry in its tag. Up to two are taken a
 cycle, one per bank, and each waits in a register of its bank for the entry
 lookup. An entry in ENT_WB_DATA sends WB_DATA to pack's writeback class with
-id_a set to the peer's entry, and its state and address from the entry. The
-line waits in the writeback queue of its stream until pack takes it.
+id_a = i and the epoch, state and address from the entry, and moves to
+ENT_WB_COMP. The line waits in the writeback queue of its stream until pack
+takes it, in the place its grant reserved.
 
 COMP_ACK from the die passes through without an entry. Its tag is the
 peer's acknowledgement entry k, and it goes to pack's response class of the
@@ -256,8 +267,8 @@ Link requests          8      2 per        Allocation at 6 or fewer
                               stream
 Link COMP_ACK          8      2 per        Taken while free lanes remain
                               stream
-Link writeback data    4      1 per        Writeback stage at 2 or fewer
-                              stream
+Link writeback data    16     1 per        One place per granted writeback
+                              stream       (section 3.2)
 =====================  =====  ===========  ===================================
 
 3.6 Peer lost
@@ -298,7 +309,7 @@ Port                          Dir    Meaning
 ``pack_req_*``                out    Requests, per stream, two lanes
 ``pack_rsp_*``                out    COMP_ACK, per stream, two lanes
 ``pack_wdat_*``               out    WB_DATA, per stream, two lanes
-``unpack_rsp_*``              in     COMP, WB_GRANT and ERR_RSP per stream.
+``unpack_rsp_*``              in     COMP and ERR_RSP per stream.
                                      Only lane 0 is taken.
 ``unpack_rdat_*``             in     COMP_DATA per stream
 ``lookup_addr_o``             out    Addresses of the requests from fab_port
@@ -329,12 +340,14 @@ merge the pack inputs and sort the unpack outputs by message type.
 The unit testbench in dv/outtrk joins thc_fab_port, thc_out_trk and
 thc_route between a die model and a peer model, and runs under
 ``make test-outtrk`` at both tracker sizes. The die model issues random
-reads, upgrades and writebacks with unique addresses and tags, answers
-grants with WB_DATA after a random delay, returns COMP_ACK, gives the
-bridge 1 to 8 credits per channel and returns them at random. The peer
-model answers each request after a random delay, out of order, with
-COMP_DATA, COMP, WB_GRANT followed by COMP, or ERR_RSP, and checks
-WB_DATA and COMP_ACK against its own records. Stand-ins for in_trk and
+reads, upgrades and writebacks with unique addresses and tags, checks that
+each WB_GRANT names a free entry of the line's bank, answers it with
+WB_DATA after a random delay, returns COMP_ACK, gives the bridge 1 to 8
+credits per channel and returns them at random. The peer model answers
+each request after a random delay, out of order, with COMP_DATA, COMP or
+ERR_RSP, answers each WB_DATA with COMP or ERR_RSP, and checks WB_DATA
+(entry, epoch, state, address and line) and COMP_ACK against its own
+records. Stand-ins for in_trk and
 snp_retry send and take numbered messages on every channel, so order, loss
 and duplication on the shared channels are checked as well.
 
@@ -366,8 +379,8 @@ After each case          All credits are back and the tracker is empty.
 
 The limits of this version are listed below.
 
-* A request whose bank is full holds up the requests behind it, including
-  those of the other stream.
+* A request whose bank is full, or a writeback without a free line place,
+  holds up the requests behind it, including those of the other stream.
 * Each bank takes one answer a cycle, so lane 1 of the unpack response port
   is never taken.
 * The stored plane and opcode are not read yet, because re-issue on the

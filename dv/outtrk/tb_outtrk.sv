@@ -12,7 +12,6 @@ module tb_outtrk;
   localparam int unsigned DrainLimit = 20000;
   localparam int unsigned DieTags = 2048;
   localparam int unsigned PeerAcks = 512;
-  localparam int unsigned PeerWbIds = 256;
   localparam logic [7:0] ToDieMark = 8'hA5;  // addr[39:32] of tracker stand-in traffic
   localparam logic [7:0] FromDieMark = 8'h5A;
 
@@ -45,7 +44,6 @@ module tb_outtrk;
 
   typedef enum int unsigned {
     EV_FINAL,
-    EV_GRANT,
     EV_UNKNOWN,
     EV_BAD
   } event_e;
@@ -358,6 +356,7 @@ module tb_outtrk;
     moesi_e      wb_state;
     line_data_t  wb_data;
     int unsigned phase;       // 0 sent, 1 granted, 2 data sent
+    int unsigned i;           // entry named by the WB_GRANT
     epoch_t      epoch;
     bit          lost_ok;     // ERR is a valid answer after the peer loss
     bit          reject;      // ERR is the only valid answer
@@ -369,12 +368,10 @@ module tb_outtrk;
     msg_type_e   mtype;
     final_e      final_kind;
     bit          final_sent;
-    bit          grant_sent;
     bit          data_seen;
     line_data_t  data;
     moesi_e      state;
     int unsigned k;
-    int unsigned j;
   } peer_rec_t;
 
   typedef struct {
@@ -406,12 +403,11 @@ module tb_outtrk;
   bit peer_open[int unsigned];
   line_addr_t peer_ack[int unsigned];
   bit peer_stale[int unsigned];
-  line_addr_t peer_wb[int unsigned];
+  int unsigned granted_wb[int unsigned];  // entry i of a granted writeback, to its tag
   peer_event_t peer_event_q[$];
   peer_event_t peer_rsp_q[NumStreams][$];
   peer_event_t peer_rdat_q[NumStreams][$];
   int unsigned next_ack;
-  int unsigned next_wb;
 
   // stand-ins
   fab_dat_t stub_q[NumStubs][$];
@@ -593,13 +589,22 @@ module tb_outtrk;
     end
 
     unique case (msg.hdr.op)
+      // The bridge grants a writeback itself, naming an entry of the
+      // line's bank that no other open transaction holds.
       FOP_WB_GRANT: begin
-        if (req.op != FOP_WB || req.phase != 0 || !have_rec || !rec.grant_sent) begin
+        int unsigned i;
+        i = msg.hdr.ack_id;
+        if (req.op != FOP_WB || req.phase != 0 || have_rec || channel != ChRsp) begin
           fail($sformatf("tag %0d: unexpected WB_GRANT", tag));
-        end else if (msg.hdr.ack_id != FabTagW'(rec.i) || msg.hdr.state != ST_I) begin
-          fail($sformatf("tag %0d: WB_GRANT ack_id %0d, expected %0d", tag, msg.hdr.ack_id, rec.i));
+        end else if (i >= OutTrkEntries || i[OutIdW-1] != stream_of(addr)
+                     || msg.hdr.state != ST_I) begin
+          fail($sformatf("tag %0d: WB_GRANT ack_id %0d outside the bank of %h", tag, i, addr));
+        end else if (peer_open.exists(i) || granted_wb.exists(i)) begin
+          fail($sformatf("tag %0d: WB_GRANT names entry %0d, which is open", tag, i));
         end else begin
           die_req[tag].phase = 1;
+          die_req[tag].i     = i;
+          granted_wb[i]      = tag;
           out.due            = cycle + $urandom % wb_delay;
           out.msg            = '0;
           out.msg.hdr.op     = FOP_WB_DATA;
@@ -663,6 +668,11 @@ module tb_outtrk;
         end else if (req.op == FOP_WB && req.phase == 1) begin
           fail($sformatf("tag %0d: ERR before the granted WB_DATA was sent", tag));
         end else if (req.reject || req.lost_ok) begin
+          // a grant seen after the loss leaves its entry named here
+          if (req.op == FOP_WB && req.phase != 0 && granted_wb.exists(req.i)
+              && granted_wb[req.i] == tag) begin
+            granted_wb.delete(req.i);
+          end
           done_lost++;
           if (req.op == FOP_WB && req.phase == 2 && req.data_cycle > lost_cycle) begin
             done_discard++;
@@ -729,18 +739,6 @@ module tb_outtrk;
     return PeerAcks;
   endfunction
 
-  function automatic int unsigned alloc_wb();
-    for (int unsigned tries = 0; tries < PeerWbIds; tries++) begin
-      int unsigned j;
-      j       = next_wb;
-      next_wb = (next_wb + 1) % PeerWbIds;
-      if (!peer_wb.exists(j)) begin
-        return j;
-      end
-    end
-    return PeerWbIds;
-  endfunction
-
   function automatic void schedule(line_addr_t addr, event_e what, msg_type_e mtype,
                                    int unsigned id_a, int unsigned id_b, moesi_e state,
                                    line_data_t data);
@@ -783,7 +781,7 @@ module tb_outtrk;
     if (id >= OutTrkEntries || id[OutIdW-1] != stream[0]) begin
       fail($sformatf("request id_a %0d outside the bank of stream %0d", id, stream));
     end
-    if (peer_open.exists(id)) begin
+    if (peer_open.exists(id) || granted_wb.exists(id)) begin
       fail($sformatf("entry %0d allocated twice", id));
     end
     if (peer_rec.exists(addr)) begin
@@ -798,9 +796,8 @@ module tb_outtrk;
       FOP_RD_UNIQUE: if (msg.mtype != MSG_RD_UNIQUE) fail("RD_UNIQUE type changed");
       FOP_UPGRADE:   if (msg.mtype != MSG_UPGRADE) fail("UPGRADE type changed");
       default: begin
-        if (msg.mtype != MSG_WB_REQ || msg.body.state != die_req[tag].wb_state) begin
-          fail($sformatf("WB_REQ for %h: %p", addr, msg));
-        end
+        fail($sformatf("writeback for %h on the request class: %p", addr, msg));
+        return;
       end
     endcase
     peer_open[id] = 1'b1;
@@ -810,27 +807,16 @@ module tb_outtrk;
         mtype: MSG_NONE,
         final_kind: FIN_NONE,
         final_sent: 1'b0,
-        grant_sent: 1'b0,
         data_seen: 1'b0,
         data: '0,
         state: ST_I,
-        k: 0,
-        j: 0
+        k: 0
     };
     rec.i = id;
     rec.mtype = msg.mtype;
     rec.final_kind = FIN_NONE;
     rec.data = random_line();
-    if (msg.mtype == MSG_WB_REQ) begin
-      if (chance(5)) begin
-        rec.final_kind = FIN_ERR;
-        schedule(addr, EV_FINAL, MSG_ERR_RSP, id, 0, ST_I, '0);
-      end else begin
-        rec.j = alloc_wb();
-        peer_wb[rec.j] = addr;
-        schedule(addr, EV_GRANT, MSG_WB_GRANT, id, rec.j, ST_I, '0);
-      end
-    end else begin
+    begin
       rec.k = alloc_ack();
       if (chance(3) || rec.k == PeerAcks) begin
         rec.final_kind = FIN_ERR;
@@ -851,22 +837,28 @@ module tb_outtrk;
     peer_rec[addr] = rec;
   endfunction
 
+  // The whole writeback arrives in one data message naming the granted entry.
   function automatic void peer_wb_data(int unsigned stream, txn_dat_t dat);
-    int unsigned j;
+    int unsigned i;
     line_addr_t  addr;
     int unsigned tag;
-    j = dat.msg.body.id_a;
+    epoch_t      sent_epoch;
+    peer_rec_t   rec;
+    i = dat.msg.body.id_a;
     if (peer_gone) begin
       fail("WB_DATA reached the link after the peer loss");
       return;
     end
-    if (dat.msg.mtype != MSG_WB_DATA || !peer_wb.exists(j)) begin
-      fail($sformatf("WB_DATA for unknown entry %0d: %p", j, dat.msg));
+    if (dat.msg.mtype != MSG_WB_DATA || !granted_wb.exists(i)) begin
+      fail($sformatf("WB_DATA for an entry %0d that was not granted: %p", i, dat.msg));
       return;
     end
-    addr = peer_wb[j];
-    peer_wb.delete(j);
-    tag = tag_of[addr];
+    tag = granted_wb[i];
+    granted_wb.delete(i);
+    addr = die_req[tag].addr;
+    if (die_req[tag].phase != 2) begin
+      fail($sformatf("WB_DATA for %h before the die sent it", addr));
+    end
     if (dat.msg.body.addr != addr || stream_of(addr) != 1'(stream)) begin
       fail($sformatf(
            "WB_DATA address %h, expected %h on stream %0d", dat.msg.body.addr, addr, stream));
@@ -874,15 +866,34 @@ module tb_outtrk;
     if (dat.data != die_req[tag].wb_data || dat.msg.body.state != die_req[tag].wb_state) begin
       fail($sformatf("WB_DATA for %h: line or state differ", addr));
     end
-    wb_lines++;
-    peer_rec[addr].data_seen = 1'b1;
-    if (chance(5)) begin
-      peer_rec[addr].final_kind = FIN_ERR;
-      schedule(addr, EV_FINAL, MSG_ERR_RSP, peer_rec[addr].i, 0, ST_I, '0);
-    end else begin
-      peer_rec[addr].final_kind = FIN_COMP;
-      schedule(addr, EV_FINAL, MSG_COMP, peer_rec[addr].i, 0, ST_I, '0);
+    sent_epoch = die_req[tag].epoch;
+    if (epoch_t'(dat.msg.body.epoch - sent_epoch) > epoch_t'(epoch - sent_epoch)) begin
+      fail($sformatf("WB_DATA epoch %0d, sent in %0d, now %0d", dat.msg.body.epoch, sent_epoch,
+                     epoch));
     end
+    if (peer_rec.exists(addr)) begin
+      fail($sformatf("second transaction for %h on the link", addr));
+    end
+    wb_lines++;
+    peer_open[i] = 1'b1;
+    rec = '{
+        i: i,
+        mtype: MSG_WB_DATA,
+        final_kind: FIN_NONE,
+        final_sent: 1'b0,
+        data_seen: 1'b1,
+        data: '0,
+        state: ST_I,
+        k: 0
+    };
+    if (chance(5)) begin
+      rec.final_kind = FIN_ERR;
+      schedule(addr, EV_FINAL, MSG_ERR_RSP, i, 0, ST_I, '0);
+    end else begin
+      rec.final_kind = FIN_COMP;
+      schedule(addr, EV_FINAL, MSG_COMP, i, 0, ST_I, '0);
+    end
+    peer_rec[addr] = rec;
   endfunction
 
   function automatic void peer_comp_ack(int unsigned stream, txn_msg_t msg);
@@ -912,11 +923,6 @@ module tb_outtrk;
           peer_open.delete(peer_rec[answer.addr].i);
         end
       end
-      EV_GRANT: begin
-        if (peer_rec.exists(answer.addr)) begin
-          peer_rec[answer.addr].grant_sent = 1'b1;
-        end
-      end
       EV_UNKNOWN: begin
         unknown_expect++;
         unknown_ids.push_back(answer.msg.msg.body.id_a);
@@ -933,7 +939,7 @@ module tb_outtrk;
     answer.rdat = chance(30);
     answer.addr = '0;
     answer.msg = '0;
-    answer.msg.msg.mtype = answer.rdat ? MSG_COMP_DATA : (chance(50) ? MSG_COMP : MSG_WB_GRANT);
+    answer.msg.msg.mtype = answer.rdat ? MSG_COMP_DATA : (chance(50) ? MSG_COMP : MSG_ERR_RSP);
     answer.msg.msg.body.id_a = chance(50) ? msg_id_t'(OutTrkEntries + $urandom % 64) :
         msg_id_t'((BankEntries + $urandom % BankEntries) % OutTrkEntries);
     if (answer.msg.msg.body.id_a < OutTrkEntries && answer.msg.msg.body.id_a[OutIdW-1] == 1'b0) begin
@@ -963,7 +969,7 @@ module tb_outtrk;
     peer_open.delete();
     peer_ack.delete();
     peer_stale.delete();
-    peer_wb.delete();
+    granted_wb.delete();
     peer_event_q.delete();
     for (int unsigned channel = 0; channel < 4; channel++) begin
       die_out_q[channel].delete();
@@ -1012,7 +1018,7 @@ module tb_outtrk;
       peer_stale[k] = 1'b1;
     end
     peer_ack.delete();
-    peer_wb.delete();
+    granted_wb.delete();
     peer_open.delete();
     peer_event_q.delete();
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -1622,7 +1628,6 @@ module tb_outtrk;
     lose_settle = 0;
     next_tag = 0;
     next_ack = 0;
-    next_wb = 0;
     first_armed = 1'b0;
     ready_q = 1'b0;
     {issued, completed, done_read, done_upgrade, done_wb, done_err, done_lost, done_discard} = '0;

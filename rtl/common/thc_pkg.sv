@@ -141,12 +141,12 @@ package thc_pkg;
     MSG_RD_SHARED  = 5'd4,
     MSG_RD_UNIQUE  = 5'd5,
     MSG_UPGRADE    = 5'd6,
-    MSG_WB_REQ     = 5'd7,
+    MSG_WB_REQ     = 5'd7,   // not sent, refused as a bad type
     MSG_SNP_SHARED = 5'd8,
     MSG_SNP_INV    = 5'd9,
     MSG_COMP       = 5'd12,
     MSG_COMP_ACK   = 5'd13,
-    MSG_WB_GRANT   = 5'd14,
+    MSG_WB_GRANT   = 5'd14,  // not sent, refused as a bad type
     MSG_SNP_RSP    = 5'd15,
     MSG_SNP_ACK    = 5'd16,
     MSG_ERR_RSP    = 5'd17,
@@ -355,12 +355,12 @@ package thc_pkg;
 
   function automatic msg_class_e msg_class(msg_type_e mtype);
     unique case (mtype)
-      MSG_CREDIT, MSG_PLANE_DOWN:                                                  return CLS_LINK;
-      MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE, MSG_WB_REQ:                       return CLS_REQ;
-      MSG_SNP_SHARED, MSG_SNP_INV:                                                 return CLS_SNP;
-      MSG_COMP, MSG_COMP_ACK, MSG_WB_GRANT, MSG_SNP_RSP, MSG_SNP_ACK, MSG_ERR_RSP: return CLS_RSP;
-      MSG_COMP_DATA, MSG_SNP_DATA, MSG_WB_DATA:                                    return CLS_DAT;
-      default:                                                                     return CLS_NONE;
+      MSG_CREDIT, MSG_PLANE_DOWN:                                    return CLS_LINK;
+      MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE:                     return CLS_REQ;
+      MSG_SNP_SHARED, MSG_SNP_INV:                                   return CLS_SNP;
+      MSG_COMP, MSG_COMP_ACK, MSG_SNP_RSP, MSG_SNP_ACK, MSG_ERR_RSP: return CLS_RSP;
+      MSG_COMP_DATA, MSG_SNP_DATA, MSG_WB_DATA:                      return CLS_DAT;
+      default:                                                       return CLS_NONE;
     endcase
   endfunction
 

@@ -71,6 +71,7 @@ module thc_out_trk
   localparam int unsigned LinkReqCntW = $clog2(LinkReqDepth + 1);
   localparam int unsigned LinkAckCntW = $clog2(LinkAckDepth + 1);
   localparam int unsigned LinkWbCntW = $clog2(LinkWbDepth + 1);
+  localparam int unsigned GrantW = 2;
   localparam int unsigned DieRspCntW = $clog2(DieRspDepth + 1);
   localparam int unsigned DieDatCntW = $clog2(DieDatDepth + 1);
 
@@ -101,6 +102,11 @@ module thc_out_trk
   logic         [  ReqLanes-1:0]                            take;
   logic         [  ReqLanes-1:0]                            lane_parity;
   logic         [  ReqLanes-1:0]                            lane_reject;
+  logic         [  ReqLanes-1:0]                            lane_grant;
+  logic         [  ReqLanes-1:0]                            lane_stream;
+  logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_places;
+  logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_pending_q;
+  logic         [NumStreams-1:0][     GrantW-1:0]           wb_granted;
   logic         [           1:0]                            alloc_count;
   logic                                                     blocked;
 
@@ -234,29 +240,47 @@ module thc_out_trk
   assign blocked = reject_q || lost_q || walk_q;
 
   always_comb begin
-    logic [NumStreams-1:0][1:0] left;
-    logic                       older;
+    logic [NumStreams-1:0][           1:0] left;
+    logic                                  older;
+    logic [NumStreams-1:0][LinkWbCntW-1:0] places;
     left        = avail;
+    places      = wb_places;
     older       = 1'b1;
     take        = '0;
     lane_parity = '0;
     lane_reject = '0;
+    lane_grant  = '0;
+    lane_stream = '0;
     alloc       = '0;
     alloc_count = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       logic stream;
+      logic is_wb;
+      logic room;
       stream            = req_slot[lane].stream;
+      is_wb             = req_head[lane].op == FOP_WB;
+      lane_stream[lane] = stream;
       lane_parity[lane] = !left[stream][0];
+      // A writeback is granted at once, so it needs a place for its line
+      // and room for the grant instead of room in the link request queue.
+      if (is_wb) begin
+        room = places[stream] != '0 && die_rsp_count <= DieRspCntW'(DieRspIssueMax);
+      end else begin
+        room = link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax);
+      end
       if (req_head_valid[lane] && older) begin
         if (blocked) begin
           take[lane]        = die_rsp_count <= DieRspCntW'(DieRspIssueMax);
           lane_reject[lane] = take[lane];
-        end else if (left[stream] != '0
-                     && link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax)) begin
+        end else if (left[stream] != '0 && room) begin
           take[lane]                       = 1'b1;
+          lane_grant[lane]                 = is_wb;
           alloc[stream][lane_parity[lane]] = 1'b1;
           left[stream][lane_parity[lane]]  = 1'b0;
           alloc_count                      = alloc_count + 1'b1;
+          if (is_wb) begin
+            places[stream] = places[stream] - 1'b1;
+          end
         end
       end
       older = take[lane];
@@ -305,15 +329,15 @@ module thc_out_trk
           mtype = MSG_UPGRADE;
         end
         default: begin
-          state = ENT_WB_GRANT;
-          mtype = MSG_WB_REQ;
+          state = ENT_WB_DATA;
+          mtype = MSG_NONE;
         end
       endcase
 
       if (take[lane] && !lane_reject[lane]) begin
         alloc_state[stream][parity] = state;
         alloc_entry[stream][parity] = entry;
-        link_req_push[stream][lane] = 1'b1;
+        link_req_push[stream][lane] = !lane_grant[lane];
       end
       link_req_msg[lane].mtype      = mtype;
       link_req_msg[lane].body.addr  = entry.addr;
@@ -323,8 +347,9 @@ module thc_out_trk
     end
   end
 
-  // Requests refused after a peer loss complete at once with ERR. They share
-  // the die response queue with the two result ports of each bank.
+  // Requests refused after a peer loss complete at once with ERR, and
+  // writebacks are granted as they are allocated. Both share the die response
+  // queue with the two result ports of each bank.
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned port = 0; port < 2; port++) begin
@@ -333,14 +358,52 @@ module thc_out_trk
       end
     end
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      die_rsp_push[2*NumStreams+lane] = lane_reject[lane];
+      die_rsp_push[2*NumStreams+lane] = lane_reject[lane] || lane_grant[lane];
       die_rsp_msg[2*NumStreams+lane] = '{
-          op: FOP_ERR,
+          op: lane_grant[lane] ? FOP_WB_GRANT : FOP_ERR,
           addr: req_head[lane].addr,
           tag: req_head[lane].tag,
-          ack_id: '0,
+          ack_id:
+          lane_grant[lane]
+          ?
+          FabTagW
+          '(
+          {lane_stream[lane], free_row[lane_stream[lane]][lane_parity[lane]], lane_parity[lane]}
+          )
+          : '0,
           state: ST_I
       };
+    end
+  end
+
+  // ===========================================================================
+  // Places for granted writeback lines
+  // ===========================================================================
+
+  // A line holds its place from the grant until the bank passes it to the
+  // link queue or discards it, and then while it sits in the link queue. The
+  // die's WB_DATA therefore never waits for link credits, which would hold up
+  // snoop data behind it on the die data channel.
+  always_comb begin
+    wb_granted = '0;
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      if (lane_grant[lane]) begin
+        wb_granted[lane_stream[lane]] = wb_granted[lane_stream[lane]] + 1'b1;
+      end
+    end
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      wb_places[stream] = LinkWbCntW'(LinkWbDepth) - link_wb_count[stream] - wb_pending_q[stream];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_pending_q <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        wb_pending_q[stream] <= wb_pending_q[stream] + LinkWbCntW'(wb_granted[stream])
+            - LinkWbCntW'(bank_link_wb_valid[stream] || bank_rsp_valid[stream][1]);
+      end
     end
   end
 
@@ -680,6 +743,14 @@ module thc_out_trk
       (b2d_rsp_ready_i & (b2d_rsp_ready_i + 1'b1)) == '0 && (b2d_dat_ready_i & (b2d_dat_ready_i + 1'b1)) == '0,
       clk_i, rst_ni)
   `THC_ASSERT(out_trk_peer_lost_once, lost_q |-> !walk_q, clk_i, rst_ni)
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_check
+    `THC_ASSERT(out_trk_wb_places,
+                (LinkWbCntW + 1)'(link_wb_count[stream]) + (LinkWbCntW + 1)'(wb_pending_q[stream])
+                <= (LinkWbCntW + 1)'(LinkWbDepth),
+                clk_i, rst_ni)
+    `THC_ASSERT(out_trk_wb_line_placed, bank_link_wb_valid[stream] |-> wb_pending_q[stream] != '0,
+                clk_i, rst_ni)
+  end
   `THC_ASSERT_KNOWN(out_trk_outputs_known, {b2d_rsp_valid_o, b2d_dat_valid_o, pack_req_valid_o,
                                             pack_rsp_valid_o, pack_wdat_valid_o, cleanup_o}, clk_i,
                     rst_ni)

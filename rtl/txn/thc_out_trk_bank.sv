@@ -98,18 +98,17 @@ module thc_out_trk_bank
   logic                        look_valid_q;
   lookup_act_e                 look_act_q;
   logic                        look_free_q;
-  logic         [BankIdxW-1:0] look_index_q;
+  logic                        look_parity_q;
   msg_id_t                     look_id_b_q;
   moesi_e                      look_state_q;
   line_data_t                  look_data_q;
   logic                        wb_valid_q;
   logic                        wb_discard_q;
-  logic                        wb_parity_q;
+  logic         [BankIdxW-1:0] wb_index_q;
   line_data_t                  wb_data_q;
 
   entry_t       [         1:0] look_entry;
   entry_t       [         1:0] wb_entry;
-  msg_id_t                     peer_id;
   // Plane and opcode are kept for a re-issue and are not read here.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                      look_hit;
@@ -176,7 +175,7 @@ module thc_out_trk_bank
     bad         = 1'b0;
     if (walk_go) begin
       unique case (state)
-        ENT_READ, ENT_UPGRADE, ENT_WB_GRANT, ENT_WB_COMP: begin
+        ENT_READ, ENT_UPGRADE, ENT_WB_COMP: begin
           act  = ACT_ERR;
           free = 1'b1;
         end
@@ -203,16 +202,8 @@ module thc_out_trk_bank
             free = 1'b1;
           end
         end
-        MSG_WB_GRANT: begin
-          if (state == ENT_WB_GRANT) begin
-            act         = ACT_WB_GRANT;
-            state_next  = ENT_WB_DATA;
-            write_state = 1'b1;
-          end
-        end
         MSG_ERR_RSP: begin
-          if (state == ENT_READ || state == ENT_UPGRADE || state == ENT_WB_GRANT
-              || state == ENT_WB_COMP) begin
+          if (state == ENT_READ || state == ENT_UPGRADE || state == ENT_WB_COMP) begin
             act  = ACT_ERR;
             free = 1'b1;
           end
@@ -373,20 +364,6 @@ module thc_out_trk_bank
     );
   end
 
-  // the peer's in_trk entry of a granted writeback
-  thc_ram_1r1w #(
-      .Depth(BankEntries),
-      .Width(IdW)
-  ) u_ram_peer (
-      .clk_i  (clk_i),
-      .we_i   (act == ACT_WB_GRANT),
-      .waddr_i(index),
-      .wdata_i(link_msg_q.body.id_b),
-      .re_i   (wb_go),
-      .raddr_i(wb_index),
-      .rdata_o(peer_id)
-  );
-
   // ===========================================================================
   // Result stage
   // ===========================================================================
@@ -404,17 +381,17 @@ module thc_out_trk_bank
   always_ff @(posedge clk_i) begin
     look_act_q   <= act;
     look_free_q  <= free;
-    look_index_q <= index;
+    look_parity_q <= index[0];
     look_id_b_q  <= link_msg_q.body.id_b;
     look_state_q <= link_msg_q.body.state;
     look_data_q  <= link_data_q;
     wb_discard_q <= wb_discard;
-    wb_parity_q  <= wb_index[0];
+    wb_index_q   <= wb_index;
     wb_data_q    <= wb_in_q.data;
   end
 
-  assign look_hit = look_entry[look_index_q[0]];
-  assign wb_hit   = wb_entry[wb_parity_q];
+  assign look_hit = look_entry[look_parity_q];
+  assign wb_hit   = wb_entry[wb_index_q[0]];
 
   // completions and grants to the requester
   always_comb begin
@@ -443,11 +420,6 @@ module thc_out_trk_bank
         die_rsp_valid_o[0] = look_valid_q;
         die_rsp_o[0].op    = FOP_COMP;
       end
-      ACT_WB_GRANT: begin
-        die_rsp_valid_o[0]  = look_valid_q;
-        die_rsp_o[0].op     = FOP_WB_GRANT;
-        die_rsp_o[0].ack_id = FabTagW'({Bank, look_index_q});
-      end
       ACT_ERR: begin
         die_rsp_valid_o[0] = look_valid_q;
         die_rsp_o[0].op    = FOP_ERR;
@@ -456,7 +428,7 @@ module thc_out_trk_bank
     endcase
   end
 
-  // writeback data to the peer, or ERR after a peer loss
+  // the whole writeback to the peer, or ERR after a peer loss
   always_comb begin
     link_wb_valid_o          = wb_valid_q && !wb_discard_q;
     link_wb_o                = '0;
@@ -464,7 +436,8 @@ module thc_out_trk_bank
     link_wb_o.msg.mtype      = MSG_WB_DATA;
     link_wb_o.msg.body.addr  = wb_hit.addr;
     link_wb_o.msg.body.state = wb_hit.state;
-    link_wb_o.msg.body.id_a  = peer_id;
+    link_wb_o.msg.body.epoch = wb_hit.epoch;
+    link_wb_o.msg.body.id_a  = IdW'({Bank, wb_index_q});
 
     die_rsp_valid_o[1]       = wb_valid_q && wb_discard_q;
     die_rsp_o[1]             = '0;

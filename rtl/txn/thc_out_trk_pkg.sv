@@ -26,7 +26,7 @@ package thc_out_trk_pkg;
   localparam int unsigned InWbDepth = 4;
   localparam int unsigned LinkReqDepth = 8;
   localparam int unsigned LinkAckDepth = 8;
-  localparam int unsigned LinkWbDepth = 4;
+  localparam int unsigned LinkWbDepth = 16;  // writeback line queue, one place per grant
   localparam int unsigned DieRspDepth = 16;
   localparam int unsigned DieDatDepth = 8;
 
@@ -41,13 +41,12 @@ package thc_out_trk_pkg;
   // ===========================================================================
 
   typedef enum logic [2:0] {
-    ENT_FREE     = 3'd0,
-    ENT_READ     = 3'd1,  // RD_SHARED or RD_UNIQUE, waits for COMP_DATA
-    ENT_UPGRADE  = 3'd2,  // waits for COMP or COMP_DATA
-    ENT_WB_GRANT = 3'd3,  // WB_REQ sent, waits for WB_GRANT
-    ENT_WB_DATA  = 3'd4,  // WB_GRANT sent to the die, waits for WB_DATA
-    ENT_WB_COMP  = 3'd5,  // WB_DATA sent, waits for COMP
-    ENT_WB_LOST  = 3'd6   // peer lost, waits for WB_DATA to discard
+    ENT_FREE    = 3'd0,
+    ENT_READ    = 3'd1,  // RD_SHARED or RD_UNIQUE, waits for COMP_DATA
+    ENT_UPGRADE = 3'd2,  // waits for COMP or COMP_DATA
+    ENT_WB_DATA = 3'd4,  // WB_GRANT sent to the die, waits for WB_DATA
+    ENT_WB_COMP = 3'd5,  // WB_DATA sent, waits for COMP
+    ENT_WB_LOST = 3'd6   // peer lost, waits for WB_DATA to discard
   } entry_state_e;
 
   // ===========================================================================
@@ -88,7 +87,6 @@ package thc_out_trk_pkg;
     ACT_COMP_DATA = 3'd1,
     ACT_COMP      = 3'd2,  // completion of an upgrade, with k and state
     ACT_COMP_WB   = 3'd3,  // completion of a writeback
-    ACT_WB_GRANT  = 3'd4,
     ACT_ERR       = 3'd5
   } lookup_act_e;
 
