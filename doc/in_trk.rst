@@ -12,7 +12,8 @@ Inbound tracker and snoop retry
 thc_in_trk stands in for the peer on the local die. It takes the peer's
 requests and snoops from unpack, sends them to the local homes and caches
 through fab_port, and returns the answers to pack. It holds the write-data
-buffers of granted writebacks, the acknowledgement table of completions that
+buffers of writebacks taken from the link, the acknowledgement table of
+completions that
 wait for the peer's COMP_ACK, and the snoop table that suppresses repeated
 snoops.
 
@@ -86,9 +87,9 @@ in bank 0 when that bank has a free entry (and, for a read, a free
 acknowledgement entry in the same bank), and otherwise in bank 1. Lane 1
 takes the other bank. A read or upgrade reserves its acknowledgement entry
 k at allocation, in the bank of j, so a completion from the home never waits
-for a free k. A writeback takes a write-data buffer at allocation, and only
-one writeback is granted a cycle. A request that finds no room waits in the
-register and holds up the requests behind it. A request whose ID bit is
+for a free k. A request that finds no room waits in the register and holds
+up the requests behind it. A bank that a writeback takes in the same cycle
+(below) counts as full for the requests. A request whose ID bit is
 set, or whose ID equals that of lane 0, is taken, dropped and flagged
 (ERR_DUP_REQ with the requester ID and epoch).
 
@@ -100,27 +101,35 @@ State            Meaning
 ``REQ_FREE``     Not allocated
 ``REQ_READ``     RD_SHARED or RD_UNIQUE sent to the home
 ``REQ_UPGRADE``  UPGRADE sent to the home
-``REQ_WB_WAIT``  WB_GRANT sent to the peer, waits for WB_DATA
 ``REQ_WB_HOME``  Line buffered, WB sent to the home, waits for WB_GRANT, COMP
                  or ERR
-``REQ_WB_SENT``  WB_DATA sent to the home, waits for COMP or ERR
+``REQ_WB_SENT``  WB_DATA sent to the home and buffer freed, waits for COMP or
+                 ERR
 ===============  ==============================================================
 
-WB_DATA from the link is taken into a register one a cycle, the streams
-taking turns, and handled from there. An entry in ``REQ_WB_WAIT`` writes the
-line, its state and address into its buffer and sends req WB (tag j) to the
-home. The writeback data credit
-returns when the line is taken. Any other WB_DATA is dropped and flagged
-(ERR_UNKNOWN_ID).
+A writeback arrives from the link as one WB_DATA that carries its line. It
+is taken into a register of its own, one a cycle, the streams taking turns,
+with its requester ID bit read as it is loaded, like a request. From there
+it allocates an entry, in bank 1 when that bank has a free entry and else
+in bank 0, together with a write-data buffer, writes the line, its state
+and address into the buffer, and sends req WB (tag j) to the home one cycle
+later. It needs die request room as well. The writeback credit returns when
+the line is loaded into the register. A WB_DATA whose requester ID is
+active is dropped and flagged (ERR_DUP_REQ). The writeback register is
+apart from the request register and from the response-data port, so a
+writeback that waits for an entry or a buffer holds up only the writebacks
+behind it.
 
 2.2 Answers from the homes and caches
 -------------------------------------
 
 The die response and data channels are buffered in input queues of 8 and 4
-messages. Each cycle one of the two queues is read, in turn when both wait,
-and its two oldest messages become the die answer lanes. Lane 1 goes with
-lane 0 only when the two meet in no RAM: two request answers whose tags are
-in the same bank and two WB_GRANT (one buffer read port) wait. A cache
+messages. Lane 0 takes the head of one of the two queues, in turn when both
+wait. Lane 1 takes the head of the other queue, or the second message of the
+same queue when the other head cannot go with lane 0, since the two
+channels have no order between them. Lane 1 goes with lane 0 only when the
+two meet in no RAM: two request answers whose tags are in the same bank and
+two WB_GRANT (one buffer read port) wait. A cache
 answer is issued only while the cache answer queue of the snoop table has
 room. The lanes are registered and then looked up, so a request answer
 reaches its entry two cycles after it is read from its queue.
@@ -135,10 +144,13 @@ COMP_DATA   READ, UPGRADE             h stored in k, link COMP_DATA         FREE
                                       (i, k, state, line)
 COMP        UPGRADE                   h stored in k, link COMP (i, k,       FREE
                                       state)
-COMP        WB_HOME, WB_SENT          Buffer freed, link COMP (i)           FREE
-WB_GRANT    WB_HOME                   die WB_DATA (tag h) from the buffer   WB_SENT
+COMP        WB_HOME                   Buffer freed, link COMP (i)           FREE
+COMP        WB_SENT                   Link COMP (i)                         FREE
+WB_GRANT    WB_HOME                   die WB_DATA (tag h) from the buffer,  WB_SENT
+                                      buffer freed
 ERR         READ, UPGRADE             k released, link ERR_RSP (i)          FREE
-ERR         WB_HOME, WB_SENT          Buffer freed, link ERR_RSP (i)        FREE
+ERR         WB_HOME                   Buffer freed, link ERR_RSP (i)        FREE
+ERR         WB_SENT                   Link ERR_RSP (i)                      FREE
 ==========  ========================  ====================================  ==========
 
 2.3 Acknowledgement table
@@ -258,12 +270,12 @@ Cache answers at the   4      2         Die answer lanes
 snoop table
 SNP_ACK at the snoop   4      1         Link acknowledgement lanes
 table
-Die requests out       8      3         Request intake, WB_DATA from the link
+Die requests out       8      3         Request intake, writebacks from the link
 Die snoops out         8      1         Snoop table
 Die responses out      16     4         COMP_ACK lookups and walk, completions in
                                         cleanup
 Die data out           4      1         WB_GRANT
-Link responses out     16     4 per     WB_GRANT, COMP, ERR_RSP
+Link responses out     16     4 per     COMP, ERR_RSP
                               stream
 Link data out          8      2 per     COMP_DATA
                               stream
@@ -277,9 +289,9 @@ Snoop answers out      4      1 per     Snoop table, one queue for SNP_RSP and
 A pulse on ``peer_lost_i`` starts the cleanup one cycle later. In that
 cycle the link input and output queues are flushed, the requester ID vector
 and the snoop table are cleared, snoops and SNP_ACK in the table pipeline
-are dropped, active snoop entries become orphans, entries waiting for
-WB_DATA are freed with their buffers, and ``keep_flush_o`` frees every
-retained line. Link messages are not sent while ``cleanup_o`` is high.
+are dropped, active snoop entries become orphans, a WB_DATA held in the
+writeback register is dropped, and ``keep_flush_o`` frees every retained
+line. Link messages are not sent while ``cleanup_o`` is high.
 Then:
 
 * A read completion from a home is answered with rsp COMP_ACK (tag h) and
@@ -417,11 +429,11 @@ Port                                  Dir  Meaning
 ``peer_lost_i``                       in   Pulse, start the cleanup
 ``cleanup_o``                         out  Cleanup in progress
 ``old_open_o``, ``old_count_o``       out  Entries open from an older epoch
-``unpack_req_*``                      in   RD_SHARED, RD_UNIQUE, UPGRADE, WB_REQ
+``unpack_req_*``                      in   RD_SHARED, RD_UNIQUE, UPGRADE
 ``unpack_snp_*``                      in   SNP_SHARED, SNP_INV
 ``unpack_rsp_*``                      in   COMP_ACK, SNP_ACK
-``unpack_wdat_*``                     in   WB_DATA
-``pack_rsp_*``                        out  WB_GRANT, COMP, ERR_RSP, SNP_RSP
+``unpack_wdat_*``                     in   WB_DATA, the whole writeback
+``pack_rsp_*``                        out  COMP, ERR_RSP, SNP_RSP
 ``pack_rdat_*``                       out  COMP_DATA, SNP_DATA
 ``rsp_*``, ``dat_*``                  in   fab_port ``in_trk_rsp_``, ``in_trk_dat_``
 ``b2d_req_*``, ``b2d_snp_*``          out  fab_port ``in_trk_b2d_req_``, ``in_trk_b2d_snp_``
@@ -485,7 +497,8 @@ their retained-line ports and runs under ``make test-intrk``, three seeds at
 full size and two at the reduced size. Its die model has homes that answer
 requests after random delays with COMP_DATA, COMP, WB_GRANT followed by
 COMP, a stale COMP or ERR, and caches that answer snoops with SNP_RSP or
-SNP_DATA. Its peer model plays the peer's out_trk and snp_retry toward
+SNP_DATA. Its peer model plays the peer's out_trk (sending each writeback
+as one WB_DATA with its line) and snp_retry toward
 in_trk, and the peer's in_trk toward snp_retry, answering snoops after random
 delays, ignoring some so that the timer retries them, and sending late
 answers with an old epoch. Ready is random on every output. The expected
@@ -561,12 +574,16 @@ Reset in traffic       No ready and no valid in reset. Traffic then runs again.
 The limits of this version are listed below.
 
 * Die answers are taken two a cycle at most, and lane 1 waits on the bank
-  pairing of section 2.2. One writeback is granted a cycle.
+  pairing of section 2.2. One writeback from the link is allocated a cycle.
 * The snoop table takes one operation a cycle, and each stream has one
   snoop in the pipeline at a time, so a stream takes at most one snoop every
   three cycles.
-* WB_DATA from the link waits for room in the die request queue, so its
-  writeback credit can wait for the home to take requests.
+* WB_DATA from the link waits for a request entry, a write-data buffer and
+  room in the die request queue, so its writeback credit can wait for the
+  home to take requests and to grant writebacks.
+* A request loaded into the request register before a WB_DATA with the same
+  requester ID is allocated is not checked against it, so that duplicate is
+  not flagged.
 * The stale count is charged to the plane that carries the stream when the
   answer is taken, because unpack does not give the plane of delivery.
 * A snoop whose ID is active under the other generation waits (section 2.4).

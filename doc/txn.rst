@@ -18,7 +18,9 @@ Every message belongs to one of two streams, chosen by ``stream_of`` of its
 line address. A stream has five queue classes: request, snoop, response,
 response data and writeback data. The two data classes are the two pools of
 the stream's data store and never share a queue or a credit, so response data
-never waits behind a writeback that waits for a buffer grant. Order is kept
+never waits behind a writeback that waits for an in_trk entry or a
+write-data buffer. A writeback crosses the link as one WB_DATA in the
+writeback pool, with no request or grant of its own. Order is kept
 inside one class of one stream. Order between classes, and between the two
 data pools, is free.
 
@@ -126,11 +128,10 @@ credits are listed below.
 =========  ==========================================  ======================
 Class      Message types                               Credits per stream
 =========  ==========================================  ======================
-req        RD_SHARED, RD_UNIQUE, UPGRADE, WB_REQ       256
+req        RD_SHARED, RD_UNIQUE, UPGRADE               256
 snp        SNP_SHARED, SNP_INV                         ``SnpEntries`` (64,
                                                        reduced build 8)
-rsp        COMP, COMP_ACK, WB_GRANT, SNP_RSP,          256
-           SNP_ACK, ERR_RSP
+rsp        COMP, COMP_ACK, SNP_RSP, SNP_ACK, ERR_RSP   256
 rdat       COMP_DATA, SNP_DATA                         256 lines
 wdat       WB_DATA                                     128 lines
 =========  ==========================================  ======================

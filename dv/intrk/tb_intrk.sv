@@ -305,7 +305,6 @@ module tb_intrk;
 
   typedef enum int {
     R_SENT,
-    R_GRANTED,
     R_DATA
   } req_phase_e;
 
@@ -504,7 +503,7 @@ module tb_intrk;
     if (choice < 35) entry.mtype = MSG_RD_SHARED;
     else if (choice < 55) entry.mtype = MSG_RD_UNIQUE;
     else if (choice < 70) entry.mtype = MSG_UPGRADE;
-    else entry.mtype = MSG_WB_REQ;
+    else entry.mtype = MSG_WB_DATA;
     entry.phase          = R_SENT;
     entry.wstate         = chance(50) ? ST_M : ST_O;
     entry.wdata          = random_line();
@@ -512,8 +511,17 @@ module tb_intrk;
     preq[id]             = entry;
     addr_req[entry.addr] = id;
     msg                  = link_msg(entry.mtype, id, 0, entry.addr);
-    if (entry.mtype == MSG_WB_REQ) msg.body.state = entry.wstate;
-    q_req[stream].push_back(msg);
+    // a writeback is one data message that carries its line
+    if (entry.mtype == MSG_WB_DATA) begin
+      txn_dat_t wb;
+      msg.body.state = entry.wstate;
+      wb.msg         = msg;
+      wb.data        = entry.wdata;
+      sched_wb.push_back(cycle + $urandom_range(0, 10));
+      sched_wb_msg.push_back(wb);
+    end else begin
+      q_req[stream].push_back(msg);
+    end
   endtask
 
   // The bridge may hand out j again once it has taken the final answer.
@@ -592,13 +600,13 @@ module tb_intrk;
       fail($sformatf("die tag %0d reused while open", msg.tag));
     end
     if (msg.op == FOP_WB) begin
-      if (entry.mtype != MSG_WB_REQ || entry.phase != R_DATA || msg.state != entry.wstate) begin
+      if (entry.mtype != MSG_WB_DATA || entry.phase != R_DATA || msg.state != entry.wstate) begin
         fail($sformatf("unexpected WB for requester %0d", id));
       end
     end else begin
       if (entry.phase != R_SENT || entry.j != -1 || fab_op_of(
               entry.mtype
-          ) != msg.op || entry.mtype == MSG_WB_REQ) begin
+          ) != msg.op || entry.mtype == MSG_WB_DATA) begin
         fail($sformatf("unexpected or repeated request for requester %0d", id));
       end
     end
@@ -625,21 +633,6 @@ module tb_intrk;
     end
     entry = preq[id];
     if (stream != (^entry.addr)) fail($sformatf("answer to %0d on the wrong stream", id));
-    if (msg.mtype == MSG_WB_GRANT) begin
-      txn_dat_t wb;
-      if (entry.mtype != MSG_WB_REQ || entry.phase != R_SENT) begin
-        fail($sformatf("unexpected WB_GRANT for %0d", id));
-        return;
-      end
-      entry.phase       = R_GRANTED;
-      wb.msg            = link_msg(MSG_WB_DATA, msg.body.id_b, 0, entry.addr);
-      wb.msg.body.state = entry.wstate;
-      wb.data           = entry.wdata;
-      sched_wb.push_back(cycle + $urandom_range(1, 40));
-      sched_wb_msg.push_back(wb);
-      preq[id] = entry;
-      return;
-    end
     if (!entry.answered || msg.mtype != entry.exp_type) begin
       fail($sformatf(
            "%s for %0d, expected %s (answered %0d)",

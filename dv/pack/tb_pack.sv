@@ -294,23 +294,16 @@ module tb_pack;
     pick = $urandom;
     unique case (qc)
       QcReq: begin
-        msg_type_e types[4] = '{MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE, MSG_WB_REQ};
-        return types[pick%4];
+        msg_type_e types[3] = '{MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE};
+        return types[pick%3];
       end
       QcSnp: begin
         msg_type_e types[2] = '{MSG_SNP_SHARED, MSG_SNP_INV};
         return types[pick%2];
       end
       QcRsp: begin
-        msg_type_e types[6] = '{
-            MSG_COMP,
-            MSG_COMP_ACK,
-            MSG_WB_GRANT,
-            MSG_SNP_RSP,
-            MSG_SNP_ACK,
-            MSG_ERR_RSP
-        };
-        return types[pick%6];
+        msg_type_e types[5] = '{MSG_COMP, MSG_COMP_ACK, MSG_SNP_RSP, MSG_SNP_ACK, MSG_ERR_RSP};
+        return types[pick%5];
       end
       QcRdat: begin
         msg_type_e types[2] = '{MSG_COMP_DATA, MSG_SNP_DATA};
@@ -486,7 +479,7 @@ module tb_pack;
 
   function automatic int unsigned class_index(msg_type_e mtype);
     unique case (mtype)
-      MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE, MSG_WB_REQ: return QcReq;
+      MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE:             return QcReq;
       MSG_SNP_SHARED, MSG_SNP_INV:                           return QcSnp;
       MSG_COMP_DATA, MSG_SNP_DATA:                           return QcRdat;
       MSG_WB_DATA:                                           return QcWdat;

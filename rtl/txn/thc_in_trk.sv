@@ -111,7 +111,9 @@ module thc_in_trk
   logic        [                        1:0] lane_issue;
   logic        [                        1:0] lane_snoop;
   logic        [                        1:0] die_room;
-  logic        [                        1:0] in_pop;
+  logic                                      lane1_other;
+  logic        [                        1:0] rsp_pop;
+  logic        [                        1:0] dat_pop;
   logic        [                        1:0] lane_valid_q;
   fab_dat_t    [                        1:0] lane_msg_q;
   logic        [                        1:0] lane_snoop_q;
@@ -294,7 +296,7 @@ module thc_in_trk
       .push_data_i (rsp_i),
       .head_valid_o(rsp_head_valid),
       .head_o      (rsp_head),
-      .pop_i       (take_dat ? 2'd0 : 2'(in_pop[0]) + 2'(in_pop[1])),
+      .pop_i       (rsp_pop),
       .count_o     (rsp_count)
   );
 
@@ -311,7 +313,7 @@ module thc_in_trk
       .push_data_i (dat_i),
       .head_valid_o(dat_head_valid),
       .head_o      (dat_head),
-      .pop_i       (take_dat ? 2'(in_pop[0]) + 2'(in_pop[1]) : 2'd0),
+      .pop_i       (dat_pop),
       .count_o     (dat_count)
   );
 
@@ -319,29 +321,59 @@ module thc_in_trk
   // Die answer lanes
   // ===========================================================================
 
-  // The response and data queues take turns. Lane 1 goes with lane 0 only if
-  // the two meet in no RAM: request tags in one bank or two writeback grants
-  // (one line buffer read port). Cache answers need room at the snoop table.
+  // The response and data queues take turns at lane 0. Lane 1 takes the head
+  // of the other queue when it can, and otherwise the second message of the
+  // same queue, because the two channels have no order between them. Lane 1
+  // goes with lane 0 only if the two meet in no RAM: request tags in one bank
+  // or two writeback grants (one line buffer read port). Cache answers need
+  // room at the snoop table.
   assign take_dat = dat_head_valid[0] && (take_dat_q || !rsp_head_valid[0]);
 
   always_comb begin
-    logic [1:0] is_req;
-    logic [1:0] is_grant;
-    logic       clash;
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      lane_valid[lane] = take_dat ? dat_head_valid[lane] : rsp_head_valid[lane];
-      lane_msg[lane]   = take_dat ? dat_head[lane] : fab_dat_t'{hdr: rsp_head[lane], data: '0};
-      lane_snoop[lane] = lane_msg[lane].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA};
-      is_req[lane]     = !lane_snoop[lane];
-      is_grant[lane]   = lane_msg[lane].hdr.op == FOP_WB_GRANT;
+    fab_dat_t [1:0] cand;
+    logic     [1:0] cand_valid;
+    logic     [1:0] cand_req;
+    logic     [1:0] cand_clash;
+    logic           lane0_req;
+    logic           lane0_grant;
+    lane_valid[0] = take_dat ? dat_head_valid[0] : rsp_head_valid[0];
+    lane_msg[0]   = take_dat ? dat_head[0] : fab_dat_t'{hdr: rsp_head[0], data: '0};
+    lane0_req     = !(lane_msg[0].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA});
+    lane0_grant   = lane_msg[0].hdr.op == FOP_WB_GRANT;
+
+    // candidate 0: head of the other queue, candidate 1: second of this one
+    cand[0]       = take_dat ? fab_dat_t'{hdr: rsp_head[0], data: '0} : dat_head[0];
+    cand_valid[0] = take_dat ? rsp_head_valid[0] : dat_head_valid[0];
+    cand[1]       = take_dat ? dat_head[1] : fab_dat_t'{hdr: rsp_head[1], data: '0};
+    cand_valid[1] = take_dat ? dat_head_valid[1] : rsp_head_valid[1];
+    for (int unsigned c = 0; c < 2; c++) begin
+      cand_req[c] = !(cand[c].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA});
+      cand_clash[c] = lane0_req && cand_req[c] &&
+          (lane_msg[0].hdr.tag[0] == cand[c].hdr.tag[0] ||
+           (lane0_grant && cand[c].hdr.op == FOP_WB_GRANT));
     end
-    clash = &is_req && (lane_msg[0].hdr.tag[0] == lane_msg[1].hdr.tag[0] || &is_grant);
+    lane1_other   = cand_valid[0] && !cand_clash[0];
+    lane_valid[1] = lane1_other || (cand_valid[1] && !cand_clash[1]);
+    lane_msg[1]   = lane1_other ? cand[0] : cand[1];
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      lane_snoop[lane] = lane_msg[lane].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA};
+    end
     die_room[0]   = !cleanup_start && link_rsp_room == '1 && link_rdat_room == '1 &&
                     die_rsp_room && die_dat_room && snp_resp_room;
-    die_room[1] = die_room[0] && !clash;
+    die_room[1] = die_room[0];
     lane_issue[0] = lane_valid[0] && die_room[0];
     lane_issue[1] = lane_valid[1] && die_room[1] && lane_issue[0];
-    in_pop = lane_issue;
+
+    // pops per queue
+    rsp_pop = '0;
+    dat_pop = '0;
+    if (take_dat) begin
+      dat_pop = 2'(lane_issue[0]) + 2'(lane_issue[1] && !lane1_other);
+      rsp_pop = 2'(lane_issue[1] && lane1_other);
+    end else begin
+      rsp_pop = 2'(lane_issue[0]) + 2'(lane_issue[1] && !lane1_other);
+      dat_pop = 2'(lane_issue[1] && lane1_other);
+    end
   end
 
   // The chosen lanes are registered before the lookups, which keeps the
@@ -538,7 +570,6 @@ module thc_in_trk
       .die_valid_i       (lane_valid_q & ~lane_snoop_q),
       .die_i             (lane_msg_q),
       .die_req_room_i    (die_req_room),
-      .link_rsp_room_i   (link_rsp_room),
       .ack_avail_i       (ack_avail),
       .ack_row_i         (ack_reserve_row),
       .ack_reserve_o     (ack_reserve),

@@ -67,9 +67,8 @@ package thc_in_trk_pkg;
     REQ_FREE    = 3'd0,
     REQ_READ    = 3'd1,  // RD_SHARED or RD_UNIQUE at the home
     REQ_UPGRADE = 3'd2,  // UPGRADE at the home
-    REQ_WB_WAIT = 3'd3,  // WB_GRANT sent to the peer, waits for WB_DATA
-    REQ_WB_HOME = 3'd4,  // WB sent to the home, waits for WB_GRANT or COMP
-    REQ_WB_SENT = 3'd5   // WB_DATA sent to the home, waits for COMP
+    REQ_WB_HOME = 3'd4,  // line buffered, WB at the home, waits for WB_GRANT or COMP
+    REQ_WB_SENT = 3'd5   // WB_DATA sent to the home and buffer freed, waits for COMP
   } req_state_e;
 
   // written at allocation, read by the die answer

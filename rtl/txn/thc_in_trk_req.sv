@@ -4,10 +4,12 @@
 
 `include "thc_assert.svh"
 
-// Request entry j is {row, bank}. Intake lane 0 allocates in bank 0 when it
-// can and lane 1 in the other bank, each read with its acknowledgement
-// reservation in the same bank of the acknowledgement table. The die answers reach this section on two lanes
-// whose tags never share a bank, so the info RAMs see one read per bank.
+// Request entry j is {row, bank}. A writeback from the link takes one bank
+// first, bank 1 when it can. Intake lane 0 allocates in bank 0 when it can
+// and lane 1 in the other bank, each read with its acknowledgement
+// reservation in the same bank of the acknowledgement table. The die answers
+// reach this section on two lanes whose tags never share a bank, so the info
+// RAMs see one read per bank.
 module thc_in_trk_req
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -18,7 +20,7 @@ module thc_in_trk_req
     input  epoch_t                                    epoch_i,
     input  logic                                      cleanup_start_i,
     input  logic                                      cleanup_i,
-    // link requests and writeback data
+    // link requests and writebacks
     input  logic      [  NumStreams-1:0][RxLanes-1:0] link_req_valid_i,
     input  txn_msg_t  [  NumStreams-1:0][RxLanes-1:0] link_req_i,
     output logic      [  NumStreams-1:0][RxLanes-1:0] link_req_ready_o,
@@ -30,7 +32,6 @@ module thc_in_trk_req
     input  fab_dat_t  [    NumBanks-1:0]              die_i,
     // room in the output queues for one more cycle of pushes
     input  logic                                      die_req_room_i,
-    input  logic      [  NumStreams-1:0]              link_rsp_room_i,
     // acknowledgement table
     input  logic      [    NumBanks-1:0]              ack_avail_i,
     input  logic      [    NumBanks-1:0][AckRowW-1:0] ack_row_i,
@@ -78,17 +79,6 @@ module thc_in_trk_req
     fab_dat_t msg;
   } answer_t;
 
-  // one-hot entry named by a request ID, zero when the ID is out of range
-  function automatic logic [NumBanks-1:0][ReqRows-1:0] entry_sel(msg_id_t id);
-    logic [NumBanks-1:0][ReqRows-1:0] sel;
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      for (int unsigned row = 0; row < ReqRows; row++) begin
-        sel[bank][row] = id == IdW'(row * NumBanks + bank);
-      end
-    end
-    return sel;
-  endfunction
-
   // entries that the die answer actions free
   function automatic logic [NumBanks-1:0][ReqRows-1:0] act_frees(
       act_e [NumBanks-1:0] lane_act, logic [NumBanks-1:0] bank,
@@ -118,6 +108,7 @@ module thc_in_trk_req
   logic       [     NumBanks-1:0][ReqRows-1:0]             entry_free;
   logic       [     NumBanks-1:0][ReqRows-1:0]             entry_done;
   logic       [     NumBanks-1:0][ReqRows-1:0]             entry_grant;
+  logic       [     NumBanks-1:0]                          req_avail;
   logic       [     NumBanks-1:0]                          entry_empty;
   logic                                                    buf_avail;
   logic       [       WrBufW-1:0]                          buf_index;
@@ -133,7 +124,6 @@ module thc_in_trk_req
   logic       [      RxLanes-1:0]                          in_take;
   logic       [      RxLanes-1:0]                          in_alloc;
   logic       [      RxLanes-1:0]                          in_dup;
-  logic       [      RxLanes-1:0]                          in_wb;
   logic       [      RxLanes-1:0][ OutIdW-1:0]             in_requester;
   logic       [      RxLanes-1:0]                          in_q;
   logic                                                    load;
@@ -144,27 +134,25 @@ module thc_in_trk_req
   logic                                                    cand_stream_q;
   logic       [      RxLanes-1:0]                          in_bank;
   logic       [     NumBanks-1:0]                          bank_alloc;
-  logic       [     NumBanks-1:0]                          bank_wb;
+  logic       [     NumBanks-1:0]                          bank_req;
   logic       [     NumBanks-1:0]                          bank_lane;
-  logic       [      RxLanes-1:0]                          in_wb_q;
-  logic                                                    in_stream_q;
   txn_msg_t   [      RxLanes-1:0]                          in_msg_q;
   logic       [      RxLanes-1:0][ReqIdxW-1:0]             in_entry_q;
 
-  // writeback data
+  // writebacks
   logic                                                    wdat_pick_q;
   logic                                                    wdat_pick;
   logic                                                    wdat_load;
   logic                                                    wdat_held_q;
+  logic                                                    wdat_dup_q;
+  logic                                                    wdat_load_dup;
   txn_dat_t                                                wdat_line_q;
   logic                                                    wdat_stream_q;
   txn_dat_t                                                wdat;
-  logic       [     NumBanks-1:0][ReqRows-1:0]             wdat_sel;
-  logic       [     NumBanks-1:0][ReqRows-1:0]             wdat_sel_q;
-  logic       [     NumBanks-1:0][ReqRows-1:0]             wdat_match;
-  logic       [       WrBufW-1:0]                          wdat_buf;
-  logic                                                    wdat_hit;
-  logic                                                    wdat_go;
+  logic                                                    wdat_bank;
+  logic                                                    wdat_alloc;
+  logic                                                    wdat_take;
+  logic                                                    wdat_dup;
   logic                                                    wdat_q;
   fab_msg_t                                                wdat_req_q;
 
@@ -174,6 +162,7 @@ module thc_in_trk_req
   logic       [     NumBanks-1:0][ReqRowW-1:0]             die_row;
   logic       [     NumBanks-1:0]                          die_known;
   logic       [     NumBanks-1:0]                          die_unknown;
+  logic       [     NumBanks-1:0]                          die_buf_done;
   act_e       [     NumBanks-1:0]                          act_q;
   answer_t    [     NumBanks-1:0]                          answer_q;
   req_info_t  [     NumBanks-1:0]                          info_rdata;
@@ -202,8 +191,9 @@ module thc_in_trk_req
     load      = taken_all && !cleanup_i;
     for (int unsigned lane = 0; lane < RxLanes; lane++) begin
       logic [OutIdW-1:0] requester;
-      requester      = link_req_i[pick][lane].body.id_a[OutIdW-1:0];
-      load_dup[lane] = active_q[requester];
+      requester = link_req_i[pick][lane].body.id_a[OutIdW-1:0];
+      load_dup[lane] = active_q[requester] ||
+          (wdat_alloc && wdat.msg.body.id_a[OutIdW-1:0] == requester);
       for (int unsigned other = 0; other < RxLanes; other++) begin
         if (in_alloc[other] && in_requester[other] == requester) begin
           load_dup[lane] = 1'b1;
@@ -241,29 +231,28 @@ module thc_in_trk_req
   end
 
   // Lane 0 allocates in bank 0 when it can, else in bank 1, and lane 1 takes
-  // the other bank. Only one writeback is granted a cycle.
+  // the other bank. A bank that a writeback takes in this cycle is not free.
+  assign req_avail = entry_avail & ~({NumBanks{wdat_alloc}} & (NumBanks'(1) << wdat_bank));
+
   always_comb begin
     logic lane0_go;
     logic lane0_bank;
     in_take    = '0;
     in_alloc   = '0;
     in_dup     = '0;
-    in_wb      = '0;
     lane0_go   = 1'b1;
     lane0_bank = 1'b0;
     for (int unsigned lane = 0; lane < RxLanes; lane++) begin
       logic is_req;
-      logic is_wb;
       logic room;
       logic dup;
       logic bank;
       in_msg[lane]       = cand_msg_q[lane];
       in_valid[lane]     = cand_valid_q[lane] && !cleanup_i;
       in_requester[lane] = in_msg[lane].body.id_a[OutIdW-1:0];
-      is_wb              = in_msg[lane].mtype == MSG_WB_REQ;
       is_req             = in_msg[lane].mtype inside {MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE};
       if (lane == 0) begin
-        bank       = !(entry_avail[0] && (is_wb || ack_avail_i[0]));
+        bank       = !(req_avail[0] && ack_avail_i[0]);
         lane0_bank = bank;
       end else begin
         bank = !lane0_bank;
@@ -273,51 +262,44 @@ module thc_in_trk_req
       if (lane == 1) begin
         dup = dup || (in_valid[0] && in_requester[0] == in_requester[1]);
       end
-      if (is_wb) begin
-        room = entry_avail[bank] && link_rsp_room_i[cand_stream_q] && buf_avail &&
-               !(lane == 1 && in_wb[0]);
-      end else begin
-        room = entry_avail[bank] && ack_avail_i[bank] && die_req_room_i;
-      end
+      room           = req_avail[bank] && ack_avail_i[bank] && die_req_room_i;
       in_dup[lane]   = in_valid[lane] && dup;
-      in_alloc[lane] = in_valid[lane] && !dup && (is_wb || is_req) && room && lane0_go;
-      in_wb[lane]    = in_alloc[lane] && is_wb;
-      in_take[lane]  = lane0_go && in_valid[lane] && (dup || !(is_wb || is_req) || room);
+      in_alloc[lane] = in_valid[lane] && !dup && is_req && room && lane0_go;
+      in_take[lane]  = lane0_go && in_valid[lane] && (dup || !is_req || room);
       lane0_go       = in_take[lane];
     end
   end
 
-  // per bank: the lane that allocates there
+  // per bank: the lane that allocates there, or the writeback
   always_comb begin
     bank_alloc = '0;
-    bank_wb    = '0;
+    bank_req   = '0;
     bank_lane  = '0;
     for (int unsigned lane = 0; lane < RxLanes; lane++) begin
       if (in_alloc[lane]) begin
-        bank_alloc[in_bank[lane]] = 1'b1;
-        bank_wb[in_bank[lane]]    = in_wb[lane];
-        bank_lane[in_bank[lane]]  = 1'(lane);
+        bank_req[in_bank[lane]]  = 1'b1;
+        bank_lane[in_bank[lane]] = 1'(lane);
       end
+    end
+    bank_alloc = bank_req;
+    if (wdat_alloc) begin
+      bank_alloc[wdat_bank] = 1'b1;
     end
   end
 
   assign entry_take    = bank_alloc;
-  assign buf_take      = |in_wb;
-  assign ack_reserve_o = bank_alloc & ~bank_wb;
+  assign buf_take      = wdat_alloc;
+  assign ack_reserve_o = bank_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q      <= 1'b0;
-      in_q        <= '0;
-      in_wb_q     <= '0;
-      in_stream_q <= 1'b0;
+      pick_q <= 1'b0;
+      in_q   <= '0;
     end else begin
       if (load && link_req_valid_i[pick][0]) begin
         pick_q <= !pick;
       end
-      in_q        <= in_alloc;
-      in_wb_q     <= in_wb;
-      in_stream_q <= cand_stream_q;
+      in_q <= in_alloc;
     end
   end
 
@@ -329,26 +311,38 @@ module thc_in_trk_req
   end
 
   // ===========================================================================
-  // Writeback data
+  // Writebacks from the link
   // ===========================================================================
 
-  // The line is taken into a register first and written from there, which
-  // keeps the port off the entry state update. Its entry is decoded into a
-  // one-hot select as it is loaded, so the WB_WAIT check and the state update
-  // are one gate per entry and the buffer index an AND-OR of the entries.
+  // A writeback carries its line, so it is allocated from a register of its
+  // own, one a cycle, the streams taking turns. It waits there for a request
+  // entry, a write-data buffer and die request room. Its ID bit is read as it
+  // is loaded, with this cycle's allocations forwarded, like the requests.
   assign wdat_pick = link_wdat_valid_i[wdat_pick_q] ? wdat_pick_q : !wdat_pick_q;
-  assign wdat_load = !wdat_held_q || wdat_go;
-  assign wdat      = wdat_line_q;
+  assign wdat = wdat_line_q;
+  assign wdat_bank = !entry_avail[1];
+  assign wdat_dup = wdat_held_q && wdat_dup_q && !cleanup_i;
+  assign wdat_alloc = wdat_held_q && !wdat_dup_q && !cleanup_i && entry_avail[wdat_bank] &&
+      buf_avail && die_req_room_i;
+  assign wdat_take = wdat_dup || wdat_alloc || (wdat_held_q && cleanup_i);
+  assign wdat_load = !wdat_held_q || wdat_take;
 
-  assign wdat_sel  = entry_sel(link_wdat_i[wdat_pick].msg.body.id_a);
+  always_comb begin
+    logic [OutIdW-1:0] requester;
+    requester = link_wdat_i[wdat_pick].msg.body.id_a[OutIdW-1:0];
+    wdat_load_dup = active_q[requester] || (wdat_alloc && wdat.msg.body.id_a[OutIdW-1:0] == requester);
+    for (int unsigned lane = 0; lane < RxLanes; lane++) begin
+      if (in_alloc[lane] && in_requester[lane] == requester) begin
+        wdat_load_dup = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wdat_held_q <= 1'b0;
-      wdat_sel_q  <= '0;
     end else if (wdat_load) begin
       wdat_held_q <= link_wdat_valid_i[wdat_pick];
-      wdat_sel_q  <= wdat_sel;
     end
   end
 
@@ -356,22 +350,9 @@ module thc_in_trk_req
     if (wdat_load) begin
       wdat_line_q   <= link_wdat_i[wdat_pick];
       wdat_stream_q <= wdat_pick;
+      wdat_dup_q    <= wdat_load_dup;
     end
   end
-
-  always_comb begin
-    wdat_buf = '0;
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      for (int unsigned row = 0; row < ReqRows; row++) begin
-        wdat_match[bank][row] = wdat_sel_q[bank][row] && state_q[bank][row] == REQ_WB_WAIT &&
-                                !cleanup_i;
-        wdat_buf |= buf_q[bank][row] & {WrBufW{wdat_sel_q[bank][row]}};
-      end
-    end
-  end
-
-  assign wdat_hit = |wdat_match;
-  assign wdat_go  = wdat_held_q && die_req_room_i;
 
   always_comb begin
     link_wdat_ready_o            = '0;
@@ -386,14 +367,14 @@ module thc_in_trk_req
       if (wdat_load && link_wdat_valid_i[wdat_pick]) begin
         wdat_pick_q <= !wdat_pick;
       end
-      wdat_q <= wdat_go && wdat_hit;
+      wdat_q <= wdat_alloc;
     end
   end
 
   always_ff @(posedge clk_i) begin
     wdat_req_q.op     <= FOP_WB;
     wdat_req_q.addr   <= wdat.msg.body.addr;
-    wdat_req_q.tag    <= FabTagW'(wdat.msg.body.id_a[ReqIdxW-1:0]);
+    wdat_req_q.tag    <= FabTagW'({entry_row[wdat_bank], wdat_bank});
     wdat_req_q.ack_id <= '0;
     wdat_req_q.state  <= wdat.msg.body.state;
   end
@@ -432,6 +413,10 @@ module thc_in_trk_req
         endcase
       end
       die_unknown[lane] = die_valid_i[lane] && act[lane] == ACT_NONE;
+
+      // The buffer is freed once the home has taken the line or declined it.
+      die_buf_done[lane] = act[lane] inside {ACT_COMP_WB, ACT_ERR_WB, ACT_GRANT} &&
+          entry_state == REQ_WB_HOME;
     end
   end
 
@@ -514,18 +499,8 @@ module thc_in_trk_req
     entry_free = entry_done;
     buf_free   = '0;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      if (act[lane] inside {ACT_COMP_WB, ACT_ERR_WB}) begin
+      if (die_buf_done[lane]) begin
         buf_free[buf_q[die_bank[lane]][die_row[lane]]] = 1'b1;
-      end
-    end
-    if (cleanup_start_i) begin
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        for (int unsigned row = 0; row < ReqRows; row++) begin
-          if (state_q[bank][row] == REQ_WB_WAIT) begin
-            entry_free[bank][row]      = 1'b1;
-            buf_free[buf_q[bank][row]] = 1'b1;
-          end
-        end
       end
     end
   end
@@ -536,19 +511,15 @@ module thc_in_trk_req
     end else begin
       for (int unsigned lane = 0; lane < RxLanes; lane++) begin
         if (in_alloc[lane]) begin
-          unique case (in_msg[lane].mtype)
-            MSG_WB_REQ:  state_q[in_bank[lane]][entry_row[in_bank[lane]]] <= REQ_WB_WAIT;
-            MSG_UPGRADE: state_q[in_bank[lane]][entry_row[in_bank[lane]]] <= REQ_UPGRADE;
-            default:     state_q[in_bank[lane]][entry_row[in_bank[lane]]] <= REQ_READ;
-          endcase
-        end
-      end
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        for (int unsigned row = 0; row < ReqRows; row++) begin
-          if (wdat_go && wdat_match[bank][row]) begin
-            state_q[bank][row] <= REQ_WB_HOME;
+          if (in_msg[lane].mtype == MSG_UPGRADE) begin
+            state_q[in_bank[lane]][entry_row[in_bank[lane]]] <= REQ_UPGRADE;
+          end else begin
+            state_q[in_bank[lane]][entry_row[in_bank[lane]]] <= REQ_READ;
           end
         end
+      end
+      if (wdat_alloc) begin
+        state_q[wdat_bank][entry_row[wdat_bank]] <= REQ_WB_HOME;
       end
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         for (int unsigned row = 0; row < ReqRows; row++) begin
@@ -568,10 +539,12 @@ module thc_in_trk_req
       if (in_alloc[lane]) begin
         stream_q[in_bank[lane]][entry_row[in_bank[lane]]] <= cand_stream_q;
         epoch_q[in_bank[lane]][entry_row[in_bank[lane]]]  <= epoch_i;
-        if (in_wb[lane]) begin
-          buf_q[in_bank[lane]][entry_row[in_bank[lane]]] <= buf_index;
-        end
       end
+    end
+    if (wdat_alloc) begin
+      stream_q[wdat_bank][entry_row[wdat_bank]] <= wdat_stream_q;
+      epoch_q[wdat_bank][entry_row[wdat_bank]]  <= epoch_i;
+      buf_q[wdat_bank][entry_row[wdat_bank]]    <= buf_index;
     end
   end
 
@@ -593,6 +566,9 @@ module thc_in_trk_req
           active_q[in_requester[lane]] <= 1'b1;
         end
       end
+      if (wdat_alloc) begin
+        active_q[wdat.msg.body.id_a[OutIdW-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -602,8 +578,9 @@ module thc_in_trk_req
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      info_wdata[bank].requester = in_msg[bank_lane[bank]].body.id_a;
-      info_wdata[bank].ack       = {ack_row_i[bank], 1'(bank)};
+      info_wdata[bank].requester = bank_req[bank] ? in_msg[bank_lane[bank]].body.id_a :
+          wdat.msg.body.id_a;
+      info_wdata[bank].ack = {ack_row_i[bank], 1'(bank)};
     end
   end
 
@@ -653,8 +630,8 @@ module thc_in_trk_req
       .Width($bits(wb_line_t))
   ) u_lines (
       .clk_i  (clk_i),
-      .we_i   (wdat_go && wdat_hit),
-      .waddr_i(wdat_buf),
+      .we_i   (wdat_alloc),
+      .waddr_i(buf_index),
       .wdata_i(wb_line_t'{state: wdat.msg.body.state, addr: wdat.msg.body.addr, data: wdat.data}),
       .re_i   (line_re),
       .raddr_i(line_raddr),
@@ -679,18 +656,12 @@ module thc_in_trk_req
     link_rsp_stream_o = '0;
     link_rsp_o        = '0;
 
-    // intake: request to the home, or WB_GRANT to the peer
+    // requests and writebacks to the home
     for (int unsigned lane = 0; lane < RxLanes; lane++) begin
-      die_req_o[lane].op         = fab_op_of(in_msg_q[lane].mtype);
-      die_req_o[lane].addr       = in_msg_q[lane].body.addr;
-      die_req_o[lane].tag        = FabTagW'(in_entry_q[lane]);
-      die_req_push_o[lane]       = in_q[lane] && !in_wb_q[lane];
-      link_rsp_push_o[lane]      = in_q[lane] && in_wb_q[lane];
-      link_rsp_stream_o[lane]    = in_stream_q;
-      link_rsp_o[lane].mtype     = MSG_WB_GRANT;
-      link_rsp_o[lane].body.id_a = in_msg_q[lane].body.id_a;
-      link_rsp_o[lane].body.id_b = IdW'(in_entry_q[lane]);
-      link_rsp_o[lane].body.addr = in_msg_q[lane].body.addr;
+      die_req_o[lane].op   = fab_op_of(in_msg_q[lane].mtype);
+      die_req_o[lane].addr = in_msg_q[lane].body.addr;
+      die_req_o[lane].tag  = FabTagW'(in_entry_q[lane]);
+      die_req_push_o[lane] = in_q[lane];
     end
     die_req_push_o[2] = wdat_q;
     die_req_o[2]      = wdat_req_q;
@@ -797,8 +768,14 @@ module thc_in_trk_req
   assign empty_o = &entry_empty && buf_empty;
 
   always_comb begin
-    err_dup_o      = |in_dup;
+    err_dup_o      = |in_dup || wdat_dup;
     err_dup_info_o = '0;
+    if (wdat_dup) begin
+      err_dup_info_o.stream     = wdat_stream_q;
+      err_dup_info_o.mtype      = wdat.msg.mtype;
+      err_dup_info_o.ctx[9:0]   = wdat.msg.body.id_a;
+      err_dup_info_o.ctx[19:16] = wdat.msg.body.epoch;
+    end
     for (int lane = RxLanes - 1; lane >= 0; lane--) begin
       if (in_dup[lane]) begin
         err_dup_info_o.stream     = cand_stream_q;
@@ -820,13 +797,6 @@ module thc_in_trk_req
         err_unknown_info_o.ctx[31]   = 1'b1;
       end
     end
-    if (wdat_go && !wdat_hit) begin
-      err_unknown_o                = 1'b1;
-      err_unknown_info_o.stream    = wdat_stream_q;
-      err_unknown_info_o.mtype     = wdat.msg.mtype;
-      err_unknown_info_o.ctx[11:0] = 12'(wdat.msg.body.id_a);
-      err_unknown_info_o.ctx[31]   = 1'b0;
-    end
   end
 
   // ===========================================================================
@@ -841,9 +811,8 @@ module thc_in_trk_req
   `THC_ASSERT(req_answer_grants, |entry_grant == (act[0] == ACT_GRANT || act[1] == ACT_GRANT),
               clk_i, rst_ni)
   `THC_ASSERT(req_one_grant, !(act[0] == ACT_GRANT && act[1] == ACT_GRANT), clk_i, rst_ni)
-  `THC_ASSERT(req_wb_one_buffer, !(&in_wb), clk_i, rst_ni)
-  `THC_ASSERT(req_wdat_sel_line, !wdat_held_q || wdat_sel_q == entry_sel(wdat.msg.body.id_a),
-              clk_i, rst_ni)
+  `THC_ASSERT(req_wb_bank_own, wdat_alloc |-> !bank_req[wdat_bank], clk_i, rst_ni)
+  `THC_ASSERT(req_wb_type, wdat_held_q |-> wdat.msg.mtype == MSG_WB_DATA, clk_i, rst_ni)
   `THC_ASSERT(
       req_ready_prefix,
       (link_req_ready_o[0] & (link_req_ready_o[0] + 1'b1)) == '0 && (link_req_ready_o[1] & (link_req_ready_o[1] + 1'b1)) == '0,
