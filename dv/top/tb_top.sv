@@ -358,6 +358,78 @@ module tb_top;
     end
   end
 
+  // Occupancy of the resources that can bound the throughput runs, sampled
+  // through hierarchical references for the report only: out_trk entries,
+  // in_trk request entries, write-data buffers, writeback line places, snoop
+  // IDs, and the writeback and response-data credits held (both streams).
+  localparam int OccItems = 7;
+  localparam string OccName[OccItems] = '{"out_trk entries", "in_trk request entries",
+      "write-data buffers", "writeback line places", "snoop IDs", "writeback credits held",
+      "response-data credits held"};
+  longint unsigned occ_sum [NumSockets][OccItems];
+  int unsigned     occ_max [NumSockets][OccItems];
+  int unsigned     occ_min [NumSockets][OccItems];
+  longint unsigned occ_samples;
+
+  function automatic void occ_sample(int s, int unsigned value[OccItems]);
+    for (int item = 0; item < OccItems; item++) begin
+      occ_sum[s][item] += value[item];
+      if (value[item] > occ_max[s][item]) occ_max[s][item] = value[item];
+      if (value[item] < occ_min[s][item]) occ_min[s][item] = value[item];
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (measuring) begin
+      int unsigned value[OccItems];
+      value[0] = u_dut0.u_out_trk.open_count_o;
+      value[1] = 0;
+      value[2] = 0;
+      foreach (u_dut0.u_in_trk.u_req.state_q[b, r]) begin
+        if (u_dut0.u_in_trk.u_req.state_q[b][r] != 0) value[1]++;
+        if (u_dut0.u_in_trk.u_req.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME) value[2]++;
+      end
+      value[3] = 0;
+      value[5] = 0;
+      value[6] = 0;
+      for (int st = 0; st < NumStreams; st++) begin
+        value[3] += u_dut0.u_out_trk.wb_pending_q[st] + u_dut0.u_out_trk.link_wb_count[st];
+        value[5] += u_dut0.u_pack.credit_o[st][thc_txn_pkg::QcWdat];
+        value[6] += u_dut0.u_pack.credit_o[st][thc_txn_pkg::QcRdat];
+      end
+      value[4] = $countones(u_dut0.u_snp_retry.active_q);
+      occ_sample(0, value);
+      value[0] = u_dut1.u_out_trk.open_count_o;
+      value[1] = 0;
+      value[2] = 0;
+      foreach (u_dut1.u_in_trk.u_req.state_q[b, r]) begin
+        if (u_dut1.u_in_trk.u_req.state_q[b][r] != 0) value[1]++;
+        if (u_dut1.u_in_trk.u_req.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME) value[2]++;
+      end
+      value[3] = 0;
+      value[5] = 0;
+      value[6] = 0;
+      for (int st = 0; st < NumStreams; st++) begin
+        value[3] += u_dut1.u_out_trk.wb_pending_q[st] + u_dut1.u_out_trk.link_wb_count[st];
+        value[5] += u_dut1.u_pack.credit_o[st][thc_txn_pkg::QcWdat];
+        value[6] += u_dut1.u_pack.credit_o[st][thc_txn_pkg::QcRdat];
+      end
+      value[4] = $countones(u_dut1.u_snp_retry.active_q);
+      occ_sample(1, value);
+      occ_samples++;
+    end
+  end
+
+  function automatic void print_occupancy();
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int item = 0; item < OccItems; item++) begin
+        $display("occupancy, socket %0d, %s: mean %0d, min %0d, max %0d", s, OccName[item],
+                 (occ_samples == 0) ? 0 : occ_sum[s][item] / occ_samples, occ_min[s][item],
+                 occ_max[s][item]);
+      end
+    end
+  endfunction
+
   function automatic void clear_probes();
     for (int s = 0; s < NumSockets; s++) begin
       for (int p = 0; p < NumPlanes; p++) begin
@@ -365,7 +437,13 @@ module tb_top;
         probe_busy[s][p] = 0;
         probe_training[s][p] = 0;
       end
+      for (int item = 0; item < OccItems; item++) begin
+        occ_sum[s][item] = 0;
+        occ_max[s][item] = 0;
+        occ_min[s][item] = '1;
+      end
     end
+    occ_samples = 0;
   endfunction
 
   function automatic int unsigned busy_permille(int unsigned s, int unsigned p);
@@ -764,6 +842,7 @@ module tb_top;
              caches[0].done[0] + caches[0].done[1] + caches[1].done[0] + caches[1].done[1] -
              reads_before, caches[0].done[3] + caches[1].done[3] - wbs_before,
              homes[0].snoops_sent + homes[1].snoops_sent - snoops_before);
+    print_occupancy();
     reason = "";
     for (int s = 0; s < NumSockets; s++) begin
       for (int p = 0; p < (both_planes ? NumPlanes : 1); p++) begin

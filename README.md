@@ -30,7 +30,7 @@ The items below are built and covered by the tests named.
 | Training: block lock at any bit offset, straight or reversed lane order, deskew, lane maps, kept-or-empty state, lanes failing lock moved to the spare | `make test-train`, `make test-link` |
 | Lane health: statistical detector, raw-copy compare, isolation-and-check, spare steering and half width through the lane-code handshake | `make test-lane`, `make test-link` |
 | Per-stream class queues and credits, flit builder, banked receive queues, two-pool data store | `make test-pack` |
-| Die port with per-channel credits; outbound tracker with writeback grants and peer-lost completion | `make test-outtrk` |
+| Die port with per-channel credits; outbound tracker that grants writebacks on the die and sends each one as a single link message with its line, and peer-lost completion | `make test-outtrk` |
 | Inbound tracker with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with generation bits and retained responses | `make test-intrk` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
@@ -66,9 +66,9 @@ named. The targets are those of the Thurso-CCB requirements.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 90.7% and 90.6% (the two directions) | `make test-top` (target1) |
-| Data slots busy, both planes | at least 90% each | 45.6% to 45.8% | `make test-top` (target1_both) |
-| Data slots busy, even read, writeback and snoop mix | at least 90% | 42.0% on one plane | `make test-top` (even_mix) |
+| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 91.8% and 91.9% (the two directions) | `make test-top` (target1) |
+| Data slots busy, both planes | at least 90% each | 45.6% to 46.1% | `make test-top` (target1_both) |
+| Data slots busy, even read, writeback and snoop mix | at least 90% | 50.9% on one plane, 25.3% to 25.5% on both | `make test-top` (even_mix, even_mix_both) |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane transition fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,052 flits | `make test-link` (trans1) |
 | Transition fault masked by repeated data, lanes 9 and 3 | on the spare within 65,536 flits | 3,695 and 3,696 flits | `make test-link` (masked) |
@@ -90,10 +90,18 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`).
   kill under traffic is not yet survived without loss (target 2 not met; the
   failover run of `make test-top-extra` measured 31.3% on the survivor). The
   rule for an outage of both planes (specification section 5.8) is not built.
-- Target 1 on both planes is 45.6% to 45.8% and the even mix 42.0%: in_trk's
-  64 write-data buffers are held from the writeback grant to the home's
-  acceptance, about 330 cycles, which caps writebacks near 0.2 per cycle and
-  stalls reads queued behind them.
+- Target 1 on both planes is 45.6% to 46.1%, and the even mix 50.9% on one
+  plane and 25.3% to 25.5% on both. The die-side intake caps the
+  transaction rate at about the same level on one plane and on two: up to
+  about 100 (target 1) and 215 (even mix) die responses wait at each die's
+  d2b port for credits, because in_trk takes at most two die answers a
+  cycle (one per bank), its snoop table one operation a cycle, and fab_port
+  delivers each channel in order. The runs print the mean occupancy of
+  out_trk (363 to 481 of 512), in_trk request entries (131 to 173 of 192)
+  and write-data buffers (26 to 54 of 64).
+- A writeback waits at the head of the die request channel while its
+  stream's 16 writeback line places are taken, which also holds up the other
+  stream's requests (for example while a stream is held in a failover).
 - Zero-load latency is 34 cycles for a request and 39 for completion data,
   above the 32-cycle budget; the link stack takes 19 of them.
 - Target 3, two faulty lanes: 30 of the first 40 seeded cases of `make target3`
