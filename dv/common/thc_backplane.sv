@@ -55,6 +55,7 @@ module thc_backplane
   bit          shift_bits  = 1'b1;
   int unsigned skew_max    = MaxSkew;
   int unsigned reseat_req  = 0;
+  bit          crc_spoil   = 1'b0;
 
   // injected events
   longint unsigned cnt_flip_events;
@@ -68,6 +69,7 @@ module thc_backplane
   longint unsigned cnt_fault2_flits;
   longint unsigned cnt_idle_hits;
   longint unsigned cnt_flits;        // clean code words sent, idle or sequenced
+  longint unsigned cnt_crc_spoils;
 
   // channel state
   phy_word_t            ring     [Depth];
@@ -158,6 +160,12 @@ module thc_backplane
   // new offsets and skews from the next cycle on
   function automatic void reseat();
     reseat_req = reseat_req + 1;
+  endfunction
+
+  // Flip four payload bits on the corners of a rectangle in every flit, which
+  // leaves every row and column check clean and fails the CRC.
+  function automatic void set_crc_spoil(bit on);
+    crc_spoil = on;
   endfunction
 
   // mode: 0 zeros, 1 noise
@@ -262,6 +270,7 @@ module thc_backplane
       cnt_reseats     = 0;
       cnt_idle_hits   = 0;
       cnt_flits       = 0;
+      cnt_crc_spoils  = 0;
       idle_seen       = idle_req;
       cnt_fault2_flits = 0;
       draw_lanes();
@@ -308,6 +317,23 @@ module thc_backplane
           cnt_flip_bits++;
         end
         if (flip_bits == 1 && lane < NumCols) cnt_flip_code++;
+      end
+
+      // CRC failure that the product code cannot see
+      if (crc_spoil && is_flit(word)) begin
+        int unsigned col_a;
+        int unsigned col_b;
+        int unsigned row_a;
+        int unsigned row_b;
+        col_a = draw() % PayCols;
+        col_b = (col_a + 1 + draw() % (PayCols - 1)) % PayCols;
+        row_a = draw() % (UiPerFlit - 1);
+        row_b = (row_a + 1 + draw() % (UiPerFlit - 2)) % (UiPerFlit - 1);
+        word[col_a][row_a] = ~word[col_a][row_a];
+        word[col_b][row_a] = ~word[col_b][row_a];
+        word[col_a][row_b] = ~word[col_a][row_b];
+        word[col_b][row_b] = ~word[col_b][row_b];
+        cnt_crc_spoils++;
       end
 
       // flit drop

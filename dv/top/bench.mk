@@ -2,7 +2,7 @@
 # bench.mk : two-socket top-level bench
 # =============================================================================
 
-TESTS += test-top
+TESTS += test-top test-top-failover
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -33,10 +33,33 @@ TOP_KNOWN := $(THC_ROOT)/dv/top/known_failures
 # short set for the mutants of the top-level modules
 TOP_QUICK_RUNS ?= full:smoke:1 full:random:2 reduced:smoke:11
 
-# written, not yet in the default run
-TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22
+# written, not yet in the default run; the t2_long runs measure target 2
+# over 100,000 cycles on the survivor
+TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
+                  full:t2_long_p0:41 full:t2_long_p1:42 full:t2_long_one_way:43
 
-.PHONY: test-top test-top-extra test-top-model test-top-quick
+# plane failover, restore, outages of both planes and peer lost; the
+# control, snoop_race and prelink runs need no failover
+TOP_FAILOVER_RUNS ?= full:t2_control:31 \
+                     full:t2_kill_p0:31 \
+                     full:t2_kill_p1:32 \
+                     full:t2_kill_one_way:33 \
+                     full:restore:34 \
+                     full:snoop_race:35 \
+                     full:snoop_race_dirty:35 \
+                     full:snoop_race_failover:36 \
+                     full:replay_full:37 \
+                     full:wb_snoop_failover:38 \
+                     full:retrain_replay:39 \
+                     full:both_down_01:40 \
+                     full:both_down_10:40 \
+                     full:both_down_report:40 \
+                     full:peer_lost:44 \
+                     full:recovery_timeout:45 \
+                     full:prelink:46 \
+                     reduced:prelink:47
+
+.PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -114,4 +137,13 @@ test-top-quick:
 	  $(top_run_script); \
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS test-top-quick"; else echo "FAIL test-top-quick"; fi; \
+	exit $$status
+
+test-top-failover:
+	@mkdir -p $(TOP_DIR)
+	@status=0; \
+	for run in $(TOP_FAILOVER_RUNS); do \
+	  $(top_run_script); \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS test-top-failover"; else echo "FAIL test-top-failover"; fi; \
 	exit $$status

@@ -380,6 +380,7 @@ module tb_top;
   string  test_name;
   bit     watch;
   bit     finished;
+  longint stall_limit = StallLimit;
 
   initial begin
     watch = 1'b0;
@@ -403,9 +404,16 @@ module tb_top;
     end
   endfunction
 
+  // checks that failed before the end, first one reported
+  string problems [$];
+
   function automatic void finish_test(string reason);
     if (finished) return;
     finished = 1'b1;
+    if (problems.size() > 0) begin
+      if (reason != "" && reason != problems[0]) $display("then: %s", reason);
+      reason = problems[0];
+    end
     if (reason == "" && ref_model.errors != 0) reason = ref_model.first_error;
     if (reason == "") begin
       $display("PASS %s", test_name);
@@ -421,11 +429,11 @@ module tb_top;
     if (ref_model != null) begin
       ref_model.cycle = cycle;
       if (!watch) ref_model.last_progress = cycle;
-      if (watch && open_total() != 0 && cycle - ref_model.last_progress > StallLimit) begin
-        $display("watchdog: no message for %0d cycles, %0d open", StallLimit, open_total());
+      if (watch && open_total() != 0 && cycle - ref_model.last_progress > stall_limit) begin
+        $display("watchdog: no message for %0d cycles, %0d open", stall_limit, open_total());
         report_state();
         ref_model.report_flight(10);
-        finish_test($sformatf("hung, nothing moved for %0d cycles", StallLimit));
+        finish_test($sformatf("hung, nothing moved for %0d cycles", stall_limit));
       end
     end
   end
@@ -1228,6 +1236,8 @@ module tb_top;
     close_test(32'h1 << ERR_LANE_FAULT);
   endtask
 
+`include "tb_top_failover.svh"
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -1258,6 +1268,26 @@ module tb_top;
           "dr2_snp_id_reuse":  test_dr2_snp_id_reuse();
           "failover":          test_failover();
           "lane_fault":        test_lane_fault();
+          "t2_control":        test_target2(0, 1'b0, ShortWindow, 1'b0);
+          "t2_kill_p0":        test_target2(0, 1'b0, ShortWindow, 1'b1);
+          "t2_kill_p1":        test_target2(1, 1'b0, ShortWindow, 1'b1);
+          "t2_kill_one_way":   test_target2(0, 1'b1, ShortWindow, 1'b1);
+          "t2_long_p0":        test_target2(0, 1'b0, LongWindow, 1'b1);
+          "t2_long_p1":        test_target2(1, 1'b0, LongWindow, 1'b1);
+          "t2_long_one_way":   test_target2(0, 1'b1, LongWindow, 1'b1);
+          "restore":           test_restore();
+          "both_down_01":      test_both_down(0, 1'b0, 0);
+          "both_down_10":      test_both_down(1, 1'b0, 0);
+          "both_down_report":  test_both_down(0, 1'b1, 1);
+          "peer_lost":         test_peer_lost();
+          "recovery_timeout":  test_recovery_timeout();
+          "prelink":           test_prelink();
+          "replay_full":       test_replay_full();
+          "wb_snoop_failover": test_wb_snoop_failover();
+          "retrain_replay":    test_retrain_replay();
+          "snoop_race":        test_snoop_race(1'b0);
+          "snoop_race_dirty":  test_snoop_race(1'b1);
+          "snoop_race_failover": test_snoop_race_failover();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

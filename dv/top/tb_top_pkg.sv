@@ -57,6 +57,7 @@ package tb_top_pkg;
     line_data_t  data;
     longint      sent;
     bit          optional;
+    longint      order;
   } crossing_t;
 
   // a message queued at a die port
@@ -137,6 +138,12 @@ package tb_top_pkg;
     // peer-lost cleanup may answer on the peer's behalf
     bit          cleanup_allowed [NumSockets];
 
+    // Requests other than WB reach the home in the order the cache sent them,
+    // per stream. Checked only where a test asks for it.
+    bit              check_order;
+    longint unsigned order_sent [NumSockets][2];
+    longint unsigned order_seen [NumSockets][2];
+
     longint unsigned sent_count;
     longint unsigned matched_count;
     longint unsigned completions;
@@ -151,6 +158,11 @@ package tb_top_pkg;
       first_error = "";
       in_flight = 0;
       foreach (cleanup_allowed[s]) cleanup_allowed[s] = 1'b0;
+      check_order = 1'b0;
+      foreach (order_sent[s, t]) begin
+        order_sent[s][t] = 0;
+        order_seen[s][t] = 0;
+      end
     endfunction
 
     function void error(string message);
@@ -246,6 +258,11 @@ package tb_top_pkg;
       entry.data      = item.data;
       entry.sent      = cycle;
       entry.optional  = 1'b0;
+      entry.order     = 0;
+      if (item.hdr.op inside {FOP_RD_SHARED, FOP_RD_UNIQUE, FOP_UPGRADE}) begin
+        order_sent[1-src][stream_of(item.hdr.addr)]++;
+        entry.order = order_sent[1-src][stream_of(item.hdr.addr)];
+      end
       if (item.hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA} && retry_pending.exists(item.hdr.addr)) begin
         entry.optional = 1'b1;
         retry_pending.delete(item.hdr.addr);
@@ -272,6 +289,15 @@ package tb_top_pkg;
           flight[key].delete(n);
           if (flight[key].size() == 0) flight.delete(key);
           if (!entry.optional) in_flight--;
+          if (check_order && entry.order != 0) begin
+            if (entry.order < order_seen[dst][stream_of(item.hdr.addr)]) begin
+              error($sformatf("die %0d got %s line %h sent at %0d after a later request of stream %0d",
+                              dst, item.hdr.op.name(), item.hdr.addr, entry.sent,
+                              stream_of(item.hdr.addr)));
+            end else begin
+              order_seen[dst][stream_of(item.hdr.addr)] = entry.order;
+            end
+          end
           matched_count++;
           progress();
           return 1'b1;
@@ -566,6 +592,11 @@ package tb_top_pkg;
     longint unsigned errs;
     longint unsigned snoops;
     longint unsigned snoop_data;
+    longint unsigned wb_crossings;
+
+    // one-shot hold of the next snoop answer for a line, in cycles
+    int unsigned answer_delay [line_addr_t];
+    timed_msg_t  delayed [$];
 
     function new(int unsigned socket, top_port port, int unsigned line_count);
       this.socket = socket;
@@ -589,6 +620,7 @@ package tb_top_pkg;
       errs = 0;
       snoops = 0;
       snoop_data = 0;
+      wb_crossings = 0;
       enabled = 1'b0;
       reset();
     endfunction
@@ -603,6 +635,8 @@ package tb_top_pkg;
         if (ref_model != null) ref_model.set_held(socket, lines[n], ST_I);
       end
       free_tags.delete();
+      delayed.delete();
+      answer_delay.delete();
       for (int t = 0; t < CacheTags; t++) begin
         free_tags.push_back(t);
         tag_line[t] = -1;
@@ -678,6 +712,7 @@ package tb_top_pkg;
     endfunction
 
     function void step(int unsigned lanes);
+      while (delayed.size() > 0 && delayed[0].ready <= port.now) port.push(delayed.pop_front().msg);
       for (int l = 0; l < lanes; l++) begin
         if (!enabled || free_tags.size() == 0 || open_count >= max_open) return;
         if (port.tx_queue[ChReq].size() > 8) return;
@@ -824,6 +859,7 @@ package tb_top_pkg;
 
       if (wb_phase[n] == WB_WAIT_GRANT && !wb_snooped[n]) begin
         // answer from the line being written back, then still send WB_DATA
+        wb_crossings++;
         with_data = 1'b1;
         wb_snooped[n] = 1'b1;
         set_state(n, ST_I);
@@ -854,7 +890,19 @@ package tb_top_pkg;
         answer = make_msg(FOP_SNP_RSP, item.hdr.addr, item.hdr.tag, '0, final_state, '0);
       end
       if (wb_phase[n] == WB_NONE) set_state(n, final_state);
-      port.push(answer);
+      if (answer_delay.exists(item.hdr.addr)) begin
+        timed_msg_t entry;
+        entry.msg = answer;
+        entry.ready = port.now + answer_delay[item.hdr.addr];
+        answer_delay.delete(item.hdr.addr);
+        begin
+          int unsigned at = delayed.size();
+          while (at > 0 && delayed[at-1].ready > entry.ready) at--;
+          delayed.insert(at, entry);
+        end
+      end else begin
+        port.push(answer);
+      end
       ref_model.send(socket, answer, final_state, 1'b0, '0);
     endfunction
 
@@ -908,6 +956,10 @@ package tb_top_pkg;
     int unsigned open_snoops;
     int unsigned max_snoops    = 1024;
 
+    // requests for these lines wait until release_held
+    bit          hold_line [line_addr_t];
+    fab_dat_t    held_requests [$];
+
     // counts
     longint unsigned requests;
     longint unsigned stale_wbs;
@@ -955,6 +1007,7 @@ package tb_top_pkg;
       end
       deferred.delete();
       blocked.delete();
+      held_requests.delete();
       arrivals.delete();
       free_handles.delete();
       for (int h = 0; h < HomeHandles; h++) begin
@@ -973,7 +1026,7 @@ package tb_top_pkg;
       int unsigned count = 0;
       foreach (busy[n]) if (busy[n] != HOME_IDLE) count++;
       foreach (blocked[p]) count += blocked[p].size();
-      return count + arrivals.size();
+      return count + arrivals.size() + held_requests.size();
     endfunction
 
     function fab_tag_t new_handle(int unsigned n);
@@ -1038,7 +1091,16 @@ package tb_top_pkg;
       blocked.delete(p);
     endfunction
 
+    function void release_held();
+      hold_line.delete();
+      while (held_requests.size() > 0) serve(held_requests.pop_front());
+    endfunction
+
     function void serve(fab_dat_t item);
+      if (hold_line.exists(item.hdr.addr)) begin
+        held_requests.push_back(item);
+        return;
+      end
       if (hold_for_snoop(item)) return;
       serve_now(item);
     endfunction

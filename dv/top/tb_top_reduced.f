@@ -1,4 +1,5 @@
 -f ${THC_ROOT}/rtl/thc_reduced.f
++incdir+${THC_ROOT}/dv/top
 ${THC_ROOT}/dv/common/thc_backplane.sv
 ${THC_ROOT}/dv/top/tb_top_pkg.sv
 ${THC_ROOT}/dv/top/tb_top_fabric.sv

@@ -38,3 +38,17 @@ int thc_top_err_log_code_mask(void) { return (int)THC_ERR_LOG_CODE_MASK; }
 int thc_top_err_log_code_shift(void) { return (int)THC_ERR_LOG_CODE_SHIFT; }
 int thc_top_lane_map_tx_mask(void) { return (int)THC_P0_LANE_MAP_TX_MAP_MASK; }
 int thc_top_lane_map_rx_mask(void) { return (int)THC_P0_LANE_MAP_RX_MAP_MASK; }
+
+/* configuration, error context and failover fields */
+int thc_top_off_snp_timeout(void) { return (int)THC_SNP_TIMEOUT_OFFSET; }
+int thc_top_off_peer_lost_time(void) { return (int)THC_PEER_LOST_TIME_OFFSET; }
+int thc_top_off_recovery_timeout(void) { return (int)THC_RECOVERY_TIMEOUT_OFFSET; }
+int thc_top_off_err_ctx(void) { return (int)THC_ERR_CTX_OFFSET; }
+int thc_top_status_stream_plane_mask(void) { return (int)THC_STATUS_STREAM_PLANE_MASK; }
+int thc_top_status_stream_plane_shift(void) { return (int)THC_STATUS_STREAM_PLANE_SHIFT; }
+int thc_top_status_epoch_mask(void) { return (int)THC_STATUS_EPOCH_MASK; }
+int thc_top_status_epoch_shift(void) { return (int)THC_STATUS_EPOCH_SHIFT; }
+int thc_top_status_recovering_mask(void) { return (int)THC_STATUS_RECOVERING_MASK; }
+int thc_top_int_recovery_done_mask(void) { return (int)THC_INT_STATUS_RECOVERY_DONE_MASK; }
+int thc_top_ctrl_retrain_shift(void) { return (int)THC_CTRL_RETRAIN_SHIFT; }
+int thc_top_err_log_valid_mask(void) { return (int)THC_ERR_LOG_VALID_MASK; }

@@ -1,0 +1,1319 @@
+// =============================================================================
+// tb_top_failover.svh : plane failover, restore and outage tests
+// =============================================================================
+
+  import "DPI-C" function int thc_top_off_snp_timeout();
+  import "DPI-C" function int thc_top_off_peer_lost_time();
+  import "DPI-C" function int thc_top_off_recovery_timeout();
+  import "DPI-C" function int thc_top_off_err_ctx();
+  import "DPI-C" function int thc_top_status_stream_plane_mask();
+  import "DPI-C" function int thc_top_status_stream_plane_shift();
+  import "DPI-C" function int thc_top_status_epoch_mask();
+  import "DPI-C" function int thc_top_status_epoch_shift();
+  import "DPI-C" function int thc_top_status_recovering_mask();
+  import "DPI-C" function int thc_top_int_recovery_done_mask();
+  import "DPI-C" function int thc_top_ctrl_retrain_shift();
+  import "DPI-C" function int thc_top_err_log_valid_mask();
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam longint      FailoverWarmUp = 5_000;
+  localparam longint      ShortWindow    = 5_000;
+  localparam longint      LongWindow     = 100_000;
+  localparam longint      Settle         = 2_000;
+  localparam longint      ResumeWait     = 20_000;
+  localparam longint      Outage         = 4_000;
+  localparam longint      ShortLost      = 10_000;
+  localparam longint      ShortRecovery  = 4_000;
+  localparam int unsigned CntStaleRsp    = 6;
+
+  // A failover resumes within 2,000 cycles and an outage here lasts about
+  // 4,500, so this much silence with work open is a hang.
+  localparam longint      FailoverStall  = 8_000;
+
+  // Bench choice, not a figure of the block: each plane and direction must
+  // carry this many data flits in the window after a restore.
+  localparam longint unsigned RestoreMinFlits = 1_000;
+
+  localparam logic [31:0] FailoverErrors = 32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE |
+                                           32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_TRAIN |
+                                           32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH;
+
+  // ===========================================================================
+  // Backplane control
+  // ===========================================================================
+
+  // one_way kills socket 0 to socket 1 only
+  function automatic void kill_plane(int unsigned plane, bit one_way);
+    if (plane == 0) begin
+      u_bp_p0_ab.kill(KillNoise);
+      if (!one_way) u_bp_p0_ba.kill(KillNoise);
+    end else begin
+      u_bp_p1_ab.kill(KillNoise);
+      if (!one_way) u_bp_p1_ba.kill(KillNoise);
+    end
+  endfunction
+
+  function automatic void revive_plane(int unsigned plane);
+    if (plane == 0) begin
+      u_bp_p0_ab.revive();
+      u_bp_p0_ba.revive();
+    end else begin
+      u_bp_p1_ab.revive();
+      u_bp_p1_ba.revive();
+    end
+  endfunction
+
+  task automatic write_both(input int unsigned addr, input logic [31:0] data);
+    for (int s = 0; s < NumSockets; s++) reg_write(s, addr, data);
+  endtask
+
+  function automatic int unsigned field(logic [31:0] value, int mask, int shift);
+    return int'((value & 32'(mask)) >> shift);
+  endfunction
+
+  // ===========================================================================
+  // Flit probes on the transmit side
+  // ===========================================================================
+
+  // New flits take consecutive numbers and a replay goes back up to 255, so
+  // only the number after the highest one seen is a first send.
+  bit   seq_known [NumSockets][NumPlanes];
+  seq_t seq_high  [NumSockets][NumPlanes];
+
+  function automatic void forget_sequences();
+    for (int s = 0; s < NumSockets; s++)
+      for (int p = 0; p < NumPlanes; p++) seq_known[s][p] = 1'b0;
+  endfunction
+
+  function automatic bit first_send(int unsigned s, int unsigned p, seq_t seq);
+    if (seq_known[s][p] && seq != seq_t'(seq_high[s][p] + 1)) return 1'b0;
+    seq_known[s][p] = 1'b1;
+    seq_high[s][p]  = seq;
+    return 1'b1;
+  endfunction
+
+  function automatic bit is_txn(hdr_t header);
+    return header.mtype inside {[MSG_RD_SHARED : MSG_SNP_INV], [MSG_COMP : MSG_ERR_RSP],
+                                [MSG_COMP_DATA : MSG_WB_DATA]};
+  endfunction
+
+  // acks each socket receives on each plane, logged when they change
+  typedef struct {
+    longint at;
+    seq_t   ack;
+  } ack_event_t;
+
+  bit         ack_logging;
+  ack_event_t ack_log [NumSockets][NumPlanes][$];
+
+  function automatic void clear_ack_log();
+    for (int s = 0; s < NumSockets; s++)
+      for (int p = 0; p < NumPlanes; p++) ack_log[s][p].delete();
+  endfunction
+
+  // whether an ack covering seq reached socket s on plane p by cycle by
+  function automatic bit ack_covers(int unsigned s, int unsigned p, seq_t seq, longint by);
+    for (int n = 0; n < ack_log[s][p].size(); n++) begin
+      seq_t distance;
+      if (ack_log[s][p][n].at + Delay > by) break;
+      distance = ack_log[s][p][n].ack - seq;
+      if (distance < 8'd128) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // last ack that reached socket s on plane p by cycle by
+  function automatic int last_ack(int unsigned s, int unsigned p, longint by);
+    int value = -1;
+    for (int n = 0; n < ack_log[s][p].size(); n++) begin
+      if (ack_log[s][p][n].at + Delay > by) break;
+      value = ack_log[s][p][n].ack;
+    end
+    return value;
+  endfunction
+
+  // flits sent again on plane p, and those while the other plane trains
+  longint replayed       [NumPlanes];
+  longint replay_overlap [NumPlanes];
+
+  // stream map while both planes are up
+  bit     map_armed;
+  longint map_errors;
+  string  map_first;
+
+  // failover: the tunnel and the first new message of the dead plane's stream
+  bit     failover_armed;
+  int     failover_dead;
+  longint failover_tunnel_at  [NumSockets];
+  seq_t   failover_tunnel_seq [NumSockets];
+  int     failover_tunnel_len [NumSockets];
+  bit     failover_past       [NumSockets];
+  longint failover_tunneled   [NumSockets];
+  longint failover_early_at   [NumSockets];
+  longint failover_resume_at  [NumSockets];
+
+  // plane-down reports, per sender and plane
+  longint report_at [NumSockets][NumPlanes];
+
+  // restore: the move back of the dead plane's stream
+  bit     restore_armed;
+  bit     restore_revived;
+  bit     restore_have_last  [NumSockets];
+  seq_t   restore_last_q     [NumSockets];
+  longint restore_first_p_at [NumSockets];
+  longint restore_late_q_at  [NumSockets];
+  bit     restore_ack_ok     [NumSockets];
+
+  // first sends of socket 0 on one plane, and those with data responses
+  bit     fill_armed;
+  int     fill_plane;
+  longint fill_sent;
+  longint fill_data_index [$];
+
+  // snoops and their responses, by line
+  bit         snooped_armed;
+  int         snooped_home;
+  bit         snooped_watch   [line_addr_t];
+  longint     snooped_send_at [line_addr_t][$];
+  epoch_t     snooped_send_ep [line_addr_t][$];
+  longint     snooped_rsp_at  [line_addr_t][$];
+  epoch_t     snooped_rsp_ep  [line_addr_t][$];
+
+  initial begin
+    forget_sequences();
+    replay_overlap = '{0, 0};
+    replayed = '{0, 0};
+    ack_logging = 1'b0;
+    map_armed = 1'b0;
+    map_errors = 0;
+    map_first = "";
+    failover_armed = 1'b0;
+    restore_armed = 1'b0;
+    restore_revived = 1'b0;
+    fill_armed = 1'b0;
+    snooped_armed = 1'b0;
+    for (int s = 0; s < NumSockets; s++)
+      for (int p = 0; p < NumPlanes; p++) report_at[s][p] = -1;
+  end
+
+  function automatic void failover_arm(int unsigned dead);
+    failover_dead = dead;
+    for (int s = 0; s < NumSockets; s++) begin
+      failover_tunnel_at[s] = -1;
+      failover_tunnel_len[s] = 0;
+      failover_past[s] = 1'b0;
+      failover_tunneled[s] = 0;
+      failover_early_at[s] = -1;
+      failover_resume_at[s] = -1;
+    end
+    failover_armed = 1'b1;
+  endfunction
+
+  function automatic void restore_arm();
+    for (int s = 0; s < NumSockets; s++) begin
+      restore_have_last[s] = 1'b0;
+      restore_first_p_at[s] = -1;
+      restore_late_q_at[s] = -1;
+      restore_ack_ok[s] = 1'b0;
+    end
+    restore_revived = 1'b0;
+    restore_armed = 1'b1;
+  endfunction
+
+  function automatic void failover_flit(int unsigned s, int unsigned p, payload_t payload);
+    int unsigned survivor;
+    int unsigned position;
+    bit tunneled;
+    survivor = 1 - failover_dead;
+    if (p != survivor) return;
+
+    // the header opens the tunnel, the flits after it are the dead plane's
+    if (failover_tunnel_at[s] < 0) begin
+      for (int slot = 0; slot < NumHdrSlots; slot++) begin
+        hdr_t header;
+        header = payload.slots.hdr[slot];
+        if (header.mtype == MSG_PLANE_DOWN && header.body.pdown.tunnel &&
+            header.body.pdown.plane == 1'(failover_dead)) begin
+          failover_tunnel_at[s]  = cycle;
+          failover_tunnel_seq[s] = payload.ctrl.seq;
+          failover_tunnel_len[s] = int'(8'(header.body.pdown.tunnel_last - header.body.pdown.last_good));
+        end
+      end
+    end
+    tunneled = 1'b0;
+    if (failover_tunnel_at[s] >= 0 && !failover_past[s]) begin
+      position = int'(8'(payload.ctrl.seq - failover_tunnel_seq[s]));
+      if (position >= 1 && position <= failover_tunnel_len[s]) tunneled = 1'b1;
+      if (position > failover_tunnel_len[s]) failover_past[s] = 1'b1;
+    end
+    if (tunneled) failover_tunneled[s]++;
+
+    for (int slot = 0; slot < NumHdrSlots; slot++) begin
+      hdr_t header;
+      header = payload.slots.hdr[slot];
+      if (!is_txn(header) || header.stream != 1'(failover_dead) || tunneled) continue;
+      if (!failover_past[s] && failover_early_at[s] < 0) failover_early_at[s] = cycle;
+      if (failover_past[s] && failover_resume_at[s] < 0) failover_resume_at[s] = cycle;
+    end
+  endfunction
+
+  function automatic void restore_flit(int unsigned s, int unsigned p, payload_t payload);
+    bit carries;
+    carries = 1'b0;
+    for (int slot = 0; slot < NumHdrSlots; slot++) begin
+      hdr_t header;
+      header = payload.slots.hdr[slot];
+      if (is_txn(header) && header.stream == 1'(failover_dead)) carries = 1'b1;
+    end
+    if (!carries) return;
+    if (p != failover_dead) begin
+      if (restore_first_p_at[s] >= 0 && restore_late_q_at[s] < 0) restore_late_q_at[s] = cycle;
+      if (restore_first_p_at[s] < 0) begin
+        restore_have_last[s] = 1'b1;
+        restore_last_q[s] = payload.ctrl.seq;
+      end
+    end else if (restore_revived && restore_first_p_at[s] < 0) begin
+      restore_first_p_at[s] = cycle;
+      restore_ack_ok[s] = !restore_have_last[s] || ack_covers(s, 1 - failover_dead, restore_last_q[s], cycle);
+    end
+  endfunction
+
+  function automatic void other_flit(int unsigned s, int unsigned p, payload_t payload);
+    for (int slot = 0; slot < NumHdrSlots; slot++) begin
+      hdr_t header;
+      header = payload.slots.hdr[slot];
+      if (header.mtype == MSG_PLANE_DOWN && !header.body.pdown.tunnel && report_at[s][p] < 0)
+        report_at[s][p] = cycle;
+      if (map_armed && is_txn(header) && header.stream != 1'(p)) begin
+        map_errors++;
+        if (map_first == "")
+          map_first = $sformatf("socket %0d sent a stream-%0d %s on plane %0d at cycle %0d", s,
+                                header.stream, header.mtype.name(), p, cycle);
+      end
+      if (fill_armed && s == 0 && p == fill_plane &&
+          header.mtype inside {MSG_COMP_DATA, MSG_SNP_DATA}) fill_data_index.push_back(fill_sent);
+      if (snooped_armed && is_txn(header) && snooped_watch.exists(header.body.txn.addr)) begin
+        if (s == snooped_home && header.mtype inside {MSG_SNP_SHARED, MSG_SNP_INV}) begin
+          snooped_send_at[header.body.txn.addr].push_back(cycle);
+          snooped_send_ep[header.body.txn.addr].push_back(header.body.txn.epoch);
+        end
+        if (s != snooped_home && header.mtype inside {MSG_SNP_RSP, MSG_SNP_DATA}) begin
+          snooped_rsp_at[header.body.txn.addr].push_back(cycle);
+          snooped_rsp_ep[header.body.txn.addr].push_back(header.body.txn.epoch);
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        payload_t payload;
+        if (phy_tx[s][p] == '0 || is_training(phy_tx[s][p])) continue;
+        payload = flit_payload(phy_tx[s][p]);
+
+        // socket s sends the ack that socket 1-s receives
+        if (ack_logging && (ack_log[1-s][p].size() == 0 ||
+                            ack_log[1-s][p][$].ack != payload.ctrl.ack)) begin
+          ack_event_t event_entry;
+          event_entry.at = cycle;
+          event_entry.ack = payload.ctrl.ack;
+          ack_log[1-s][p].push_back(event_entry);
+        end
+
+        if (!payload.ctrl.seqd) continue;
+        if (!first_send(s, p, payload.ctrl.seq)) begin
+          replayed[p]++;
+          if (is_training(phy_tx[0][1-p]) || is_training(phy_tx[1][1-p])) replay_overlap[p]++;
+          continue;
+        end
+        if (failover_armed) failover_flit(s, p, payload);
+        if (restore_armed) restore_flit(s, p, payload);
+        if (fill_armed && s == 0 && p == fill_plane) fill_sent++;
+        other_flit(s, p, payload);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Common steps
+  // ===========================================================================
+
+  function automatic void problem(string text);
+    $display("cycle %0d: check failed: %s", cycle, text);
+    problems.push_back(text);
+  endfunction
+
+  task automatic close_failover(input logic [31:0] allowed_errors);
+    string reason;
+    drain(reason);
+    print_traffic();
+    print_counters();
+    if (reason != "") problem(reason);
+    reason = "";
+    check_errors(allowed_errors, reason);
+    if (reason != "") problem(reason);
+    if (ref_model.matched_count == 0) problem("no message crossed between the dies");
+    if (problems.size() > 1) $display("%0d checks failed, the first is reported", problems.size());
+    finish_test(problems.size() > 0 ? problems[0] : "");
+  endtask
+
+  task automatic poll_down(input int unsigned s, input int unsigned plane, input longint limit,
+                           output longint at);
+    logic [31:0] status;
+    at = -1;
+    while (at < 0 && cycle < limit) begin
+      reg_read(s, thc_top_off_status(), status);
+      if (status[plane] == 1'b0) at = cycle;
+    end
+  endtask
+
+  // Link-down detection is the first cycle in which a STATUS read of either
+  // socket, polled back to back over APB, shows the plane down.
+  task automatic detect_down(input int unsigned plane, output longint detected);
+    longint at0;
+    longint at1;
+    longint limit;
+    limit = cycle + ResumeWait;
+    fork
+      poll_down(0, plane, limit, at0);
+      poll_down(1, plane, limit, at1);
+    join
+    $display("plane %0d down in STATUS at %0d on socket 0 and %0d on socket 1", plane, at0, at1);
+    if (at0 < 0 || at1 < 0) problem($sformatf("plane %0d not shown down on both sockets", plane));
+    detected = (at0 < 0) ? at1 : (at1 < 0) ? at0 : (at0 < at1 ? at0 : at1);
+  endtask
+
+  task automatic read_status(input int unsigned s, output logic [31:0] status);
+    reg_read(s, thc_top_off_status(), status);
+  endtask
+
+  // registers may be written between the two steps
+  task automatic reset_full_traffic();
+    profile_full();
+    stall_limit = FailoverStall;
+    ref_model.check_order = 1'b1;
+    reset_all();
+  endtask
+
+  task automatic run_full_traffic();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (FailoverWarmUp) @(posedge clk);
+  endtask
+
+  task automatic start_full_traffic();
+    reset_full_traffic();
+    run_full_traffic();
+  endtask
+
+  // resume figures after a kill, each socket
+  task automatic judge_resume(input longint killed, input longint detected);
+    int unsigned survivor;
+    survivor = 1 - failover_dead;
+    // waits past the bound only long enough to print how late it was
+    while ((failover_resume_at[0] < 0 || failover_resume_at[1] < 0) &&
+           cycle - (detected < 0 ? killed : detected) < ResumeBound + Settle)
+      @(posedge clk);
+    $display("link-down detection: first STATUS read showing plane %0d down, cycle %0d (kill at %0d)",
+             failover_dead, detected, killed);
+    for (int s = 0; s < NumSockets; s++) begin
+      $display("socket %0d: tunnel header on plane %0d at %0d (%0d flits, %0d tunneled seen), first new stream-%0d message sent at %0d, at the peer PHY at %0d",
+               s, survivor, failover_tunnel_at[s], failover_tunnel_len[s], failover_tunneled[s], failover_dead,
+               failover_resume_at[s], failover_resume_at[s] < 0 ? -1 : failover_resume_at[s] + Delay);
+      if (failover_early_at[s] >= 0) begin
+        problem($sformatf("socket %0d sent a new stream-%0d message on plane %0d at %0d before its tunneled replay ended (tunnel header at %0d)",
+                          s, failover_dead, survivor, failover_early_at[s], failover_tunnel_at[s]));
+      end
+      if (failover_tunnel_at[s] < 0) problem($sformatf("socket %0d sent no tunnel header for plane %0d",
+                                                 s, failover_dead));
+      if (failover_resume_at[s] < 0) begin
+        problem($sformatf("socket %0d: stream %0d did not resume on plane %0d", s, failover_dead,
+                          survivor));
+      end else begin
+        $display("socket %0d: resume %0d cycles after link-down detection, bound %0d", s,
+                 failover_resume_at[s] + Delay - detected, ResumeBound);
+        if (failover_resume_at[s] + Delay - detected > ResumeBound)
+          problem($sformatf("socket %0d: stream %0d resumed %0d cycles after link-down detection, over %0d",
+                            s, failover_dead, failover_resume_at[s] + Delay - detected, ResumeBound));
+      end
+    end
+  endtask
+
+  // data slots busy on one plane, each direction, against a floor in percent
+  task automatic measure_plane(input int unsigned plane, input longint window,
+                               input int unsigned floor_pct, input string what);
+    clear_probes();
+    measuring = 1'b1;
+    repeat (window) @(posedge clk);
+    measuring = 1'b0;
+    for (int s = 0; s < NumSockets; s++) begin
+      $display("%s: data slots busy, socket %0d to %0d on plane %0d: %0d.%0d%% (%0d of %0d flits, %0d training) over %0d cycles",
+               what, s, 1 - s, plane, busy_permille(s, plane) / 10, busy_permille(s, plane) % 10,
+               probe_busy[s][plane], probe_cycles[s][plane], probe_training[s][plane], window);
+      if (floor_pct != 0 && busy_permille(s, plane) < floor_pct * 10)
+        problem($sformatf("%s: socket %0d to %0d data slots busy %0d.%0d%%, below %0d%%", what, s,
+                          1 - s, busy_permille(s, plane) / 10, busy_permille(s, plane) % 10,
+                          floor_pct));
+      if (floor_pct != 0 && probe_training[s][plane] != 0)
+        problem($sformatf("%s: plane %0d retrained in the window", what, plane));
+    end
+  endtask
+
+  // ===========================================================================
+  // Target 2
+  // ===========================================================================
+
+  // Target-1 traffic on both planes, then a kill of one plane or of one
+  // direction. The control run arms the same probes and kills nothing. Runs
+  // with the short window only print the survivor figure, to keep the run
+  // time down, and the long runs check it against the target.
+  task automatic test_target2(input int unsigned dead, input bit one_way, input longint window,
+                              input bit kill_it);
+    longint killed;
+    longint detected;
+    start_full_traffic();
+    failover_arm(dead);
+    if (!kill_it) begin
+      map_armed = 1'b1;
+      repeat (Settle) @(posedge clk);
+      measure_plane(1 - dead, window, 0, "control, both planes up");
+      map_armed = 1'b0;
+      if (map_errors != 0) problem($sformatf("%0d messages off their stream's plane, first: %s",
+                                             map_errors, map_first));
+      for (int s = 0; s < NumSockets; s++) begin
+        if (failover_early_at[s] >= 0 || failover_tunnel_at[s] >= 0)
+          problem($sformatf("socket %0d: failover probe fired without a kill", s));
+      end
+      close_failover('0);
+      return;
+    end
+
+    killed = cycle;
+    kill_plane(dead, one_way);
+    $display("plane %0d killed at %0d, %s", dead, killed,
+             one_way ? "socket 0 to 1 only" : "both directions");
+    detect_down(dead, detected);
+    judge_resume(killed, detected);
+    measure_plane(1 - dead, window, window >= LongWindow ? FailoverPct : 0,
+                  window >= LongWindow ? "survivor" : "survivor, short window not checked");
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // Restore under traffic
+  // ===========================================================================
+
+  task automatic test_restore();
+    logic [31:0] status [NumSockets];
+    int unsigned epoch_before [NumSockets];
+    longint killed;
+    longint detected;
+    longint start;
+    start_full_traffic();
+    for (int s = 0; s < NumSockets; s++) begin
+      read_status(s, status[s]);
+      epoch_before[s] = field(status[s], thc_top_status_epoch_mask(), thc_top_status_epoch_shift());
+    end
+
+    failover_arm(0);
+    restore_arm();
+    ack_logging = 1'b1;
+    clear_ack_log();
+    killed = cycle;
+    kill_plane(0, 1'b0);
+    detect_down(0, detected);
+    judge_resume(killed, detected);
+    repeat (Settle) @(posedge clk);
+
+    // plane 0 back, stream 0 moves back behind the plane-1 ack
+    revive_plane(0);
+    restore_revived = 1'b1;
+    $display("plane 0 revived at %0d", cycle);
+    wait_link(2'b11, LinkBound);
+    start = cycle;
+    while ((restore_first_p_at[0] < 0 || restore_first_p_at[1] < 0) && cycle - start < ResumeWait)
+      @(posedge clk);
+    clear_probes();
+    measuring = 1'b1;
+    repeat (10_000) @(posedge clk);
+    measuring = 1'b0;
+
+    for (int s = 0; s < NumSockets; s++) begin
+      int unsigned map;
+      int unsigned epoch;
+      read_status(s, status[s]);
+      map = field(status[s], thc_top_status_stream_plane_mask(), thc_top_status_stream_plane_shift());
+      epoch = field(status[s], thc_top_status_epoch_mask(), thc_top_status_epoch_shift());
+      $display("socket %0d: stream 0 back on plane 0 at %0d, last stream-0 flit on plane 1 seq %0d%s, acked first %s, stream map %b, epoch %0d (was %0d)",
+               s, restore_first_p_at[s], restore_last_q[s], restore_have_last[s] ? "" : " (none)",
+               restore_ack_ok[s] ? "yes" : "no", map[1:0], epoch, epoch_before[s]);
+      if (restore_first_p_at[s] < 0) problem($sformatf("socket %0d: stream 0 did not move back to plane 0", s));
+      else if (!restore_ack_ok[s])
+        problem($sformatf("socket %0d: stream 0 sent on plane 0 at %0d before the plane-1 ack covered seq %0d",
+                          s, restore_first_p_at[s], restore_last_q[s]));
+      if (restore_late_q_at[s] >= 0)
+        problem($sformatf("socket %0d: stream 0 sent on plane 1 at %0d after it moved back", s,
+                          restore_late_q_at[s]));
+      if (map[1:0] != 2'b10) problem($sformatf("socket %0d: STATUS.STREAM_PLANE %b after restore", s, map[1:0]));
+      if (epoch != ((epoch_before[s] + 2) % 16))
+        problem($sformatf("socket %0d: epoch %0d after failover and restore, expected %0d", s,
+                          epoch, (epoch_before[s] + 2) % 16));
+      for (int p = 0; p < NumPlanes; p++) begin
+        $display("after restore: socket %0d to %0d on plane %0d, %0d data flits of %0d", s, 1 - s, p,
+                 probe_busy[s][p], probe_cycles[s][p]);
+        if (probe_busy[s][p] < RestoreMinFlits)
+          problem($sformatf("plane %0d carries %0d data flits from socket %0d after restore", p,
+                            probe_busy[s][p], s));
+      end
+    end
+    restore_armed = 1'b0;
+    ack_logging = 1'b0;
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // Both planes down
+  // ===========================================================================
+
+  // at_report: the second plane dies with the first plane-down report on it
+  task automatic test_both_down(input int unsigned first, input bit at_report,
+                                input int unsigned back_first);
+    int unsigned second;
+    longint start;
+    second = 1 - first;
+    start_full_traffic();
+    for (int s = 0; s < NumSockets; s++)
+      for (int p = 0; p < NumPlanes; p++) report_at[s][p] = -1;
+    kill_plane(first, 1'b0);
+    $display("plane %0d killed at %0d", first, cycle);
+    if (at_report) begin
+      start = cycle;
+      while (report_at[0][second] < 0 && report_at[1][second] < 0 && cycle - start < ResumeWait)
+        @(posedge clk);
+      if (report_at[0][second] < 0 && report_at[1][second] < 0)
+        problem($sformatf("no plane-down report sent on plane %0d", second));
+      else
+        $display("first plane-down report on plane %0d sent at %0d (sockets: %0d %0d)", second, cycle,
+                 report_at[0][second], report_at[1][second]);
+    end else begin
+      repeat (3_000) @(posedge clk);
+    end
+    kill_plane(second, 1'b0);
+    $display("plane %0d killed at %0d, both down for %0d cycles", second, cycle, Outage);
+    repeat (Outage) @(posedge clk);
+
+    revive_plane(back_first);
+    $display("plane %0d revived at %0d", back_first, cycle);
+    wait_link(2'b01 << back_first, LinkBound);
+    repeat (1_000) @(posedge clk);
+    revive_plane(1 - back_first);
+    $display("plane %0d revived at %0d", 1 - back_first, cycle);
+    wait_link(2'b11, LinkBound);
+    repeat (5_000) @(posedge clk);
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // Peer lost
+  // ===========================================================================
+
+  task automatic test_peer_lost();
+    logic [31:0] status [NumSockets];
+    logic [31:0] value;
+    longint start;
+    longint killed;
+    int unsigned errs_before;
+    reset_full_traffic();
+    write_both(thc_top_off_peer_lost_time(), 32'(ShortLost));
+    run_full_traffic();
+
+    killed = cycle;
+    kill_plane(0, 1'b0);
+    kill_plane(1, 1'b0);
+    traffic(1'b0);
+    watch = 1'b0;
+    ref_model.cleanup_allowed[0] = 1'b1;
+    ref_model.cleanup_allowed[1] = 1'b1;
+    $display("both planes killed at %0d, peer-lost time %0d", killed, ShortLost);
+
+    // The homes will take the peer as holding no copy, so the copies across
+    // the link are given up now and dirty data in them is lost. A line with
+    // a request open keeps its state in the cache until the answer.
+    for (int s = 0; s < NumSockets; s++) begin
+      foreach (caches[s].lines[n]) begin
+        if (caches[s].state[n] != ST_I) begin
+          if (is_dirty(caches[s].state[n])) ref_model.forget(caches[s].lines[n]);
+          if (caches[s].busy[n]) ref_model.set_held(s, caches[s].lines[n], ST_I);
+          else caches[s].set_state(n, ST_I);
+        end
+      end
+    end
+
+    // both sides clean up and answer their own dies
+    start = cycle;
+    forever begin
+      for (int s = 0; s < NumSockets; s++) read_status(s, status[s]);
+      if (field(status[0], thc_top_status_peer_state_mask(), thc_top_status_peer_state_shift()) == 3 &&
+          field(status[1], thc_top_status_peer_state_mask(), thc_top_status_peer_state_shift()) == 3 &&
+          (status[0] & 32'(thc_top_status_cleanup_mask())) == 0 &&
+          (status[1] & 32'(thc_top_status_cleanup_mask())) == 0) break;
+      if (cycle - start > 4 * ShortLost) begin
+        problem($sformatf("peer lost not reported %0d cycles after the kill (status %h %h)",
+                          cycle - killed, status[0], status[1]));
+        break;
+      end
+      repeat (100) @(posedge clk);
+    end
+    $display("peer lost and cleanup done on both sockets by %0d (%0d cycles after the kill)", cycle,
+             cycle - killed);
+    if (cycle - killed < ShortLost) problem("peer declared lost before PEER_LOST_TIME");
+
+    start = cycle;
+    while ((caches[0].open_count + caches[1].open_count + homes[0].open_count() +
+            homes[1].open_count() + ports[0].queued() + ports[1].queued()) != 0 &&
+           cycle - start < DrainLimit) @(posedge clk);
+    $display("after cleanup: cache errors %0d %0d, open cache requests %0d %0d, open home transactions %0d %0d",
+             caches[0].errs, caches[1].errs, caches[0].open_count, caches[1].open_count,
+             homes[0].open_count(), homes[1].open_count());
+    if (caches[0].open_count + caches[1].open_count != 0)
+      problem("cache requests still open after peer-lost cleanup");
+    if (homes[0].open_count() + homes[1].open_count() != 0)
+      problem("home transactions still open after peer-lost cleanup");
+
+    // A request while the peer is lost completes with ERR.
+    errs_before = caches[0].errs;
+    for (int n = 0; n < 64; n++) begin
+      if (!caches[0].busy[n] && caches[0].state[n] == ST_I) begin
+        caches[0].issue(n, FOP_RD_SHARED);
+        break;
+      end
+    end
+    start = cycle;
+    while (caches[0].open_count != 0 && cycle - start < 5_000) @(posedge clk);
+    if (caches[0].errs != errs_before + 1) problem("request during peer lost did not complete with ERR");
+
+    // both sides empty: every copy across the link is gone
+    ref_model.drop_socket(0);
+    ref_model.drop_socket(1);
+    for (int s = 0; s < NumSockets; s++) begin
+      foreach (caches[s].lines[n]) caches[s].set_state(n, ST_I);
+      homes[s].peer_reset();
+      foreach (homes[s].lines[n])
+        if (ref_model.value[homes[s].lines[n]] != homes[s].memory[n]) ref_model.forget(homes[s].lines[n]);
+    end
+
+    revive_plane(0);
+    revive_plane(1);
+    wait_link(2'b11, LinkBound);
+    forget_sequences();
+    for (int s = 0; s < NumSockets; s++) begin
+      read_status(s, status[s]);
+      value = field(status[s], thc_top_status_peer_state_mask(), thc_top_status_peer_state_shift());
+      $display("socket %0d after relink: status %h, peer state %0d", s, status[s], value);
+      if (value == 3) problem($sformatf("socket %0d: peer state still lost after relink", s));
+      homes[s].peer_down = 1'b0;
+      ref_model.cleanup_allowed[s] = 1'b0;
+    end
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (5_000) @(posedge clk);
+    close_failover(FailoverErrors | 32'h1 << ERR_PEER_LOST);
+  endtask
+
+  // ===========================================================================
+  // Recovery time-out
+  // ===========================================================================
+
+  // One read from socket 0 on stream 0 held at the home across a plane-0 kill
+  task automatic test_recovery_timeout();
+    logic [31:0] value;
+    logic [31:0] status;
+    longint killed;
+    longint detected;
+    longint start;
+    longint logged [NumSockets];
+    int unsigned n;
+    profile_light();
+    reset_all();
+    write_both(thc_top_off_recovery_timeout(), 32'(ShortRecovery));
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+
+    n = 0;
+    while (stream_of(caches[0].lines[n]) != 1'b0) n++;
+    homes[1].hold_line[caches[0].lines[n]] = 1'b1;
+    caches[0].issue(n, FOP_RD_SHARED);
+    start = cycle;
+    while (homes[1].held_requests.size() == 0 && cycle - start < 5_000) @(posedge clk);
+    if (homes[1].held_requests.size() == 0) finish_test("held read never reached the home");
+    $display("read of line %h held at home 1 from %0d", caches[0].lines[n], cycle);
+
+    // the watchdog would call the held read a hang
+    watch = 1'b0;
+    killed = cycle;
+    kill_plane(0, 1'b0);
+    detect_down(0, detected);
+    for (int s = 0; s < NumSockets; s++) begin
+      reg_write(s, thc_top_off_err_log(), 32'(thc_top_err_log_valid_mask()));
+      reg_write(s, thc_top_off_int_status(), 32'hFFFF_FFFF);
+      logged[s] = -1;
+    end
+
+    start = cycle;
+    while ((logged[0] < 0 || logged[1] < 0) && cycle - start < ShortRecovery + 2 * ResumeBound + 1_000) begin
+      for (int s = 0; s < NumSockets; s++) begin
+        if (logged[s] < 0) begin
+          reg_read(s, thc_top_off_int_status(), value);
+          if (value[ERR_RECOVERY_TMO]) logged[s] = cycle;
+        end
+      end
+    end
+    for (int s = 0; s < NumSockets; s++) begin
+      $display("socket %0d: ERR_RECOVERY_TMO seen at %0d, %0d cycles after link-down detection (RECOVERY_TIMEOUT %0d)",
+               s, logged[s], logged[s] < 0 ? -1 : logged[s] - detected, ShortRecovery);
+      if (logged[s] < 0) problem($sformatf("socket %0d logged no ERR_RECOVERY_TMO", s));
+      else if (logged[s] - killed < ShortRecovery)
+        problem($sformatf("socket %0d logged ERR_RECOVERY_TMO %0d cycles after the kill, before RECOVERY_TIMEOUT",
+                          s, logged[s] - killed));
+      reg_read(s, thc_top_off_err_log(), value);
+      if (field(value, thc_top_err_log_code_mask(), thc_top_err_log_code_shift()) == ERR_RECOVERY_TMO) begin
+        logic [31:0] context_value;
+        reg_read(s, thc_top_off_err_ctx(), context_value);
+        $display("socket %0d: ERR_LOG %h ERR_CTX %h", s, value, context_value);
+        if (context_value[9:0] == 0) problem($sformatf("socket %0d: ERR_CTX counts no open entry", s));
+      end else begin
+        $display("socket %0d: first error after the clear is not the time-out (ERR_LOG %h)", s, value);
+      end
+      reg_read(s, thc_top_off_int_status(), value);
+      read_status(s, status);
+      if ((value & 32'(thc_top_int_recovery_done_mask())) != 0)
+        problem($sformatf("socket %0d: RECOVERY_DONE with an old-epoch entry open", s));
+      if ((status & 32'(thc_top_status_recovering_mask())) == 0)
+        problem($sformatf("socket %0d: STATUS.RECOVERING clear with an old-epoch entry open", s));
+    end
+    if (caches[0].open_count != 1) problem("the held read did not stay open");
+
+    // the entry was kept, so the read completes once the home answers
+    homes[1].release_held();
+    watch = 1'b1;
+    start = cycle;
+    while (caches[0].open_count != 0 && cycle - start < 5_000) @(posedge clk);
+    if (caches[0].open_count != 0) problem("the held read did not complete after its release");
+    if (caches[0].errs != 0) problem("the held read completed with ERR");
+    repeat (1_000) @(posedge clk);
+    for (int s = 0; s < NumSockets; s++) begin
+      reg_read(s, thc_top_off_int_status(), value);
+      if ((value & 32'(thc_top_int_recovery_done_mask())) == 0)
+        problem($sformatf("socket %0d: no RECOVERY_DONE after the last old-epoch entry closed", s));
+    end
+    close_failover(FailoverErrors | 32'h1 << ERR_RECOVERY_TMO);
+  endtask
+
+  // ===========================================================================
+  // Requests before the first link-up and during an outage of both planes
+  // ===========================================================================
+
+  task automatic test_prelink();
+    longint sent;
+    longint start;
+    bit training;
+    int unsigned n;
+    int unsigned m;
+    profile_light();
+    reset_all();
+
+    // issued at reset release, accepted by the bridge while both planes train
+    n = 5;
+    caches[0].issue(n, FOP_RD_SHARED);
+    sent = -1;
+    training = 1'b0;
+    start = cycle;
+    while (sent < 0 && cycle - start < 2_000) begin
+      @(posedge clk);
+      if (d2b_req_valid[0] != 0) begin
+        sent = cycle;
+        training = phy_tx[0][0] == '0 || is_training(phy_tx[0][0]);
+        training &= phy_tx[0][1] == '0 || is_training(phy_tx[0][1]);
+      end
+    end
+    $display("request sent to the bridge at %0d, planes %s", sent,
+             training ? "still training" : "already up");
+    if (sent < 0) problem("request not taken before link-up");
+    else if (!training) problem("planes came up before the request was sent, case not reached");
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    start = cycle;
+    while (caches[0].open_count != 0 && cycle - start < 10_000) @(posedge clk);
+    if (caches[0].open_count != 0 || caches[0].done[int'(FOP_RD_SHARED)] != 1 || caches[0].errs != 0)
+      problem("request from before link-up did not complete normally");
+    repeat (500) @(posedge clk);
+
+    // short outage of both planes with nothing in flight
+    kill_plane(0, 1'b0);
+    kill_plane(1, 1'b0);
+    watch = 1'b0;
+    fork
+      begin
+        longint at;
+        poll_down(0, 0, cycle + ResumeWait, at);
+        poll_down(0, 1, cycle + ResumeWait, at);
+      end
+      begin
+        longint at;
+        poll_down(1, 0, cycle + ResumeWait, at);
+        poll_down(1, 1, cycle + ResumeWait, at);
+      end
+    join
+    m = 9;
+    caches[0].issue(m, FOP_RD_UNIQUE);
+    caches[1].issue(m, FOP_RD_SHARED);
+    $display("requests issued at %0d with both planes down", cycle);
+    repeat (2_000) @(posedge clk);
+    if (caches[0].open_count + caches[1].open_count != 2)
+      problem("request completed while both planes were down");
+    revive_plane(0);
+    revive_plane(1);
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    start = cycle;
+    while (caches[0].open_count + caches[1].open_count != 0 && cycle - start < 10_000) @(posedge clk);
+    if (caches[0].open_count + caches[1].open_count != 0 || caches[0].errs + caches[1].errs != 0)
+      problem("requests from the outage did not complete normally");
+    close_failover(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
+                   32'h1 << ERR_TRAIN);
+  endtask
+
+  // ===========================================================================
+  // Replay buffer full at the kill
+  // ===========================================================================
+
+  // Socket 0 stops hearing acks on plane 0 (every flit to it fails its CRC
+  // but passes the code) and fills its replay buffer; then the plane dies.
+  task automatic test_replay_full();
+    longint quiet;
+    longint start;
+    int acked;
+    int unsigned unacked;
+    int unsigned carried;
+    start_full_traffic();
+    ack_logging = 1'b1;
+    clear_ack_log();
+    fill_plane = 0;
+    fill_sent = 0;
+    fill_data_index.delete();
+    fill_armed = 1'b1;
+    repeat (1_000) @(posedge clk);
+
+    quiet = cycle;
+    u_bp_p0_ba.set_crc_spoil(1'b1);
+    acked = last_ack(0, 0, quiet);
+    start = cycle;
+    unacked = 0;
+    while (unacked < 255 && cycle - start < 2_000) begin
+      @(posedge clk);
+      unacked = int'(8'(seq_high[0][0] - 8'(acked)));
+    end
+    carried = 0;
+    foreach (fill_data_index[k]) if (fill_data_index[k] > fill_sent - unacked) carried++;
+    $display("plane 0 acks to socket 0 cut at %0d (last ack %0d): %0d flits unacknowledged at %0d, %0d of them with data responses",
+             quiet, acked, unacked, cycle, carried);
+    if (acked < 0) problem("no ack seen before the cut");
+    if (unacked < 255) problem($sformatf("replay buffer not full: %0d unacknowledged", unacked));
+    if (carried == 0) problem("no data response among the unacknowledged flits");
+    kill_plane(0, 1'b0);
+    u_bp_p0_ba.set_crc_spoil(1'b0);
+    fill_armed = 1'b0;
+    ack_logging = 1'b0;
+    $display("plane 0 killed both ways at %0d", cycle);
+    repeat (5_000) @(posedge clk);
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // Writeback crossing a snoop to the same line during failover
+  // ===========================================================================
+
+  task automatic test_wb_snoop_failover();
+    int unsigned picked [$];
+    longint start;
+    longint crossings;
+    profile_full();
+    for (int s = 0; s < NumSockets; s++) caches[s].keep_owned_pct = 0;
+    stall_limit = FailoverStall;
+    ref_model.check_order = 1'b1;
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+
+    for (int round = 0; round < 3; round++) begin
+      picked.delete();
+      // dirty stream-0 lines of socket 0, homed on socket 1
+      for (int n = round * 2000; n < (round + 1) * 2000 && picked.size() < 24; n++)
+        if (stream_of(caches[0].lines[n]) == 1'b0) picked.push_back(n);
+      foreach (picked[k]) caches[0].issue(picked[k], FOP_RD_UNIQUE);
+      start = cycle;
+      while ((caches[0].open_count != 0 || homes[1].open_count() != 0) && cycle - start < 20_000)
+        @(posedge clk);
+      foreach (picked[k]) caches[0].store(picked[k]);
+
+      // writeback and snoop of each line in the same cycle, then the kill
+      crossings = caches[0].wb_crossings;
+      foreach (picked[k]) begin
+        homes[1].local_write[picked[k]] = 1'b1;
+        homes[1].send_snoop(picked[k], 1'b1);
+        caches[0].issue(picked[k], FOP_WB);
+      end
+      repeat (40 + 60 * round) @(posedge clk);
+      kill_plane(0, 1'b0);
+      $display("round %0d: %0d writebacks and snoops, plane 0 killed at %0d", round, picked.size(),
+               cycle);
+      start = cycle;
+      while ((caches[0].open_count != 0 || homes[1].open_count() != 0) && cycle - start < 20_000)
+        @(posedge clk);
+      $display("round %0d: %0d writebacks met their snoop at the cache, home saw %0d stale writebacks in all",
+               round, caches[0].wb_crossings - crossings, homes[1].stale_wbs);
+      if (caches[0].wb_crossings == crossings)
+        problem($sformatf("round %0d: no writeback crossed its snoop", round));
+      revive_plane(0);
+      wait_link(2'b11, LinkBound);
+    end
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // Retraining of one plane while the other replays
+  // ===========================================================================
+
+  // Every flit from socket 1 on plane 1 fails its CRC for a while, so both
+  // sides replay on plane 1 (NAK, then ack time-outs) while plane 0 retrains.
+  task automatic test_retrain_replay();
+    logic [31:0] replays_before [NumSockets];
+    logic [31:0] replays_after [NumSockets];
+    longint trained_cycles;
+    start_full_traffic();
+    for (int s = 0; s < NumSockets; s++)
+      reg_read(s, thc_top_off_counter(1, CntReplays), replays_before[s]);
+
+    u_bp_p1_ba.set_crc_spoil(1'b1);
+    repeat (20) @(posedge clk);
+    replay_overlap = '{0, 0};
+    replayed = '{0, 0};
+    reg_write(0, thc_top_off_ctrl(), 32'h3 | 32'h1 << (thc_top_ctrl_retrain_shift() + 0));
+    $display("plane 0 retrain requested at %0d with plane 1 failing its CRC from socket 1", cycle);
+    trained_cycles = 0;
+    repeat (1_200) begin
+      @(posedge clk);
+      if (is_training(phy_tx[0][0])) trained_cycles++;
+    end
+    u_bp_p1_ba.set_crc_spoil(1'b0);
+    for (int s = 0; s < NumSockets; s++)
+      reg_read(s, thc_top_off_counter(1, CntReplays), replays_after[s]);
+    $display("plane 0 training for %0d of 1200 cycles; plane 1 replays %0d and %0d, %0d flits sent again on plane 1, %0d of them while plane 0 trained",
+             trained_cycles, replays_after[0] - replays_before[0],
+             replays_after[1] - replays_before[1], replayed[1], replay_overlap[1]);
+    if (trained_cycles == 0) problem("plane 0 did not retrain");
+    if (replay_overlap[1] == 0) problem("plane 1 did not replay while plane 0 trained");
+    wait_link(2'b11, LinkBound);
+    repeat (5_000) @(posedge clk);
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // Snoop time-out meeting its late response
+  // ===========================================================================
+
+  // One snoop's outcome from the wire: the home's answer must follow a
+  // response that carries the epoch of the latest send before it.
+  function automatic void judge_snoop(line_addr_t addr, longint answered, output int retries,
+                                      output int responses, output string fault);
+    epoch_t seen [$];
+    epoch_t latest;
+    bit     found;
+    fault = "";
+    retries = -1;
+    for (int k = 0; k < snooped_send_ep[addr].size(); k++)
+      if (!(snooped_send_ep[addr][k] inside {seen})) seen.push_back(snooped_send_ep[addr][k]);
+    retries = seen.size() - 1;
+    seen.delete();
+    for (int k = 0; k < snooped_rsp_ep[addr].size(); k++)
+      if (!(snooped_rsp_ep[addr][k] inside {seen})) seen.push_back(snooped_rsp_ep[addr][k]);
+    responses = seen.size();
+    if (retries < 0) begin
+      fault = $sformatf("snoop of line %h never seen on the link", addr);
+      return;
+    end
+    for (int k = 0; k < snooped_send_at[addr].size(); k++)
+      if (snooped_send_at[addr][k] < answered) latest = snooped_send_ep[addr][k];
+    found = 1'b0;
+    for (int k = 0; k < snooped_rsp_at[addr].size(); k++)
+      if (snooped_rsp_ep[addr][k] == latest && snooped_rsp_at[addr][k] + Delay < answered) found = 1'b1;
+    if (!found)
+      fault = $sformatf("home answered for line %h at %0d before a response with epoch %0d, the latest send, reached the bridge",
+                        addr, answered, latest);
+  endfunction
+
+  function automatic void watch_line(line_addr_t addr);
+    snooped_watch[addr] = 1'b1;
+    snooped_send_at[addr].delete();
+    snooped_send_ep[addr].delete();
+    snooped_rsp_at[addr].delete();
+    snooped_rsp_ep[addr].delete();
+  endfunction
+
+  task automatic snoop_counters(output longint retries, output longint stale);
+    logic [31:0] value;
+    retries = 0;
+    stale = 0;
+    for (int p = 0; p < NumPlanes; p++) begin
+      reg_read(0, thc_top_off_counter(p, CntSnpRetries), value);
+      retries += value;
+      reg_read(0, thc_top_off_counter(p, CntStaleRsp), value);
+      stale += value;
+    end
+  endtask
+
+  task automatic settle_snoops();
+    longint start;
+    start = cycle;
+    while (open_total() != 0 && cycle - start < 50_000) @(posedge clk);
+    repeat (2 * Delay + 200) @(posedge clk);
+  endtask
+
+  // One snoop from home 0 to the caches of socket 1 whose answer the die
+  // holds for delay cycles. Returns whether the bridge retried it.
+  task automatic snoop_sample(input int unsigned n, input bit dirty, input int unsigned delay,
+                              input int unsigned timeout, output int retries);
+    longint start;
+    longint answered;
+    longint retries_before;
+    longint stale_before;
+    longint retries_after;
+    longint stale_after;
+    int responses;
+    int unsigned c;
+    line_addr_t addr;
+    string fault;
+    addr = homes[0].lines[n];
+    c = caches[1].index_of[addr];
+    if (dirty) begin
+      caches[1].issue(c, FOP_RD_UNIQUE);
+      settle_snoops();
+      caches[1].store(c);
+    end
+    snoop_counters(retries_before, stale_before);
+    watch_line(addr);
+    caches[1].answer_delay[addr] = delay;
+    homes[0].local_write[n] = 1'b1;
+    homes[0].send_snoop(n, 1'b1);
+    start = cycle;
+    while (homes[0].busy[n] == HOME_WAIT_SNOOP && cycle - start < 20 * timeout) @(posedge clk);
+    answered = cycle;
+    settle_snoops();
+    snoop_counters(retries_after, stale_after);
+    judge_snoop(addr, answered, retries, responses, fault);
+    $display("snoop %s line %h, die answer after %0d: %0d retries, %0d responses, counters %0d retries %0d stale",
+             dirty ? "dirty" : "clean", addr, delay, retries, responses,
+             retries_after - retries_before, stale_after - stale_before);
+    if (homes[0].busy[n] == HOME_WAIT_SNOOP) problem($sformatf("snoop of line %h never answered", addr));
+    if (fault != "") problem(fault);
+    if (retries_after - retries_before != retries)
+      problem($sformatf("line %h: %0d retries on the wire, SNP_RETRIES counted %0d", addr, retries,
+                        retries_after - retries_before));
+    if (stale_after - stale_before != responses - 1)
+      problem($sformatf("line %h: %0d responses for one answer, STALE_RSP counted %0d", addr,
+                        responses, stale_after - stale_before));
+  endtask
+
+  // Sweep the die's answer delay one cycle at a time across the time-out,
+  // so that responses reach the bridge at every offset around the expiry.
+  // The bench cannot see the expiry cycle itself, so every sample must end in
+  // one of the two legal outcomes, and both outcomes must occur.
+  task automatic test_snoop_race(input bit dirty);
+    int unsigned timeout;
+    int unsigned n;
+    int retries;
+    int round_trip;
+    int centre;
+    int answered_max;
+    int retried_min;
+    int answered_count;
+    int retried_count;
+    int retry_first;
+    int retry_last;
+    line_addr_t addr;
+    set_straight_all();
+    profile_light();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    snooped_home = 0;
+    snooped_armed = 1'b1;
+    n = 0;
+    while (stream_of(homes[0].lines[n]) != 1'b0) n++;
+    addr = homes[0].lines[n];
+
+    // round trip without a hold, then a time-out a little above it
+    snoop_sample(n, 1'b0, 0, 16384, retries);
+    round_trip = int'(snooped_rsp_at[addr][0] + Delay - snooped_send_at[addr][0]);
+    timeout = round_trip + 80;
+    reg_write(0, thc_top_off_snp_timeout(), 32'(timeout));
+    centre = int'(timeout) - round_trip;
+    $display("snoop round trip %0d cycles, time-out %0d, holds from %0d to %0d", round_trip,
+             timeout, centre - 40, centre + 40);
+    if (retries != 0) problem("snoop retried without a hold");
+
+    answered_max = -1;
+    retried_min = -1;
+    answered_count = 0;
+    retried_count = 0;
+    retry_first = -1;
+    retry_last = -1;
+    for (int delay = centre - 40; delay <= centre + 40; delay++) begin
+      int arrival;
+      int retry_at;
+      snoop_sample(n, dirty, delay, timeout, retries);
+      arrival = int'(snooped_rsp_at[addr][0] + Delay - snooped_send_at[addr][0]);
+      retry_at = -1;
+      for (int k = 1; k < snooped_send_at[addr].size(); k++)
+        if (retry_at < 0 && snooped_send_ep[addr][k] != snooped_send_ep[addr][0])
+          retry_at = int'(snooped_send_at[addr][k] - snooped_send_at[addr][0]);
+      $display("  hold %0d: response at the bridge %0d cycles after the send, retry sent at %0d",
+               delay, arrival, retry_at);
+      if (retries == 0) begin
+        answered_count++;
+        if (arrival > answered_max) answered_max = arrival;
+      end else begin
+        retried_count++;
+        if (retried_min < 0 || arrival < retried_min) retried_min = arrival;
+        if (retry_first < 0 || retry_at < retry_first) retry_first = retry_at;
+        if (retry_at > retry_last) retry_last = retry_at;
+      end
+    end
+    $display("%s snoops, time-out %0d: %0d answered (latest response %0d cycles after the send), %0d retried (earliest %0d)",
+             dirty ? "dirty" : "clean", timeout, answered_count, answered_max, retried_count,
+             retried_min);
+    $display("retries sent %0d to %0d cycles after the first send, SNP_TIMEOUT %0d", retry_first,
+             retry_last, timeout);
+    if (answered_count == 0 || retried_count == 0)
+      problem("the sweep did not cross the time-out");
+    snooped_armed = 1'b0;
+    close_failover(32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH);
+  endtask
+
+  // Snoops on stream 0 sent densely across a plane-0 kill, with a time-out
+  // a little above the round trip, so that held and tunneled responses meet
+  // expiries at every offset.
+  task automatic test_snoop_race_failover();
+    int unsigned timeout;
+    int unsigned picked [$];
+    int unsigned sent;
+    int unsigned answered;
+    int unsigned retried;
+    longint start;
+    longint killed;
+    longint detected;
+    longint retries_before;
+    longint stale_before;
+    longint retries_after;
+    longint stale_after;
+    longint total_retries;
+    longint total_stale;
+    int retries;
+    int responses;
+    string fault;
+    longint answered_at [int unsigned];
+    set_straight_all();
+    profile_light();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    snooped_home = 0;
+    snooped_armed = 1'b1;
+    for (int n = 0; n < homes[0].lines.size() && picked.size() < 601; n++)
+      if (stream_of(homes[0].lines[n]) == 1'b0) picked.push_back(n);
+
+    // time-out a little above the round trip of one snoop
+    snoop_sample(picked[0], 1'b0, 0, 16384, retries);
+    timeout = 100 + int'(snooped_rsp_at[homes[0].lines[picked[0]]][0] + Delay -
+                         snooped_send_at[homes[0].lines[picked[0]]][0]);
+    void'(picked.pop_front());
+    reg_write(0, thc_top_off_snp_timeout(), 32'(timeout));
+    $display("snoop time-out set to %0d cycles", timeout);
+    foreach (picked[k]) watch_line(homes[0].lines[picked[k]]);
+    snoop_counters(retries_before, stale_before);
+
+    // one snoop every four cycles, the kill after the first hundred
+    sent = 0;
+    killed = -1;
+    fork
+      begin
+        foreach (picked[k]) begin
+          homes[0].local_write[picked[k]] = 1'b1;
+          homes[0].send_snoop(picked[k], 1'b1);
+          sent++;
+          repeat (4) @(posedge clk);
+          if (sent == 100) begin
+            killed = cycle;
+            kill_plane(0, 1'b0);
+          end
+        end
+      end
+      begin
+        wait (killed >= 0);
+        detect_down(0, detected);
+      end
+      begin
+        // the home's answer for each line, as it happens
+        int unsigned pending [$];
+        pending = picked;
+        start = cycle;
+        while (pending.size() > 0 && cycle - start < 200_000) begin
+          @(posedge clk);
+          for (int k = pending.size() - 1; k >= 0; k--) begin
+            if (homes[0].busy[pending[k]] == HOME_IDLE && snooped_send_at[homes[0].lines[pending[k]]].size() > 0) begin
+              answered_at[pending[k]] = cycle;
+              pending.delete(k);
+            end
+          end
+        end
+      end
+    join
+    settle_snoops();
+    snoop_counters(retries_after, stale_after);
+
+    answered = 0;
+    retried = 0;
+    total_retries = 0;
+    total_stale = 0;
+    foreach (picked[k]) begin
+      line_addr_t addr;
+      addr = homes[0].lines[picked[k]];
+      if (!answered_at.exists(picked[k])) begin
+        problem($sformatf("snoop of line %h never answered", addr));
+        continue;
+      end
+      answered++;
+      judge_snoop(addr, answered_at[picked[k]], retries, responses, fault);
+      if (fault != "") problem(fault);
+      if (retries > 0) retried++;
+      total_retries += retries;
+      total_stale += responses - 1;
+    end
+    $display("%0d snoops across the kill at %0d: %0d answered, %0d retried, %0d retries and %0d late responses on the wire; counters %0d and %0d",
+             picked.size(), killed, answered, retried, total_retries, total_stale,
+             retries_after - retries_before, stale_after - stale_before);
+    if (retried == 0 || retried == answered) problem("time-outs did not straddle the failover");
+    if (retries_after - retries_before != total_retries)
+      problem($sformatf("%0d retries on the wire, SNP_RETRIES counted %0d", total_retries,
+                        retries_after - retries_before));
+    if (stale_after - stale_before != total_stale)
+      problem($sformatf("%0d late responses on the wire, STALE_RSP counted %0d", total_stale,
+                        stale_after - stale_before));
+    snooped_armed = 1'b0;
+    close_failover(FailoverErrors);
+  endtask
