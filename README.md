@@ -52,6 +52,7 @@ installs the packages it needs first). Other targets:
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
+| `make test-top-failover` | the top-level failover, restore, outage and peer-lost runs (also part of `make test`) |
 | `make target3` | the 1,000 two-lane fault cases of target 3 (about two hours) |
 
 The full build has 512 out_trk entries, 256 in_trk entries, 64 snoop entries
@@ -69,6 +70,9 @@ named. The targets are those of the Thurso-CCB requirements.
 | Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 90.7% and 90.6% (the two directions) | `make test-top` (target1) |
 | Data slots busy, both planes | at least 90% each | 45.6% to 45.8% | `make test-top` (target1_both) |
 | Data slots busy, even read, writeback and snoop mix | at least 90% | 42.0% on one plane | `make test-top` (even_mix) |
+| Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | not yet measured | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) |
+| Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | not yet measured | `make test-top-failover` (same runs) |
+| Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | not yet measured | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane transition fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,052 flits | `make test-link` (trans1) |
 | Transition fault masked by repeated data, lanes 9 and 3 | on the spare within 65,536 flits | 3,695 and 3,696 flits | `make test-link` (masked) |
@@ -90,6 +94,28 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`).
   kill under traffic is not yet survived without loss (target 2 not met; the
   failover run of `make test-top-extra` measured 31.3% on the survivor). The
   rule for an outage of both planes (specification section 5.8) is not built.
+- The runs of `make test-top-failover` that need failover fail on this design
+  and are listed in `dv/top/known_failures`: the target-2 kills, restore,
+  the snoop race during a failover, the full replay buffer, the writeback
+  crossing a snoop, the retrain during a replay, the three outages of both
+  planes and the recovery time-out. No plane-down report or tunnel
+  header is sent, stream p moves to the survivor at once, and flits on the
+  dead plane are lost (watchdog) or, after the plane relinks, reach the homes
+  behind later requests of their stream. No ERR_RECOVERY_TMO is logged. The
+  t2_long runs of `make test-top-extra` fail the same way. The control run
+  without a kill, the two snoop sweeps, peer lost and the requests before
+  link-up pass. On this design the target ran for 17 minutes on a loaded
+  machine, most of it in the watchdog waits of the failing runs.
+- The snoop timer does not expire a fixed time after the send: with
+  SNP_TIMEOUT at 253, retries went out 254 to 307 cycles after the first
+  send, and responses that reached the PHY up to 39 cycles after the
+  time-out were still accepted (snoop_race). The specification gives the
+  time-out in cycles with no tolerance, so the bench sweeps the response
+  across the expiry one cycle at a time and checks each outcome, but cannot
+  pin the race of section 3.7 to its cycle from the ports.
+- The cache model of the top-level bench answers a snoop with SNP_RSP once
+  its WB_DATA is sent and before the COMP, where section 3.6 gives SNP_DATA
+  with final state I, so that case of the specification is not exercised.
 - Target 1 on both planes is 45.6% to 45.8% and the even mix 42.0%: in_trk's
   64 write-data buffers are held from the writeback grant to the home's
   acceptance, about 330 cycles, which caps writebacks near 0.2 per cycle and
