@@ -100,6 +100,7 @@ module tb_llr;
       .rx_corrected_i    (a.rx_corr),
       .rx_uncorrectable_i(a.rx_uncorr),
       .dlv_valid_o       (a.dlv_valid),
+      .dlv_wire_o        (),
       .dlv_slots_o       (a.dlv_slots),
       .dlv_seq_o         (a.dlv_seq),
       .exp_seq_o         (a.exp_seq),
@@ -120,7 +121,21 @@ module tb_llr;
       .cnt_replay_o      (a.cnt_replay),
       .cnt_nak_o         (a.cnt_nak),
       .cnt_corrected_o   (a.cnt_corrected),
-      .idle_o            (a.idle)
+      .idle_o            (a.idle),
+      .freeze_i          (1'b0),
+      .tunnel_valid_i    (1'b0),
+      .tunnel_from_i     ('0),
+      .tunnel_done_o     (),
+      .tunnel_high_o     (),
+      .tunnel_out_valid_o(),
+      .tunnel_out_slots_o(),
+      .tunnel_out_ready_i(1'b0),
+      .tunnel_in_hold_i  (1'b0),
+      .tunnel_in_valid_i (1'b0),
+      .tunnel_in_slots_i ('0),
+      .tunnel_in_ready_o (),
+      .sink_o            (),
+      .tunnel_rx_i       ('0)
   );
 
   thc_llr u_b (
@@ -138,6 +153,7 @@ module tb_llr;
       .rx_corrected_i    (b.rx_corr),
       .rx_uncorrectable_i(b.rx_uncorr),
       .dlv_valid_o       (b.dlv_valid),
+      .dlv_wire_o        (),
       .dlv_slots_o       (b.dlv_slots),
       .dlv_seq_o         (b.dlv_seq),
       .exp_seq_o         (b.exp_seq),
@@ -158,7 +174,21 @@ module tb_llr;
       .cnt_replay_o      (b.cnt_replay),
       .cnt_nak_o         (b.cnt_nak),
       .cnt_corrected_o   (b.cnt_corrected),
-      .idle_o            (b.idle)
+      .idle_o            (b.idle),
+      .freeze_i          (1'b0),
+      .tunnel_valid_i    (1'b0),
+      .tunnel_from_i     ('0),
+      .tunnel_done_o     (),
+      .tunnel_high_o     (),
+      .tunnel_out_valid_o(),
+      .tunnel_out_slots_o(),
+      .tunnel_out_ready_i(1'b0),
+      .tunnel_in_hold_i  (1'b0),
+      .tunnel_in_valid_i (1'b0),
+      .tunnel_in_slots_i ('0),
+      .tunnel_in_ready_o (),
+      .sink_o            (),
+      .tunnel_rx_i       ('0)
   );
 
   tb_llr_channel u_ab (
@@ -247,6 +277,10 @@ module tb_llr;
     for (int unsigned i = 0; i < SlotBits; i += 32) begin
       slots[i+:32] = $urandom();
     end
+    // Pack never sends a tunnel header, which the receiver takes out. The
+    // tag below can make header 0 look like a plane-down message, so the
+    // tunnel bit is always clear.
+    slots.hdr[0].body.pdown.tunnel = 1'b0;
     return slots;
   endfunction
 

@@ -243,6 +243,16 @@ package thc_pkg;
   // the CRC covers {slots, ctrl}; byte i of the message is bits 8i+7:8i
   typedef logic [CrcMsgBytes*8-1:0] crc_msg_t;
 
+  // tunneled flit, from the survivor's receiver to its own plane's receiver
+  typedef struct packed {
+    logic   valid;   // a tunneled flit
+    logic   last;    // end of the tunnel, alone for a tunnel of no flits
+    logic   header;  // the flit is itself a tunnel header
+    seq_t   count;   // its flit count when it is
+    seq_t   seq;     // sequence number on its own plane
+    slots_t slots;
+  } tunnel_flit_t;
+
   // ===========================================================================
   // Training block, one per lane per cycle while training
   // ===========================================================================

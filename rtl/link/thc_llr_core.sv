@@ -13,6 +13,7 @@ module thc_llr_core #(
     parameter  int unsigned LimitW         = 8,
     parameter  int unsigned LaneCodeW      = 6,
     parameter  int unsigned CrcChunks      = 14,
+    parameter  int unsigned Plane          = 0,
     localparam int unsigned CtrlW          = 2 * SeqW + 2 + LaneCodeW,
     localparam int unsigned PayloadW       = SlotW + 32 + CtrlW
 ) (
@@ -30,6 +31,7 @@ module thc_llr_core #(
     input  logic                                 rx_corrected_i,
     input  logic                                 rx_uncorrectable_i,
     output logic                                 dlv_valid_o,
+    output logic                                 dlv_wire_o,
     output logic                 [    SlotW-1:0] dlv_slots_o,
     output logic                 [     SeqW-1:0] dlv_seq_o,
     output logic                 [     SeqW-1:0] exp_seq_o,
@@ -50,7 +52,30 @@ module thc_llr_core #(
     output logic                                 cnt_replay_o,
     output logic                                 cnt_nak_o,
     output logic                                 cnt_corrected_o,
-    output logic                                 idle_o
+    output logic                                 idle_o,
+    input  logic                                 freeze_i,
+    input  logic                                 tunnel_valid_i,
+    input  logic                 [     SeqW-1:0] tunnel_from_i,
+    output logic                                 tunnel_done_o,
+    output logic                 [     SeqW-1:0] tunnel_high_o,
+    output logic                                 tunnel_out_valid_o,
+    output logic                 [    SlotW-1:0] tunnel_out_slots_o,
+    input  logic                                 tunnel_out_ready_i,
+    input  logic                                 tunnel_in_hold_i,
+    input  logic                                 tunnel_in_valid_i,
+    input  logic                 [    SlotW-1:0] tunnel_in_slots_i,
+    output logic                                 tunnel_in_ready_o,
+    output logic                                 sink_valid_o,
+    output logic                 [     SeqW-1:0] sink_seq_o,
+    output logic                                 sink_header_o,
+    output logic                 [     SeqW-1:0] sink_count_o,
+    output logic                                 sink_end_o,
+    input  logic                                 tunnel_rx_valid_i,
+    input  logic                 [    SlotW-1:0] tunnel_rx_slots_i,
+    input  logic                 [     SeqW-1:0] tunnel_rx_seq_i,
+    input  logic                                 tunnel_rx_header_i,
+    input  logic                 [     SeqW-1:0] tunnel_rx_count_i,
+    input  logic                                 tunnel_rx_end_i
 );
 
   // ===========================================================================
@@ -128,7 +153,8 @@ module thc_llr_core #(
       .TimerW        (TimerW),
       .LimitW        (LimitW),
       .LaneCodeW     (LaneCodeW),
-      .CrcChunks     (CrcChunks)
+      .CrcChunks     (CrcChunks),
+      .Plane         (Plane)
   ) u_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -154,7 +180,18 @@ module thc_llr_core #(
       .replay_limit_o    (replay_limit),
       .cnt_tx_flit_o     (cnt_tx_flit_o),
       .cnt_replay_o      (cnt_replay_o),
-      .idle_o            (idle_o)
+      .idle_o            (idle_o),
+      .tunnel_valid_i    (tunnel_valid_i),
+      .tunnel_from_i     (tunnel_from_i),
+      .tunnel_out_valid_o(tunnel_out_valid_o),
+      .tunnel_out_slots_o(tunnel_out_slots_o),
+      .tunnel_out_ready_i(tunnel_out_ready_i),
+      .tunnel_done_o     (tunnel_done_o),
+      .tunnel_high_o     (tunnel_high_o),
+      .tunnel_in_hold_i  (tunnel_in_hold_i),
+      .tunnel_in_valid_i (tunnel_in_valid_i),
+      .tunnel_in_slots_i (tunnel_in_slots_i),
+      .tunnel_in_ready_o (tunnel_in_ready_o)
   );
 
   thc_llr_rx #(
@@ -174,6 +211,7 @@ module thc_llr_core #(
       .rx_corrected_i    (rx_corrected_i),
       .rx_uncorrectable_i(rx_uncorrectable_i),
       .dlv_valid_o       (dlv_valid_o),
+      .dlv_wire_o        (dlv_wire_o),
       .dlv_slots_o       (dlv_slots_o),
       .dlv_seq_o         (dlv_seq_o),
       .exp_seq_o         (exp_seq_o),
@@ -188,7 +226,19 @@ module thc_llr_core #(
       .undec_limit_o     (undec_limit),
       .cnt_rx_flit_o     (cnt_rx_flit_o),
       .cnt_nak_o         (cnt_nak_o),
-      .cnt_corrected_o   (cnt_corrected_o)
+      .cnt_corrected_o   (cnt_corrected_o),
+      .freeze_i          (freeze_i),
+      .sink_valid_o      (sink_valid_o),
+      .sink_seq_o        (sink_seq_o),
+      .sink_header_o     (sink_header_o),
+      .sink_count_o      (sink_count_o),
+      .sink_end_o        (sink_end_o),
+      .tunnel_rx_valid_i (tunnel_rx_valid_i),
+      .tunnel_rx_slots_i (tunnel_rx_slots_i),
+      .tunnel_rx_seq_i   (tunnel_rx_seq_i),
+      .tunnel_rx_header_i(tunnel_rx_header_i),
+      .tunnel_rx_count_i (tunnel_rx_count_i),
+      .tunnel_rx_end_i   (tunnel_rx_end_i)
   );
 
   assign last_good_o = last_good;
@@ -198,7 +248,7 @@ module thc_llr_core #(
   // ===========================================================================
 
   `THC_ASSERT(llr_no_accept_when_down, tx_ready_o |-> active_q && up_i, clk_i, rst_ni)
-  `THC_ASSERT(llr_no_delivery_when_down, dlv_valid_o |-> $past(active_q), clk_i, rst_ni)
+  `THC_ASSERT(llr_no_delivery_when_down, dlv_wire_o |-> $past(active_q), clk_i, rst_ni)
   `THC_ASSERT(llr_retrain_is_down, retrain_o |-> link_down_o, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_link_down_known, link_down_o, clk_i, rst_ni)
   `THC_ASSERT(llr_resume_stable, $rose(up_i) |-> $stable(resume_i), clk_i, rst_ni)

@@ -24,6 +24,7 @@ module thc_llr_rx #(
     input  logic                 rx_corrected_i,
     input  logic                 rx_uncorrectable_i,
     output logic                 dlv_valid_o,
+    output logic                 dlv_wire_o,
     output logic [    SlotW-1:0] dlv_slots_o,
     output logic [     SeqW-1:0] dlv_seq_o,
     output logic [     SeqW-1:0] exp_seq_o,
@@ -38,7 +39,19 @@ module thc_llr_rx #(
     output logic                 undec_limit_o,
     output logic                 cnt_rx_flit_o,
     output logic                 cnt_nak_o,
-    output logic                 cnt_corrected_o
+    output logic                 cnt_corrected_o,
+    input  logic                 freeze_i,
+    output logic                 sink_valid_o,
+    output logic [     SeqW-1:0] sink_seq_o,
+    output logic                 sink_header_o,
+    output logic [     SeqW-1:0] sink_count_o,
+    output logic                 sink_end_o,
+    input  logic                 tunnel_rx_valid_i,
+    input  logic [    SlotW-1:0] tunnel_rx_slots_i,
+    input  logic [     SeqW-1:0] tunnel_rx_seq_i,
+    input  logic                 tunnel_rx_header_i,
+    input  logic [     SeqW-1:0] tunnel_rx_count_i,
+    input  logic                 tunnel_rx_end_i
 );
 
   typedef logic [SeqW-1:0] seq_t;
@@ -58,6 +71,16 @@ module thc_llr_rx #(
   } payload_t;
 
   localparam seq_t SeqOne = seq_t'(1);
+
+  // tunnel header fields, at the positions of the plane-down body
+  localparam int unsigned TypeW = 5;
+  localparam logic [TypeW-1:0] TypePlaneDown = TypeW'(2);
+  localparam int unsigned GoodLo = 8;
+  localparam int unsigned TunnelBit = GoodLo + SeqW;
+  localparam int unsigned LastLo = TunnelBit + 1;
+  localparam int unsigned HeaderW = LastLo + SeqW;
+  // slots narrower than a header only occur in the retry proof, which never tunnels
+  localparam int unsigned WideW = (SlotW > HeaderW) ? SlotW : HeaderW;
 
   // flits before and in the cycle of the link start are never used
   logic clear;
@@ -105,6 +128,14 @@ module thc_llr_rx #(
   logic              r2_corr_q;
   ctrl_t             r2_ctrl_q;
   logic  [SlotW-1:0] r2_slots_q;
+  logic              r2_header_q;
+  seq_t              r2_count_q;
+  seq_t              r2_first_q;
+  logic  [SlotW-1:0] r1_slots;
+  logic  [WideW-1:0] r1_word;
+
+  assign r1_slots = r1_payload_q.slots;
+  assign r1_word  = WideW'(r1_slots);
 
   thc_crc32 #(
       .EarlyBits(SlotW),
@@ -138,9 +169,13 @@ module thc_llr_rx #(
     end
   end
 
+  // tunnel header decode, ahead of the delivery decision
   always_ff @(posedge clk_i) begin
-    r2_ctrl_q  <= r1_payload_q.ctrl;
-    r2_slots_q <= r1_payload_q.slots;
+    r2_ctrl_q   <= r1_payload_q.ctrl;
+    r2_slots_q  <= r1_slots;
+    r2_header_q <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit];
+    r2_count_q  <= r1_word[LastLo+:SeqW] - r1_word[GoodLo+:SeqW];
+    r2_first_q  <= r1_word[GoodLo+:SeqW] + SeqOne;
   end
 
   // ===========================================================================
@@ -150,6 +185,17 @@ module thc_llr_rx #(
   logic good;
   logic bad;
   logic deliver;
+  logic in_tunnel;
+  logic forward;
+  logic header;
+  logic tunnel_take;
+  logic nested_header;
+  logic local_direct;
+  logic local_tunnel;
+  logic count_up;
+  seq_t count_seq;
+  seq_t sink_left_q, sink_left_d;
+  seq_t sink_seq_q, sink_seq_d;
   logic nak_send;
   seq_t exp_q;
   seq_t last_good_q;
@@ -157,9 +203,46 @@ module thc_llr_rx #(
   logic [LimitW-1:0] undec_q, undec_d;
   logic undec_hit;
 
-  assign good = run_i && r2_valid_q && r2_good_q;
-  assign bad = run_i && r2_valid_q && !r2_good_q;
-  assign deliver = good && r2_ctrl_q.seqd && (r2_ctrl_q.seq == exp_q);
+  assign good          = run_i && r2_valid_q && r2_good_q;
+  assign bad           = run_i && r2_valid_q && !r2_good_q;
+  assign deliver       = good && !freeze_i && r2_ctrl_q.seqd && (r2_ctrl_q.seq == exp_q);
+
+  // Tunnel sink. A tunnel header in the in-order stream announces that the
+  // next sink_left flits belong to the other plane, numbered from sink_seq.
+  // Header and flits are withheld from this plane's delivery.
+  assign in_tunnel     = (sink_left_q != '0);
+  assign forward       = deliver && in_tunnel;
+  assign header        = deliver && !in_tunnel && r2_header_q;
+  assign local_direct  = deliver && !in_tunnel && !r2_header_q;
+
+  // A tunneled flit of this plane counts only as the next expected one. One
+  // that is itself a tunnel header, and the flits it announces, belong to the
+  // other plane, which has replayed them directly since, so they are counted
+  // and dropped. The end of the tunnel ends any such nested run.
+  assign tunnel_take   = tunnel_rx_valid_i && !deliver && (tunnel_rx_seq_i == exp_q);
+  assign nested_header = tunnel_take && !in_tunnel && tunnel_rx_header_i;
+  assign local_tunnel  = tunnel_take && !in_tunnel && !tunnel_rx_header_i;
+  assign count_up      = deliver || tunnel_take;
+  assign count_seq     = deliver ? r2_ctrl_q.seq : tunnel_rx_seq_i;
+
+  always_comb begin
+    sink_left_d = sink_left_q;
+    sink_seq_d  = sink_seq_q;
+    if (header) begin
+      sink_left_d = r2_count_q;
+      sink_seq_d  = r2_first_q;
+    end else if (forward) begin
+      sink_left_d = sink_left_q - SeqOne;
+      sink_seq_d  = sink_seq_q + SeqOne;
+    end else if (nested_header) begin
+      sink_left_d = tunnel_rx_count_i;
+    end else if (tunnel_take && in_tunnel) begin
+      sink_left_d = sink_left_q - SeqOne;
+    end
+    if (tunnel_rx_end_i) begin
+      sink_left_d = '0;
+    end
+  end
 
   // one NAK per error episode, re-armed by the next in-order delivery
   assign nak_send = bad && nak_armed_q;
@@ -184,19 +267,27 @@ module thc_llr_rx #(
       last_good_q <= '1;
       nak_armed_q <= 1'b1;
       undec_q     <= '0;
+      sink_left_q <= '0;
+      sink_seq_q  <= '0;
     end else if (clear) begin
       exp_q       <= '0;
       last_good_q <= '1;
       nak_armed_q <= 1'b1;
       undec_q     <= '0;
+      sink_left_q <= '0;
+      sink_seq_q  <= '0;
     end else if (start_i) begin
       nak_armed_q <= 1'b1;
       undec_q     <= '0;
     end else begin
-      undec_q <= undec_d;
-      if (deliver) begin
+      undec_q     <= undec_d;
+      sink_left_q <= sink_left_d;
+      sink_seq_q  <= sink_seq_d;
+      if (count_up) begin
         exp_q       <= exp_q + SeqOne;
-        last_good_q <= r2_ctrl_q.seq;
+        last_good_q <= count_seq;
+      end
+      if (deliver) begin
         nak_armed_q <= 1'b1;
       end else if (nak_send) begin
         nak_armed_q <= 1'b0;
@@ -219,6 +310,12 @@ module thc_llr_rx #(
   logic                 nak_send_q;
   logic                 undec_limit_q;
   logic                 corrected_q;
+  logic                 sink_valid_q;
+  logic                 wire_valid_q;
+  seq_t                 sink_seq_out_q;
+  logic                 sink_header_q;
+  seq_t                 sink_count_q;
+  logic                 sink_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,16 +329,23 @@ module thc_llr_rx #(
       nak_send_q    <= 1'b0;
       undec_limit_q <= 1'b0;
       corrected_q   <= 1'b0;
+      sink_valid_q  <= 1'b0;
+      sink_end_q    <= 1'b0;
+      wire_valid_q  <= 1'b0;
     end else begin
-      dlv_valid_q   <= deliver && !start_i;
-      lc_valid_q    <= good && !start_i;
-      ack_valid_q   <= good && !start_i;
-      nak_rcvd_q    <= good && !start_i && r2_ctrl_q.nak;
-      nak_send_q    <= nak_send && !start_i;
+      wire_valid_q <= deliver && !start_i;
+      dlv_valid_q <= (local_direct || local_tunnel) && !start_i;
+      sink_valid_q <= forward && !start_i;
+      sink_end_q    <= ((forward && sink_left_q == SeqOne) || (header && r2_count_q == '0))
+                       && !start_i;
+      lc_valid_q <= good && !start_i;
+      ack_valid_q <= good && !start_i;
+      nak_rcvd_q <= good && !start_i && r2_ctrl_q.nak;
+      nak_send_q <= nak_send && !start_i;
       undec_limit_q <= undec_hit && !start_i;
-      corrected_q   <= good && r2_corr_q && !start_i;
-      if (deliver) begin
-        dlv_seq_q <= r2_ctrl_q.seq;
+      corrected_q <= good && r2_corr_q && !start_i;
+      if (count_up) begin
+        dlv_seq_q <= count_seq;
       end
       if (good) begin
         lc_q      <= r2_ctrl_q.lane_code;
@@ -250,13 +354,27 @@ module thc_llr_rx #(
     end
   end
 
+  // A tunneled flit arrives only while the wire delivers nothing, so the
+  // registered tunnel valid selects the slots, off the delivery decision.
   always_ff @(posedge clk_i) begin
-    if (deliver) begin
+    if (tunnel_rx_valid_i) begin
+      dlv_slots_q <= tunnel_rx_slots_i;
+    end else if (deliver) begin
       dlv_slots_q <= r2_slots_q;
     end
   end
 
+  // the forwarded flit's slots are those of dlv_slots_o
+  always_ff @(posedge clk_i) begin
+    if (forward) begin
+      sink_seq_out_q <= sink_seq_q;
+      sink_header_q  <= r2_header_q;
+      sink_count_q   <= r2_count_q;
+    end
+  end
+
   assign dlv_valid_o     = dlv_valid_q;
+  assign dlv_wire_o      = wire_valid_q;
   assign dlv_slots_o     = dlv_slots_q;
   assign dlv_seq_o       = dlv_seq_q;
   assign exp_seq_o       = exp_q;
@@ -271,6 +389,11 @@ module thc_llr_rx #(
   assign cnt_rx_flit_o   = dlv_valid_q;
   assign cnt_nak_o       = nak_send_q;
   assign cnt_corrected_o = corrected_q;
+  assign sink_valid_o    = sink_valid_q;
+  assign sink_seq_o      = sink_seq_out_q;
+  assign sink_header_o   = sink_header_q;
+  assign sink_count_o    = sink_count_q;
+  assign sink_end_o      = sink_end_q;
 
   // ===========================================================================
   // Assertions
@@ -283,5 +406,9 @@ module thc_llr_rx #(
               rst_ni)
   `THC_ASSERT(llr_rx_one_nak, nak_send_o |-> !nak_armed_q, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_dlv_known, dlv_valid_o |-> !$isunknown(dlv_slots_o), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_tunnel_excl, !(deliver && tunnel_rx_valid_i), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_frozen_count, freeze_i && !tunnel_rx_valid_i && !start_i |=> $stable
+                                   (last_good_o), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_sink_not_local, sink_valid_o |-> !dlv_valid_o, clk_i, rst_ni)
 
 endmodule

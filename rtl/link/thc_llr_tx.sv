@@ -13,6 +13,7 @@ module thc_llr_tx #(
     parameter  int unsigned LimitW         = 8,
     parameter  int unsigned LaneCodeW      = 6,
     parameter  int unsigned CrcChunks      = 14,
+    parameter  int unsigned Plane          = 0,
     localparam int unsigned CtrlW          = 2 * SeqW + 2 + LaneCodeW,
     localparam int unsigned CrcW           = 32,
     localparam int unsigned PayloadW       = SlotW + CrcW + CtrlW,
@@ -42,7 +43,18 @@ module thc_llr_tx #(
     output logic                 replay_limit_o,
     output logic                 cnt_tx_flit_o,
     output logic                 cnt_replay_o,
-    output logic                 idle_o
+    output logic                 idle_o,
+    input  logic                 tunnel_valid_i,
+    input  logic [     SeqW-1:0] tunnel_from_i,
+    output logic                 tunnel_out_valid_o,
+    output logic [    SlotW-1:0] tunnel_out_slots_o,
+    input  logic                 tunnel_out_ready_i,
+    output logic                 tunnel_done_o,
+    output logic [     SeqW-1:0] tunnel_high_o,
+    input  logic                 tunnel_in_hold_i,
+    input  logic                 tunnel_in_valid_i,
+    input  logic [    SlotW-1:0] tunnel_in_slots_i,
+    output logic                 tunnel_in_ready_o
 );
 
   typedef logic [SeqW-1:0] seq_t;
@@ -121,9 +133,17 @@ module thc_llr_tx #(
     end
   end
 
-  assign tx_ready_o = ready_q && run_i && up_i && advance;
-  assign accept     = tx_valid_i && tx_ready_o;
-  assign next_seq_d = clear ? '0 : next_seq_q + seq_t'(accept);
+  // Tunneled flits of the other plane go ahead of pack for as long as the
+  // tunnel is requested, also in the cycles before its first word is ready.
+  logic             take_ready;
+  logic [SlotW-1:0] new_slots;
+
+  assign take_ready        = ready_q && run_i && up_i && advance;
+  assign tx_ready_o        = take_ready && !tunnel_in_hold_i;
+  assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i;
+  assign accept            = (tx_valid_i && tx_ready_o) || (tunnel_in_valid_i && tunnel_in_ready_o);
+  assign new_slots         = tunnel_in_hold_i ? tunnel_in_slots_i : tx_slots_i;
+  assign next_seq_d        = clear ? '0 : next_seq_q + seq_t'(accept);
 
   // ===========================================================================
   // Replay control
@@ -239,11 +259,15 @@ module thc_llr_tx #(
   logic             ram_req;
   logic [AddrW-1:0] ram_addr;
   logic [SlotW-1:0] ram_rdata;
+  logic             tunnel_read;
+  logic [AddrW-1:0] tunnel_addr;
 
   // A read is issued only when stage 1 moves, so the read data waits in the
-  // RAM output across a hold.
-  assign ram_req  = accept || (replaying && advance);
-  assign ram_addr = accept ? next_seq_q[AddrW-1:0] : replay_ptr_q[AddrW-1:0];
+  // RAM output across a hold. The tunnel source reads only while the link is
+  // stopped, when the transmitter neither writes nor replays.
+  assign ram_req = accept || (replaying && advance) || tunnel_read;
+  assign ram_addr = !run_i ? tunnel_addr
+                  : (accept ? next_seq_q[AddrW-1:0] : replay_ptr_q[AddrW-1:0]);
 
   thc_ram_1p #(
       .Depth(ReplayDepth),
@@ -253,8 +277,34 @@ module thc_llr_tx #(
       .req_i  (ram_req),
       .we_i   (accept),
       .addr_i (ram_addr),
-      .wdata_i(tx_slots_i),
+      .wdata_i(new_slots),
       .rdata_o(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Tunnel source
+  // ===========================================================================
+
+  thc_llr_tsrc #(
+      .SeqW       (SeqW),
+      .SlotW      (SlotW),
+      .ReplayDepth(ReplayDepth),
+      .Plane      (Plane)
+  ) u_tsrc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tunnel_valid_i(tunnel_valid_i),
+      .tunnel_from_i (tunnel_from_i),
+      .next_seq_i    (next_seq_q),
+      .ram_free_i    (!run_i),
+      .ram_read_o    (tunnel_read),
+      .ram_addr_o    (tunnel_addr),
+      .ram_rdata_i   (ram_rdata),
+      .out_valid_o   (tunnel_out_valid_o),
+      .out_slots_o   (tunnel_out_slots_o),
+      .out_ready_i   (tunnel_out_ready_i),
+      .done_o        (tunnel_done_o),
+      .high_o        (tunnel_high_o)
   );
 
   // ===========================================================================
@@ -285,7 +335,7 @@ module thc_llr_tx #(
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      s1_slots_q <= tx_slots_i;
+      s1_slots_q <= new_slots;
     end
   end
 
@@ -476,6 +526,8 @@ module thc_llr_tx #(
   end
   `THC_ASSERT(llr_tx_crc_aligned, s3_valid_q |-> crc_valid, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_tx_ready_known, tx_ready_o, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_tunnel_in_held, tunnel_in_valid_i |-> tunnel_in_hold_i, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_tunnel_ram_excl, tunnel_read |-> !accept && !replaying, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_payload_known, tx_valid_o |-> !$isunknown(tx_payload_o), clk_i, rst_ni)
 
 endmodule

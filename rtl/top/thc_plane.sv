@@ -9,55 +9,71 @@ module thc_plane
 #(
     parameter int unsigned Plane = 0
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // PHY
-    input  phy_word_t                  phy_rx_i,
-    output phy_word_t                  phy_tx_o,
+    input  phy_word_t                   phy_rx_i,
+    output phy_word_t                   phy_tx_o,
     // pack and unpack
-    input  logic                       tx_valid_i,
-    input  slots_t                     tx_slots_i,
-    output logic                       tx_ready_o,
-    output logic                       dlv_valid_o,
-    output slots_t                     dlv_slots_o,
+    input  logic                        tx_valid_i,
+    input  slots_t                      tx_slots_i,
+    output logic                        tx_ready_o,
+    output logic                        dlv_valid_o,
+    output slots_t                      dlv_slots_o,
     // training control
-    input  logic                       enable_i,
-    input  logic                       retrain_i,
-    input  lane_vec_t                  lane_en_i,
-    input  logic                       state_kept_i,
-    input  logic                       hold_i,
-    input  seq_t        [         1:0] last_good_all_i,
-    output logic                       peer_state_kept_o,
-    output logic                       peer_valid_o,
-    output logic                       peer_seq_valid_o,
-    output seq_t        [         1:0] peer_last_good_o,
+    input  logic                        enable_i,
+    input  logic                        retrain_i,
+    input  lane_vec_t                   lane_en_i,
+    input  logic                        state_kept_i,
+    input  logic                        hold_i,
+    input  seq_t         [         1:0] last_good_all_i,
+    output logic                        peer_state_kept_o,
+    output logic                        peer_valid_o,
+    output logic                        peer_seq_valid_o,
+    output seq_t         [         1:0] peer_last_good_o,
     // configuration
-    input  logic        [        15:0] cfg_window_i,
-    input  logic        [         7:0] cfg_threshold_i,
-    input  logic        [        15:0] cfg_check_len_i,
-    input  logic        [        15:0] cfg_ack_timeout_i,
-    input  logic        [         7:0] cfg_replay_limit_i,
-    input  logic        [         7:0] cfg_undec_limit_i,
+    input  logic         [        15:0] cfg_window_i,
+    input  logic         [         7:0] cfg_threshold_i,
+    input  logic         [        15:0] cfg_check_len_i,
+    input  logic         [        15:0] cfg_ack_timeout_i,
+    input  logic         [         7:0] cfg_replay_limit_i,
+    input  logic         [         7:0] cfg_undec_limit_i,
     // status
-    output logic                       up_o,
-    output logic                       training_o,
-    output logic                       reversed_o,
-    output logic                       idle_o,
-    output seq_t                       last_good_o,
-    output lane_map_t                  rx_map_o,
-    output lane_map_t                  tx_map_o,
-    output lane_vec_t                  lock_fail_o,
-    output logic                       link_down_o,
-    output down_cause_e                down_cause_o,
-    output logic                       train_err_o,
-    output logic                       lane_fault_o,
-    output logic        [LaneIdxW-1:0] lane_fault_idx_o,
+    output logic                        up_o,
+    output logic                        training_o,
+    output logic                        reversed_o,
+    output logic                        idle_o,
+    output seq_t                        last_good_o,
+    output lane_map_t                   rx_map_o,
+    output lane_map_t                   tx_map_o,
+    output lane_vec_t                   lock_fail_o,
+    output logic                        link_down_o,
+    output down_cause_e                 down_cause_o,
+    output logic                        train_err_o,
+    output logic                        lane_fault_o,
+    output logic         [LaneIdxW-1:0] lane_fault_idx_o,
     // counter events
-    output logic                       cnt_tx_flit_o,
-    output logic                       cnt_rx_flit_o,
-    output logic                       cnt_replay_o,
-    output logic                       cnt_nak_o,
-    output logic                       cnt_corrected_o
+    output logic                        cnt_tx_flit_o,
+    output logic                        cnt_rx_flit_o,
+    output logic                        cnt_replay_o,
+    output logic                        cnt_nak_o,
+    output logic                        cnt_corrected_o,
+    // handoff, from and to route
+    input  logic                        rx_freeze_i,
+    input  logic                        tunnel_valid_i,
+    input  seq_t                        tunnel_from_i,
+    output logic                        tunnel_done_o,
+    output seq_t                        tunnel_high_o,
+    // tunnel to and from the other plane
+    output logic                        tunnel_out_valid_o,
+    output slots_t                      tunnel_out_slots_o,
+    input  logic                        tunnel_out_ready_i,
+    input  logic                        tunnel_in_hold_i,
+    input  logic                        tunnel_in_valid_i,
+    input  slots_t                      tunnel_in_slots_i,
+    output logic                        tunnel_in_ready_o,
+    output tunnel_flit_t                sink_o,
+    input  tunnel_flit_t                tunnel_rx_i
 );
 
   // ===========================================================================
@@ -133,6 +149,7 @@ module thc_plane
   logic                     lc_rx_valid;
   logic     [LaneCodeW-1:0] lc_rx;
   col_vec_t                 col_err;
+  logic                     dlv_wire;
 
   thc_lane u_lane (
       .clk_i             (clk_i),
@@ -147,7 +164,7 @@ module thc_plane
       .rx_payload_o      (rx_payload),
       .rx_corrected_o    (rx_corrected),
       .rx_uncorrectable_o(rx_uncorrectable),
-      .dlv_valid_i       (dlv_valid_o),
+      .dlv_valid_i       (dlv_wire),
       .dlv_seq_i         (dlv_seq),
       .exp_seq_i         (exp_seq),
       .lc_tx_o           (lc_tx),
@@ -169,7 +186,9 @@ module thc_plane
   // Link retry
   // ===========================================================================
 
-  thc_llr u_llr (
+  thc_llr #(
+      .Plane(Plane)
+  ) u_llr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .tx_valid_i        (tx_valid_i),
@@ -184,6 +203,7 @@ module thc_plane
       .rx_corrected_i    (rx_corrected),
       .rx_uncorrectable_i(rx_uncorrectable),
       .dlv_valid_o       (dlv_valid_o),
+      .dlv_wire_o        (dlv_wire),
       .dlv_slots_o       (dlv_slots_o),
       .dlv_seq_o         (dlv_seq),
       .exp_seq_o         (exp_seq),
@@ -204,7 +224,21 @@ module thc_plane
       .cnt_replay_o      (cnt_replay_o),
       .cnt_nak_o         (cnt_nak_o),
       .cnt_corrected_o   (cnt_corrected_o),
-      .idle_o            (idle_o)
+      .idle_o            (idle_o),
+      .freeze_i          (rx_freeze_i),
+      .tunnel_valid_i    (tunnel_valid_i),
+      .tunnel_from_i     (tunnel_from_i),
+      .tunnel_done_o     (tunnel_done_o),
+      .tunnel_high_o     (tunnel_high_o),
+      .tunnel_out_valid_o(tunnel_out_valid_o),
+      .tunnel_out_slots_o(tunnel_out_slots_o),
+      .tunnel_out_ready_i(tunnel_out_ready_i),
+      .tunnel_in_hold_i  (tunnel_in_hold_i),
+      .tunnel_in_valid_i (tunnel_in_valid_i),
+      .tunnel_in_slots_i (tunnel_in_slots_i),
+      .tunnel_in_ready_o (tunnel_in_ready_o),
+      .sink_o            (sink_o),
+      .tunnel_rx_i       (tunnel_rx_i)
   );
 
   // per-column syndromes are for the lane unit's own detector
@@ -212,9 +246,9 @@ module thc_plane
   assign unused_col_err = ^col_err;
 
   // A flit in the receive pipeline when up falls is still delivered, one
-  // cycle after the fall at the latest.
+  // cycle after the fall at the latest. Tunneled flits arrive while down.
   `THC_ASSERT_INIT(plane_index, Plane < NumPlanes)
-  `THC_ASSERT(plane_dlv_needs_up, dlv_valid_o |-> $past(up_o, 2), clk_i, rst_ni)
+  `THC_ASSERT(plane_dlv_needs_up, dlv_wire |-> $past(up_o, 2), clk_i, rst_ni)
   `THC_ASSERT(plane_rx_valid_needs_up, lane_rx_valid |-> up_o, clk_i, rst_ni)
 
 endmodule

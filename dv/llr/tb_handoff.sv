@@ -1,0 +1,695 @@
+// =============================================================================
+// tb_handoff.sv : plane failover over a tunnel, two sides of two planes
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module tb_handoff;
+  import thc_pkg::*;
+
+  import "DPI-C" function int unsigned llr_crc32_ref(input bit [CrcMsgBytes*8-1:0] msg);
+
+  localparam int unsigned TagW = 16;
+  localparam longint unsigned PhaseLimit = 60_000;
+
+  // ===========================================================================
+  // Clock, reset and test knobs
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned phase_start = 0;
+  int unsigned errors = 0;
+  string phase_name = "reset";
+
+  always #1.04 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && cycle - phase_start > PhaseLimit) begin
+      $error("watchdog: phase %s ran %0d cycles", phase_name, cycle - phase_start);
+      $display("FAIL test-handoff: watchdog");
+      $finish;
+    end
+  end
+
+  logic         [15:0] ack_timeout = 16'd512;
+  logic         [ 7:0] replay_limit = 8'd8;
+  logic         [ 7:0] undec_limit = 8'd64;
+
+  // traffic per side and plane, in percent of cycles
+  int unsigned         load_pct              [2][2];
+  bit                  offering_on           [2][2];
+  int unsigned         hold_pct = 0;
+  logic                lane_ready            [2][2];
+
+  // ===========================================================================
+  // Units: side s (0 = A, 1 = B), plane p
+  // ===========================================================================
+
+  logic                up                    [2][2];
+  logic                resume                [2][2];
+  logic                freeze                [2][2];
+  logic                tunnel_valid          [2][2];
+  seq_t                tunnel_from           [2][2];
+
+  logic                tx_valid              [2][2];
+  slots_t              tx_slots              [2][2];
+  logic                tx_ready              [2][2];
+  logic                out_valid             [2][2];
+  payload_t            out_payload           [2][2];
+  logic                rx_valid              [2][2];
+  payload_t            rx_payload            [2][2];
+  logic                rx_uncorr             [2][2];
+  logic                dlv_valid             [2][2];
+  slots_t              dlv_slots             [2][2];
+  seq_t                last_good             [2][2];
+  logic                cnt_replay            [2][2];
+  logic                tunnel_done           [2][2];
+  logic                tsrc_valid            [2][2];
+  slots_t              tsrc_slots            [2][2];
+  logic                tin_ready             [2][2];
+  tunnel_flit_t        sink                  [2][2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_side
+    for (genvar p = 0; p < 2; p++) begin : g_plane
+      thc_llr #(
+          .Plane(p)
+      ) u_llr (
+          .clk_i             (clk),
+          .rst_ni            (rst_n),
+          .tx_valid_i        (tx_valid[s][p]),
+          .tx_slots_i        (tx_slots[s][p]),
+          .tx_ready_o        (tx_ready[s][p]),
+          .tx_valid_o        (out_valid[s][p]),
+          .tx_payload_o      (out_payload[s][p]),
+          .tx_ready_i        (lane_ready[s][p]),
+          .lc_tx_i           ('0),
+          .rx_valid_i        (rx_valid[s][p]),
+          .rx_payload_i      (rx_payload[s][p]),
+          .rx_corrected_i    (1'b0),
+          .rx_uncorrectable_i(rx_uncorr[s][p]),
+          .dlv_valid_o       (dlv_valid[s][p]),
+          .dlv_wire_o        (),
+          .dlv_slots_o       (dlv_slots[s][p]),
+          .dlv_seq_o         (),
+          .exp_seq_o         (),
+          .lc_rx_valid_o     (),
+          .lc_rx_o           (),
+          .up_i              (up[s][p]),
+          .resume_i          (resume[s][p]),
+          .peer_last_good_i  (last_good[1-s][p]),
+          .link_down_o       (),
+          .down_cause_o      (),
+          .retrain_o         (),
+          .last_good_o       (last_good[s][p]),
+          .cfg_ack_timeout_i (ack_timeout),
+          .cfg_replay_limit_i(replay_limit),
+          .cfg_undec_limit_i (undec_limit),
+          .cnt_tx_flit_o     (),
+          .cnt_rx_flit_o     (),
+          .cnt_replay_o      (cnt_replay[s][p]),
+          .cnt_nak_o         (),
+          .cnt_corrected_o   (),
+          .idle_o            (),
+          .freeze_i          (freeze[s][p]),
+          .tunnel_valid_i    (tunnel_valid[s][p]),
+          .tunnel_from_i     (tunnel_from[s][p]),
+          .tunnel_done_o     (tunnel_done[s][p]),
+          .tunnel_high_o     (),
+          .tunnel_out_valid_o(tsrc_valid[s][p]),
+          .tunnel_out_slots_o(tsrc_slots[s][p]),
+          .tunnel_out_ready_i(tin_ready[s][1-p]),
+          .tunnel_in_hold_i  (tunnel_valid[s][1-p]),
+          .tunnel_in_valid_i (tsrc_valid[s][1-p]),
+          .tunnel_in_slots_i (tsrc_slots[s][1-p]),
+          .tunnel_in_ready_o (tin_ready[s][p]),
+          .sink_o            (sink[s][p]),
+          .tunnel_rx_i       (sink[s][1-p])
+      );
+
+      tb_llr_channel u_channel (
+          .clk_i              (clk),
+          .flush_i            (flush),
+          .in_valid_i         (out_valid[s][p] && lane_ready[s][p]),
+          .in_payload_i       (out_payload[s][p]),
+          .out_valid_o        (rx_valid[1-s][p]),
+          .out_payload_o      (rx_payload[1-s][p]),
+          .out_uncorrectable_o(rx_uncorr[1-s][p])
+      );
+    end
+
+    // the order properties of the proof, one checker per receiving side
+    logic [1:0][TagW-1:0] tag;
+
+    thc_handoff_check #(
+        .SeqW      (SeqW),
+        .SlotW     (SlotBits),
+        .TagW      (TagW),
+        .MaxPending(MaxOutstanding)
+    ) u_check (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .restart_i(1'b0),
+        .accept_i({tx_valid[1-s][1] && tx_ready[1-s][1], tx_valid[1-s][0] && tx_ready[1-s][0]}),
+        .deliver_i({dlv_valid[s][1], dlv_valid[s][0]}),
+        .deliver_slots_i({dlv_slots[s][1], dlv_slots[s][0]}),
+        .tag_o(tag)
+    );
+  end
+
+  // the lane takes a flit in every cycle unless a hold is drawn
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        lane_ready[s][p] <= ($urandom_range(99) >= hold_pct);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sources and scoreboards
+  // ===========================================================================
+
+  slots_t sent[2][2][$];
+  int unsigned accepted[2][2];
+  int unsigned numbered[2][2];
+  int unsigned delivered[2][2];
+  int unsigned tunnel_items[2][2];
+  int unsigned tunnel_expect[2][2];
+  int unsigned tunnels_done[2][2];
+  int unsigned replays_in_tunnel[2][2];
+  int unsigned bubbles[2][2];
+
+  function automatic slots_t make_slots(int unsigned side, int unsigned plane);
+    slots_t slots;
+    logic [TagW-1:0] tag;
+    for (int unsigned w = 0; w < SlotBits / 32 + 1; w++) begin
+      slots[w*32+:32] = $urandom();
+    end
+    // a pack flit is never a tunnel header
+    if (slots.hdr[0].mtype == MSG_PLANE_DOWN) begin
+      slots.hdr[0].body.pdown.tunnel = 1'b0;
+    end
+    tag = TagW'(accepted[side][plane]);
+    slots[SlotBits-1-:TagW] = tag;
+    return slots;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int p = 0; p < 2; p++) begin
+          tx_valid[s][p] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        for (int p = 0; p < 2; p++) begin
+          // pack holds an offer until it is taken
+          if (tx_valid[s][p] && tx_ready[s][p]) begin
+            sent[s][p].push_back(tx_slots[s][p]);
+            accepted[s][p]++;
+            numbered[s][p]++;
+            tx_valid[s][p] <= 1'b0;
+          end
+          if ((!tx_valid[s][p] || tx_ready[s][p]) && offering_on[s][p] && $urandom_range(
+                  99
+              ) < load_pct[s][p]) begin
+            tx_valid[s][p] <= 1'b1;
+            tx_slots[s][p] <= make_slots(s, p);
+          end else if (tx_valid[s][p] && tx_ready[s][p] || !offering_on[s][p]) begin
+            tx_valid[s][p] <= 1'b0;
+          end
+
+          // deliveries on side s come from side 1 - s, plane by plane
+          if (dlv_valid[s][p]) begin
+            if (sent[1-s][p].size() == 0) begin
+              $error("%s: side %0d plane %0d delivered a flit never sent", phase_name, s, p);
+              errors++;
+            end else begin
+              slots_t expected;
+              expected = sent[1-s][p].pop_front();
+              if (dlv_slots[s][p] !== expected) begin
+                $error("%s: side %0d plane %0d delivery %0d differs from the sent flit",
+                       phase_name, s, p, delivered[s][p]);
+                errors++;
+              end
+            end
+            delivered[s][p]++;
+          end
+
+          // every flit on the wire against zlib
+          if (out_valid[s][p] && lane_ready[s][p]) begin
+            crc_msg_t msg;
+            msg = {out_payload[s][p].slots, out_payload[s][p].ctrl};
+            if (out_payload[s][p].crc !== crc_t'(llr_crc32_ref(msg))) begin
+              $error("%s: side %0d plane %0d sent a flit with a bad CRC", phase_name, s, p);
+              errors++;
+            end
+          end
+
+          // tunnel items taken by the survivor, and the count at the end
+          // a tunneled item is a sequenced flit of the survivor
+          if (tsrc_valid[s][p] && tin_ready[s][1-p]) begin
+            tunnel_items[s][p]++;
+            numbered[s][1-p]++;
+          end
+          // once the header is taken, the source keeps up with the survivor
+          if (tunnel_valid[s][p] && tunnels_done[s][p] == 0 && tunnel_items[s][p] != 0
+              && tunnel_items[s][p] <= tunnel_expect[s][p] && tin_ready[s][1-p]
+              && !tsrc_valid[s][p]) begin
+            bubbles[s][p]++;
+          end
+          if (tunnel_valid[s][p] && cnt_replay[s][1-p]) begin
+            replays_in_tunnel[s][p]++;
+          end
+          if (tunnel_done[s][p]) begin
+            tunnels_done[s][p]++;
+            if (tunnel_items[s][p] != tunnel_expect[s][p] + 1) begin
+              $error("%s: side %0d tunnel of plane %0d took %0d items, expected header and %0d",
+                     phase_name, s, p, tunnel_items[s][p], tunnel_expect[s][p]);
+              errors++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Route stand-in
+  // ===========================================================================
+
+  // Plane p goes down on both sides. Each side freezes its receiver and
+  // reports its last good number; the peer tunnels from it after the report
+  // has crossed the survivor, until done.
+  task automatic kill_plane(int unsigned plane, int unsigned report_delay);
+    seq_t reported[2];
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][plane] <= 1'b0;
+      up[s][plane]          <= 1'b0;
+      freeze[s][plane]      <= 1'b1;
+    end
+    repeat (3) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      reported[s] = last_good[s][plane];
+    end
+    repeat (report_delay) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      tunnel_from[s][plane] <= reported[1-s];
+      tunnel_expect[s][plane] = (numbered[s][plane] - 1 - reported[1-s]) % 256;
+      tunnel_items[s][plane]  = 0;
+      tunnel_valid[s][plane] <= 1'b1;
+    end
+  endtask
+
+  // route drops the request in the cycle after done
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (tunnel_done[s][p]) begin
+          tunnel_valid[s][p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic set_errors(int unsigned plane, int unsigned pct);
+    for (int s = 0; s < 2; s++) begin
+      set_channel_errors(s, plane, pct);
+    end
+  endtask
+
+  function automatic void set_channel_errors(int s, int p, int unsigned pct);
+    case ({
+      s[0], p[0]
+    })
+      2'b00: begin
+        g_side[0].g_plane[0].u_channel.drop_pct   = pct;
+        g_side[0].g_plane[0].u_channel.uncorr_pct = pct;
+        g_side[0].g_plane[0].u_channel.flip_pct   = pct;
+      end
+      2'b01: begin
+        g_side[0].g_plane[1].u_channel.drop_pct   = pct;
+        g_side[0].g_plane[1].u_channel.uncorr_pct = pct;
+        g_side[0].g_plane[1].u_channel.flip_pct   = pct;
+      end
+      2'b10: begin
+        g_side[1].g_plane[0].u_channel.drop_pct   = pct;
+        g_side[1].g_plane[0].u_channel.uncorr_pct = pct;
+        g_side[1].g_plane[0].u_channel.flip_pct   = pct;
+      end
+      default: begin
+        g_side[1].g_plane[1].u_channel.drop_pct   = pct;
+        g_side[1].g_plane[1].u_channel.uncorr_pct = pct;
+        g_side[1].g_plane[1].u_channel.flip_pct   = pct;
+      end
+    endcase
+  endfunction
+
+  function automatic void set_drop(int s, int p, int unsigned pct);
+    case ({
+      s[0], p[0]
+    })
+      2'b00:   g_side[0].g_plane[0].u_channel.drop_pct = pct;
+      2'b01:   g_side[0].g_plane[1].u_channel.drop_pct = pct;
+      2'b10:   g_side[1].g_plane[0].u_channel.drop_pct = pct;
+      default: g_side[1].g_plane[1].u_channel.drop_pct = pct;
+    endcase
+  endfunction
+
+  function automatic void set_flip(int s, int p, int unsigned pct);
+    case ({
+      s[0], p[0]
+    })
+      2'b00:   g_side[0].g_plane[0].u_channel.flip_pct = pct;
+      2'b01:   g_side[0].g_plane[1].u_channel.flip_pct = pct;
+      2'b10:   g_side[1].g_plane[0].u_channel.flip_pct = pct;
+      default: g_side[1].g_plane[1].u_channel.flip_pct = pct;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  task automatic start_phase(string name);
+    phase_name  = name;
+    phase_start = cycle;
+    rst_n       = 1'b0;
+    flush       = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        up[s][p]                = 1'b0;
+        resume[s][p]            = 1'b0;
+        freeze[s][p]            = 1'b0;
+        tunnel_valid[s][p]      = 1'b0;
+        tunnel_from[s][p]       = '0;
+        offering_on[s][p]       = 1'b1;
+        load_pct[s][p]          = 70;
+        accepted[s][p]          = 0;
+        numbered[s][p]          = 0;
+        delivered[s][p]         = 0;
+        tunnel_items[s][p]      = 0;
+        tunnel_expect[s][p]     = 0;
+        tunnels_done[s][p]      = 0;
+        replays_in_tunnel[s][p] = 0;
+        bubbles[s][p]           = 0;
+        sent[s][p].delete();
+        set_channel_errors(s, p, 0);
+      end
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    flush <= 1'b0;
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        up[s][p] <= 1'b1;
+      end
+    end
+    $display("phase %s at cycle %0d", name, cycle);
+  endtask
+
+  // stop the sources and wait until every sent flit is delivered
+  task automatic drain(int unsigned limit);
+    int unsigned waited = 0;
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        offering_on[s][p] <= 1'b0;
+      end
+    end
+    while (waited < limit) begin
+      @(posedge clk);
+      waited++;
+      if (sent[0][0].size() == 0 && sent[0][1].size() == 0 && sent[1][0].size() == 0
+          && sent[1][1].size() == 0 && !tx_valid[0][0] && !tx_valid[0][1] && !tx_valid[1][0]
+          && !tx_valid[1][1]) begin
+        break;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (sent[s][p].size() != 0) begin
+          $error("%s: %0d flits of side %0d plane %0d never delivered", phase_name,
+                 sent[s][p].size(), s, p);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  task automatic expect_done(int unsigned plane, int unsigned min_a, int unsigned min_b);
+    int unsigned min_items;
+    for (int s = 0; s < 2; s++) begin
+      min_items = (s == 0) ? min_a : min_b;
+      if (bubbles[s][plane] != 0) begin
+        $error("%s: side %0d tunnel of plane %0d idled %0d cycles the survivor could take",
+               phase_name, s, plane, bubbles[s][plane]);
+        errors++;
+      end
+      $display("%s: side %0d tunneled %0d flits of plane %0d, delivered %0d and %0d", phase_name,
+               s, tunnel_expect[s][plane], plane, delivered[s][0], delivered[s][1]);
+      if (tunnels_done[s][plane] != 1) begin
+        $error("%s: side %0d finished %0d tunnels of plane %0d, expected one", phase_name, s,
+               tunnels_done[s][plane], plane);
+        errors++;
+      end
+      if (tunnel_expect[s][plane] < min_items) begin
+        $error("%s: side %0d tunnel of plane %0d carried %0d flits, wanted at least %0d",
+               phase_name, s, plane, tunnel_expect[s][plane], min_items);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic wait_done(int unsigned plane);
+    int unsigned waited = 0;
+    while ((tunnels_done[0][plane] == 0 || tunnels_done[1][plane] == 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  initial begin
+    int unsigned seed_skip;
+    seed_skip = $urandom_range(15);
+    repeat (seed_skip) @(posedge clk);
+
+    // 1. plane 0 dies in mid-traffic with 2% of each error on both planes,
+    // while the lanes hold the transmitters in 30% of the cycles
+    start_phase("kill");
+    hold_pct = 30;
+    set_errors(0, 2);
+    set_errors(1, 2);
+    repeat (3000 + $urandom_range(500)) @(posedge clk);
+    kill_plane(0, 10 + $urandom_range(30));
+    wait_done(0);
+    repeat (2000) @(posedge clk);
+    set_errors(1, 0);
+    drain(20000);
+    expect_done(0, 0, 0);
+    hold_pct = 0;
+
+    // 2. a full window: plane 1 dies with 255 flits unacknowledged
+    start_phase("full_window");
+    load_pct[0][1] = 100;
+    load_pct[1][1] = 100;
+    repeat (200) @(posedge clk);
+    // Only A's flits are dropped, so B acknowledges exactly what it has
+    // delivered and A's window fills with flits B never saw.
+    set_drop(0, 1, 100);
+    repeat (600) @(posedge clk);
+    kill_plane(1, 20);
+    wait_done(1);
+    drain(20000);
+    expect_done(1, 255, 0);
+    if (tunnel_expect[0][1] != 255) begin
+      $error("%s: expected a tunnel of 255 flits, got %0d", phase_name, tunnel_expect[0][1]);
+      errors++;
+    end
+
+    // 3. no flit to tunnel: plane 0 dies after its flits are all delivered
+    start_phase("empty");
+    repeat (1000) @(posedge clk);
+    offering_on[0][0] = 1'b0;
+    offering_on[1][0] = 1'b0;
+    repeat (300) @(posedge clk);
+    kill_plane(0, 12);
+    wait_done(0);
+    drain(20000);
+    for (int s = 0; s < 2; s++) begin
+      if (tunnel_expect[s][0] != 0) begin
+        $error("%s: side %0d expected an empty tunnel, got %0d flits", phase_name, s,
+               tunnel_expect[s][0]);
+        errors++;
+      end
+    end
+    expect_done(0, 0, 0);
+
+    // 4. the survivor replays after a NAK as the tunnel starts
+    start_phase("nak");
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    repeat (1500) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 100);
+    end
+    repeat (100) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 0);
+    end
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][0] <= 1'b0;
+      up[s][0]          <= 1'b0;
+      freeze[s][0]      <= 1'b1;
+    end
+    repeat (3) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_flip(s, 1, 100);
+    end
+    repeat (3) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_flip(s, 1, 0);
+    end
+    repeat (6) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      tunnel_from[s][0] <= last_good[1-s][0];
+      tunnel_expect[s][0] = (numbered[s][0] - 1 - last_good[1-s][0]) % 256;
+      tunnel_items[s][0]  = 0;
+      tunnel_valid[s][0] <= 1'b1;
+    end
+    wait_done(0);
+    drain(20000);
+    expect_done(0, 50, 50);
+    for (int s = 0; s < 2; s++) begin
+      if (replays_in_tunnel[s][0] == 0) begin
+        $error("%s: side %0d survivor did not replay during the tunnel", phase_name, s);
+        errors++;
+      end
+    end
+
+    // 5. 3% of each error on the survivor during a long tunnel
+    start_phase("errors");
+    load_pct[0][1] = 100;
+    load_pct[1][1] = 100;
+    repeat (500) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 1, 100);
+    end
+    repeat (150) @(posedge clk);
+    set_errors(0, 3);
+    kill_plane(1, 5 + $urandom_range(20));
+    wait_done(1);
+    repeat (500) @(posedge clk);
+    set_errors(0, 0);
+    drain(20000);
+    expect_done(1, 100, 100);
+
+    // 6. both planes down: the survivor dies during the tunnel and comes back
+    // first. Route holds the request, and the tunnel goes on after the
+    // survivor's own resume replay.
+    start_phase("survivor_back");
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    repeat (800) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 100);
+    end
+    repeat (120) @(posedge clk);
+    set_errors(1, 2);
+    kill_plane(0, 8);
+    repeat (30 + $urandom_range(30)) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      up[s][1]     <= 1'b0;
+      resume[s][1] <= 1'b1;
+    end
+    repeat (100) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      up[s][1] <= 1'b1;
+    end
+    wait_done(0);
+    set_errors(1, 0);
+    drain(20000);
+    expect_done(0, 60, 60);
+
+    // 7. both planes down: the plane that failed first comes back first.
+    // Route drops the first tunnel, the plane resumes its own flits, and the
+    // survivor's flits, tunneled ones among them, go over it as a tunnel.
+    start_phase("first_back");
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    repeat (800) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 100);
+    end
+    repeat (120) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 1, 100);
+    end
+    kill_plane(0, 8);
+    repeat (40 + $urandom_range(30)) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][1] <= 1'b0;
+      up[s][1]          <= 1'b0;
+      resume[s][0]      <= 1'b1;
+      resume[s][1]      <= 1'b1;
+    end
+    repeat (50) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 0);
+      set_drop(s, 1, 0);
+      tunnel_valid[s][0] <= 1'b0;
+      freeze[s][0]       <= 1'b0;
+      freeze[s][1]       <= 1'b1;
+      up[s][0]           <= 1'b1;
+    end
+    repeat (30) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      tunnel_from[s][1] <= last_good[1-s][1];
+      tunnel_expect[s][1] = (numbered[s][1] - 1 - last_good[1-s][1]) % 256;
+      tunnel_items[s][1]  = 0;
+      tunnel_valid[s][1] <= 1'b1;
+    end
+    wait_done(1);
+    repeat (20) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      freeze[s][1]      <= 1'b0;
+      up[s][1]          <= 1'b1;
+      offering_on[s][1] <= 1'b1;
+    end
+    repeat (600) @(posedge clk);
+    drain(20000);
+    expect_done(1, 1, 1);
+
+    if (errors == 0) begin
+      $display("PASS test-handoff");
+    end else begin
+      $display("FAIL test-handoff: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // the zlib reference against the two values of the interface specification
+  initial begin
+    crc_msg_t msg;
+    msg = '0;
+    if (llr_crc32_ref(msg) != 32'h2BCC01E5) begin
+      $error("crc reference: all-zero message");
+      errors++;
+    end
+    msg[23:0] = 24'h01052A;
+    if (llr_crc32_ref(msg) != 32'hCEEA131C) begin
+      $error("crc reference: second value");
+      errors++;
+    end
+  end
+
+endmodule
