@@ -1090,6 +1090,14 @@ so requests, responses, data and credit returns all reach the same stream
 queues behind everything delivered before on plane p. The time limit for
 the handoff is target 2 of section 8.
 
+The tunnel header is sent alone in its flit, in header slot 0, with the other
+slots zero, and a receiver looks for it only in header slot 0. Neither the
+header nor a tunneled flit is delivered as a plane-q flit. The receive count
+of plane p, which a side reports as its last good number of plane p, advances
+with each tunneled flit delivered, also while plane p is frozen. No new
+traffic is taken on plane q from the moment the side decides to tunnel until
+the last tunneled flit is sent.
+
 5.7 Restore
 -----------
 
@@ -1111,6 +1119,18 @@ have not been tunneled yet (above the highest tunneled sequence number), as
 tunneled flits under a tunnel header. Both streams stay held until then. The
 receive count of each plane advances for its flits delivered directly or
 tunneled, so no flit is lost or delivered twice.
+
+A tunnel that the outage interrupted continues where it stopped when its
+carrying plane comes back first. That plane's resume replays the tunnel
+header and tunneled flits it had sent, and the receiver keeps its count of
+tunneled flits still to come across the resume. When the plane that failed
+first comes back first instead, the interrupted tunnel is abandoned. That
+plane resumes its own flits from the peer's last_good, and then carries the
+other plane's flits from the peer's last_good of that plane as a tunnel. A
+tunnel header found among these tunneled flits, and the flits it announces,
+are counted on the other plane and not delivered, because they are flits of
+the returned plane that its resume has already delivered. The last flit of
+the enclosing tunnel ends such a run.
 
 5.9 Peer lost
 -------------

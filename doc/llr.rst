@@ -17,7 +17,9 @@ flit that thc_lane does not take in a cycle is held until it is. Its
 receiver checks the CRC of each flit that thc_lane decoded, delivers the
 sequenced flits in order and returns the cumulative ack, the NAK flag and the
 lane code in the control field of every flit of the reverse direction. Lost
-or damaged flits are recovered by go-back-N replay.
+or damaged flits are recovered by go-back-N replay. When a plane fails over,
+the units of the two planes pass the failed plane's unacknowledged flits to
+each other as a tunnel (section 10).
 
 The unit runs on ``clk_i`` and is reset by ``rst_ni`` (asynchronous, active
 low). Its modules are listed in the table below.
@@ -28,7 +30,8 @@ Module          Contents
 thc_llr         Port types of thc_pkg around the core
 thc_llr_core    Link state, link-down and retrain, sized by parameters
 thc_llr_tx      Window, replay control, replay RAM, idle fill, CRC insertion
-thc_llr_rx      CRC check, delivery, NAK, undecodable run
+thc_llr_tsrc    Tunnel source: replay RAM reads, tunnel header, prefetch
+thc_llr_rx      CRC check, delivery, NAK, undecodable run, tunnel sink
 thc_crc32       Pipelined CRC-32 over a wide message (rtl/common)
 =============== ===========================================================
 
@@ -89,6 +92,33 @@ cnt_replay_o         out    logic         Pulse: a replay started
 cnt_nak_o            out    logic         Pulse: a NAK was sent
 cnt_corrected_o      out    logic         Pulse: a corrected flit passed its CRC
 idle_o               out    logic         No flit is unacknowledged
+==================== ====== ============= ====================================================
+
+The ports of the plane handoff (section 10) are listed in the table below.
+Their inputs default to inactive, so a unit without a second plane, as in the
+link bench, can leave them open.
+
+==================== ====== ============= ====================================================
+Port                 Dir    Type          Function
+==================== ====== ============= ====================================================
+dlv_wire_o           out    logic         An in-order flit from the wire, tunnel header and
+                                          flits for the other plane included (lane unit)
+freeze_i             in     logic         The receiver delivers nothing more from the wire
+tunnel_valid_i       in     logic         Tunnel this plane's flits over the other plane,
+                                          held until ``tunnel_done_o``
+tunnel_from_i        in     seq_t         The peer's last good number of this plane
+tunnel_done_o        out    logic         Pulse: the last tunnel item was taken by the survivor
+tunnel_high_o        out    seq_t         Plane sequence number of the last tunneled flit
+                                          taken, ``tunnel_from_i`` after the header alone
+tunnel_out_valid_o   out    logic         Tunnel item to the survivor's transmitter
+tunnel_out_slots_o   out    slots_t       Its slots
+tunnel_out_ready_i   in     logic         The survivor takes the item in this cycle
+tunnel_in_hold_i     in     logic         The other plane tunnels over this one, pack is held
+tunnel_in_valid_i    in     logic         Tunnel item from the other plane
+tunnel_in_slots_i    in     slots_t       Its slots
+tunnel_in_ready_o    out    logic         The item is taken in this cycle
+sink_o               out    tunnel_flit_t Flit of the other plane found in this plane's stream
+tunnel_rx_i          in     tunnel_flit_t Tunneled flit of this plane, from the other plane
 ==================== ====== ============= ====================================================
 
 3 Transmitter
@@ -387,14 +417,90 @@ resumes, with each core's ``peer_last_good_i`` taken from the other core's
 ``last_good_o``. A cover reaches a resume with a flit taken and not yet
 delivered, followed by its delivery.
 
+The handoff bench (tb_handoff, run by ``make test-llr`` beside tb_llr for
+each seed) connects two sides of two thc_llr units each, one plane per
+channel model in each direction, and joins the tunnel ports of the two units
+of a side as thc_top does. A stand-in for route takes a plane down on both
+sides, freezes its receivers, reads each side's last good number after the
+freeze and raises the peer's tunnel request a random number of cycles later,
+holding it until ``tunnel_done_o``. Every unit sends random pack traffic with
+a running tag in the top 16 slot bits. The phases are listed below, each from
+reset.
+
+1. Plane 0 dies in mid-traffic with 2% of each error on both planes, while
+   the lanes hold each transmitter in 30% of the cycles.
+2. Plane 1 dies with a full window: the flits from side A on plane 1 are
+   dropped for 600 cycles at full load, so side A tunnels 255 flits that side
+   B never saw, while side B's acks keep arriving.
+3. Plane 0 dies after all its flits were delivered, a tunnel of no flits.
+4. Plane 0 dies with about a hundred flits unacknowledged, and the survivor's
+   flits are corrupted for three cycles just before the tunnel starts, so the
+   survivor replays after a NAK while the tunnel waits. The phase fails if no
+   replay of the survivor falls within the tunnel.
+5. Plane 1 dies during a long tunnel with 3% of each error on the survivor.
+6. Plane 0 dies and the survivor goes down during the tunnel, then resumes
+   first, with 2% of each error on the survivor.
+7. Plane 0 dies, the survivor's flits are dropped so that the tunnel items it
+   takes are never delivered, and the survivor goes down. Plane 0 comes back
+   first and resumes, the survivor's flits are tunneled over it, and the
+   survivor then comes back and carries new traffic.
+
+The checks are listed below.
+
+* A scoreboard per side and plane compares every delivery on ``dlv_valid_o``,
+  direct or tunneled, with the oldest flit that pack gave that plane on the
+  other side, and checks after each drain that nothing is left.
+* Every flit on the wire has the CRC that zlib's crc32 gives for its message.
+* The number of tunnel items the survivor takes before ``tunnel_done_o`` is
+  the header and the flits after the reported number, counted from the flits
+  the bench saw the plane number.
+* Once the header is taken, the source offers an item in every cycle in
+  which the survivor could take one, up to the last flit.
+* The proof's checker (thc_handoff_check) runs as concurrent assertions: the
+  tag of each delivery on a plane is the count of that plane's deliveries so
+  far, and no tunnel header is ever delivered.
+
+The handoff proof (``make formal-handoff``, formal/handoff) connects two
+sides of two thc_llr_core instances with SeqW 3, ReplayDepth 4,
+MaxOutstanding 4 and 15-bit slots, the least that holds a tunnel header at
+these sizes, over four channels that can drop any flit or replace it with any
+value flagged as uncorrectable. The lanes take a flit in every cycle, since
+holds multiplied the run time and the retry proof covers them. Side A offers
+pack flits on both planes,
+stamped with a per-plane count in the top three slot bits. Side B offers none
+and acknowledges. Both planes link empty. Plane 0 can die in any cycle and
+stays down, and plane 1 stays up. Side B's plane 0 receiver is frozen from
+the death, and a stand-in for route raises side A's tunnel request in any
+later cycle with side B's last good number of plane 0 at that cycle, and
+holds it until done. thc_handoff_check asserts on side B, for each plane,
+that every delivery carries the count of that plane's deliveries before it,
+that no delivery runs ahead of the source, that at most MaxOutstanding flits
+are taken and not delivered, and that no tunnel header is delivered. The CRC
+compare and the LFSR are cut points as in the retry proof. Covers reach a
+tunnel of two flits or more with its last delivery, plane 1 traffic after a
+tunnel and a tunnel of no flits.
+
+The proof is bounded to 25 cycles from reset (abc bmc3), which reaches a
+tunnel of a few flits with errors on both planes. Unbounded runs (abc pdr,
+the prove task of the same file) were stopped undecided after 10 to 25
+minutes, with and without lane holds and with the plane 0 checks alone, so
+the prove task is not part of the target. The proof covers the failover of one plane. The
+outage of both planes, lane holds and a tunnel that starts below the
+receiver's next expected number are not in it; the bench covers the first
+two.
+
 The results are listed in the table below.
 
 ==================== ====================================== ==================
 Make target          Result                                 Conditions
 ==================== ====================================== ==================
-test-llr             Seeds 1, 2 and 3 pass                  Assertions on
-formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 17 min
-synth (thc_llr)      Slack +247 ps ideal clock, +3 ps       Slow corner,
+test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
+                     3 pass. Tunnels of 0 to 255 flits,
+                     255 in phase 2 of every seed
+formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 44 min
+formal-handoff       No failure within 25 cycles, all 3     abc bmc3, 4 min
+                     covers hit
+synth (thc_llr)      Slack +209 ps ideal clock, +35 ps      Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
@@ -404,16 +510,132 @@ SYN_F="rtl/common/common.f rtl/link/thc_llr.f"``, with the replay RAM on four
 through the pacing select of the stage 2 slots (section 3) into the first
 CRC stage. The margin is small because ``up_i`` is timed as a port with an
 input delay of 417 ps, while in the plane it comes from a register of
-thc_train.
+thc_train. The tunnel ports are timed as ports in the same way, and no path
+through them is among the 200 worst endpoints.
 
-10 Not built
-============
+10 Plane handoff
+================
 
-The items below are not built in this unit.
+10.1 Tunnel source
+------------------
 
-* Failover handoff. After link-down the receiver must be frozen at its last
-  good sequence number g (``last_good_o`` already holds it) and the
-  transmitter must replay a range of its RAM, from the peer's g+1 to its last
-  sequence number, as tunneled flits on the other plane. That needs a read
-  port for a range, the last sequence number sent, and a hold of the RAM
-  contents across the link restart.
+When route raises ``tunnel_valid_i`` of a plane that is down, that plane's
+thc_llr_tsrc takes the request once the plane's link has stopped and sends the tunnel header and then the flits ``tunnel_from_i`` + 1
+to its last sequence number, read from its own replay RAM, to the transmitter
+of the other plane. The last number and the header are fixed in the cycle the
+request is taken. The header is a flit of its own with the plane-down message
+of the interface specification in header slot 0 (plane, last_good equal to
+``tunnel_from_i``, tunnel set, tunnel_last equal to the last number) and all
+other slot bits zero. It is built in the cycle after the start and enters the
+prefetch ahead of the first RAM word.
+
+The replay RAM is single-port. The plane's own transmitter reads it only for
+a replay and writes it only for a new flit, and both happen only while its
+link runs, so the tunnel source issues its reads only while the link is
+stopped (``run`` low). The address select takes ``run`` as its select, which
+is a register. A tunnel of a plane whose link restarts stalls until route
+drops the request.
+
+A read returns its word one cycle after the address, so the words pass
+through a prefetch FIFO of four entries (thc_fifo). A read is issued while the
+words in the FIFO, the read in flight and a pending header together number
+fewer than four, which needs no look at the survivor's ready, so the read
+address does not depend on the other plane's lane. Once started the source
+gives one item per cycle for as long as the survivor takes one per cycle.
+
+``tunnel_done_o`` pulses in the cycle after the survivor takes the last item,
+which is the header itself for a tunnel of no flits. The source then stays
+idle until ``tunnel_valid_i`` falls. A fall of ``tunnel_valid_i`` before
+``tunnel_done_o`` abandons the tunnel and empties the prefetch.
+
+10.2 Survivor transmitter
+-------------------------
+
+While ``tunnel_in_hold_i`` is high the transmitter takes no flit from pack
+(``tx_ready_o`` low) and takes tunnel items instead, under the same
+conditions as pack flits: link running, no replay, window not full, lane
+ready. A tunnel item becomes a sequenced flit of the survivor in every
+respect (sequence number, replay RAM, replay, ``cnt_tx_flit_o``). Route raises
+the hold with the tunnel request, so pack is held also in the cycles before
+the first item arrives, and the header and tunneled flits go ahead of all new
+traffic. A tunnel started while the survivor replays waits for the replay to
+end.
+
+10.3 Tunnel sink and freeze
+---------------------------
+
+The receiver decodes header slot 0 of every flit in its second stage. When a
+flit delivered in order on the wire holds a tunnel header, the receiver
+withholds it and the next tunnel_last - last_good flits of its in-order
+stream, and passes each of them on ``sink_o`` with its number on the other
+plane, counting from last_good + 1. The header and these flits advance this
+plane's own receive count and ack like any in-order flit, and pulse
+``dlv_wire_o``, but not ``dlv_valid_o``. ``sink_o.last`` marks the last
+tunneled flit, or comes alone with a header of no flits. ``sink_o.slots`` is
+the delivery register, valid with ``sink_o.valid``.
+
+The receiver of the tunneled plane takes a flit from ``tunnel_rx_i`` only if
+its number is the next expected one. It then delivers it on ``dlv_valid_o``,
+``dlv_slots_o`` and ``dlv_seq_o`` and advances its expected and last good
+numbers, whether the plane is frozen or down. A tunneled flit that is itself a
+tunnel header (only possible after an outage of both planes, section 10.4) is
+counted and not delivered, and so are the flits it announces, since the other
+plane has replayed them directly since. The last flit of the enclosing
+tunnel ends such a run. The tunnel count is kept across a resumed link and
+cleared by a link that starts empty.
+
+``freeze_i`` stops deliveries from the wire, so ``last_good_o`` changes only
+with tunneled flits while it is high. A flit in the receive pipeline when the
+plane goes down is therefore not delivered once route freezes the plane.
+
+The lane unit takes ``dlv_wire_o``, the in-order flits from the wire, for its
+lane-change and health checks, so a tunneled delivery on a plane that is down
+does not reach it.
+
+10.4 Outage of both planes
+--------------------------
+
+No port is added for the outage of both planes. Route uses the ports below,
+with the sequence numbers of both planes from the training blocks
+(``peer_last_good_o`` of thc_plane).
+
+* When the survivor goes down during a tunnel and comes back first, route
+  holds ``tunnel_valid_i`` of the failed plane across the outage. The survivor
+  resumes and replays the tunnel items it had taken, the receiver continues
+  its tunnel count across the resumed link, and the tunnel source continues
+  with the items it had not yet given once the survivor takes flits again.
+* When the plane that failed first comes back first, route drops the
+  interrupted request and releases the freeze of that plane, which resumes
+  its own flits from the peer's last good number. Route then freezes the
+  other plane and tunnels it over the returned plane from the peer's last
+  good number of that plane (``peer_last_good_o``). Tunneled flits of the
+  returned plane inside this stream are dropped as section 10.3 states.
+* When no tunnel had started, the first plane back resumes and route then
+  tunnels the other plane from its peer's last good number.
+
+``tunnel_high_o`` tells route how far a tunnel got.
+
+10.5 Plane ports
+----------------
+
+thc_plane brings the handoff out as listed in the table below. thc_top joins
+the two planes' tunnel paths crosswise and connects the route ports.
+
+==================== ====== ============= ====================================================
+Port                 Dir    Type          Connection
+==================== ====== ============= ====================================================
+rx_freeze_i          in     logic         Route ``rx_freeze_o`` of this plane
+tunnel_valid_i       in     logic         Route ``tunnel_valid_o`` of this plane
+tunnel_from_i        in     seq_t         Route ``tunnel_from_o`` of this plane
+tunnel_done_o        out    logic         Route ``tunnel_done_i`` of this plane
+tunnel_high_o        out    seq_t         Status for route (not connected yet)
+tunnel_out_valid_o   out    logic         Other plane ``tunnel_in_valid_i``
+tunnel_out_slots_o   out    slots_t       Other plane ``tunnel_in_slots_i``
+tunnel_out_ready_i   in     logic         Other plane ``tunnel_in_ready_o``
+tunnel_in_hold_i     in     logic         Route ``tunnel_valid_o`` of the other plane
+tunnel_in_valid_i    in     logic         Other plane ``tunnel_out_valid_o``
+tunnel_in_slots_i    in     slots_t       Other plane ``tunnel_out_slots_o``
+tunnel_in_ready_o    out    logic         Other plane ``tunnel_out_ready_i``
+sink_o               out    tunnel_flit_t Other plane ``tunnel_rx_i``
+tunnel_rx_i          in     tunnel_flit_t Other plane ``sink_o``
+==================== ====== ============= ====================================================

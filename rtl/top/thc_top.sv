@@ -195,11 +195,20 @@ module thc_top
   // Planes
   // ===========================================================================
 
-  logic   [NumPlanes-1:0] tx_valid;
-  slots_t [NumPlanes-1:0] tx_slots;
-  logic   [NumPlanes-1:0] tx_ready;
-  logic   [NumPlanes-1:0] dlv_valid;
-  slots_t [NumPlanes-1:0] dlv_slots;
+  logic         [NumPlanes-1:0] tx_valid;
+  slots_t       [NumPlanes-1:0] tx_slots;
+  logic         [NumPlanes-1:0] tx_ready;
+  logic         [NumPlanes-1:0] dlv_valid;
+  slots_t       [NumPlanes-1:0] dlv_slots;
+  logic         [NumPlanes-1:0] rx_freeze;
+  logic         [NumPlanes-1:0] tunnel_valid;
+  seq_t         [NumPlanes-1:0] tunnel_from;
+  logic         [NumPlanes-1:0] tunnel_done;
+  seq_t         [NumPlanes-1:0] tunnel_high;
+  logic         [NumPlanes-1:0] tunnel_out_valid;
+  slots_t       [NumPlanes-1:0] tunnel_out_slots;
+  logic         [NumPlanes-1:0] tunnel_in_ready;
+  tunnel_flit_t [NumPlanes-1:0] sink;
 
   for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
     thc_plane #(
@@ -247,7 +256,21 @@ module thc_top
         .cnt_rx_flit_o     (cnt_rx_flit[p]),
         .cnt_replay_o      (cnt_replay[p]),
         .cnt_nak_o         (cnt_nak[p]),
-        .cnt_corrected_o   (cnt_corrected[p])
+        .cnt_corrected_o   (cnt_corrected[p]),
+        .rx_freeze_i       (rx_freeze[p]),
+        .tunnel_valid_i    (tunnel_valid[p]),
+        .tunnel_from_i     (tunnel_from[p]),
+        .tunnel_done_o     (tunnel_done[p]),
+        .tunnel_high_o     (tunnel_high[p]),
+        .tunnel_out_valid_o(tunnel_out_valid[p]),
+        .tunnel_out_slots_o(tunnel_out_slots[p]),
+        .tunnel_out_ready_i(tunnel_in_ready[1-p]),
+        .tunnel_in_hold_i  (tunnel_valid[1-p]),
+        .tunnel_in_valid_i (tunnel_out_valid[1-p]),
+        .tunnel_in_slots_i (tunnel_out_slots[1-p]),
+        .tunnel_in_ready_o (tunnel_in_ready[p]),
+        .sink_o            (sink[p]),
+        .tunnel_rx_i       (sink[1-p])
     );
   end
 
@@ -287,9 +310,6 @@ module thc_top
   logic        [NumPlanes-1:0] pack_pdown_ready;
   logic        [NumPlanes-1:0] unpack_pdown_valid;
   pdown_body_t [NumPlanes-1:0] unpack_pdown;
-  logic        [NumPlanes-1:0] rx_freeze;
-  logic        [NumPlanes-1:0] tunnel_valid;
-  seq_t        [NumPlanes-1:0] tunnel_from;
   logic                        epoch_adv;
   logic                        out_old_open;
   logic                        in_old_open;
@@ -319,7 +339,7 @@ module thc_top
       .rx_freeze_o       (rx_freeze),
       .tunnel_valid_o    (tunnel_valid),
       .tunnel_from_o     (tunnel_from),
-      .tunnel_done_i     ('0),
+      .tunnel_done_i     (tunnel_done),
       .old_open_i        (out_old_open || in_old_open || snp_old_open),
       .cfg_recovery_tmo_i(cfg_recovery_tmo),
       .recovery_done_o   (recovery_done),
@@ -955,9 +975,8 @@ module thc_top
   // ===========================================================================
 
   logic unused;
-  assign unused = ^{pack_credit, pack_pending, unpack_count, b2d_credit, out_open_count, rx_freeze,
-                    tunnel_valid, tunnel_from, epoch_adv, snp_empty, keep_empty,
-                    plane_peer_seq_valid, plane_peer_last_good};
+  assign unused = ^{pack_credit, pack_pending, unpack_count, b2d_credit, out_open_count, tunnel_high,
+                    epoch_adv, snp_empty, keep_empty, plane_peer_seq_valid, plane_peer_last_good};
 
   // ===========================================================================
   // Assertions
