@@ -57,6 +57,10 @@ module thc_lane
   logic        [LaneIdxW-1:0] suspect_lane;
   lane_vec_t                  suspect_vec;
   logic                       pause;
+  lane_map_t                  dec_map;
+  logic                       rx_drop;
+  logic                       dec_corrected;
+  col_vec_t                   dec_col_err;
   logic                       cmp_valid;
   col_vec_t                   cmp_cols;
 
@@ -71,10 +75,12 @@ module thc_lane
       .tx_release_o    (tx_release),
       .rx_up_i         (lane_rx_valid_i),
       .dec_valid_i     (dec_valid),
+      .dec_bad_i       (dec_bad),
       .pattern_err_i   (pattern_err),
       .suspect_valid_i (suspect_valid),
       .suspect_lane_i  (suspect_lane),
       .pause_o         (pause),
+      .rx_drop_o       (rx_drop),
       .lc_tx_o         (lc_tx_o),
       .dlv_valid_i     (dlv_valid_i),
       .lc_rx_valid_i   (lc_rx_valid_i),
@@ -82,6 +88,7 @@ module thc_lane
       .tx_map_init_i   (tx_map_init_i),
       .rx_map_init_i   (rx_map_init_i),
       .rx_map_o        (rx_map_o),
+      .dec_map_o       (dec_map),
       .tx_map_o        (tx_map_o),
       .cfg_check_len_i (cfg_check_len_i),
       .lane_fault_o    (lane_fault_o),
@@ -117,22 +124,25 @@ module thc_lane
       .rst_ni         (rst_ni),
       .valid_i        (lane_rx_valid_i),
       .lane_i         (lane_rx_i),
-      .map_i          (rx_map_o),
+      .map_i          (dec_map),
       .raw_valid_o    (raw_valid),
       .raw_bad_o      (raw_bad),
       .raw_code_o     (raw_code),
       .valid_o        (dec_valid),
       .code_o         (dec_code),
-      .corrected_o    (rx_corrected_o),
+      .corrected_o    (dec_corrected),
       .uncorrectable_o(dec_bad),
-      .col_err_o      (col_err_o),
+      .col_err_o      (dec_col_err),
       .pattern_err_o  (pattern_err)
   );
 
+  // a flit held back during a change of width is not shown at all
   assign tx_ready_o         = tx_ready;
-  assign rx_valid_o         = dec_valid;
-  assign rx_uncorrectable_o = dec_bad;
+  assign rx_valid_o         = dec_valid && !rx_drop;
+  assign rx_corrected_o     = dec_corrected;
+  assign rx_uncorrectable_o = dec_bad && !rx_drop;
   assign rx_payload_o       = code_to_payload(dec_code);
+  assign col_err_o          = rx_drop ? '0 : dec_col_err;
 
   // ===========================================================================
   // Lane health
@@ -147,7 +157,7 @@ module thc_lane
       .dec_valid_i    (dec_valid),
       .dec_bad_i      (dec_bad),
       .dec_code_i     (dec_code),
-      .col_err_i      (col_err_o),
+      .col_err_i      (dec_col_err),
       .dlv_valid_i    (dlv_valid_i),
       .dlv_seq_i      (dlv_seq_i),
       .exp_seq_i      (exp_seq_i),
@@ -170,8 +180,9 @@ module thc_lane
               clk_i, rst_ni)
   `THC_ASSERT(lane_ready_low_once, !tx_ready |=> tx_ready, clk_i, rst_ni)
   `THC_ASSERT(lane_rx_latency, rx_valid_o |-> $past(lane_rx_valid_i, 3), clk_i, rst_ni)
-  `THC_ASSERT(lane_rx_full_latency, $past(lane_rx_valid_i, 3) && !$past(rx_map_o.half, 4)
-                                    |-> rx_valid_o, clk_i, rst_ni)
+  `THC_ASSERT(lane_rx_full_latency, $past(lane_rx_valid_i, 3) && !$past(dec_map.half, 4)
+                                    |-> dec_valid, clk_i, rst_ni)
+  `THC_ASSERT(lane_drop_only_bad, rx_drop |-> dec_valid && dec_bad, clk_i, rst_ni)
   `THC_ASSERT(lane_flags_with_valid, (rx_corrected_o || rx_uncorrectable_o) |-> rx_valid_o, clk_i,
               rst_ni)
   `THC_ASSERT(lane_cmp_cols_known, cmp_valid |-> !$isunknown(cmp_cols), clk_i, rst_ni)

@@ -23,10 +23,12 @@ module thc_lane_ctl
     // receive side
     input  logic                        rx_up_i,
     input  logic                        dec_valid_i,
+    input  logic                        dec_bad_i,
     input  lane_vec_t                   pattern_err_i,
     input  logic                        suspect_valid_i,
     input  logic        [ LaneIdxW-1:0] suspect_lane_i,
     output logic                        pause_o,
+    output logic                        rx_drop_o,
     // lane codes
     output logic        [LaneCodeW-1:0] lc_tx_o,
     input  logic                        dlv_valid_i,
@@ -36,6 +38,7 @@ module thc_lane_ctl
     input  lane_map_t                   tx_map_init_i,
     input  lane_map_t                   rx_map_init_i,
     output lane_map_t                   rx_map_o,
+    output lane_map_t                   dec_map_o,
     output lane_map_t                   tx_map_o,
     input  logic        [         15:0] cfg_check_len_i,
     output logic                        lane_fault_o,
@@ -43,6 +46,9 @@ module thc_lane_ctl
 );
 
   localparam int unsigned SettleW = $clog2(CheckSettle + 1);
+  localparam int unsigned HitW = 16 - CheckHitShift;
+  localparam int unsigned RunW = $clog2(DropRun);
+  localparam int unsigned HuntW = $clog2(HuntRun);
 
   typedef enum logic [1:0] {
     RX_IDLE,
@@ -94,7 +100,13 @@ module thc_lane_ctl
   logic [LaneCodeW-1:0] rx_code_q, rx_code_d;
   logic [LaneIdxW-1:0] check_lane_q, check_lane_d;
   logic [15:0] check_count_q, check_count_d;
-  logic check_fail_q, check_fail_d;
+  logic [HitW-1:0] check_hits_q, check_hits_d;
+  logic [HitW-1:0] check_need;
+  logic check_fail;
+  logic width_q, width_d;
+  lane_map_t rx_prev_q, rx_prev_d;
+  logic hunt_q, hunt_d;
+  logic [RunW-1:0] fail_run_q;
   logic isolate_q, isolate_d;
   logic ack_owed_q, ack_owed_d;
   logic [SettleW-1:0] settle_q, settle_d;
@@ -108,7 +120,11 @@ module thc_lane_ctl
     rx_code_d     = rx_code_q;
     check_lane_d  = check_lane_q;
     check_count_d = check_count_q;
-    check_fail_d  = check_fail_q;
+    check_hits_d  = check_hits_q;
+    check_fail    = 1'b0;
+    width_d       = width_q;
+    rx_prev_d     = rx_prev_q;
+    hunt_d        = 1'b0;
     isolate_d     = isolate_q;
     ack_owed_d    = ack_owed_q;
     settle_d      = settle_q;
@@ -132,6 +148,7 @@ module thc_lane_ctl
             rx_code_d            = LaneCodeW'(LC_SPARE_BASE) + LaneCodeW'(suspect_lane_i);
             check_lane_d         = suspect_lane_i;
             isolate_d            = 1'b1;
+            width_d              = 1'b0;
             rx_state_d           = RX_REQ;
           end else if (rx_map_q.spare_used && (suspect_lane_i != rx_map_q.spare_col)) begin
             rx_next_d          = rx_map_q;
@@ -140,24 +157,46 @@ module thc_lane_ctl
             rx_code_d          = LaneCodeW'(LC_HALF_BASE) + LaneCodeW'(suspect_lane_i);
             check_lane_d       = suspect_lane_i;
             isolate_d          = 1'b1;
+            width_d            = 1'b1;
             rx_state_d         = RX_REQ;
           end
         end
       end
 
-      // new map from the delivered flit that carries GO
+      // New map from the delivered flit that carries GO. A spare change
+      // drives the column on both lanes once the peer has the request, so the
+      // decoder may try the new map while every flit fails on the old lane.
       RX_REQ: begin
+        hunt_d = hunt_q;
+        if (!width_q && dec_valid_i && dec_bad_i && (fail_run_q[HuntW-1:0] == '1)) begin
+          hunt_d = !hunt_q;
+        end
         if (peer_go_delivered) begin
+          hunt_d     = 1'b0;
           rx_map_d   = rx_next_q;
+          rx_prev_d  = rx_map_q;
           ack_owed_d = 1'b1;
           rx_state_d = RX_SETTLE;
         end
       end
 
+      // A switch on a replayed GO flit older than S-1 leaves the flits that
+      // follow under the old map until the peer has the ACK, and the ACK
+      // cannot get through if the peer has done the same in the other
+      // direction. After a change of width the decoder therefore turns to the
+      // other map at every HuntRun failing flits in a row until the peer is
+      // quiet. The code check and the CRC keep a flit taken under the wrong
+      // map from being delivered.
       RX_SETTLE: begin
+        hunt_d = hunt_q;
+        if (width_q && dec_valid_i && dec_bad_i && (fail_run_q[HuntW-1:0] == '1)) begin
+          hunt_d = !hunt_q;
+        end
         if (peer_quiet) begin
+          hunt_d        = 1'b0;
           check_count_d = '0;
-          check_fail_d  = 1'b0;
+          check_hits_d  = '0;
+          width_d       = 1'b0;
           settle_d      = SettleW'(CheckSettle);
           rx_state_d    = isolate_q ? RX_CHECK : RX_IDLE;
         end
@@ -168,13 +207,12 @@ module thc_lane_ctl
           settle_d = settle_q - 1'b1;
         end else if (dec_valid_i) begin
           check_count_d = check_count_q + 1'b1;
-          for (int unsigned l = 0; l < NumLanes; l++) begin
-            if (check_lane_q == LaneIdxW'(l)) begin
-              check_fail_d = check_fail_d || pattern_err_i[l];
-            end
+          if (pattern_err_i[check_lane_q] && (check_hits_q != '1)) begin
+            check_hits_d = check_hits_q + 1'b1;
           end
         end
-        if (check_fail_d) begin
+        check_fail = (check_hits_d >= check_need);
+        if (check_fail) begin
           fault_d    = 1'b1;
           rx_state_d = RX_IDLE;
         end else if (check_count_d >= cfg_check_len_i) begin
@@ -183,6 +221,7 @@ module thc_lane_ctl
             rx_next_d.half     = 1'b0;
             rx_next_d.half_bad = '0;
             rx_code_d          = LaneCodeW'(LC_FULL);
+            width_d            = 1'b1;
           end else begin
             rx_next_d.spare_used = 1'b0;
             rx_next_d.spare_col  = '0;
@@ -201,8 +240,14 @@ module thc_lane_ctl
       rx_state_d = RX_IDLE;
       rx_map_d   = rx_map_init_i;
       ack_owed_d = 1'b0;
+      width_d    = 1'b0;
+      hunt_d     = 1'b0;
     end
   end
+
+  // pattern errors that confirm the isolated lane
+  assign check_need = ((cfg_check_len_i >> CheckHitShift) == '0) ? HitW'(1) :
+      HitW'(cfg_check_len_i >> CheckHitShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +257,10 @@ module thc_lane_ctl
       rx_code_q        <= LC_NOP;
       check_lane_q     <= '0;
       check_count_q    <= '0;
-      check_fail_q     <= 1'b0;
+      check_hits_q     <= '0;
+      width_q          <= 1'b0;
+      rx_prev_q        <= LaneMapStraight;
+      hunt_q           <= 1'b0;
       isolate_q        <= 1'b0;
       ack_owed_q       <= 1'b0;
       settle_q         <= '0;
@@ -225,7 +273,10 @@ module thc_lane_ctl
       rx_code_q     <= rx_code_d;
       check_lane_q  <= check_lane_d;
       check_count_q <= check_count_d;
-      check_fail_q  <= check_fail_d;
+      check_hits_q  <= check_hits_d;
+      width_q       <= width_d;
+      rx_prev_q     <= rx_prev_d;
+      hunt_q        <= hunt_d;
       isolate_q     <= isolate_d;
       ack_owed_q    <= ack_owed_d;
       settle_q      <= settle_d;
@@ -238,6 +289,34 @@ module thc_lane_ctl
 
   assign pause_o  = (rx_state_q == RX_REQ) || (rx_state_q == RX_SETTLE);
   assign rx_map_o = rx_map_q;
+
+  // decoder map, the other one during a map hunt
+  always_comb begin
+    dec_map_o = rx_map_q;
+    if (hunt_q) begin
+      dec_map_o = (rx_state_q == RX_REQ) ? rx_next_q : rx_prev_q;
+    end
+  end
+
+  // ===========================================================================
+  // Failing flits held back during a change of width
+  // ===========================================================================
+
+  // From the request of a change of width until the peer sends a code other
+  // than GO, flits can arrive under either map: flits after S-1 while the
+  // old map is in use, and replays up to S-1 once the new one is. They fail
+  // decode in long runs that would reach UNDEC_LIMIT. Only the first flit of
+  // a failing run and then one in DropRun reach link retry, which keeps the
+  // NAK and still ends a dead link, DropRun times later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_run_q <= '0;
+    end else if (dec_valid_i) begin
+      fail_run_q <= dec_bad_i ? fail_run_q + 1'b1 : '0;
+    end
+  end
+
+  assign rx_drop_o = width_q && pause_o && dec_valid_i && dec_bad_i && (fail_run_q != '0);
 
   // ===========================================================================
   // Transmit side: answer the peer with GO, switch after S-1
@@ -420,6 +499,9 @@ module thc_lane_ctl
   `THC_ASSERT(ctl_rx_spare_range, rx_map_o.spare_used |-> rx_map_o.spare_col < LaneIdxW'(NumCols),
               clk_i, rst_ni)
   `THC_ASSERT(ctl_no_ack_in_request, rx_state_q == RX_REQ |-> !ack_owed_q, clk_i, rst_ni)
+  `THC_ASSERT(ctl_hunt_in_change,
+              hunt_q |-> (rx_state_q == RX_SETTLE && width_q) || (rx_state_q == RX_REQ && !width_q),
+              clk_i, rst_ni)
   `THC_ASSERT(ctl_switch_changes_map, tx_state_q == TX_SWITCH |-> tx_next_q != tx_map_q, clk_i,
               rst_ni)
   `THC_ASSERT_KNOWN(ctl_lc_known, lc_tx_o, clk_i, rst_ni)

@@ -60,11 +60,15 @@ module thc_lane_health
   logic                  clean_fresh;
   logic                  take_raw;
   logic                  take_clean;
+  logic                  raw_done;
   logic                  compare;
 
   assign dec_payload = code_to_payload(dec_code_i);
 
-  assign take_raw = raw_valid_i && raw_bad_i;
+  // A held raw copy is kept until its number is delivered. The failing flits
+  // that follow it within the round trip are mostly flits link retry drops
+  // anyway, and taking them would leave no pair to compare.
+  assign take_raw = raw_valid_i && raw_bad_i && !raw_held_q && !pause_i;
 
   // The expected number is sampled DeliverWait cycles after the failing
   // flit leaves the decoder, when link retry has handled every flit ahead of
@@ -76,9 +80,12 @@ module thc_lane_health
   assign clean_fresh = clean_held_q && (clean_age_q <= WaitW'(DeliverWait));
 
   assign take_clean = dec_valid_i && !dec_bad_i && dec_payload.ctrl.seqd &&
-      (dec_payload.ctrl.seq == raw_seq_q) && raw_ready && !clean_fresh && !take_raw;
+      (dec_payload.ctrl.seq == raw_seq_q) && raw_ready && !clean_fresh;
 
-  assign compare = dlv_valid_i && (dlv_seq_i == raw_seq_q) && raw_ready && clean_fresh && !take_raw;
+  // The first delivery after the number is known ends the raw copy. Any
+  // other number than its own means the copy is stale (after a link-down).
+  assign raw_done = dlv_valid_i && raw_ready;
+  assign compare = raw_done && (dlv_seq_i == raw_seq_q) && clean_fresh;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,7 +113,7 @@ module thc_lane_health
       if (take_raw) begin
         raw_held_q   <= 1'b1;
         clean_held_q <= 1'b0;
-      end else if (compare) begin
+      end else if (raw_done || pause_i) begin
         raw_held_q   <= 1'b0;
         clean_held_q <= 1'b0;
       end else if (take_clean) begin
@@ -125,7 +132,7 @@ module thc_lane_health
   end
 
   // ===========================================================================
-  // Compare rows 4 to 62
+  // Compare the slot rows
   // ===========================================================================
 
   col_vec_t diff_d;
@@ -175,19 +182,39 @@ module thc_lane_health
     return lanes;
   endfunction
 
+  lane_vec_t syn_lanes_q;
+  lane_vec_t cmp_lanes_q;
+  logic      flit_lanes_q;
   lane_vec_t syn_hit_q;
   lane_vec_t cmp_hit_q;
   logic      flit_q;
+  logic      syn_many;
+
+  // more than DetectMaxLanes lanes failing in one flit
+  always_comb begin
+    int unsigned count;
+    count = 0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      count += int'(syn_lanes_q[l]);
+    end
+    syn_many = (count > DetectMaxLanes);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      syn_hit_q <= '0;
-      cmp_hit_q <= '0;
-      flit_q    <= 1'b0;
+      syn_lanes_q  <= '0;
+      cmp_lanes_q  <= '0;
+      flit_lanes_q <= 1'b0;
+      syn_hit_q    <= '0;
+      cmp_hit_q    <= '0;
+      flit_q       <= 1'b0;
     end else begin
-      flit_q    <= dec_valid_i && !pause_i;
-      syn_hit_q <= (dec_valid_i && !pause_i) ? cols_to_lanes(col_err_i, map_i) : '0;
-      cmp_hit_q <= (diff_use && !pause_i) ? cols_to_lanes(diff_q, map_i) : '0;
+      flit_lanes_q <= dec_valid_i && !pause_i;
+      syn_lanes_q  <= (dec_valid_i && !pause_i) ? cols_to_lanes(col_err_i, map_i) : '0;
+      cmp_lanes_q  <= (diff_use && !pause_i) ? cols_to_lanes(diff_q, map_i) : '0;
+      flit_q       <= flit_lanes_q && !pause_i;
+      syn_hit_q    <= (syn_many || pause_i) ? '0 : syn_lanes_q;
+      cmp_hit_q    <= pause_i ? '0 : cmp_lanes_q;
     end
   end
 
@@ -283,6 +310,7 @@ module thc_lane_health
   `THC_ASSERT(health_suspect_in_vec, suspect_valid_o |-> suspect_vec_o[suspect_lane_o], clk_i,
               rst_ni)
   `THC_ASSERT(health_compare_held, compare |-> clean_held_q && raw_held_q, clk_i, rst_ni)
+  `THC_ASSERT(health_raw_kept, raw_held_q && !raw_done && !pause_i |=> raw_held_q, clk_i, rst_ni)
   `THC_ASSERT(health_clean_after_seq, take_clean |-> seq_wait_q == '0, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(health_suspect_known, suspect_valid_o, clk_i, rst_ni)
 

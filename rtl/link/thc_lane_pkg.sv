@@ -15,14 +15,34 @@ package thc_lane_pkg;
   // left by L to keep neighbours apart.
   localparam logic [UiPerFlit-1:0] CheckBase = 64'h3C5A_96F0_E1A5_0F69;
 
-  // raw-copy compare rows (slot bits only)
-  localparam int unsigned CmpRowFirst = 4;
+  // Raw-copy compare rows, slot bits only. Row 3 holds slot bits in columns
+  // 8 to 15 and CRC bits in the others, so it is masked there.
+  localparam int unsigned CmpRowFirst = 3;
   localparam int unsigned CmpRowLast = 62;
   localparam int unsigned CmpRows = CmpRowLast - CmpRowFirst + 1;
+  localparam int unsigned CmpSlotColFirst = 8;
+  localparam int unsigned CmpSlotColLast = 15;
 
   localparam int unsigned LaneCntW = 8;
   localparam int unsigned CheckSettle = 16;
   localparam int unsigned WindowW = 16;
+
+  // A flit whose failing columns lie on more than two lanes is not counted,
+  // because one or two faulty lanes cannot make it.
+  localparam int unsigned DetectMaxLanes = 2;
+
+  // The isolation check confirms a lane on pattern errors in at least one
+  // flit in 2**CheckHitShift of the check length, and at least one. A fault
+  // on 1% of flits gives 2.56 times that on average.
+  localparam int unsigned CheckHitShift = 8;
+
+  // During a change of width a failing flit is passed to link retry only at
+  // the start of a failing run and then once in DropRun.
+  localparam int unsigned DropRun = 32;
+
+  // failing flits in a row before the decoder tries the other map after a
+  // switch of width, a power of two no larger than DropRun
+  localparam int unsigned HuntRun = 16;
 
   // Cycles from rx_valid_o until link retry has updated exp_seq_i and raised
   // dlv_valid_i for that flit. Link retry takes three, and a replay of a
@@ -53,11 +73,14 @@ package thc_lane_pkg;
     return pattern;
   endfunction
 
-  // rows 4 to 62 of a code word
+  // rows 3 to 62 of a code word, row 3 cleared outside columns 8 to 15
   function automatic cmp_word_t cmp_rows(code_word_t code);
     cmp_word_t rows;
     for (int unsigned c = 0; c < NumCols; c++) begin
       rows[c] = code[c][CmpRowLast:CmpRowFirst];
+      if ((c < CmpSlotColFirst) || (c > CmpSlotColLast)) begin
+        rows[c][0] = 1'b0;
+      end
     end
     return rows;
   endfunction
