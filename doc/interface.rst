@@ -763,9 +763,9 @@ Code         Name              Sent by   Meaning
 0x13-0x24    LC_HALF(l)        receiver  Half width without physical lane
                                          l = code - 0x13
 0x25         LC_FULL           receiver  Leave half width
-0x30         LC_GO             transm.   The new map applies from the flit after the
-                                         earliest sequenced flit sent with LC_GO,
-                                         replays included (section 5.5)
+0x30         LC_GO             transm.   The new map applies from the flit after S-1,
+                                         the first new sequenced flit sent with
+                                         LC_GO (section 5.5)
 0x31         LC_ACK            receiver  The new map is in use
 Others       reserved          --        Treated as LC_NOP
 ===========  ================  ========  ==============================================
@@ -986,11 +986,16 @@ multiple-TSV defects detection and localization for real-time 3D-ICs",
 Section II, applied to backplane lanes. The receiver of each direction
 counts errors per lane over a window of DET_WINDOW flits. A corrected or
 uncorrectable flit adds one to the count of each failing column (greedy
-localization, Section II.C of that paper). The receiver also keeps the raw
-code bits of the last flit that failed decode. When the same sequence
-number is later delivered clean, rows 4 to 62 of the two copies are compared
-and one is added to each column that differs. This finds a lane that flips
-each one it carries, whose column check does not fail.
+localization, Section II.C of that paper), unless its failing columns lie
+on more than two lanes, because one or two faulty lanes cannot cause such a
+flit.
+
+The receiver also keeps the raw code bits of a flit that failed decode, and
+holds them until the flit with the sequence number expected at that time is
+delivered. When that delivery decoded clean, the slot bits of the two copies
+are compared, which are rows 4 to 62 and row 3 of columns 8 to 15. If one or
+two columns differ, one is added to each of them. This finds a lane that
+flips each one it carries, whose column check does not fail.
 
 At the end of a window, lanes with a count of at least DET_THRESHOLD are
 suspects. The suspect with the highest count (the lowest lane on a tie) is
@@ -1002,19 +1007,28 @@ from request to acknowledgement.
 After the change is acknowledged, the isolated lane carries the check
 pattern. The receiver skips 16 flits, which can have left the transmitter
 before the lane was released, and then checks the pattern for CHECK_LEN
-flits. Errors in the pattern confirm the lane as faulty. It stays isolated
-and ERR_LANE_FAULT is logged. A clean check returns the lane with LC_UNSPARE
-or LC_FULL.
+flits. Pattern errors in at least CHECK_LEN/256 of these flits (at least
+one) confirm the lane as faulty. It stays isolated and ERR_LANE_FAULT is
+logged. A lane with fewer errors is returned with LC_UNSPARE or LC_FULL. A
+fault active on 1% of flits gives 2.56 times the confirming count on
+average.
 
-These rules do not localize every transition-only fault. Such a fault
-changes a bit only where its lane changes value from the bit sent before
-it. When a lane carries the same value in rows 3 to 62 of every flit, the
-fault changes only rows 0 to 3 and 63, which the compare of rows 4 to 62
-does not read. This happens on columns 8 to 15 when the slot data is the
-same in every row, because row 3 of those columns holds slot bits as well.
-If the fault also never fails its column check, the lane shows as
-uncorrectable flits and replays but is not moved to the spare, and target 3
-of section 8 is not met for such traffic.
+Under random single-bit flips on up to one flit in 1,000 on each lane, a
+lane isolated on a false suspicion passes its check and is returned, no
+lane is confirmed, and a fault-free plane stays at full width. At that rate
+a check of 2048 flits confirms a fault-free lane with a probability of
+about 0.13%, and releases a lane with a fault on 1% of flits with a
+probability of about 0.06%. The noise runs of ``make test-link`` measure
+this (two seeds, 150,000 flits each way at that rate). Higher rates can
+confirm lanes that have no fault.
+
+A transition-only fault changes a bit only where its lane changes value
+from the bit sent before it. Rows 0 to 2 carry the control field and the
+CRC, so under slot data that is the same in every row the fault still
+changes row 3 of columns 8 to 15, or row 4 of the other columns, in about
+half of the flits, and the compare reads both. A lane that carries the same
+value in every row of a flit and of the flit before it is not disturbed in
+that flit.
 
 5.5 Lane-change handshake
 -------------------------
@@ -1042,11 +1056,28 @@ flits of the opposite direction.
 5. After the first LC_ACK, the transmitter drives the check pattern on the
    released lane.
 
-Replays of flits numbered up to S-1 therefore still go out under the old
-map until the ACK arrives. A receiver that has already changed map cannot
-decode them, and more than UNDEC_LIMIT of them in a row take the plane down
-(section 5.2). Spare changes are not affected, because both lanes of the
-spared column are driven until the ACK.
+Spare changes decode under either map, because both lanes of the spared
+column are driven from the request to the ACK. While every flit fails, a
+receiver waiting for LC_GO of a spare change therefore decodes with the new
+map after every 16 failing flits in a row, so that a lane that corrupts
+every flit can still be moved to the spare. A change of width cannot, and two cases
+give long runs of flits under the other map. While the receiver still uses
+the old map, the flits after S-1 fail until a replay brings S-1 again.
+Once it uses the new map, a replay of flits up to S-1 goes out under the old
+map until the ACK arrives. Both happen between the request and the first
+code from the peer that is neither LC_GO nor LC_ACK, and for that time the
+rules below apply.
+
+* A flit that fails the code check reaches link retry only if it is the
+  1st, 33rd, 65th and so on of a run of failing flits. The first one starts
+  the replay, and a dead link still reaches UNDEC_LIMIT, after 32 times as
+  many flits.
+* After the switch, the receiver decodes with the other map after every 16
+  failing flits in a row. A receiver that switched on a replayed flit older
+  than S-1, which carried LC_GO, then also takes the flits sent under the
+  old map. If both directions switched in this way at once, neither LC_ACK
+  would arrive otherwise. The code check and the CRC reject a flit decoded
+  under the wrong map.
 
 One lane_code field carries both handshakes of a side, the one it runs as
 receiver and the one it runs as transmitter. When more than one code is

@@ -61,7 +61,8 @@ lane_tx_o            out   phy_word_t     Coded, steered physical lanes
 lane_rx_i            in    phy_word_t     Physical lanes from training
 lane_rx_valid_i      in    logic          lane_rx_i carries flits (plane up)
 rx_valid_o           out   logic          A decoded flit, 3 cycles after its last cycle
-                                          on lane_rx_i
+                                          on lane_rx_i, unless held back during a
+                                          change of width (section 8)
 rx_payload_o         out   payload_t      Corrected payload
 rx_corrected_o       out   logic          A single flip was corrected
 rx_uncorrectable_o   out   logic          The code check failed
@@ -100,7 +101,7 @@ receiver takes three cycles from the last cycle of a flit on
 ``rx_valid_o``, and ``col_err_o``, ``rx_corrected_o`` and
 ``rx_uncorrectable_o`` come with ``rx_valid_o``. The decoder registers the
 receive map, so a new map applies to the lanes one cycle after ``rx_map_o``
-changes. The stages are listed in the table below.
+changes. During the map hunt of section 8 it uses the other map. The stages are listed in the table below.
 
 =========  ===========================================================================
 Stage      Work
@@ -181,35 +182,47 @@ column, because every column of a coded flit has even weight. Its column
 check therefore passes and only rows fail. The same holds for a transition
 fault under repeated column data. The raw-copy compare finds such lanes.
 
-When a flit fails decode, rows 4 to 62 of its received code word (after the
-column select) are kept. Its sequence number is taken from ``exp_seq_i``
-DeliverWait (4) cycles after the flit leaves the decoder. By then link retry
-has handled every flit ahead of it, and a replay of the failed flit cannot
-have been delivered yet, because it needs a round trip. The bound holds for
-any link retry that updates ``exp_seq_i`` and raises ``dlv_valid_i`` within
-four cycles of ``rx_valid_o`` (thc_llr takes three).
+When a flit fails decode and no raw copy is held, rows 3 to 62 of its
+received code word (after the column select) are kept as the raw copy. Its
+sequence number is taken from ``exp_seq_i`` DeliverWait (4) cycles after
+the flit leaves the decoder. By then link retry has handled every flit
+ahead of it, and a replay of the failed flit cannot have been delivered
+yet, because it needs a round trip. The bound holds for any link retry that
+updates ``exp_seq_i`` and raises ``dlv_valid_i`` within four cycles of
+``rx_valid_o`` (thc_llr takes three).
 
-The next flit that decodes clean or corrected with that sequence number
-(``seqd`` set) has its rows 4 to 62 kept as the clean copy. A clean copy
-that is not delivered within four cycles failed its CRC and may be replaced
-by a later copy, while a fresh one is kept for its delivery. When
-``dlv_valid_i`` arrives with ``dlv_seq_i`` equal to the kept number and a
-fresh clean copy, the two copies are compared column by column and the raw
-copy is dropped. Rows 4 to 62 hold slot bits only, which are the same on
-every transmission of a flit.
+The raw copy is held until the next delivery. Later failing flits do not
+replace it, because within a round trip they are mostly flits that link
+retry drops anyway, and a replaced copy would never find its pair. At a
+fault rate of 2% of flits and a round trip of about 150 flits, a copy that
+could be replaced was almost never compared.
 
-If one or two columns differ, their lanes are counted by the detector. A
-comparison with more than two differing columns is discarded, because the
-failed flit was then another flit (for example an idle flit sent while that
-number was expected) and not the same flit with a lane fault.
+The next flit that decodes clean or corrected with the held number
+(``seqd`` set) is kept as the clean copy. A clean copy that is not
+delivered within four cycles failed its CRC and may be replaced by a later
+copy, while a fresh one is kept for its delivery. The first delivery after
+the number is known ends the raw copy. If it is the held number and the
+clean copy is fresh, the two copies are compared column by column. Another
+number means the copy is stale (after a link-down), and it is dropped.
+
+The compare reads the slot bits only, which are the same on every
+transmission of a flit: rows 4 to 62 of every column and row 3 of columns 8
+to 15. Rows 0 to 2 and the other columns of row 3 hold the control field
+and the CRC. If one or two columns differ, their lanes are counted by the
+detector. A comparison with more than two differing columns is discarded,
+because the failed flit was then another flit (for example an idle flit
+sent while that number was expected) and not the same flit with a lane
+fault.
 
 7 Statistical detector
 ======================
 
 Each physical lane has an 8-bit saturating counter. For every decoded flit
-the lanes of the failing columns of ``col_err_o`` are counted (greedy
-localization), and each lane found by the raw-copy compare is counted once
-more. In half width a lane carries two columns, and a failure in either
+the lanes of the failing columns are counted (greedy localization), unless
+they are more than two lanes (DetectMaxLanes), and each lane found by the
+raw-copy compare is counted once more. One or two faulty lanes cannot fail
+columns on three lanes, so bursts and random multi-lane errors are left
+out. In half width a lane carries two columns, and a failure in either
 counts for it. A window counter counts decoded flits. When it reaches
 ``cfg_window_i`` the counters are cleared, and every lane whose counter was
 at or past ``cfg_threshold_i`` (and not zero) is a suspect. The suspect with
@@ -283,10 +296,42 @@ every flit from then on. The first code that is neither GO nor ACK therefore
 proves that every later flit carries the check pattern on the isolated lane,
 whatever the round trip. The receiver then skips 16 flits more and checks
 the isolated lane (the spared column's lane, or ``half_bad``) against its
-check pattern on every decoded flit. An error confirms the lane, which
-pulses ``lane_fault_o`` with its number and keeps it isolated. A clean run of
-``cfg_check_len_i`` flits returns the lane with LC_UNSPARE from the spare or
-LC_FULL from half width.
+check pattern on every decoded flit. Pattern errors on at least
+``cfg_check_len_i``/256 flits (CheckHitShift, at least one) confirm the
+lane, which pulses ``lane_fault_o`` with its number and keeps it isolated. A
+run of ``cfg_check_len_i`` flits with fewer errors returns the lane with
+LC_UNSPARE from the spare or LC_FULL from half width. With the default
+length of 2048 the threshold is 8 flits, against 20.5 on average for a
+fault on 1% of flits, and random single-bit flips on one flit in 1,000 on
+the lane give 2 on average.
+
+During a change of width two more rules apply, given in the interface
+specification (section 5.5) and listed in the table below. Failing flits
+are held back from the request until the code that ends RX_SETTLE, and the
+map hunt runs from the switch until that code.
+
+=========================  =====================================================
+Rule                       Implementation
+=========================  =====================================================
+Failing flits held back    ``rx_valid_o`` stays low for a flit that fails decode,
+                           except the 1st, 33rd, 65th and so on of a run of
+                           failing flits (DropRun 32)
+Other map after a switch   ``hunt_q`` turns the decoder to the map before the
+                           switch, and back, after every HuntRun (16) failing
+                           flits in a row, until RX_SETTLE ends
+=========================  =====================================================
+
+The decoder also tries the other map while RX_REQ waits for GO of a spare
+change, here the requested map, which decodes once the peer drives the
+column on both lanes. A lane that corrupts every flit is spared in this way
+when the link stays up.
+
+The held-back flits keep a run of flits under the other map from reaching
+UNDEC_LIMIT in link retry, and the first one still gives the NAK. The map
+hunt ends the deadlock in which both directions switch on a replayed GO
+flit older than S-1 at once. Each receiver then decodes nothing from its
+peer, whose transmitter waits for an ACK that is sent under the map the
+receiver has left.
 
 9 Verification
 ==============
@@ -312,7 +357,9 @@ Two lanes, flip-ones 3 and transition 11   Both confirmed, half width, both lane
 Lane 17 while it carries column 4          LC_HALF(17), lane 17 confirmed
 Transient lane 7 with column 2 spared      Half width, clean check, LC_FULL, full width
 Lane 7 with column 2 spared, flit after    Replay within 40 cycles, 1000 flits delivered
-S-1 corrupted (DR-8)                       after the switch, lane 7 confirmed
+S-1 corrupted (DR-8)                       after the switch, lane 7 confirmed. Run again,
+                                           up to four times, while an early switch keeps
+                                           the corruption from landing
 Half width with 1% corrupted flits and a   Every slip realigned by the framing word,
 one-cycle slip every 397 cycles            delivery goes on
 =========================================  ==================================================
@@ -338,7 +385,8 @@ Case                                       Checks
 =========================================  ==================================================
 Flip-ones lane 4 one way, transition       Both spared and confirmed, maps of each
 lane 9 the other                           direction equal at both ends
-Two lanes each way (2 and 13, 6 and 16)    All four confirmed, half width both ways
+Two lanes each way (2 and 13, 6 and 16)    All four confirmed, half width both ways. On
+                                           seed 2 both receivers switch early at once
 The same two lanes each way (5 and 10)     As above, with the changes nearly in step
 Column 2 spared, both detectors forced to  S-1 of unit A lost until A owes an ACK, then
 name lane 4 in one cycle                   sent with LC_ACK. Both directions go to half
@@ -348,6 +396,29 @@ cycles each way                            confirmed, with a lane-code round tri
                                            about 200 cycles
 =========================================  ==================================================
 
+With the map hunt of section 8 removed, seed 2 of the two-lane case stops
+delivering in both directions and ends at the watchdog, each transmitter
+waiting for an ACK that the other cannot decode.
+
+The same testbench runs the single-lane sweep (``make test-lane-sweep``,
+not part of ``make test``). It puts one faulty lane in one direction, for
+each of the 17 code lanes, with the detector at the interface defaults
+(window 4096, threshold 4, check length 2048). The lane must be on the
+spare within 65,536 flits on the wire and be confirmed, no flit that passes
+the code check may differ from one that was sent, and the plane must then
+deliver 800 flits in 2000 cycles. The results are listed in the table
+below. A flip-ones lane on every flit leaves no clean copy to compare, and
+the link drops to training, which moves the lane to the spare (the ones100
+runs of the link testbench).
+
+==============================  =======  =====================================
+Fault                           Lanes    Flits until on the spare
+==============================  =======  =====================================
+Flip-ones, 1% of flits          17       4,124 to 4,153
+Transition, 1% of flits         17       4,124 to 4,153
+Transition, every flit          17       4,172
+==============================  =======  =====================================
+
 The link testbench (dv/link, ``make test-link``) runs thc_train, thc_lane
 and thc_llr on both sides of one plane. It compares ``lane_tx_o`` with a
 product code computed in the testbench from each flit that ``tx_ready_o``
@@ -355,12 +426,44 @@ shows taken. In full width the straight map and a spare map held from
 power-up are read, and in half width both cycles are read with position i
 on the i-th lane that the map leaves in use and the framing word at
 position 8 of the second cycle. A flit is skipped while a change of map may
-apply to it, which is when it carries LC_GO or LC_ACK in half width, or when
-the transmit map differs between the cycle it is taken and the cycle it
-leaves. A run that takes more than 100 flits in half width in one direction
+apply to it, which is when it carries LC_GO or LC_ACK in half width or with
+the spare in use, or when the transmit map differs between the cycle it is
+taken and the cycle it leaves. A run that takes more than 100 flits in half width in one direction
 and checks none of them fails. With the half-width lane shift moved by one lane (on a copy of
 thc_lane_pkg, a deliberate test bug), the heavy run of seed 4 reports the
 first half-width flit as wrong.
+
+The lane-health runs of the link testbench are listed in the table below.
+Every run also checks each delivered flit against the flit accepted, with
+the CRC from zlib.
+
+==========================  ========================================================
+Run                         Checks
+==========================  ========================================================
+ones1, trans1 (lanes 0, 7,  Fault on 1% of flits on the spare within 65,536 flits
+16), trans                  and confirmed
+ones100                     Flip-ones on every flit, plane down, lane moved to the
+                            spare by training
+masked, masked_rows (lanes  Transition fault that leaves its column check even,
+9, 3, 12, 8, 15, 16)        under repeated slot data, on the spare within 65,536
+                            flits
+noise (seeds 44, 45)        Single flips on 18,000 ppm of flits over 18 lanes both
+                            ways (one in 1,000 per lane) for 150,000 flits: lanes
+                            isolated and returned, none confirmed, full width
+width_s1                    Change to half width with S-1 and three flits after it
+                            corrupted: no link-down, no flit lost
+width_ack                   Return to full width with the acks of b stopped past
+                            the ack time-out, so a replays flits up to S-1 in half
+                            width: no link-down, no flit lost
+twolane (seeds 1001 to      Two faulty lanes of random kinds on 1% of flits each:
+1010)                       both localized and half width, then every flit
+                            delivered
+==========================  ========================================================
+
+On the design before the held-back flits were added, width_s1 and width_ack
+both took the plane down (71 undecodable flits in a row in width_s1).
+``make target3`` runs the two-lane case on 1,000 seeds (1001 to 2000) and
+prints each miss with its seed, lanes and fault kinds.
 
 The forced case drives the detector outputs of both units with ``force`` for
 one cycle, and it reproduces the hazard of two changes at once. With the rule
@@ -410,9 +513,9 @@ encoder through flips to decoder (pc_single_corrected, pc_double_flagged,
 pc_clean_passed).
 
 Synthesis of thc_lane alone (``make synth SYN_TOP=thc_lane``) meets the
-480 MHz clock at the slow corner. Its worst setup slack is 175 ps with an
-ideal clock and 24 ps by the layout estimate, on the decoder's column
-select and column check, with 33,859 cells.
+480 MHz clock at the slow corner. Its worst setup slack is 158 ps with an
+ideal clock and 9.8 ps by the layout estimate, on the decoder's column
+select and column check, with 34,206 cells.
 
 10 Known issues
 ===============
@@ -422,17 +525,24 @@ The open items are listed in the table below.
 ======================================  =====================================================
 Item                                    Reason or state
 ======================================  =====================================================
-Replays after a change of width         Once the receiver has switched, replayed flits up
-                                        to S-1 still go out under the old map until the
-                                        LC_ACK arrives, and fail (interface specification,
-                                        section 5.5). A replay of more than UNDEC_LIMIT of
-                                        them in a row takes the plane down. No test reaches
-                                        that case.
-Detector under random errors            Random flips at the rate of the link testbench's
-                                        heavy case confirm two lanes that have no fault and
-                                        take the plane to half width. Seeds 4 and 5 of the
-                                        heavy case end in half width in one direction and
-                                        still deliver every flit exactly once.
+Random errors above one flit in 1,000   The heavy case of the link testbench (3% of flits
+per lane                                with three flips, 1% of flits dropped) confirms
+                                        lanes that have no fault, and seeds 4 and 5 end
+                                        in half width in one or both directions. Every
+                                        flit is still delivered exactly once.
+Fault on every flit                     A flip-ones lane on every flit leaves no clean
+                                        copy, so the unit alone does not localize it.
+                                        The link goes down and training moves the lane
+                                        to the spare. A transition fault on every flit is
+                                        a lane one UI late, which block lock takes as a
+                                        bit offset after the retrain, so the lane stays
+                                        in use and runs clean (trans100 of the link
+                                        testbench). Without training (lane testbench) it
+                                        is moved to the spare.
+Dead link during a change of width      Failing flits reach link retry only one in
+                                        DropRun, so UNDEC_LIMIT takes 32 times as many
+                                        flits from the request of a change of width to
+                                        its end.
 End-to-end code proof                   One proof from encoder through flips to decoder was
                                         not decided (ABC and SMT engines stopped after 10 to
                                         15 minutes). It needs the identity that the XOR of the

@@ -221,6 +221,7 @@ module tb_lane;
   int                        dr8_delivered = -1;
   int                        dr8_cycle = -1;
   int                        dr8_nak_cycle = -1;
+  localparam int Dr8Tries = 4;
   dlv_rec_t                  dlv_pipe                   [    2];
   flit_rec_t                 txq                        [    $];
   flit_rec_t                 rxq                        [    $];
@@ -936,11 +937,16 @@ module tb_lane;
     strict = 0;
     fault_phase("half width and back, lane 7", spare_map(2), END_RETURN, '{}, cycles);
 
-    add_fault(FAULT_ONES, 7, 2, 0);
-    strict    = 0;
-    dr8_armed = 1;
-    fault_phase("half-width entry, flit after S-1 corrupted", spare_map(2), END_CONFIRM, '{7},
-                cycles);
+    // An early switch on a replayed GO flit drops the switch point, and the
+    // flit after S-1 is then never sent in TX_SWITCH. The case is run again
+    // until the corruption lands, at most Dr8Tries times.
+    for (int attempt = 0; attempt < Dr8Tries && dr8_seq < 0; attempt++) begin
+      add_fault(FAULT_ONES, 7, 2, 0);
+      strict    = 0;
+      dr8_armed = 1;
+      fault_phase("half-width entry, flit after S-1 corrupted", spare_map(2), END_CONFIRM, '{7},
+                  cycles);
+    end
     if (dr8_seq < 0) fail("DR-8 case: the flit after the switch point was not corrupted");
     else if (dr8_nak_cycle < 0 || dr8_nak_cycle - dr8_cycle > 40)
       fail($sformatf(

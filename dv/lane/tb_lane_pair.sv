@@ -12,6 +12,7 @@ module tb_lane_pair;
   localparam int Watchdog = 200000;
   localparam int AckDelay = 24;
   localparam int SentDepth = 256;
+  localparam int SweepFlits = 65536;
 
   typedef enum int {
     FAULT_ONES,
@@ -62,6 +63,8 @@ module tb_lane_pair;
   logic      [          1:0] tx_ready;
   logic      [          1:0] tx_lane_valid;
   lane_map_t                 init_map = LaneMapStraight;
+  logic      [         15:0] cfg_window = 16'd1024;
+  logic      [         15:0] cfg_check_len = 16'd512;
 
   always #1.041 clk = !clk;
 
@@ -90,9 +93,9 @@ module tb_lane_pair;
         .rx_map_init_i     (init_map),
         .rx_map_o          (rx_map[1-u]),
         .tx_map_o          (tx_map[u]),
-        .cfg_window_i      (16'd1024),
+        .cfg_window_i      (cfg_window),
         .cfg_threshold_i   (8'd4),
-        .cfg_check_len_i   (16'd512),
+        .cfg_check_len_i   (cfg_check_len),
         .col_err_o         (col_err[1-u]),
         .lane_fault_o      (lane_fault[1-u]),
         .lane_fault_idx_o  (lane_fault_idx[1-u])
@@ -500,10 +503,106 @@ module tb_lane_pair;
     repeat (12) @(posedge clk);
   endtask
 
+  // One faulty lane from A to B at the interface defaults of the detector.
+  // The lane must be on the spare within SweepFlits flits on the wire and be
+  // confirmed, and no flit that passes the code check may differ from one
+  // that was sent.
+  task automatic sweep_case(fault_e kind, int lane, int pct);
+    int flits = 0;
+    int cycles = 0;
+    bit spared = 0;
+    int start;
+    repeat (2) @(posedge clk);
+    #0.3;
+    rst_n = 1'b0;
+    for (int d = 0; d < 2; d++) begin
+      next_new[d]     = 0;
+      tx_ptr[d]       = 0;
+      exp[d]          = 0;
+      acked[d]        = 0;
+      nak_armed[d]    = 1;
+      idle_cycles[d]  = 0;
+      delivered[d]    = 0;
+      naks[d]         = 0;
+      miscorrected[d] = 0;
+      exp_seq[d]      = '0;
+      last_bit[d]     = '0;
+      confirmed[d].delete();
+      faults[d].delete();
+      sent_count[d].delete();
+      sent_hist[d].delete();
+    end
+    faults[0].push_back('{kind: kind, lane: lane, pct: pct, stops: 0, ended: 0});
+    @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    send = 1;
+    while (!spared && flits <= SweepFlits) begin
+      @(posedge clk);
+      if (lane_rx_valid[0]) flits++;
+      spared = rx_map[0].spare_used && int'(rx_map[0].spare_col) == lane;
+    end
+    while (spared && confirmed[0].size() == 0 && cycles < 4 * int'(cfg_check_len) + 2000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    start = delivered[0];
+    repeat (2000) @(posedge clk);
+    $display("sweep %s lane %0d at %0d%%: %s after %0d flits, confirmed %p, %0d NAKs, miscorrected %0d",
+             kind.name(), lane, pct, spared ? "spared" : "not spared", flits, confirmed[0], naks[0],
+             miscorrected[0]);
+    if (!spared) fail($sformatf("sweep %s lane %0d: not on the spare within %0d flits", kind.name(),
+                                lane, SweepFlits));
+    else if (confirmed[0].size() != 1 || confirmed[0][0] != lane)
+      fail($sformatf("sweep %s lane %0d: confirmed %p", kind.name(), lane, confirmed[0]));
+    if (miscorrected[0] != 0)
+      fail($sformatf("sweep %s lane %0d: %0d flits passed the code check with wrong contents",
+                     kind.name(), lane, miscorrected[0]));
+    if (delivered[0] - start < 800)
+      fail($sformatf("sweep %s lane %0d: %0d flits delivered in 2000 cycles", kind.name(), lane,
+                     delivered[0] - start));
+    if (confirmed[1].size() != 0) fail($sformatf("sweep: clean direction confirmed %p", confirmed[1]));
+    send = 0;
+    repeat (12) @(posedge clk);
+  endtask
+
+  // +sweep=KIND:PCT runs every code lane with that fault, for example ones:1
+  task automatic sweep(string spec);
+    fault_e kind;
+    int     pct;
+    int     colon;
+    colon = -1;
+    for (int i = 0; i < spec.len(); i++) if (spec[i] == ":") colon = i;
+    if (colon < 0) begin
+      fail($sformatf("sweep %s: KIND:PCT expected", spec));
+      return;
+    end
+    pct = spec.substr(colon + 1, spec.len() - 1).atoi();
+    case (spec.substr(0, colon - 1))
+      "ones":  kind = FAULT_ONES;
+      "trans": kind = FAULT_TRANS;
+      default: begin
+        fail($sformatf("sweep %s: unknown fault kind", spec));
+        return;
+      end
+    endcase
+    cfg_window    = 16'd4096;
+    cfg_check_len = 16'd2048;
+    for (int lane = 0; lane < NumCols; lane++) sweep_case(kind, lane, pct);
+  endtask
+
   initial begin
+    string spec;
     repeat (3) @(posedge clk);
     #0.3;
     rst_n = 1'b1;
+    if ($value$plusargs("sweep=%s", spec)) begin
+      sweep(spec);
+      if (errors == 0) $display("PASS test-lane-sweep");
+      else $display("FAIL test-lane-sweep: %0d errors", errors);
+      $finish;
+    end
     pair_case("one lane each way", '{4}, '{9}, 0);
     pair_case("two lanes each way", '{2, 13}, '{6, 16}, 1);
     pair_case("same lanes each way", '{5, 10}, '{5, 10}, 1);

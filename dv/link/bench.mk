@@ -20,7 +20,11 @@ LINK_RUNS  ?= backplane:1 \
               masked_rows:25:+lane=3 masked_rows:26:+lane=12 \
               ones1:31:+lane=0 ones1:32:+lane=7 ones1:33:+lane=16 \
               trans1:34:+lane=0 trans1:35:+lane=7 trans1:36:+lane=16 \
-              stuck:37:+lane=0 stuck:38:+lane=7 stuck:39:+lane=16 trans100:40:+lane=7
+              stuck:37:+lane=0 stuck:38:+lane=7 stuck:39:+lane=16 trans100:40:+lane=7 \
+              masked_rows:41:+lane=8 masked_rows:42:+lane=15 masked_rows:43:+lane=16 \
+              noise:44 noise:45 width_s1:46 width_ack:47 \
+              twolane:1001 twolane:1002 twolane:1003 twolane:1004 twolane:1005 \
+              twolane:1006 twolane:1007 twolane:1008 twolane:1009 twolane:1010
 
 .PHONY: test-link
 test-link:
@@ -58,32 +62,39 @@ test-link:
 # Target 3, two faulty lanes
 # -----------------------------------------------------------------------------
 
-# Not in TESTS. Each case runs up to 65,536 flits plus slack, about 6 s, so
-# the 1,000 cases take close to two hours on one core. Half width is not built
-# yet, so every case ends as a miss until it is.
+# Not in TESTS. A case ends once both lanes are localized in half width and
+# the plane has drained, or after 65,536 flits and the slack for the last
+# change. Cases run TARGET3_JOBS at a time, and each miss is printed with its
+# seed, lanes and fault kinds.
 TARGET3_DIR   := $(THC_ROOT)/build/test/target3
 TARGET3_CASES ?= 1000
 TARGET3_FIRST ?= 1001
+TARGET3_JOBS  ?= 6
+TARGET3_SEEDS  = $(shell seq $(TARGET3_FIRST) $$(( $(TARGET3_FIRST) + $(TARGET3_CASES) - 1 )))
 
 .PHONY: target3
 target3:
 	@rm -rf $(TARGET3_DIR) && mkdir -p $(TARGET3_DIR)
+	@for seed in $(TARGET3_SEEDS); do echo $$seed; done | \
+	  xargs -P $(TARGET3_JOBS) -I SEED sh -c '$(SIM) -f $(THC_ROOT)/dv/link/tb_link.f $(LINK_C) \
+	    $(SIM_ZLIB) $(SIM_TOP) tb_link $(SIM_SEED) SEED +test=twolane \
+	    > $(TARGET3_DIR)/twolane.SEED.log 2>&1; echo $$? > $(TARGET3_DIR)/twolane.SEED.rc'
 	@hits=0; misses=0; \
-	for seed in $$(seq $(TARGET3_FIRST) $$(( $(TARGET3_FIRST) + $(TARGET3_CASES) - 1 ))); do \
+	for seed in $(TARGET3_SEEDS); do \
 	  log=$(TARGET3_DIR)/twolane.$$seed.log; \
-	  $(SIM) -f $(THC_ROOT)/dv/link/tb_link.f $(LINK_C) $(SIM_ZLIB) $(SIM_TOP) tb_link \
-	    $(SIM_SEED) $$seed +test=twolane > $$log 2>&1; \
-	  rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "^PASS twolane$$" $$log; then \
+	  rc=$$(cat $(TARGET3_DIR)/twolane.$$seed.rc 2>/dev/null || echo none); \
+	  if [ "$$rc" = 0 ] && grep -q "^PASS twolane$$" $$log; then \
 	    hits=$$((hits + 1)); \
 	  else \
 	    misses=$$((misses + 1)); \
+	    faults=$$(grep -o 'faults on lane .*, 1% of flits each' $$log | head -n 1); \
 	    result=$$(grep -E '^FAIL twolane' $$log | tail -n 1); \
-	    echo "miss seed $$seed: $${result:-no result line}, see $$log"; \
+	    echo "miss seed $$seed: $${faults:-no fault line}; $${result:-no result line}"; \
 	  fi; \
 	done; \
 	total=$$((hits + misses)); \
-	echo "target3: $$hits of $$total two-lane cases localized in half width, 95% wanted"; \
+	echo "target3: $$hits of $$total two-lane cases localized in half width" \
+	  "($$((hits * 1000 / (total > 0 ? total : 1))) per mille), 95% wanted"; \
 	if [ $$total -gt 0 ] && [ $$((hits * 100)) -ge $$((total * 95)) ]; then \
 	  echo "PASS target3"; \
 	else \

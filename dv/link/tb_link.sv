@@ -19,6 +19,15 @@ module tb_link;
   localparam int unsigned TargetFlits = 65536;
   localparam int unsigned NakWindow   = 4096;
 
+  // random flips of a fault-free plane, per million flits over all 18 lanes
+  localparam int unsigned     NoisePpm    = 18_000;
+  localparam longint unsigned NoiseCycles = 150_000;
+
+  // change of width with replays under the other map
+  localparam int unsigned WidthSpareLane = 3;
+  localparam int unsigned WidthHalfLane  = 9;
+  localparam int unsigned WidthHitFlits  = 4;
+
   localparam int unsigned FaultOnes       = 1;
   localparam int unsigned FaultTransition = 2;
   localparam int unsigned KillZero        = 0;
@@ -49,6 +58,10 @@ module tb_link;
   phy_word_t b_tx;
   phy_word_t b_rx;
 
+  // bit flips a test adds to what each side sends
+  phy_word_t ab_mask = '0;
+  phy_word_t ba_mask = '0;
+
   always #1 clk = ~clk;
 
   tb_link_side u_a (
@@ -71,7 +84,7 @@ module tb_link;
   ) u_ab (
       .clk_i (clk),
       .rst_ni(por_n),
-      .tx_i  (a_tx),
+      .tx_i  (a_tx ^ ab_mask),
       .rx_o  (b_rx)
   );
 
@@ -81,7 +94,7 @@ module tb_link;
   ) u_ba (
       .clk_i (clk),
       .rst_ni(por_n),
-      .tx_i  (b_tx),
+      .tx_i  (b_tx ^ ba_mask),
       .rx_o  (a_rx)
   );
 
@@ -217,6 +230,7 @@ module tb_link;
   bit              seen_ack       = 1'b0;
   longint unsigned request_cycle  = 0;
   bit              seen_half      = 1'b0;
+  int unsigned     b_held         = 0;
   int unsigned     half_lane      = 0;
 
   // ===========================================================================
@@ -508,6 +522,10 @@ module tb_link;
     return fallback;
   endfunction
 
+  function automatic string kind_text(int unsigned kind);
+    return (kind == FaultOnes) ? "flip-ones" : "transition";
+  endfunction
+
   function automatic string map_text(lane_map_t map);
     return $sformatf("spare_used %0d spare_col %0d half %0d half_bad %0d", map.spare_used,
                      map.spare_col, map.half, map.half_bad);
@@ -700,8 +718,8 @@ module tb_link;
     power_up(1'b0, 4);
     traffic(70, PatternRandom);
     tick(300);
-    $display("%0d: faults on lane %0d (kind %0d) and lane %0d (kind %0d), 1%% of flits each", cycle,
-             lanes[0], kinds[0], lanes[1], kinds[1]);
+    $display("%0d: faults on lane %0d (%s) and lane %0d (%s), 1%% of flits each", cycle, lanes[0],
+             kind_text(kinds[0]), lanes[1], kind_text(kinds[1]));
     flits_start = u_b.n_flits_in;
     u_ab.set_fault(kinds[0], lanes[0], 10_000);
     u_ab.set_fault2(kinds[1], lanes[1], 10_000);
@@ -723,13 +741,177 @@ module tb_link;
       $display("%0d: lanes %0d and %0d localized, half width after %0d flits", cycle, lanes[0],
                lanes[1], u_b.n_flits_in - flits_start);
     end else begin
-      fail($sformatf("miss: lanes %0d and %0d, kinds %0d and %0d, after %0d flits: %s, LC_HALF %s",
-                     lanes[0], lanes[1], kinds[0], kinds[1], u_b.n_flits_in - flits_start,
+      fail($sformatf("miss: lanes %0d and %0d, kinds %s and %s, after %0d flits: %s, LC_HALF %s",
+                     lanes[0], lanes[1], kind_text(kinds[0]), kind_text(kinds[1]),
+                     u_b.n_flits_in - flits_start,
                      map_text(u_b.rx_map),
                      seen_half ? $sformatf("asked for lane %0d", half_lane) : "never asked"));
     end
     u_ab.set_fault(0, 0, 0);
     u_ab.set_fault2(0, 0, 0);
+
+    // every accepted flit still arrives, in the final map
+    if (done) begin
+      tick(1000);
+      drain();
+    end
+  endtask
+
+  // Random single flips on every lane of a fault-free plane, both ways. A
+  // lane isolated on a false suspicion must pass its check and come back,
+  // no lane may be confirmed and neither direction may leave full width.
+  task automatic test_noise();
+    int unsigned     ppm;
+    int unsigned     isolated;
+    longint unsigned start;
+    longint unsigned flits_start;
+    bit              spare_a;
+    bit              spare_b;
+    if (!$value$plusargs("ppm=%d", ppm)) ppm = NoisePpm;
+    power_up(1'b0, 4);
+    traffic(70, PatternRandom);
+    settle();
+    $display("%0d: single flips on %0d ppm of flits, spread over %0d lanes, both ways", cycle, ppm,
+             NumLanes);
+    u_ab.set_flips(ppm, 1, NumLanes);
+    u_ba.set_flips(ppm, 1, NumLanes);
+    isolated    = 0;
+    spare_a     = 1'b0;
+    spare_b     = 1'b0;
+    start       = cycle;
+    flits_start = u_b.n_flits_in;
+    while (cycle - start < NoiseCycles) begin
+      @(posedge clk);
+      if (u_a.rx_map.spare_used && !spare_a) isolated++;
+      if (u_b.rx_map.spare_used && !spare_b) isolated++;
+      spare_a = u_a.rx_map.spare_used;
+      spare_b = u_b.rx_map.spare_used;
+      if (u_a.rx_map.half || u_b.rx_map.half) begin
+        fail($sformatf("fault-free plane in half width: a %s, b %s", map_text(u_a.rx_map),
+                       map_text(u_b.rx_map)));
+        break;
+      end
+    end
+    u_ab.set_flips(0, 1, NumLanes);
+    u_ba.set_flips(0, 1, NumLanes);
+    $display("%0d: %0d flits in, %0d flip events a to b, %0d b to a, %0d lanes isolated", cycle,
+             u_b.n_flits_in - flits_start, u_ab.cnt_flip_events, u_ba.cnt_flip_events, isolated);
+
+    // a check still running ends clean once the flips stop
+    tick(2 * CheckLen + 8 * Delay);
+    drain();
+    if (u_a.n_lane_fault + u_b.n_lane_fault != 0) begin
+      fail($sformatf("%0d lanes confirmed on a fault-free plane (last a %0d, b %0d)",
+                     u_a.n_lane_fault + u_b.n_lane_fault, u_a.last_fault_idx, u_b.last_fault_idx));
+    end
+    if (u_a.rx_map != LaneMapStraight || u_b.rx_map != LaneMapStraight) begin
+      fail($sformatf("lanes not released: a %s, b %s", map_text(u_a.rx_map), map_text(u_b.rx_map)));
+    end
+    if (u_a.tx_map != u_b.rx_map || u_b.tx_map != u_a.rx_map) fail("transmit and receive maps differ");
+    if (isolated == 0) fail("no lane isolated, so the release was not exercised");
+    expect_delivered(1000);
+  endtask
+
+  // Changes of width with flits under the other map in long runs. Column 3
+  // is on the spare both ways from training, and the detector of b is made
+  // to name lane 9, which has no fault, so b goes to half width and returns
+  // after the check. Mode "s1": on the way to half width the flits from S-1
+  // on are corrupted for a few cycles, so b stays on the old map while a
+  // sends the flits after S-1 under the new one. Mode "ack": on the way back
+  // to full width the flits of b to a fail their CRC from S-1 on for longer
+  // than the ack time-out, so a replays the flits up to S-1 in half width
+  // after b has switched. Neither may take the plane down or lose a flit.
+  task automatic test_width_replay(string mode);
+    int unsigned     held;
+    int unsigned     downs;
+    longint unsigned start;
+    spare_code_check = 1'b1;
+    u_ab.set_fault(FaultOnes, WidthSpareLane, 1_000_000);
+    u_ba.set_fault(FaultOnes, WidthSpareLane, 1_000_000);
+    power_up(1'b0, 4);
+    traffic(100, PatternRandom);
+    settle();
+    tick(1000);
+    if (!(u_b.rx_map.spare_used && u_b.rx_map.spare_col == LaneIdxW'(WidthSpareLane))) begin
+      fail($sformatf("column %0d not on the spare after training: %s", WidthSpareLane,
+                     map_text(u_b.rx_map)));
+      return;
+    end
+    downs = u_a.n_link_down + u_b.n_link_down;
+    held  = b_held;
+
+    @(negedge clk);
+    force u_b.u_lane.u_health.suspect_valid_o = 1'b1;
+    force u_b.u_lane.u_health.suspect_lane_o = LaneIdxW'(WidthHalfLane);
+    force u_b.u_lane.u_health.suspect_vec_o = lane_vec_t'(1) << WidthHalfLane;
+    @(negedge clk);
+    release u_b.u_lane.u_health.suspect_valid_o;
+    release u_b.u_lane.u_health.suspect_lane_o;
+    release u_b.u_lane.u_health.suspect_vec_o;
+    $display("%0d: b asks for half width without lane %0d (%s)", cycle, WidthHalfLane, mode);
+
+    // the return to full width is the second change a answers
+    if (mode == "ack") begin
+      start = cycle;
+      while (!(u_b.rx_map.half && u_a.tx_map == u_b.rx_map)) begin
+        if (cycle - start > StallBound) begin
+          fail("b never reached half width");
+          return;
+        end
+        @(posedge clk);
+      end
+      $display("%0d: b in half width, waiting for the return", cycle);
+    end
+
+    // S-1 is taken in the cycle a leaves TX_WAIT_GO and leaves two cycles later
+    start = cycle;
+    while (!(u_a.u_lane.u_ctl.tx_state_q == 1 && u_a.u_lane.u_ctl.tx_state_d == 2)) begin
+      if (cycle - start > StallBound) begin
+        fail("a never sent S-1");
+        return;
+      end
+      @(posedge clk);
+    end
+    tick(2);
+    @(negedge clk);
+    if (mode == "s1") begin
+      ab_mask[5][10] = 1'b1;
+      ab_mask[5][30] = 1'b1;
+      repeat (WidthHitFlits) @(negedge clk);
+      ab_mask = '0;
+    end else begin
+      // Four flips on a rectangle pass the code check and fail the CRC, so a
+      // sees no ack while b switches, and its ack time-out replays from a
+      // flit about one round trip before S-1.
+      ba_mask[0][10] = 1'b1;
+      ba_mask[0][20] = 1'b1;
+      ba_mask[1][10] = 1'b1;
+      ba_mask[1][20] = 1'b1;
+      repeat (AckTimeout + 200) @(negedge clk);
+      ba_mask = '0;
+    end
+
+    start = cycle;
+    while (!(u_b.rx_map.half == (mode == "s1") && u_a.tx_map == u_b.rx_map &&
+             u_b.u_lane.u_ctl.rx_state_q != 1 && u_b.u_lane.u_ctl.rx_state_q != 2)) begin
+      if (cycle - start > StallBound) begin
+        fail($sformatf("change of width not finished: b %s, a transmits %s",
+                       map_text(u_b.rx_map), map_text(u_a.tx_map)));
+        break;
+      end
+      @(posedge clk);
+    end
+    $display("%0d: b receives %s, %0d failing flits held back from link retry", cycle,
+             map_text(u_b.rx_map), b_held - held);
+    if (u_a.n_link_down + u_b.n_link_down != downs) begin
+      fail($sformatf("%0d link-downs during the change of width",
+                     u_a.n_link_down + u_b.n_link_down - downs));
+    end
+    tick(2000);
+    drain();
+    if (u_a.tx_map != u_b.rx_map) fail("a transmit map and b receive map differ");
+    if (u_b.tx_map != u_a.rx_map) fail("b transmit map and a receive map differ");
+    expect_delivered(1000);
   endtask
 
   task automatic test_reverse();
@@ -924,6 +1106,9 @@ module tb_link;
       "stuck":   test_stuck(FaultOnes);
       "trans100": test_stuck(FaultTransition);
       "twolane": test_two_lanes();
+      "noise":   test_noise();
+      "width_s1":  test_width_replay("s1");
+      "width_ack": test_width_replay("ack");
       "reverse": test_reverse();
       "reset":   test_reset();
       "first":   test_first();
@@ -947,6 +1132,7 @@ module tb_link;
       seen_half = 1'b1;
       half_lane = int'(u_b.lc_tx) - int'(LC_HALF_BASE);
     end
+    if (rst_b_n && u_b.u_lane.rx_drop) b_held++;
   end
 
 endmodule

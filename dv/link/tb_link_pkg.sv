@@ -290,6 +290,13 @@ package tb_link_pkg;
         return;
       end
 
+      // with the spare in use, a flit with GO or ACK may be one of a change
+      // of width and leave under the half-width map
+      if (sent_valid[code_latency] && sent_map[code_latency].spare_used &&
+          sent[code_latency].ctrl.lane_code inside {LC_GO, LC_ACK}) begin
+        return;
+      end
+
       if (sent_valid[code_latency]) begin
         code_checked++;
         if (code != reference_code(sent[code_latency])) begin

@@ -52,7 +52,8 @@ installs the packages it needs first). Other targets:
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
-| `make target3` | the 1,000 two-lane fault cases of target 3 (about two hours) |
+| `make target3` | the 1,000 two-lane fault cases of target 3, `TARGET3_JOBS` (6) at a time |
+| `make test-lane-sweep` | one faulty lane of each kind on each code lane, at 1% of flits and on every flit, on the lane testbench |
 
 The full build has 512 out_trk entries, 256 in_trk entries, 64 snoop entries
 and 256 snoop IDs. `rtl/thc_reduced.f` selects the reduced build (64, 32, 8
@@ -70,15 +71,18 @@ named. The targets are those of the Thurso-CCB requirements.
 | Data slots busy, both planes | at least 90% each | 45.6% to 45.8% | `make test-top` (target1_both) |
 | Data slots busy, even read, writeback and snoop mix | at least 90% | 42.0% on one plane | `make test-top` (even_mix) |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
-| Single-lane transition fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,052 flits | `make test-link` (trans1) |
-| Transition fault masked by repeated data, lanes 9 and 3 | on the spare within 65,536 flits | 3,695 and 3,696 flits | `make test-link` (masked) |
+| Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
+| Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
+| Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
+| Two faulty lanes, 1% of flits each (target 3) | at least 95% of 1,000 cases localized in half width | 350 of 350 run (seeds 1001 to 1250 and 1501 to 1600); the other 650 not run | `make target3` |
+| Fault-free plane, single flips on one flit in 1,000 per lane | full width, no lane confirmed | 62 lanes isolated and returned per run of 150,000 flits (both directions, two seeds), none confirmed | `make test-link` (noise) |
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) |
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | bounded to depth 8 only | `make formal-credit` |
 | Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -73.8 ps with an ideal clock, +5.8 ps by the layout estimate | `make synth` |
-| Link units alone, same corner and clock | no negative slack | thc_llr +247 ps, thc_train +206 ps, thc_lane +174 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
+| Link units alone, same corner and clock | no negative slack | thc_llr +247 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 
 ## Known issues
 
@@ -96,18 +100,19 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`).
   stalls reads queued behind them.
 - Zero-load latency is 34 cycles for a request and 39 for completion data,
   above the 32-cycle budget; the link stack takes 19 of them.
-- Target 3, two faulty lanes: 30 of the first 40 seeded cases of `make target3`
-  end with both lanes localized in half width, against 95% over 1,000 cases;
-  most misses have two transition-only lanes and never ask for half width.
-- A transition fault on lanes of columns 8 to 15 under slot data that is the
-  same in every row is not localized (specification section 5.4, dv/link run
-  masked_rows:26); the same run on lane 3 (masked_rows:25) also fails, cause
-  not yet found.
-- In heavy random flips the detector can confirm lanes that have no fault and
-  take a direction to half width.
-- Width changes: replays of flits up to the switch point go out under the old
-  map until the acknowledgement; more than the undecodable limit of them in a
-  row takes the plane down. No test reaches this case.
+- Target 3 is measured on 350 of the 1,000 cases of `make target3` (seeds
+  1001 to 1250 and 1501 to 1600, all localized in half width, run in chunks
+  of 50); the other 650 were not run for lack of machine time.
+- Random errors above one flit in 1,000 per lane can still confirm lanes that
+  have no fault: the heavy runs of `make test-link` (3% of flits with three
+  flips and 1% dropped) end in half width, delivering every flit once.
+- A transition fault on every flit is a lane one UI late, which training takes
+  as a bit offset after the plane drops, so the link keeps the lane in use and
+  runs clean instead of moving it to the spare (trans100); the lane testbench,
+  without training, spares it. A flip-ones lane on every flit is moved to the
+  spare by training only.
+- During a change of width, failing flits reach link retry only one in 32, so
+  a link that dies in that time reaches the undecodable limit 32 times later.
 - The credit-conservation proof reaches only depth 8, which does not cover a
   delivered message; unbounded runs did not finish.
 - The product-code proof is split into an encoder and a decoder proof; the
