@@ -54,9 +54,10 @@ installs the packages it needs first). Other targets:
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
 | `make test-top-failover` | the top-level failover, restore, outage and peer-lost runs (also part of `make test`) |
-| `make target3` | the 1,000 two-lane fault cases of target 3 (about two hours) |
 | `make test-mesh` | the three-socket mesh bench on short fixed seeds (part of `make test`) |
 | `make test-mesh-long` | the mesh bench on longer seeds, 1% lane faults |
+| `make target3` | the 1,000 two-lane fault cases of target 3, `TARGET3_JOBS` (6) at a time |
+| `make test-lane-sweep` | one faulty lane of each kind on each code lane, at 1% of flits and on every flit, on the lane testbench |
 
 The full build has 512 out_trk entries, 256 in_trk entries, 64 snoop entries
 and 256 snoop IDs. `rtl/thc_reduced.f` selects the reduced build (64, 32, 8
@@ -77,20 +78,23 @@ named. The targets are those of the Thurso-CCB requirements.
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | not yet measured | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | not yet measured | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
-| Single-lane transition fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,052 flits | `make test-link` (trans1) |
-| Transition fault masked by repeated data, lanes 9 and 3 | on the spare within 65,536 flits | 3,695 and 3,696 flits | `make test-link` (masked) |
+| Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
+| Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
+| Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
+| Two faulty lanes, 1% of flits each (target 3) | at least 95% of 1,000 cases localized in half width | 350 of 350 run (seeds 1001 to 1250 and 1501 to 1600); the other 650 not run | `make target3` |
+| Fault-free plane, single flips on one flit in 1,000 per lane | full width, no lane confirmed | 62 lanes isolated and returned per run of 150,000 flits (both directions, two seeds), none confirmed | `make test-link` (noise) |
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) |
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | bounded to depth 8 only | `make formal-credit` |
 | Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -73.8 ps with an ideal clock, +5.8 ps by the layout estimate | `make synth` |
-| Link units alone, same corner and clock | no negative slack | thc_llr +247 ps, thc_train +206 ps, thc_lane +174 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | failed: 217 messages sent before the kill still undelivered 5,000 cycles later, 2 lost at the restore, hang | `make test-mesh-long` (plane_kill:13) |
 | Mesh, faults of both kinds at 1% of flits on three links at once | each lane on the spare within 65,536 flits | passed, spared after 3,024, 11,072 and 11,075 flits, 48,321 transactions in 24,739 cycles | `make test-mesh-long` (lane_faults:14) |
 | Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
+| Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 
 ## Known issues
 
@@ -147,18 +151,19 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   with final state I, so that case of the specification is not exercised.
 - Zero-load latency is 34 cycles for a request and 39 for completion data,
   above the 32-cycle budget; the link stack takes 19 of them.
-- Target 3, two faulty lanes: 30 of the first 40 seeded cases of `make target3`
-  end with both lanes localized in half width, against 95% over 1,000 cases;
-  most misses have two transition-only lanes and never ask for half width.
-- A transition fault on lanes of columns 8 to 15 under slot data that is the
-  same in every row is not localized (specification section 5.4, dv/link run
-  masked_rows:26); the same run on lane 3 (masked_rows:25) also fails, cause
-  not yet found.
-- In heavy random flips the detector can confirm lanes that have no fault and
-  take a direction to half width.
-- Width changes: replays of flits up to the switch point go out under the old
-  map until the acknowledgement; more than the undecodable limit of them in a
-  row takes the plane down. No test reaches this case.
+- Target 3 is measured on 350 of the 1,000 cases of `make target3` (seeds
+  1001 to 1250 and 1501 to 1600, all localized in half width, run in chunks
+  of 50); the other 650 were not run for lack of machine time.
+- Random errors above one flit in 1,000 per lane can still confirm lanes that
+  have no fault: the heavy runs of `make test-link` (3% of flits with three
+  flips and 1% dropped) end in half width, delivering every flit once.
+- A transition fault on every flit is a lane one UI late, which training takes
+  as a bit offset after the plane drops, so the link keeps the lane in use and
+  runs clean instead of moving it to the spare (trans100); the lane testbench,
+  without training, spares it. A flip-ones lane on every flit is moved to the
+  spare by training only.
+- During a change of width, failing flits reach link retry only one in 32, so
+  a link that dies in that time reaches the undecodable limit 32 times later.
 - The credit-conservation proof reaches only depth 8, which does not cover a
   delivered message; unbounded runs did not finish.
 - The product-code proof is split into an encoder and a decoder proof; the
