@@ -3,7 +3,7 @@
 # =============================================================================
 
 MODEL_OUT     := build/model
-MODEL_NAMES   := thc_msg_plane thc_msg_retry thc_msg_wb thc_intrk_pipe
+MODEL_NAMES   := thc_msg_plane thc_msg_retry thc_msg_wb thc_msg_failover thc_intrk_pipe
 MODEL_LIMIT   ?= 300
 RUMUR         ?= rumur
 MODEL_CC      ?= cc

@@ -3,15 +3,18 @@
 -- =============================================================================
 
 -- Socket A holds the home of both lines and the snoop retry unit. Socket B
--- holds the remote cache of each line and the in_trk snoop table. Line l
--- travels in stream l. A lost plane only holds its streams, which the
--- interleaving already does, so the planes are left out here.
+-- holds the remote cache of each line and the in_trk snoop table. Both lines
+-- travel in one stream, so the writeback of one line queues beside the
+-- reads and snoop data of the other. A lost plane only holds the stream,
+-- which the interleaving already does, so the planes are left out here.
 
 const
   LineCount     : 2;
   ValueMax      : 1;
   EpochCount    : 1;
   QueueDepth    : 3;
+  PlaceCount    : 1;
+  PoolCount     : 1;
 
 type
   Line    : 0..LineCount-1;
@@ -21,11 +24,12 @@ type
   Fill    : 0..QueueDepth;
 
   Dir     : enum { TO_REMOTE, TO_HOME };
-  Cls     : enum { REQ, SNP, RSP, DAT };
+  -- the data class is split into its response-data and writeback pools
+  Cls     : enum { REQ, SNP, RSP, DAT, WBD };
 
-  MsgType : enum { RD_SHARED, RD_UNIQUE, UPGRADE, WB_REQ,
+  MsgType : enum { RD_SHARED, RD_UNIQUE, UPGRADE,
                    SNP_SHARED, SNP_INV,
-                   COMP, COMP_ACK, WB_GRANT, SNP_RSP, SNP_ACK,
+                   COMP, COMP_ACK, SNP_RSP, SNP_ACK,
                    COMP_DATA, SNP_DATA, WB_DATA };
 
   CacheSt : enum { ST_I, ST_S, ST_E, ST_O, ST_M, ST_W };
@@ -35,9 +39,11 @@ type
   DirSt   : enum { DIR_I, DIR_S, DIR_X, DIR_O };
   RetrySt : enum { RETRY_FREE, RETRY_ACTIVE };
   TableSt : enum { TABLE_FREE, TABLE_ACTIVE, TABLE_RETAINED };
-  EntrySt : enum { ENTRY_FREE, ENTRY_READ, ENTRY_WB_WAIT, ENTRY_WB_DATA };
+  EntrySt : enum { ENTRY_FREE, ENTRY_READ, ENTRY_WB_DATA };
+  WbStage : enum { WB_ROOM, WB_GRANTED, WB_SENT };
 
   Msg : record
+    line  : Line;
     mtype : MsgType;
     gen   : boolean;
     epoch : Epoch;
@@ -60,6 +66,7 @@ type
     value : Value;
     pend  : Pending;
     done  : boolean;
+    wb    : WbStage;
   end;
 
   Home : record
@@ -97,7 +104,9 @@ type
   end;
 
 var
-  link       : array [Dir] of array [Line] of array [Cls] of Queue;
+  link       : array [Dir] of array [Cls] of Queue;
+  places     : 0..PlaceCount;
+  credits    : 0..PoolCount;
   memory     : array [Line] of Value;
   latest     : array [Line] of Value;
   local      : array [Line] of LocalCache;
@@ -122,27 +131,32 @@ end;
 
 procedure Send(d : Dir; l : Line; c : Cls; m : Msg);
 begin
-  if link[d][l][c].count = QueueDepth then
+  if link[d][c].count = QueueDepth then
     error "link queue overflow";
   end;
-  link[d][l][c].slot[link[d][l][c].count] := m;
-  link[d][l][c].count := link[d][l][c].count + 1;
+  link[d][c].slot[link[d][c].count] := m;
+  link[d][c].slot[link[d][c].count].line := l;
+  link[d][c].count := link[d][c].count + 1;
 end;
 
 procedure Pop(d : Dir; l : Line; c : Cls);
 begin
+  if link[d][c].slot[0].line != l then
+    error "queue head of another line taken";
+  end;
   for i : Slot do
-    if i + 1 < link[d][l][c].count then
-      link[d][l][c].slot[i] := link[d][l][c].slot[i + 1];
+    if i + 1 < link[d][c].count then
+      link[d][c].slot[i] := link[d][c].slot[i + 1];
     end;
   end;
-  link[d][l][c].count := link[d][l][c].count - 1;
-  undefine link[d][l][c].slot[link[d][l][c].count];
+  link[d][c].count := link[d][c].count - 1;
+  undefine link[d][c].slot[link[d][c].count];
 end;
 
+-- each class of the stream is one queue, taken in order
 function Ready(d : Dir; l : Line; c : Cls) : boolean;
 begin
-  return link[d][l][c].count > 0;
+  return link[d][c].count > 0 & link[d][c].slot[0].line = l;
 end;
 
 
@@ -399,19 +413,43 @@ ruleset l : Line do
     remote[l].state := ST_W;
     remote[l].pend := PEND_WB;
     remote[l].done := false;
-    Send(TO_HOME, l, REQ, NewMsg(WB_REQ));
+    remote[l].wb   := WB_ROOM;
+  end;
+
+  -- Bridge B grants once it holds a place for the line. The die's WB_DATA
+  -- is sunk into that place in the same step.
+  rule "bridge grants writeback"
+    remote[l].pend = PEND_WB & remote[l].wb = WB_ROOM & places > 0
+  ==>
+  begin
+    places := places - 1;
+    remote[l].wb := WB_GRANTED;
+  end;
+
+  -- The line leaves its place with a writeback-pool credit, in one message.
+  rule "writeback sent"
+    remote[l].pend = PEND_WB & remote[l].wb = WB_GRANTED & credits > 0
+  ==>
+  var m : Msg;
+  begin
+    credits := credits - 1;
+    places := places + 1;
+    m := NewMsg(WB_DATA);
+    m.value := remote[l].value;
+    Send(TO_HOME, l, WBD, m);
+    remote[l].wb := WB_SENT;
   end;
 
   -- in_trk snoop table at socket B
   rule "in_trk takes snoop"
     Ready(TO_REMOTE, l, SNP)
     & !(table.state = TABLE_RETAINED
-        & table.gen != link[TO_REMOTE][l][SNP].slot[0].gen)
+        & table.gen != link[TO_REMOTE][SNP].slot[0].gen)
   ==>
   var m : Msg;
   var a : Msg;
   begin
-    m := link[TO_REMOTE][l][SNP].slot[0];
+    m := link[TO_REMOTE][SNP].slot[0];
     switch table.state
     case TABLE_FREE:
       table.state := TABLE_ACTIVE;
@@ -446,9 +484,8 @@ ruleset l : Line do
     Ready(TO_REMOTE, l, RSP)
   ==>
   var m : Msg;
-  var d : Msg;
   begin
-    m := link[TO_REMOTE][l][RSP].slot[0];
+    m := link[TO_REMOTE][RSP].slot[0];
     switch m.mtype
     case COMP:
       if remote[l].done then
@@ -461,20 +498,17 @@ ruleset l : Line do
         remote[l].state := ST_M;
         Send(TO_HOME, l, RSP, NewMsg(COMP_ACK));
       elsif remote[l].pend = PEND_WB then
+        if remote[l].wb != WB_SENT then
+          error "writeback completed before its line was sent";
+        end;
         remote[l].state := ST_I;
         undefine remote[l].value;
+        undefine remote[l].wb;
       else
         error "completion without a request";
       end;
       remote[l].pend := PEND_NONE;
       remote[l].done := true;
-    case WB_GRANT:
-      if remote[l].pend != PEND_WB then
-        error "writeback grant without a writeback";
-      end;
-      d := NewMsg(WB_DATA);
-      d.value := remote[l].value;
-      Send(TO_HOME, l, DAT, d);
     case SNP_ACK:
       if table.state = TABLE_RETAINED & table.gen != m.gen then
         -- stale generation
@@ -495,7 +529,7 @@ ruleset l : Line do
   ==>
   var m : Msg;
   begin
-    m := link[TO_REMOTE][l][DAT].slot[0];
+    m := link[TO_REMOTE][DAT].slot[0];
     if m.mtype != COMP_DATA then
       error "unexpected data at the remote side";
     end;
@@ -519,15 +553,12 @@ ruleset l : Line do
   ==>
   var m : Msg;
   begin
-    m := link[TO_HOME][l][REQ].slot[0];
+    m := link[TO_HOME][REQ].slot[0];
     request.line := l;
     switch m.mtype
     case RD_SHARED, RD_UNIQUE, UPGRADE:
       request.state := ENTRY_READ;
       request.op    := m.mtype;
-    case WB_REQ:
-      request.state := ENTRY_WB_WAIT;
-      Send(TO_REMOTE, l, RSP, NewMsg(WB_GRANT));
     else
       error "unexpected request";
     endswitch;
@@ -539,7 +570,7 @@ ruleset l : Line do
   ==>
   var m : Msg;
   begin
-    m := link[TO_HOME][l][RSP].slot[0];
+    m := link[TO_HOME][RSP].slot[0];
     switch m.mtype
     case COMP_ACK:
       if home[l].busy != HOME_ACK then
@@ -559,20 +590,32 @@ ruleset l : Line do
   ==>
   var m : Msg;
   begin
-    m := link[TO_HOME][l][DAT].slot[0];
+    m := link[TO_HOME][DAT].slot[0];
     switch m.mtype
-    case WB_DATA:
-      if request.state != ENTRY_WB_WAIT | request.line != l then
-        error "writeback data without a grant";
-      end;
-      request.state := ENTRY_WB_DATA;
-      request.value := m.value;
     case SNP_DATA:
       SnoopAnswer(l, m, true);
     else
       error "unexpected data at the home side";
     endswitch;
     Pop(TO_HOME, l, DAT);
+  end;
+
+  -- A writeback waits at the head of its pool's queue until the request
+  -- entry with its write-data buffer is free, and its credit returns then.
+  rule "in_trk takes writeback"
+    Ready(TO_HOME, l, WBD) & request.state = ENTRY_FREE
+  ==>
+  var m : Msg;
+  begin
+    m := link[TO_HOME][WBD].slot[0];
+    if m.mtype != WB_DATA then
+      error "unexpected message in the writeback pool";
+    end;
+    request.state := ENTRY_WB_DATA;
+    request.line  := l;
+    request.value := m.value;
+    credits := credits + 1;
+    Pop(TO_HOME, l, WBD);
   end;
 
   -- home serves the remote requests
@@ -684,12 +727,12 @@ startstate "reset"
 begin
   undefine link;
   for d : Dir do
-    for l : Line do
-      for c : Cls do
-        link[d][l][c].count := 0;
-      end;
+    for c : Cls do
+      link[d][c].count := 0;
     end;
   end;
+  places  := PlaceCount;
+  credits := PoolCount;
 
   for l : Line do
     memory[l]  := 0;
@@ -741,10 +784,12 @@ end;
 function HeldInFlight(l : Line; v : Value) : boolean;
 begin
   for d : Dir do
-    for i : Slot do
-      if i < link[d][l][DAT].count then
-        if link[d][l][DAT].slot[i].value = v then
-          return true;
+    for c : Cls do
+      for i : Slot do
+        if i < link[d][c].count & (c = DAT | c = WBD) then
+          if link[d][c].slot[i].line = l & link[d][c].slot[i].value = v then
+            return true;
+          end;
         end;
       end;
     end;
@@ -761,11 +806,9 @@ end;
 function Quiet() : boolean;
 begin
   for d : Dir do
-    for l : Line do
-      for c : Cls do
-        if link[d][l][c].count != 0 then
-          return false;
-        end;
+    for c : Cls do
+      if link[d][c].count != 0 then
+        return false;
       end;
     end;
   end;
@@ -813,16 +856,25 @@ liveness "open work can always drain"
 
 -- scenarios the run must reach
 cover "snoop waits on a retained answer of the other generation"
-  exists l : Line do
-    table.state = TABLE_RETAINED & link[TO_REMOTE][l][SNP].count > 0
-    & table.gen != link[TO_REMOTE][l][SNP].slot[0].gen
-  end;
+  table.state = TABLE_RETAINED & link[TO_REMOTE][SNP].count > 0
+  & table.gen != link[TO_REMOTE][SNP].slot[0].gen;
 
-cover "snoop ack and reused snoop on different streams"
+cover "snoop ack and reused snoop on different lines"
   table.state = TABLE_RETAINED & retry.state = RETRY_ACTIVE
   & retry.line != table.line;
 
 cover "writeback overtaken by a snoop"
   exists l : Line do
     remote[l].state = ST_I & remote[l].pend = PEND_WB
+  end;
+
+-- the deadlock case of the first design review
+cover "writeback waits for the entry of a read whose home waits for snoop data"
+  request.state = ENTRY_READ & home[request.line].busy = HOME_SNOOP
+  & link[TO_HOME][WBD].count > 0 & link[TO_HOME][DAT].count > 0
+  & link[TO_HOME][DAT].slot[0].mtype = SNP_DATA;
+
+cover "writeback line waits for a pool credit"
+  exists l : Line do
+    remote[l].pend = PEND_WB & remote[l].wb = WB_GRANTED & credits = 0
   end;
