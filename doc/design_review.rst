@@ -42,7 +42,11 @@ The findings are listed below.
        is a request first and its data moves only after a buffer grant, on
        both dies and on the link (sections 3.2, 3.5 and 4.9).
      - dv/top run dr1_wb_burst (``make test-top``): 2,042 writebacks on one
-       stream while 1,036 reads wait for snoop data; all complete.
+       stream while 1,036 reads wait for snoop data; all complete. Model
+       thc_msg_wb (``make model-thc_msg_wb``) on the writeback that carries
+       its line in one link message reaches this case and finds no
+       deadlock. A copy with WB_DATA in the response-data queue deadlocks.
+       The dv/top run has not been repeated on that flow.
    * - DR-2
      - The acknowledgement of a data-carrying snoop response is held up by
        a replay, and the home side reuses the snoop ID for a line in the
@@ -180,7 +184,10 @@ The findings are listed below.
 ================
 
 The findings below came from the protocol models and from the testbenches
-after design work started. Each was shown by a failing case.
+after design work started, and from the review of the writeback that
+carries its line in one link message (rows W-1 to W-4). That review worked
+its cases through the changed specification text. Each finding was shown by
+a failing case.
 
 .. list-table::
    :header-rows: 1
@@ -240,3 +247,119 @@ after design work started. Each was shown by a failing case.
      - Assertion, possible stall
      - Ready is held low while the lane is not valid.
      - dv/top runs (``make test-top``).
+   * - M-3
+     - Plane 0 fails and side A's plane-down report is held up on plane 1
+       by a replay. Plane 0 retrains first and link retry delivers side B's
+       pending plane-0 flits directly. The late report then takes the
+       retrained plane down again, and side B starts a tunnel at a flit it
+       has already freed from its replay buffer.
+     - Plane bounce, replay of freed entries
+     - Proposed: an outage count per plane, advanced by each training of
+       the plane and carried in reports. A report whose count is not
+       current is dropped, and a handoff whose tunnel has not started ends
+       when its plane trains (Thurso-CCB protocol models, section 4, rules
+       R8 and R10).
+     - Model thc_msg_failover (``make model-thc_msg_failover``) with the
+       fix times out at 300 s after 7.77 million states without an error,
+       so it fails. Directed case FT-1 for dv/top is written down and not
+       yet built.
+   * - M-4
+     - Both planes fail while plane-0 flits are tunneled on plane 1. Plane 0
+       returns first and tunnels plane 1's buffer, which holds copies of
+       plane-0 flits, back onto plane 0. Each nested copy is compared with
+       plane 0's own count, which the carrying flits have advanced, so after
+       256 numbers a copy is delivered a second time.
+     - Data corruption
+     - Proposed: a tunneled flit is never tunneled again, because link
+       retry on its own plane replays the original (rule R9).
+     - Found by model thc_msg_failover with two plane failures. The model
+       as cut to one failure (``make model-thc_msg_failover``) cannot reach
+       it. Directed case FT-2 for dv/top is written down and not yet built.
+   * - M-5
+     - A tunneled copy of a plane-1 flit stays undelivered on plane 0 while
+       plane 1 retrains and delivers the original directly. After 256 more
+       plane-1 numbers (credit returns use any plane) the old copy matches
+       plane 1's count and is delivered in place of the real flit, which is
+       then dropped as a repeat.
+     - Data corruption
+     - None settled. Dropping a copy whose plane has trained since it was
+       made fixes this case, but the model then delivered a snoop retry
+       ahead of its original (case FT-5).
+       Two directions are open (Thurso-CCB protocol models, section 4.1).
+     - Directed cases FT-3 and FT-5 for dv/top are written down and not yet
+       built. Model thc_msg_failover matches copies by number alone, and
+       the explored part of its run, cut to one plane failure, holds no
+       case of FT-3.
+   * - M-6
+     - Plane 0 fails and stream 0 moves to plane 1. Plane 0 retrains, and
+       before stream 0's restore drain ends a snoop for a stream-0 line is
+       sent on plane 1. Plane 1 then fails. Its handoff holds only stream
+       1, so stream 0 moves to plane 0 at once, and the snoop's retry is
+       delivered before the original, which still waits on plane 1.
+     - Order lost within a stream
+     - Proposed: every stream that a failed plane carries is held until
+       that plane's tunnel has been sent. When a handoff ends, a held stream
+       goes to the plane holding its unacknowledged flits, or else to its
+       own plane (Thurso-CCB protocol models, section 4, rule R11).
+     - Found by model thc_msg_failover with two plane failures, which the
+       model as cut to one failure cannot reach. Directed case FT-4 for
+       dv/top is written down and not yet built.
+   * - W-1
+     - Two caches on socket A and the home of line X on socket B. C1 holds
+       X in M and writes it back, and its WB_DATA waits at bridge B for a
+       write-data buffer. C2 on socket A then reads X with RD_UNIQUE. The
+       read reaches the home first, the home snoops socket A, C1 answers
+       with SNP_DATA and final state I, and C2 gets X and writes it. The
+       writeback then reaches the home, whose directory shows socket A as
+       owner again, so the stale line is written and socket A is cleared
+       while C2 still holds X in M.
+     - Data corruption
+     - Proposed: a socket sends no request for a line while a writeback of
+       that line from the same socket is open, from its req WB until the
+       COMP (sections 3.3 and 3.7). A check at bridge A would need an
+       address compare against every open writeback.
+     - Not yet covered. The message models have one cache per line on each
+       socket, so they cannot reach this case. A dv/top directed case of a
+       read from a second cache behind an open writeback is needed.
+   * - W-2
+     - Peer lost while a WB_DATA waits in bridge B's writeback queue. Bridge
+       A completes the writeback to its cache with ERR, and bridge B
+       discards the line with the receive queues. The home keeps the old
+       value and takes its next snoop's ERR as the peer holding no copy,
+       so a line that reached the home side is lost. The cache's state
+       after ERR for a writeback is not specified.
+     - Data loss on peer lost
+     - Proposed: during cleanup, in_trk drains the writeback queues into
+       request entries and completes those writebacks with the home, and
+       discards only the other receive queues. A cache that receives ERR
+       for its writeback ends in I (sections 3.6 and 5.9).
+     - Not yet covered. The message models leave out peer lost. A dv/top
+       case of both planes lost with writebacks queued at the home side is
+       needed.
+   * - W-3
+     - Plane 0 fails and stream 0 is held until its replay has been sent.
+       At about 0.45 writeback lines per cycle the 16 writeback places of
+       stream 0 fill within about 36 cycles. The next stream-0 writeback
+       waits at the head of the die request channel, and every stream-1
+       request behind it waits too, so the survivor carries no new
+       requests for the rest of the hold.
+     - Performance, target 2 at risk
+     - Proposed: out_trk takes a writeback that finds no free place into
+       its entry and keeps it in a per-stream list until a place frees, so
+       the request channel never waits for writeback room (section 3.5).
+     - Not yet covered. dv/top failover runs under writeback traffic
+       measure target 2.
+   * - W-4
+     - Even mix at 1.8 lines per cycle per direction, of which half is
+       WB_DATA. A write-data buffer is held from allocation until the home
+       takes the line, which is at least one home service (64 cycles in
+       the testbench) plus the bridge's die-side pipeline, about 72 to 80
+       cycles. 64 buffers cover 71 cycles at 0.9 lines per cycle, so they
+       cap writebacks at about 0.8 lines per cycle.
+     - Target 1 at risk
+     - Proposed: a writeback with a request entry but no free buffer sends
+       its req WB at once and keeps its line in the stream's writeback pool
+       until the home's grant, which needs about 126 of the 128 pool lines
+       per stream. The 64 buffers are a requirement and stay.
+     - dv/top runs target1_both and even_mix_both (``make test-top``)
+       measure the figure.

@@ -9,8 +9,8 @@ Thurso-CCB protocol models
 1 Overview
 ==========
 
-Four rumur models check the coherence and snoop retry protocol before the
-tracker RTL is written. Three of them work at message level across both
+Five rumur models check the coherence and snoop retry protocol before the
+tracker RTL is written. Four of them work at message level across both
 sockets, each on a part of the protocol, and ``thc_intrk_pipe`` works cycle
 by cycle on the in_trk snoop table pipeline. ``make model`` generates each
 verifier, compiles it with ``-O2 -mcx16``, runs it for at most 300 s and
@@ -34,18 +34,22 @@ response, data) as an ordered queue. Because the receive queues of different
 classes are independent, any order across classes is explored.
 
 A single model of the whole protocol did not finish within 300 s (more than
-21 million states), so it is split into the three models below. Each keeps
-two sockets, two lines and the snoop ID shared by both streams, and each
-checks every property of section 2.3.
+21 million states), so it is split into the four models below. Each keeps
+two sockets, two lines and one snoop ID with its generation bit, and each
+checks every property of section 2.3. ``thc_msg_failover`` joins plane loss
+and snoop timeouts with the handoff at flit level (section 2.6).
 
-=================  ================================  =================================
-Model              Exercises                         Leaves out
-=================  ================================  =================================
-``thc_msg_plane``  Plane loss, handoff and restore   Snoop timeouts, writebacks
-``thc_msg_retry``  Snoop timeouts, retries and the   Plane loss, writebacks
-                   retained buffer
-``thc_msg_wb``     Writebacks crossing snoops        Plane loss, snoop timeouts
-=================  ================================  =================================
+====================  ================================  =================================
+Model                 Exercises                         Leaves out
+====================  ================================  =================================
+``thc_msg_plane``     Plane loss, handoff and restore   Snoop timeouts, writebacks
+``thc_msg_retry``     Snoop timeouts, retries and the   Plane loss, writebacks
+                      retained buffer
+``thc_msg_wb``        Writebacks carrying their line,   Plane loss, snoop timeouts
+                      crossing snoops and reads
+``thc_msg_failover``  Plane loss, reports, tunnels,     Writebacks, RD_SHARED, UPGRADE,
+                      restore and snoop timeouts        credits, a second plane failure
+====================  ================================  =================================
 
 In ``thc_msg_plane`` either plane can fail and retrain at any time, also both
 at once, and a stream whose plane is down delivers nothing. Handoff moves the
@@ -54,17 +58,23 @@ of the cross-plane replay (undelivered flits behind delivered ones), and
 restore moves it back. Both are taken in the step of the plane event. A
 later handoff only holds the stream longer, and that hold is already one of
 the explored interleavings. For the same reason plane loss adds no message
-order to the other two models, and they leave the planes out.
+order to the other two models, and they leave the planes out. ``thc_msg_failover``
+checks this abstraction at flit level, and it holds there only with rules
+R8 to R11 (section 2.6).
 
-The table below gives the sizes.
+The table below gives the sizes of the first three models. Section 2.6
+gives those of ``thc_msg_failover``.
 
 =============================  ==================================================
 Item                           Size
 =============================  ==================================================
-Lines, streams                 2, 2
-Planes                         2 in ``thc_msg_plane``, none in the other models
+Lines, streams                 2, 2, except 2 lines in one stream in ``thc_msg_wb``
+Planes                         2 in ``thc_msg_plane``, none in ``thc_msg_retry``
+                               and ``thc_msg_wb``
 Snoop IDs                      1, with a generation bit
 in_trk request entries         1, with one write-data buffer
+Writeback places, pool         1 place at bridge B and 1 writeback-pool credit
+                               per stream in ``thc_msg_wb``
 Acknowledgement table          1 slot per line
 Line values                    0 and 1, so each line is written once
 Epochs                         0 and 1 in ``thc_msg_retry`` (EpochW = 1, one
@@ -76,11 +86,17 @@ Snoops and answers per stream  at most 2 in flight before a retry
 2.2 Flows
 ---------
 
-Reads (RD_SHARED, RD_UNIQUE, UPGRADE), writebacks (WB_REQ, WB_GRANT, WB_DATA,
-COMP) and snoops (SNP_SHARED, SNP_INV, SNP_RSP, SNP_DATA, SNP_ACK) follow the
-message flows of the interface specification. A message that the receiving
-state does not expect stops the run with an error. Writebacks occur only in
-``thc_msg_wb``. In ``thc_msg_retry`` the
+Reads (RD_SHARED, RD_UNIQUE, UPGRADE), writebacks (WB_DATA, COMP) and
+snoops (SNP_SHARED, SNP_INV, SNP_RSP, SNP_DATA, SNP_ACK) follow the message
+flows of the interface specification. A message that the receiving state
+does not expect stops the run with an error. Writebacks occur only in
+``thc_msg_wb``, where bridge B grants a writeback once it holds a place for
+the line and sends the line in WB_DATA when it holds a writeback-pool
+credit. WB_DATA arrives in the writeback queue of the stream, which is
+separate from the response-data queue, and in_trk takes it when its request
+entry and write-data buffer are free, which returns the credit. Each class
+of the stream is one queue taken in order, so a message at the head of a
+queue holds up the other line's messages behind it. In ``thc_msg_retry`` the
 snoop timer may expire at any time while a snoop is open. A response and an
 expiry in one cycle is the interleaving in which the response is taken first,
 so the model covers it without a separate rule. After its last retry a snoop
@@ -103,39 +119,53 @@ Readers see the latest value                Every S, E, O or M copy holds the la
 No lost dirty data                          The last value is in memory, an owner, a writeback-pending cache, a data message, the retained buffer or the write-data buffer
 Latest value at rest                        With nothing open, the last value is in memory or an O or M owner
 No duplicate completion                     A completion that finds no open request, or a second one, is an error
+Stream order (``thc_msg_failover`` only)    Every stream message is delivered once and in order per direction and stream
 Open work can always drain                  Liveness: from every state a state with nothing open is reachable
 ==========================================  ==========================================
 
 The covers below must be reached, or the run fails.
 
-=====================================================  =================
+=====================================================  ============================
 Cover                                                  Model
-=====================================================  =================
+=====================================================  ============================
 Snoop answered from the retained buffer                ``thc_msg_retry``
-Snoop waits on a retained answer of the other          all three
+Snoop waits on a retained answer of the other          all four
 generation
-Snoop ack and reused snoop on different streams        all three
+Snoop ack and reused snoop on different streams        all but ``thc_msg_failover``
+                                                       (lines in ``thc_msg_wb``)
 Writeback overtaken by a snoop                         ``thc_msg_wb``
+Writeback waits for the entry of a read whose home     ``thc_msg_wb``
+waits for snoop data
+Writeback line waits for a pool credit                 ``thc_msg_wb``
 Both planes out with work in flight                    ``thc_msg_plane``
 Both streams on one plane                              ``thc_msg_plane``
-=====================================================  =================
+Tunneled flit in a replay buffer                       ``thc_msg_failover``
+Snoop retried while its stream is held                 ``thc_msg_failover``
+=====================================================  ============================
 
 2.4 Results
 -----------
 
 The table below gives the result of ``make model`` for the message models.
 
-=================  ==========  ===========  ======  =============================================
-Model              States      Rules fired  Time    Outcome
-=================  ==========  ===========  ======  =============================================
-``thc_msg_plane``  4,789,190   26,925,204   119 s   No error, liveness proved, all covers reached
-``thc_msg_retry``  2,050,706   8,776,356    56 s    No error, liveness proved, all covers reached
-``thc_msg_wb``     2,072,622   8,900,460    48 s    No error, liveness proved, all covers reached
-=================  ==========  ===========  ======  =============================================
+====================  ==========  ===========  ======  =============================================
+Model                 States      Rules fired  Time    Outcome
+====================  ==========  ===========  ======  =============================================
+``thc_msg_plane``     4,789,190   26,925,204   119 s   No error, liveness proved, all covers reached
+``thc_msg_retry``     2,050,706   8,776,356    56 s    No error, liveness proved, all covers reached
+``thc_msg_wb``        2,526,824   10,692,952   232 s   No error, liveness proved, all covers reached
+``thc_msg_failover``  7,770,000   4,275,547    300 s   Time-out, no error in the explored part
+====================  ==========  ===========  ======  =============================================
 
 The times were taken with 8 threads on a machine shared with other work.
-``thc_msg_plane`` is the largest. On a machine with 2 cores it may exceed
-the 300 s limit, and it must then be cut further.
+The ``thc_msg_wb`` and ``thc_msg_failover`` runs were taken under a load
+average above 40, and the other two rows were not run again with them.
+``thc_msg_plane`` and ``thc_msg_wb`` are close to the 300 s limit and must
+be cut further if a run exceeds it. ``thc_msg_failover`` exceeds it, so
+``make model`` fails on it. Its figures are those printed last before the
+time-out, with about 56,000 states still queued. It must be cut further,
+for example to one snoop retry path or one line, and that cut is not yet
+made.
 
 The latest-value-at-rest property cannot fail before the no-lost-dirty-data
 property does, because a state with nothing open holds no message, retained
@@ -150,33 +180,47 @@ applied to a copy of one model, never to the model itself. The table gives
 the error that stopped the run of each copy, with the states explored up to
 it.
 
-==================  ==============================================  ==============================  =================
-Copy of             Deliberate test bug                             Result                          States
-==================  ==============================================  ==============================  =================
-``thc_msg_plane``   An owned local copy is dropped, not written to  No lost dirty data              15,346
-                    memory, before a data-less upgrade (no R1)
-``thc_msg_plane``   RD_UNIQUE leaves the home-socket copy valid     Single writer                   412
-``thc_msg_plane``   RD_SHARED of a dirty local line is served from  Readers see the latest value    466
-                    memory
-``thc_msg_plane``   The request entry is not freed after the        Duplicate completion            594
-                    completion
-``thc_msg_plane``   The home never sends SNP_ACK                    Not shown, run cut at 280 s in  about 3,490,000
-                                                                    the liveness check
-``thc_msg_retry``   A suppressed retry leaves the old epoch in the  Deadlock                        35,386
-                    snoop table
-``thc_msg_retry``   The home drops the line of a SNP_DATA with      Readers see the latest value    4,980
-                    final state I
-``thc_msg_retry``   The home never sends SNP_ACK                    Deadlock                        358,085
-``thc_msg_retry``   A snoop retries until its epoch repeats (no     Not caught                      2,964,930
-                    R2)
-``thc_msg_retry``   An SNP_ACK of either generation frees the       Not caught                      2,050,706
-                    retained line
-``thc_msg_wb``      The home writes every writeback to memory (no   No lost dirty data              249,249
-                    R3)
-``thc_msg_wb``      A cache with an open writeback answers a snoop  No lost dirty data              3,006
-                    without data
-``thc_msg_wb``      The home never sends SNP_ACK                    Deadlock                        254,354
-==================  ==============================================  ==============================  =================
+======================  ==============================================  ==============================  =================
+Copy of                 Deliberate test bug                             Result                          States
+======================  ==============================================  ==============================  =================
+``thc_msg_plane``       An owned local copy is dropped, not written to  No lost dirty data              15,346
+                        memory, before a data-less upgrade (no R1)
+``thc_msg_plane``       RD_UNIQUE leaves the home-socket copy valid     Single writer                   412
+``thc_msg_plane``       RD_SHARED of a dirty local line is served from  Readers see the latest value    466
+                        memory
+``thc_msg_plane``       The request entry is not freed after the        Duplicate completion            594
+                        completion
+``thc_msg_plane``       The home never sends SNP_ACK                    Not shown, run cut at 280 s in  about 3,490,000
+                                                                        the liveness check
+``thc_msg_retry``       A suppressed retry leaves the old epoch in the  Deadlock                        35,386
+                        snoop table
+``thc_msg_retry``       The home drops the line of a SNP_DATA with      Readers see the latest value    4,980
+                        final state I
+``thc_msg_retry``       The home never sends SNP_ACK                    Deadlock                        358,085
+``thc_msg_retry``       A snoop retries until its epoch repeats (no     Not caught                      2,964,930
+                        R2)
+``thc_msg_retry``       An SNP_ACK of either generation frees the       Not caught                      2,050,706
+                        retained line
+``thc_msg_wb``          The home writes every writeback to memory (no   No lost dirty data              249,249
+                        R3)
+``thc_msg_wb``          A cache with an open writeback answers a snoop  No lost dirty data              3,006
+                        without data
+``thc_msg_wb``          The home never sends SNP_ACK                    Deadlock                        254,354
+``thc_msg_wb``          WB_DATA shares the response-data queue, and     Deadlock (the case of DR-1)     44,982
+                        in_trk takes it only from the queue head
+``thc_msg_failover``    A stream is released when the report arrives    Stream order                    281,446
+                        and sends while its tunnel is open
+======================  ==============================================  ==============================  =================
+
+The ``thc_msg_failover`` row was taken on a copy with a budget of two
+failures and one plane down at a time, the step before the final cut.
+
+The first three ``thc_msg_wb`` rows were taken on the earlier writeback
+flow, in which the link carried a request and a grant before the data.
+They have not been run again on the current model. The last row was run on
+the current model, and its trace is the deadlock of DR-1: a WB_DATA at the
+head of the shared queue waits for the request entry, which holds a read
+whose home waits for the SNP_DATA behind that WB_DATA.
 
 The ack of either generation is not caught because that case cannot occur
 in these models. With one snoop ID, a retained line is freed only by the
@@ -193,6 +237,84 @@ the epochs 0, 1 and 0, and no interleaving at this size repeats the
 counterexample of R2, which the earlier single model found with three
 epochs. These models therefore do not show that R2 is needed, and the
 directed test of R2 stays the only check of it.
+
+2.6 Failover model
+------------------
+
+``thc_msg_failover`` puts plane loss and snoop timeouts in one run and
+models the handoff of the interface specification, sections 5.1, 5.2 and
+5.6 to 5.8, at flit level. Each direction of each plane has a replay buffer
+and the receiver's next expected sequence number. A flit holds one stream
+message, a plane-down report, or a copy of a flit of the other plane with
+that flit's own sequence number. Link retry is reduced to the delivery of
+the buffered flit whose number is next expected, while the receiving side
+holds the plane up, and to the acknowledgement of delivered flits while
+both sides hold it up. Sequence numbers run modulo 2 over one buffered
+flit, the ratio of 256 numbers to 255 unacknowledged flits in the design.
+
+Each side keeps its own view of each plane, its stream map, its stream
+holds, its pending reports and its tunnels. The handoff runs as follows:
+
+* A side takes plane p down on its own or on the peer's report. It freezes
+  its plane-p receiver at g, queues a report with g for the other plane,
+  moves stream p to that plane and holds it. With rule R11 it holds every
+  stream that plane p carried. With the other plane down it holds both
+  streams.
+* The report is sent ahead of all other flits. On a report the side takes
+  plane p down if it is up, then tunnels its plane-p flits g+1 to its last
+  number ahead of all new traffic, and releases stream p after the last
+  one.
+* The receiver delivers a tunneled flit only if its plane-p number is next
+  expected, and advances its plane-p count. With rule R9 a copy of a
+  tunneled flit is never tunneled again. Copies are matched by number
+  alone, because a check of their outage count broke stream order (FT-5).
+* Training brings a plane up on both sides at once and acknowledges every
+  flit the receiver holds. With rule R10 it also ends the plane's own
+  handoff. A side whose other plane is down tunnels that plane's
+  undelivered flits and holds both streams until they are sent.
+* A stream moves back to its own plane once no flit that carries one of its
+  messages is unacknowledged on the other plane.
+
+The first takedown of an outage draws on a budget of one failure. A second
+takedown by the other side, or one caused by a report, is free. A budget
+of two failures, which allows an outage of both planes (section 5.8 of the
+specification) and a second outage, was in the model while FT-1 to FT-5
+were found. It was then cut to one to finish within 300 s.
+
+Above the link the model runs the coherence and snoop retry flows of
+``thc_msg_retry`` with RD_UNIQUE, SNP_INV and local reads. Line 0 carries
+the dirty data and the snoops, and line 1 only reads, so that stream 1
+carries traffic through every handoff. A parity bit per direction and
+stream, carried by every stream message, detects a message that is lost,
+repeated or taken out of order when it is delivered.
+
+The sizes are listed below.
+
+=============================  ==================================================
+Item                           Size
+=============================  ==================================================
+Lines, streams, planes         2, 2, 2
+Replay buffer                  1 flit per direction and plane
+Sequence numbers               0 and 1
+Plane failures                 1 first takedown
+Outage count per plane         0 to 2, carried in reports (rule R8)
+Stream transmit queue          3 messages per direction and stream. A remote
+                               read waits until its stream's queue is empty
+Receive queue                  2 messages per direction, stream and class
+Epochs                         0 and 1, one retry per snoop
+Requests                       RD_UNIQUE at the remote cache of each line.
+                               Write at the remote cache and read unique at the
+                               local cache of line 0 only, so dirty data and
+                               snoops run on stream 0
+=============================  ==================================================
+
+The model failed with the handoff as the specification states it, and each
+counterexample is a directed test (section 4.1). It also failed on a
+partial fix (FT-5). The model now carries rules R8, R10 and R11 and the
+first part of R9. R10 states decisions that the specification leaves open.
+The second part of R9 is open, and the explored part of the run with one
+failure holds no case of FT-3. The copies of the model that failed are not kept, because each
+differs from this one by a missing or changed rule or by its size.
 
 3 Pipeline model
 ================
@@ -293,25 +415,102 @@ R6     A snoop that meets an active entry of the other generation, or an ack wit
        right generation and no retained word, is a protocol error.                     R2 (section 2.5). The RTL reports both.
 R7     The in_trk pipeline of section 3.1, with the stall and the last-write merge.    Pipeline model. Test: cache answer and snoop retry for one ID on consecutive
                                                                                        cycles, and a data answer followed at once by its acknowledgement.
+R8     Each plane has an outage count, advanced on both sides when the plane trains.   Counterexample in ``thc_msg_failover``: a report delayed on the survivor
+       A plane-down report carries the count of its plane, and a side drops a report   took the retrained plane down again and started a tunnel at a flit already
+       whose count is not the current one.                                             freed from the replay buffer. Test FT-1.
+R9     A tunneled flit is never tunneled again. A tunneled copy must never match a     Counterexamples in ``thc_msg_failover``: a copy tunneled back onto its own
+       later use of its number on its own plane. Dropping a copy whose plane has       plane met that plane's count (FT-2), and a copy left on the survivor after
+       trained since it was made fixes FT-3 but breaks order (FT-5), so this second    its plane trained matched a later use of its number (FT-3). The outage
+       part is open, and the model matches copies by number alone.                     count check then failed as FT-5. Tests FT-2, FT-3 and FT-5.
+R10    When plane p trains, its handoff ends. A report for p not yet sent is dropped,  Model decisions in ``thc_msg_failover``. Without the first, R8 leaves
+       a tunnel of p's flits stops, and stream p is released. It moves back to plane   stream p held for good. Without the second, a tunnel that goes on after
+       p at once, unless messages it sent on the other plane before the outage are     its plane trained makes copies under the new outage count, and FT-3
+       still unacknowledged there, in which case restore moves it later. A report for  recurs. Moving the stream back without the drain reordered a snoop and
+       a plane whose tunnel is still being sent is ignored.                            its retry. Test: FT-1 checks that stream p resumes.
+R11    Every stream that plane p carries when it goes down is held until p's tunnel    Counterexample in ``thc_msg_failover``: stream 0 rode plane 1 before its
+       has been sent, not only stream p. When a handoff ends, a held stream goes to    restore when plane 1 failed, so the snoop retry went on plane 0 ahead of
+       the plane that holds its unacknowledged flits, or else to its own plane.        the original still on plane 1. Test FT-4.
 =====  ==============================================================================  ===========================================================================
 
 One more counterexample (a response queue overflow) came from the message
 model's own bound on retries and was fixed in the model.
+
+4.1 Directed tests from the failover model
+------------------------------------------
+
+The counterexamples of ``thc_msg_failover`` with the handoff as the
+interface specification states it (sections 5.6 and 5.8) are written as
+directed tests for the top-level testbench below. Each gives the result
+expected with rules R8 to R11 and the result the specification's text
+leads to.
+
+=====  ==========================================================  ===========================================  ===========================================
+Test   Stimulus                                                    Expected                                     Seen under the specification's text
+=====  ==========================================================  ===========================================  ===========================================
+FT-1   Kill plane 0 so that side A detects it first, and hold      Plane 0 stays up after its training, no      Side B takes the retrained plane 0 down
+       side A's plane-down report on plane 1 by corrupting the     second ERR_LINK_DOWN, every transaction      again (ERR_LINK_DOWN) and starts a tunnel
+       A-to-B flits of plane 1 until plane 0 has retrained and     completes once and stream 0 resumes on       at g+1, a flit it has already freed from its
+       side B's pending plane-0 flits are delivered and            plane 0.                                     replay buffer after the direct delivery.
+       acknowledged on plane 0. Then let plane 1 recover.
+FT-2   Kill plane 0 so that side B tunnels its undelivered         Each plane-0 flit is delivered once.         The nested copy of a plane-0 flit is
+       plane-0 flits on plane 1, then kill plane 1 before it                                                    compared with plane 0's own count, which
+       acknowledges them, and retrain plane 0 first, so that the                                                the flits carrying it have advanced by 256,
+       plane-0 flit that carries a nested copy (section 5.8) is                                                 so it is delivered a second time.
+       numbered 255 after the original.
+FT-3   During a handoff of plane 1 onto plane 0, keep plane 0 in   Each plane-1 flit is delivered once.         The stale copy matches plane 1's count
+       go-back-N replays so that a tunneled copy stays                                                          after 256 more plane-1 flits and is
+       undelivered, retrain plane 1 so the original is delivered                                                delivered as the current flit of that
+       directly, then run 256 plane-1 flits (credit returns                                                     number. The real flit of that number is
+       count) before plane 0 recovers.                                                                          then dropped as a repeat.
+FT-4   Kill plane 0 and let stream 0 move to plane 1. Retrain      The retry reaches side B after the           Plane 1's handoff holds only stream 1.
+       plane 0, and hold plane 1's acknowledgement with replays    original snoop, and the snoop completes      Stream 0 moves to plane 0 at once, and its
+       so that stream 0 is not yet restored. Send a snoop on       once.                                        retry is delivered before the original,
+       stream 0, which goes on plane 1, kill plane 1 before it                                                  which still waits on plane 1.
+       is delivered, and let the snoop time out.
+FT-5   Kill plane 1, let its handoff finish, then send a snoop     The original snoop reaches side B before     With the outage-count check of R9 the copy
+       on stream 0 and kill plane 0 before it is delivered.        its retry.                                   on plane 1 is dropped, because plane 0 has
+       Retrain plane 1 first so that side A tunnels the snoop                                                   trained, and the retry on plane 1 overtakes
+       onto it and releases stream 0 there, retrain plane 0                                                     the original, which plane 0's link retry
+       before the copy is delivered, and let the snoop time out.                                                sends later.
+=====  ==========================================================  ===========================================  ===========================================
+
+The counterexamples were found with numbers modulo 3 over two buffered
+flits, so FT-2 and FT-3 appeared after three flits. The tests scale them to
+the design's 256 numbers and 255 unacknowledged flits.
+
+FT-3 and FT-5 have no settled fix. Two directions remain to be modeled.
+After plane p trains while copies of its flits are still unacknowledged on
+the other plane, p could send neither those flits nor new ones until the
+copies are acknowledged there, so its numbers cannot wrap onto them, and
+with the other plane down p would replay them itself (section 5.8 of the
+specification). Or the copies could be dropped by outage count as now, with
+every stream that has flits behind them held until p's replay has
+delivered the originals.
 
 5 What the models leave out
 ===========================
 
 The message models leave out the following:
 
-* Flits, sequence numbers, link retry and credits. The link proofs cover them, and the models only rely on ordered, exactly-once delivery per stream and class.
-* Writebacks together with snoop timeouts, and either of them together with plane loss. Plane loss only holds streams, so the second loses no order, but a writeback crossing a retried snoop is in no model.
+* Flits, sequence numbers, link retry and credits, except the flits and sequence numbers of ``thc_msg_failover`` and the writeback places and pool credit of ``thc_msg_wb``. The link proofs cover the rest, and the models only rely on ordered, exactly-once delivery per stream and class.
+* Writebacks together with snoop timeouts or plane loss. A writeback crossing a retried snoop, or a WB_DATA in a tunnel, is in no model.
+* More than one cache per line on a socket. Finding W-1 of the design review (a read from a second cache behind an open writeback) needs two, so no model reaches it.
 * A second write to a line. A stale value that is older than the last write but not the first is therefore not told apart, as in a stale writeback landing over newer data.
 * More than one retry per snoop (EpochW = 1), which puts the counterexample of R2 out of reach.
 * Route's running epoch. Every snoop starts at epoch 0, so old answers meet new snoops of the same epoch more often than in the design.
 * out_trk re-issue, ERR_RSP, peer lost and reset.
 * The die handshakes on each socket, which are single steps. The home-socket cache acts on the home atomically, and the home waits for COMP_ACK before it snoops the line again.
 * Acknowledgement table sizing. R5 has no counterpart for it yet, and in_trk must not accept a read without a free acknowledgement slot.
-* More than one request entry, snoop ID or line per stream.
+* More than one request entry or snoop ID, and more than one line per stream outside ``thc_msg_wb``.
+
+``thc_msg_failover`` also leaves out the following:
+
+* Credit returns and other link messages, which can use any plane and advance its sequence numbers without a stream message. FT-3 depends on them in the design.
+* NAK, ack time-out and replay timing. Delivery is reduced to the next expected flit of the sender's buffer.
+* The tunnel header as a flit of its own. Each tunneled flit carries its plane and number.
+* The map epoch and the recovery count of section 5.6.
+* Writebacks, RD_SHARED, UPGRADE, the remote cache dropping a clean line, the local shared read, write and evict, writes and snoops on line 1, and a second buffered flit per plane, cut to finish within 300 s. Snoop ID reuse across streams is left to the other message models.
+* More than one plane failure, so that an outage of both planes and a second outage, which FT-2 to FT-5 need, are out of reach of the model as it stands. Outage counts beyond three values.
 
 Deadlock detection is on in every model. It cannot fire in
 ``thc_msg_plane`` (plane events) or in ``thc_intrk_pipe`` (the clock),
