@@ -60,6 +60,11 @@ module thc_out_trk_bank
   entry_state_e                state_q       [BankEntries];
   logic         [OpenCntW-1:0] lost_q;
 
+  // allocation write, one cycle behind the take
+  logic         [         1:0] alloc_q;
+  logic         [    RowW-1:0] alloc_row_q   [          2];
+  entry_state_e                alloc_state_q [          2];
+
   // link input register
   logic                        link_valid_q;
   logic                        link_dat_q;
@@ -116,6 +121,39 @@ module thc_out_trk_bank
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
+  // Allocation write
+  // ===========================================================================
+
+  // The take comes late from the allocation in the parent, so the state of a
+  // new entry is written a cycle later and is passed around the array until
+  // then. The free list and the payload RAMs still take it at once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= '0;
+    end else begin
+      alloc_q <= alloc_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned parity = 0; parity < 2; parity++) begin
+      alloc_row_q[parity]   <= alloc_row_o[parity];
+      alloc_state_q[parity] <= alloc_state_i[parity];
+    end
+  end
+
+  function automatic entry_state_e with_alloc(logic [BankIdxW-1:0] entry, entry_state_e stored);
+    entry_state_e result;
+    result = stored;
+    for (int unsigned parity = 0; parity < 2; parity++) begin
+      if (alloc_q[parity] && entry == {alloc_row_q[parity], 1'(parity)}) begin
+        result = alloc_state_q[parity];
+      end
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
   // Link input register
   // ===========================================================================
 
@@ -163,7 +201,10 @@ module thc_out_trk_bank
       && (link_msg_q.body.id_a[OutIdW-1] == Bank);
   // Both candidates are read and the walk picks after the array, which keeps
   // the walk flag off the select lines of the large mux.
-  assign state = walk_valid_i ? state_q[walk_index_i] : state_q[link_msg_q.body.id_a[BankIdxW-1:0]];
+  always_comb begin
+    state = with_alloc(
+        index, walk_valid_i ? state_q[walk_index_i] : state_q[link_msg_q.body.id_a[BankIdxW-1:0]]);
+  end
 
   always_comb begin
     act         = ACT_NONE;
@@ -259,7 +300,10 @@ module thc_out_trk_bank
   // discarded and the entry completes with ERR.
   assign wb_index = wb_in_q.hdr.tag[BankIdxW-1:0];
   assign wb_index_ok = (wb_in_q.hdr.tag[FabTagW-1:OutIdW] == '0) && (wb_in_q.hdr.tag[OutIdW-1] == Bank);
-  assign wb_state = state_q[wb_index];
+  always_comb begin
+    wb_state = with_alloc(wb_index, state_q[wb_index]);
+  end
+
   assign wb_forward = wb_go && wb_index_ok && (wb_state == ENT_WB_DATA) && !cleanup_i;
   assign wb_discard  = wb_go && wb_index_ok
       && (wb_state == ENT_WB_LOST || (wb_state == ENT_WB_DATA && cleanup_i));
@@ -276,8 +320,8 @@ module thc_out_trk_bank
       end
     end else begin
       for (int unsigned parity = 0; parity < 2; parity++) begin
-        if (alloc_i[parity]) begin
-          state_q[{alloc_row_o[parity], 1'(parity)}] <= alloc_state_i[parity];
+        if (alloc_q[parity]) begin
+          state_q[{alloc_row_q[parity], 1'(parity)}] <= alloc_state_q[parity];
         end
       end
       if (write_state) begin
