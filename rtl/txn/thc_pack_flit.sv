@@ -52,6 +52,7 @@ module thc_pack_flit
 
   localparam int unsigned NumGroups = 12;
   localparam int unsigned NumDatCand = 2 * NumStreams;
+  localparam int unsigned PrefixLevels = $clog2(NumGroups);
 
   logic                         turn_q;
   logic   [           1:0]      dat_rr_q;
@@ -114,7 +115,7 @@ module thc_pack_flit
   endfunction
 
   always_comb begin
-    logic [3:0] used;
+    logic [NumGroups-1:0][3:0] used;
     demand = '0;
     demand[GPdown] = {3'b000, pdown_valid_i};
     demand[GDat] = {3'b000, dat_any};
@@ -132,11 +133,22 @@ module thc_pack_flit
       end
     end
 
-    used = '0;
+    // The saturating sum is associative, so the running sums are formed
+    // as a parallel prefix in log2(NumGroups) levels instead of a chain.
     for (int unsigned group = 0; group < NumGroups; group++) begin
-      used_before[group] = used;
-      used               = therm_add(used, demand[group]);
-      owner[group]       = used & ~used_before[group];
+      used[group] = demand[group];
+    end
+    for (int unsigned level = 0; level < PrefixLevels; level++) begin
+      for (int unsigned group = 0; group < NumGroups; group++) begin
+        if (((group >> level) & 1) != 0) begin
+          used[group] = therm_add(used[((group>>level)<<level)-1], used[group]);
+        end
+      end
+    end
+
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      used_before[group] = (group == 0) ? '0 : used[group-1];
+      owner[group]       = used[group] & ~used_before[group];
       base[group]        = therm_count(used_before[group]);
       alloc[group]       = therm_count(owner[group]);
     end
