@@ -80,7 +80,8 @@ named. The targets are those of the Thurso-CCB requirements.
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | bounded to depth 8 only | `make formal-credit` |
 | Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -73.8 ps with an ideal clock, +5.8 ps by the layout estimate | `make synth` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +32.5 ps with an ideal clock, +38.4 ps by the layout estimate | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | +4.5 ps with an ideal clock, +6.4 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
 | Link units alone, same corner and clock | no negative slack | thc_llr +247 ps, thc_train +206 ps, thc_lane +174 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
@@ -137,11 +138,14 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   delivered message; unbounded runs did not finish.
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
-- Full-size synthesis misses 480 MHz at the slow corner by 73.8 ps (ideal
-  clock; +5.8 ps by the layout estimate) after two rounds of pipelining. The
-  worst path runs from one stream's response queue output through the
-  response dispatch and snp_retry's stream pick into the other stream's
-  queue free count.
+- Synthesis meets 480 MHz at the slow corner with little margin. The last
+  `make synth` left +32.5 ps (ideal clock), worst from in_trk's request
+  intake register (`in_q`) into its entry state, and
+  `make synth SYN_F=rtl/thc_reduced.f` left +4.5 ps, worst in the lane
+  decoder's syndrome check. A full-size run before the last out_trk and pack
+  changes missed by 22.9 ps on a path those changes do not touch: from
+  `in_q` through the die request room (queue count plus this cycle's
+  pushes) into the open requester bits (`active_q`) of in_trk.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
   24 of 30 are killed and one is waived. Five survive and keep their units
   (lane, pack and the top-level modules) out of the CI mutant run: m20 is
