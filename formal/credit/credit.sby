@@ -1,24 +1,28 @@
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 8
+prove: depth 4
+prove: timeout 1800
 cover: mode cover
-cover: depth 10
+cover: depth 40
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
-cover: btor btormc
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DTHC_NO_ASSERT -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_pack_queue.sv thc_pack_stream.sv thc_pack_flit.sv thc_pack.sv thc_unpack_queue.sv thc_unpack_flit.sv thc_unpack_stream.sv thc_unpack.sv thc_credit_check.sv thc_credit_formal.sv --top thc_credit_formal
-prep -flatten -top thc_credit_formal
-opt -fast
+read_slang -DFORMAL -DTHC_NO_ASSERT -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_pack_queue.sv thc_pack_stream.sv thc_pack_flit.sv thc_pack.sv thc_unpack_queue.sv thc_unpack_flit.sv thc_unpack_stream.sv thc_unpack.sv thc_credit_check.sv thc_credit_queue_check.sv thc_credit_queue_bind.sv thc_credit_formal.sv --top thc_credit_formal
+hierarchy -top thc_credit_formal
+proc
+flatten
+# Case tables become logic. As ROMs they would be state that the induction
+# may start from any value.
+memory_map -rom-only
+opt_clean
+prep -top thc_credit_formal
 
 [files]
 common/thc_assert.svh ../../rtl/common/thc_assert.svh
@@ -34,4 +38,6 @@ common/thc_assert.svh ../../rtl/common/thc_assert.svh
 ../../rtl/txn/thc_unpack_stream.sv
 ../../rtl/txn/thc_unpack.sv
 thc_credit_check.sv
+thc_credit_queue_check.sv
+thc_credit_queue_bind.sv
 thc_credit_formal.sv

@@ -5,21 +5,24 @@
 PROOFS += formal-credit
 
 CREDIT_PROOF_DIR := $(THC_ROOT)/build/credit
+CREDIT_DEPTH     := $(shell sed -n 's/^prove: depth //p' $(THC_ROOT)/formal/credit/credit.sby)
 
-# The bounded check runs in CI. The unbounded task has not been decided yet
-# and is kept as its own target.
-.PHONY: formal-credit formal-credit-prove
+# The prove task is k-induction, so only its PASS is a proof, and an unbounded
+# one. A failed step, a time-out or an engine error fails the target. The
+# cover task shows a request and a line making the round trip.
+.PHONY: formal-credit formal-credit-cover
 formal-credit:
-	@rm -rf $(CREDIT_PROOF_DIR)/run_bmc $(CREDIT_PROOF_DIR)/run_cover
-	@mkdir -p $(CREDIT_PROOF_DIR)
-	cd $(THC_ROOT)/formal/credit && sby -f -j 2 --prefix $(CREDIT_PROOF_DIR)/run credit.sby bmc cover
-	@grep -q "^PASS" $(CREDIT_PROOF_DIR)/run_bmc/status || { echo "FAIL formal-credit: bmc"; exit 1; }
-	@grep -q "^PASS" $(CREDIT_PROOF_DIR)/run_cover/status || { echo "FAIL formal-credit: cover"; exit 1; }
-	@echo "PASS formal-credit (bounded, depth 8)"
-
-formal-credit-prove:
 	@rm -rf $(CREDIT_PROOF_DIR)/run_prove
 	@mkdir -p $(CREDIT_PROOF_DIR)
-	cd $(THC_ROOT)/formal/credit && sby -f --prefix $(CREDIT_PROOF_DIR)/run credit.sby prove
-	@grep -q "^PASS" $(CREDIT_PROOF_DIR)/run_prove/status || { echo "FAIL formal-credit-prove"; exit 1; }
-	@echo "PASS formal-credit-prove"
+	-cd $(THC_ROOT)/formal/credit && sby -f --prefix $(CREDIT_PROOF_DIR)/run credit.sby prove
+	@grep -q "^PASS" $(CREDIT_PROOF_DIR)/run_prove/status 2>/dev/null || \
+	  { echo "FAIL formal-credit (no proof: $$(cat $(CREDIT_PROOF_DIR)/run_prove/status 2>/dev/null || echo no status))"; exit 1; }
+	@echo "PASS formal-credit (unbounded, k-induction of depth $(CREDIT_DEPTH))"
+
+formal-credit-cover:
+	@rm -rf $(CREDIT_PROOF_DIR)/run_cover
+	@mkdir -p $(CREDIT_PROOF_DIR)
+	-cd $(THC_ROOT)/formal/credit && sby -f --prefix $(CREDIT_PROOF_DIR)/run credit.sby cover
+	@grep -q "^PASS" $(CREDIT_PROOF_DIR)/run_cover/status 2>/dev/null || \
+	  { echo "FAIL formal-credit-cover"; exit 1; }
+	@echo "PASS formal-credit-cover"

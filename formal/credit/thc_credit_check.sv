@@ -8,10 +8,12 @@
 // stream and class the credits held by A, the messages on the way to B, the
 // entries in B's receive queue, the returns that B owes and the returns on
 // the way back add up to the queue size in every cycle. A message is on the
-// way from the flit register of A's pack until B's unpack writes it into its
-// queue, and a return from the flit register of B's pack until A's pack adds
-// it. Between the link ports the checker keeps its own counts. Inside unpack
-// it reads the decode register of B and the two credit stages of A.
+// way from the cycle that A's pack spends its credit (the load of its flit
+// register) until B's unpack writes it into its queue. A return is counted in
+// B's flit register and is on the way from the cycle it leaves there until
+// A's pack adds it. Between those points the checker keeps its own counts.
+// Inside unpack it reads the decode register of B and the two credit stages
+// of A.
 module thc_credit_check
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -19,61 +21,61 @@ module thc_credit_check
     parameter crd_vec_t    CrdSize = CrdMax,
     parameter int unsigned CountW  = 12
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          check_i,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  check_i,
     // A to B
-    input  logic     [ NumPlanes-1:0]                     a_tx_valid_i,
-    input  slots_t   [ NumPlanes-1:0]                     a_tx_slots_i,
-    input  logic     [ NumPlanes-1:0]                     a_tx_ready_i,
-    input  logic     [ NumPlanes-1:0]                     b_dlv_valid_i,
-    input  slots_t   [ NumPlanes-1:0]                     b_dlv_slots_i,
+    input  crd_vec_t     [NumStreams-1:0]                         a_sent_i,
+    input  logic         [ NumPlanes-1:0]                         b_dlv_valid_i,
+    input  slots_t       [ NumPlanes-1:0]                         b_dlv_slots_i,
     // B to A
-    input  logic     [ NumPlanes-1:0]                     b_tx_valid_i,
-    input  slots_t   [ NumPlanes-1:0]                     b_tx_slots_i,
-    input  logic     [ NumPlanes-1:0]                     b_tx_ready_i,
-    input  logic     [ NumPlanes-1:0]                     a_dlv_valid_i,
-    input  slots_t   [ NumPlanes-1:0]                     a_dlv_slots_i,
+    input  logic         [ NumPlanes-1:0]                         b_tx_valid_i,
+    input  slots_t       [ NumPlanes-1:0]                         b_tx_slots_i,
+    input  logic         [ NumPlanes-1:0]                         b_tx_ready_i,
+    input  logic         [ NumPlanes-1:0]                         a_dlv_valid_i,
+    input  slots_t       [ NumPlanes-1:0]                         a_dlv_slots_i,
     // unpack pipelines
-    input  logic     [ NumPlanes-1:0][NumStreams-1:0]     b_part_valid_i,
-    input  rx_part_t [ NumPlanes-1:0][NumStreams-1:0]     b_part_i,
-    input  logic     [ NumPlanes-1:0][NumStreams-1:0]     a_slot_crd_valid_i,
-    input  credit_body_t [NumPlanes-1:0][NumStreams-1:0][NumHdrSlots-1:0] a_slot_crd_i,
-    input  logic     [NumStreams-1:0]                     a_crd_rx_valid_i,
-    input  crd_rx_vec_t [NumStreams-1:0]                  a_crd_rx_i,
+    input  logic         [ NumPlanes-1:0][NumStreams-1:0]         b_part_valid_i,
+    input  rx_part_t     [ NumPlanes-1:0][NumStreams-1:0]         b_part_i,
+    input  logic         [ NumPlanes-1:0][NumStreams-1:0]         a_slot_crd_valid_i,
+    input  credit_body_t [ NumPlanes-1:0][NumStreams-1:0][NumHdrSlots-1:0] a_slot_crd_i,
+    input  logic         [NumStreams-1:0]                         a_crd_rx_valid_i,
+    input  crd_rx_vec_t  [NumStreams-1:0]                         a_crd_rx_i,
     // unit counters
-    input  crd_vec_t [NumStreams-1:0]                     a_credit_i,
-    input  crd_vec_t [NumStreams-1:0]                     b_count_i,
-    input  crd_vec_t [NumStreams-1:0]                     b_pending_i,
-    input  logic                                          a_crd_ovf_i,
-    input  logic                                          b_rx_ovf_i,
+    input  crd_vec_t     [NumStreams-1:0]                         a_credit_i,
+    input  crd_vec_t     [NumStreams-1:0]                         b_count_i,
+    input  crd_vec_t     [NumStreams-1:0]                         b_pending_i,
+    input  logic                                                  a_crd_ovf_i,
+    input  logic                                                  b_rx_ovf_i,
     // on the way, per stream and class
-    output logic     [NumStreams-1:0][NumQc-1:0][CountW-1:0] msg_flight_o,
-    output logic     [NumStreams-1:0][NumQc-1:0][CountW-1:0] crd_flight_o
+    output logic         [NumStreams-1:0][NumQc-1:0][CountW-1:0]  msg_flight_o,
+    output logic         [NumStreams-1:0][NumQc-1:0][CountW-1:0]  crd_flight_o
 );
 
-  localparam int unsigned SumW = CountW + 4;
+  // Every term is summed at full width, so no wrapped counter can balance.
+  localparam int unsigned SumW = 16;
 
   typedef logic [NumStreams-1:0][NumQc-1:0][CountW-1:0] count_t;
+  typedef logic [NumStreams-1:0][NumQc-1:0][SumW-1:0] wide_t;
 
-  count_t                   a_tx_msgs;
-  count_t                   a_tx_held;
-  count_t                   b_dlv_msgs;
-  count_t                   b_tx_crds;
-  count_t                   b_tx_held;
-  count_t                   a_dlv_crds;
-  count_t                   b_decoded;
-  count_t                   a_slot_crds;
-  count_t                   a_summed;
-  count_t                   msg_flight_q;
-  count_t                   crd_flight_q;
-  logic                     armed_q;
+  count_t                             b_dlv_msgs;
+  wide_t                              b_tx_crds;
+  wide_t                              b_tx_held;
+  wide_t                              a_dlv_crds;
+  wide_t                              b_decoded;
+  wide_t                              a_slot_crds;
+  wide_t                              a_summed;
+  count_t                             msg_flight_q;
+  count_t                             crd_flight_q;
+  logic                               armed_q;
   logic   [NumStreams-1:0][NumQc-1:0] balanced;
 
   // ===========================================================================
-  // Flit counts
+  // Classes
   // ===========================================================================
 
+  // The pool that a message type draws on. A change of which messages carry
+  // a line, or of the pool that pays for it, is made here.
   function automatic logic [NumQc-1:0] queue_of(msg_type_e mtype);
     logic [NumQc-1:0] onehot;
     onehot = '0;
@@ -93,6 +95,22 @@ module thc_credit_check
     endcase
     return onehot;
   endfunction
+
+  // the fields of a credit message by class
+  function automatic crd_vec_t returned(credit_body_t body);
+    crd_vec_t amount;
+    amount         = '0;
+    amount[QcReq]  = LinkCrdW'(body.req);
+    amount[QcSnp]  = LinkCrdW'(body.snp);
+    amount[QcRsp]  = LinkCrdW'(body.rsp);
+    amount[QcRdat] = LinkCrdW'(body.rdat);
+    amount[QcWdat] = LinkCrdW'(body.wdat);
+    return amount;
+  endfunction
+
+  // ===========================================================================
+  // Flit counts
+  // ===========================================================================
 
   // messages of each stream and class in the valid flits
   function automatic count_t messages(logic [NumPlanes-1:0] valid,
@@ -116,20 +134,20 @@ module thc_credit_check
   endfunction
 
   // credits returned for each stream and class in the valid flits
-  function automatic count_t credits(logic [NumPlanes-1:0] valid,
-                                     slots_t [NumPlanes-1:0] slots);
-    count_t count;
+  function automatic wide_t credits(logic [NumPlanes-1:0] valid,
+                                    slots_t [NumPlanes-1:0] slots);
+    wide_t count;
     count = '0;
     for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
       for (int unsigned slot = 0; slot < NumHdrSlots; slot++) begin
-        hdr_t hdr;
-        hdr = slots[plane].hdr[slot];
+        hdr_t     hdr;
+        crd_vec_t amount;
+        hdr    = slots[plane].hdr[slot];
+        amount = returned(hdr.body.credit);
         if (valid[plane] && hdr.mtype == MSG_CREDIT) begin
-          count[hdr.stream][QcReq]  = count[hdr.stream][QcReq] + CountW'(hdr.body.credit.req);
-          count[hdr.stream][QcSnp]  = count[hdr.stream][QcSnp] + CountW'(hdr.body.credit.snp);
-          count[hdr.stream][QcRsp]  = count[hdr.stream][QcRsp] + CountW'(hdr.body.credit.rsp);
-          count[hdr.stream][QcRdat] = count[hdr.stream][QcRdat] + CountW'(hdr.body.credit.rdat);
-          count[hdr.stream][QcWdat] = count[hdr.stream][QcWdat] + CountW'(hdr.body.credit.wdat);
+          for (int unsigned qc = 0; qc < NumQc; qc++) begin
+            count[hdr.stream][qc] = count[hdr.stream][qc] + SumW'(amount[qc]);
+          end
         end
       end
     end
@@ -144,7 +162,7 @@ module thc_credit_check
         if (b_part_valid_i[plane][stream]) begin
           for (int unsigned qc = 0; qc < NumHdrQc; qc++) begin
             b_decoded[stream][qc] = b_decoded[stream][qc] +
-                CountW'(b_part_i[plane][stream].count[qc]);
+                SumW'(b_part_i[plane][stream].count[qc]);
           end
           if (b_part_i[plane][stream].dat_valid) begin
             if (b_part_i[plane][stream].dat_pool == POOL_WDAT) begin
@@ -165,30 +183,23 @@ module thc_credit_check
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
         for (int unsigned slot = 0; slot < NumHdrSlots; slot++) begin
+          crd_vec_t amount;
+          amount = returned(a_slot_crd_i[plane][stream][slot]);
           if (a_slot_crd_valid_i[plane][stream]) begin
-            a_slot_crds[stream][QcReq] = a_slot_crds[stream][QcReq] +
-                CountW'(a_slot_crd_i[plane][stream][slot].req);
-            a_slot_crds[stream][QcSnp] = a_slot_crds[stream][QcSnp] +
-                CountW'(a_slot_crd_i[plane][stream][slot].snp);
-            a_slot_crds[stream][QcRsp] = a_slot_crds[stream][QcRsp] +
-                CountW'(a_slot_crd_i[plane][stream][slot].rsp);
-            a_slot_crds[stream][QcRdat] = a_slot_crds[stream][QcRdat] +
-                CountW'(a_slot_crd_i[plane][stream][slot].rdat);
-            a_slot_crds[stream][QcWdat] = a_slot_crds[stream][QcWdat] +
-                CountW'(a_slot_crd_i[plane][stream][slot].wdat);
+            for (int unsigned qc = 0; qc < NumQc; qc++) begin
+              a_slot_crds[stream][qc] = a_slot_crds[stream][qc] + SumW'(amount[qc]);
+            end
           end
         end
       end
       for (int unsigned qc = 0; qc < NumQc; qc++) begin
         if (a_crd_rx_valid_i[stream]) begin
-          a_summed[stream][qc] = CountW'(a_crd_rx_i[stream][qc]);
+          a_summed[stream][qc] = SumW'(a_crd_rx_i[stream][qc]);
         end
       end
     end
   end
 
-  assign a_tx_msgs  = messages(a_tx_valid_i & a_tx_ready_i, a_tx_slots_i);
-  assign a_tx_held  = messages(a_tx_valid_i, a_tx_slots_i);
   assign b_dlv_msgs = messages(b_dlv_valid_i, b_dlv_slots_i);
   assign b_tx_crds  = credits(b_tx_valid_i & b_tx_ready_i, b_tx_slots_i);
   assign b_tx_held  = credits(b_tx_valid_i, b_tx_slots_i);
@@ -205,10 +216,10 @@ module thc_credit_check
     end else begin
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         for (int unsigned qc = 0; qc < NumQc; qc++) begin
-          msg_flight_q[stream][qc] <= msg_flight_q[stream][qc] + a_tx_msgs[stream][qc] -
-              b_dlv_msgs[stream][qc];
-          crd_flight_q[stream][qc] <= crd_flight_q[stream][qc] + b_tx_crds[stream][qc] -
-              a_dlv_crds[stream][qc];
+          msg_flight_q[stream][qc] <= msg_flight_q[stream][qc] +
+              CountW'(a_sent_i[stream][qc]) - b_dlv_msgs[stream][qc];
+          crd_flight_q[stream][qc] <= crd_flight_q[stream][qc] +
+              CountW'(b_tx_crds[stream][qc]) - CountW'(a_dlv_crds[stream][qc]);
         end
       end
     end
@@ -235,11 +246,11 @@ module thc_credit_check
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned qc = 0; qc < NumQc; qc++) begin
         logic [SumW-1:0] sum;
-        sum = SumW'(a_credit_i[stream][qc]) + SumW'(a_tx_held[stream][qc]) +
-            SumW'(msg_flight_q[stream][qc]) + SumW'(b_decoded[stream][qc]) +
-            SumW'(b_count_i[stream][qc]) + SumW'(b_pending_i[stream][qc]) +
-            SumW'(b_tx_held[stream][qc]) + SumW'(crd_flight_q[stream][qc]) +
-            SumW'(a_slot_crds[stream][qc]) + SumW'(a_summed[stream][qc]);
+        sum = SumW'(a_credit_i[stream][qc]) + SumW'(msg_flight_q[stream][qc]) +
+            b_decoded[stream][qc] + SumW'(b_count_i[stream][qc]) +
+            SumW'(b_pending_i[stream][qc]) + b_tx_held[stream][qc] +
+            SumW'(crd_flight_q[stream][qc]) +
+            a_slot_crds[stream][qc] + a_summed[stream][qc];
         balanced[stream][qc] = (sum == SumW'(CrdSize[qc]));
       end
     end
@@ -260,6 +271,15 @@ module thc_credit_check
     end
   end
 
+  // A stream decoded on both planes at once would lose one plane's part.
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_plane
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && armed_q && check_i) begin
+        one_plane_decoded : assert (!(b_part_valid_i[0][stream] && b_part_valid_i[1][stream]));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni && armed_q && check_i) begin
       no_receive_overflow : assert (!b_rx_ovf_i);
@@ -271,6 +291,12 @@ module thc_credit_check
     for (genvar qc = 0; qc < NumQc; qc++) begin : g_class
       `THC_ASSERT(credit_conserved, armed_q && check_i |-> balanced[stream][qc], clk_i, rst_ni)
     end
+  end
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_plane
+    `THC_ASSERT(one_plane_decoded,
+                armed_q && check_i |-> !(b_part_valid_i[0][stream] && b_part_valid_i[1][stream]),
+                clk_i, rst_ni)
   end
 
   `THC_ASSERT(no_receive_overflow, armed_q && check_i |-> !b_rx_ovf_i, clk_i, rst_ni)

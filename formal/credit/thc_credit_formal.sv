@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Side A sends on both streams, side B only returns credits. Each channel is
-// kept as counts of the messages and credit returns on the way, and a
+// kept as counts of the messages and credit returns on the way, from the
+// flit register of the sender to the decode register of the receiver, and a
 // delivery is any well-formed flit within those counts. That covers every
 // in-order channel of any depth and delay, and reordering besides.
 module thc_credit_formal
@@ -69,8 +70,6 @@ module thc_credit_formal
 
   txn_msg_t    [NumStreams-1:0][NumHdrQc-1:0][TxLanes-1:0] a_hdr;
   txn_dat_t    [NumStreams-1:0][         1:0][TxLanes-1:0] a_dat;
-  logic        [ NumPlanes-1:0]                            a_tx_valid;
-  slots_t      [ NumPlanes-1:0]                            a_tx_slots;
   crd_vec_t    [NumStreams-1:0]                            a_credit;
   logic                                                    a_crd_ovf;
   logic        [NumStreams-1:0]                            a_crd_valid;
@@ -123,8 +122,8 @@ module thc_credit_formal
       .crd_rx_valid_i(a_crd_valid),
       .crd_rx_i      (a_crd),
       .crd_free_i    (a_free),
-      .tx_valid_o    (a_tx_valid),
-      .tx_slots_o    (a_tx_slots),
+      .tx_valid_o    (),
+      .tx_slots_o    (),
       .tx_ready_i    (a_tx_ready_i),
       .credit_o      (a_credit),
       .pending_o     (),
@@ -257,38 +256,44 @@ module thc_credit_formal
   count_t msg_flight;
   count_t crd_flight;
 
+  crd_vec_t [NumStreams-1:0] a_sent;
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_sent
+    assign a_sent[stream] = u_pack_a.g_stream[stream].u_stream.sent;
+  end
+
   thc_credit_check #(
       .CrdSize(CrdSize),
       .CountW (CountW)
   ) u_check (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .check_i      (1'b1),
-      .a_tx_valid_i (a_tx_valid),
-      .a_tx_slots_i (a_tx_slots),
-      .a_tx_ready_i (a_tx_ready_i),
-      .b_dlv_valid_i(ab_valid_i),
-      .b_dlv_slots_i(ab_slots),
-      .b_tx_valid_i (b_tx_valid),
-      .b_tx_slots_i (b_tx_slots),
-      .b_tx_ready_i (b_tx_ready_i),
-      .a_dlv_valid_i(ba_valid_i),
-      .a_dlv_slots_i(ba_slots),
-      .b_part_valid_i({u_unpack_b.g_plane[1].u_flit.part_valid_o,
-                       u_unpack_b.g_plane[0].u_flit.part_valid_o}),
-      .b_part_i({u_unpack_b.g_plane[1].u_flit.part_o, u_unpack_b.g_plane[0].u_flit.part_o}),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .check_i           (1'b1),
+      .a_sent_i          (a_sent),
+      .b_dlv_valid_i     (ab_valid_i),
+      .b_dlv_slots_i     (ab_slots),
+      .b_tx_valid_i      (b_tx_valid),
+      .b_tx_slots_i      (b_tx_slots),
+      .b_tx_ready_i      (b_tx_ready_i),
+      .a_dlv_valid_i     (ba_valid_i),
+      .a_dlv_slots_i     (ba_slots),
+      .b_part_valid_i    ({u_unpack_b.g_plane[1].u_flit.part_valid_o,
+                           u_unpack_b.g_plane[0].u_flit.part_valid_o}),
+      .b_part_i          ({u_unpack_b.g_plane[1].u_flit.part_o,
+                           u_unpack_b.g_plane[0].u_flit.part_o}),
       .a_slot_crd_valid_i({u_unpack_a.g_plane[1].u_flit.crd_valid_q,
                            u_unpack_a.g_plane[0].u_flit.crd_valid_q}),
-      .a_slot_crd_i({u_unpack_a.g_plane[1].u_flit.crd_q, u_unpack_a.g_plane[0].u_flit.crd_q}),
-      .a_crd_rx_valid_i(a_crd_valid),
-      .a_crd_rx_i(a_crd),
-      .a_credit_i   (a_credit),
-      .b_count_i    (b_count),
-      .b_pending_i  (b_pending),
-      .a_crd_ovf_i  (a_crd_ovf),
-      .b_rx_ovf_i   (b_rx_ovf),
-      .msg_flight_o (msg_flight),
-      .crd_flight_o (crd_flight)
+      .a_slot_crd_i      ({u_unpack_a.g_plane[1].u_flit.crd_q,
+                           u_unpack_a.g_plane[0].u_flit.crd_q}),
+      .a_crd_rx_valid_i  (a_crd_valid),
+      .a_crd_rx_i        (a_crd),
+      .a_credit_i        (a_credit),
+      .b_count_i         (b_count),
+      .b_pending_i       (b_pending),
+      .a_crd_ovf_i       (a_crd_ovf),
+      .b_rx_ovf_i        (b_rx_ovf),
+      .msg_flight_o      (msg_flight),
+      .crd_flight_o      (crd_flight)
   );
 
   // ===========================================================================
@@ -312,11 +317,35 @@ module thc_credit_formal
     end
   end
 
-  // the initial returns reach A, and a request leaves it
+  // B's trackers send nothing, so its transmit queues stay empty. A message
+  // left in them could carry any type, a credit return among them.
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_quiet
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        b_queues_empty : assert (u_pack_b.g_stream[stream].u_stream.hdr_count == '0 &&
+                                 u_pack_b.g_stream[stream].u_stream.dat_count == '0);
+      end
+    end
+  end
+
+  // A request and a write line each make the whole round trip: sent,
+  // delivered, taken by B's consumer and its credit back at A.
+  logic req_sent_q;
+  logic wdat_sent_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_sent_q  <= 1'b0;
+      wdat_sent_q <= 1'b0;
+    end else begin
+      req_sent_q  <= req_sent_q || (a_sent[0][QcReq] != '0);
+      wdat_sent_q <= wdat_sent_q || (a_sent[1][QcWdat] != '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      cover_credit_full : cover (a_credit[0][QcReq] == LinkCrdW'(Size));
-      cover_request_sent : cover (msg_flight[0][QcReq] != '0);
+      cover_request_returned : cover (req_sent_q && a_credit[0][QcReq] == LinkCrdW'(Size));
+      cover_line_returned : cover (wdat_sent_q && a_credit[1][QcWdat] == LinkCrdW'(Size));
     end
   end
 
@@ -351,10 +380,9 @@ module thc_credit_formal
   end
 
   // A to B: well-formed flits, a stream's messages only on its plane, and
-  // never more messages than are on the way
-  count_t ab_count;
+  // never more messages than are on the way. The counts are the checker's
+  // own, so the channel and the balance agree on what a flit carries.
   always_comb begin
-    ab_count = '0;
     for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
       logic [2:0] data_headers;
       data_headers = '0;
@@ -363,64 +391,38 @@ module thc_credit_formal
         msg_class_e cls;
         hdr = ab_slots[plane].hdr[slot];
         cls = msg_class(hdr.mtype);
-        if (ab_valid_i[plane] && cls inside {CLS_REQ, CLS_SNP, CLS_RSP, CLS_DAT}) begin
+        if (ab_valid_i[plane] && cls != CLS_NONE) begin
           assume (hdr.has_data == (cls == CLS_DAT));
-          assume (plane_i[hdr.stream] == 1'(plane));
-          data_headers = data_headers + 3'(hdr.has_data);
-          unique case (cls)
-            CLS_REQ: ab_count[hdr.stream][QcReq] = ab_count[hdr.stream][QcReq] + 1'b1;
-            CLS_SNP: ab_count[hdr.stream][QcSnp] = ab_count[hdr.stream][QcSnp] + 1'b1;
-            CLS_RSP: ab_count[hdr.stream][QcRsp] = ab_count[hdr.stream][QcRsp] + 1'b1;
-            default: begin
-              if (hdr.mtype == MSG_WB_DATA) begin
-                ab_count[hdr.stream][QcWdat] = ab_count[hdr.stream][QcWdat] + 1'b1;
-              end else begin
-                ab_count[hdr.stream][QcRdat] = ab_count[hdr.stream][QcRdat] + 1'b1;
-              end
-            end
-          endcase
         end
-        if (ab_valid_i[plane] && cls == CLS_LINK) begin
-          assume (!hdr.has_data);
+        if (ab_valid_i[plane] && cls inside {CLS_REQ, CLS_SNP, CLS_RSP, CLS_DAT}) begin
+          assume (plane_i[hdr.stream] == 1'(plane));
+        end
+        if (ab_valid_i[plane]) begin
+          data_headers = data_headers + 3'(hdr.has_data);
         end
       end
       assume (data_headers <= 3'd1);
     end
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned qc = 0; qc < NumQc; qc++) begin
-        assume (ab_count[stream][qc] <= msg_flight[stream][qc]);
+        assume (u_check.b_dlv_msgs[stream][qc] <= msg_flight[stream][qc]);
       end
     end
   end
 
   // B to A: credit returns only, never more than are on the way
-  // wide enough for eight fields of 255
-  localparam int unsigned SumW = 12;
-  logic [NumStreams-1:0][NumQc-1:0][SumW-1:0] ba_count;
   always_comb begin
-    ba_count = '0;
     for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
       for (int unsigned slot = 0; slot < NumHdrSlots; slot++) begin
-        hdr_t hdr;
-        hdr = ba_slots[plane].hdr[slot];
         if (ba_valid_i[plane]) begin
-          assume (hdr.mtype inside {MSG_NONE, MSG_CREDIT});
-          assume (!hdr.has_data);
-        end
-        if (ba_valid_i[plane] && hdr.mtype == MSG_CREDIT) begin
-          ba_count[hdr.stream][QcReq]  = ba_count[hdr.stream][QcReq] + SumW'(hdr.body.credit.req);
-          ba_count[hdr.stream][QcSnp]  = ba_count[hdr.stream][QcSnp] + SumW'(hdr.body.credit.snp);
-          ba_count[hdr.stream][QcRsp]  = ba_count[hdr.stream][QcRsp] + SumW'(hdr.body.credit.rsp);
-          ba_count[hdr.stream][QcRdat] = ba_count[hdr.stream][QcRdat] +
-              SumW'(hdr.body.credit.rdat);
-          ba_count[hdr.stream][QcWdat] = ba_count[hdr.stream][QcWdat] +
-              SumW'(hdr.body.credit.wdat);
+          assume (ba_slots[plane].hdr[slot].mtype inside {MSG_NONE, MSG_CREDIT});
+          assume (!ba_slots[plane].hdr[slot].has_data);
         end
       end
     end
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned qc = 0; qc < NumQc; qc++) begin
-        assume (ba_count[stream][qc] <= SumW'(crd_flight[stream][qc]));
+        assume (u_check.a_dlv_crds[stream][qc] <= 16'(crd_flight[stream][qc]));
       end
     end
   end
