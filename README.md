@@ -49,7 +49,7 @@ installs the packages it needs first). Other targets:
 | `make lint` | Verilator -Wall and slang on the full and reduced builds, with and without the RAM macros |
 | `make test` | every unit and top-level bench on fixed seeds |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs (product code, link delivery, credits) |
+| `make formal` | the SymbiYosys proofs (product code, link delivery, credits) and the equivalence of mutant m24 |
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
@@ -78,7 +78,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) |
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
-| Credit conservation, 4-entry pools | proved | bounded to depth 8 only | `make formal-credit` |
+| Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4), in 18 and 23 minutes against a 15-minute budget | `make formal-credit` |
 | Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -73.8 ps with an ideal clock, +5.8 ps by the layout estimate | `make synth` |
 | Link units alone, same corner and clock | no negative slack | thc_llr +247 ps, thc_train +206 ps, thc_lane +174 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
@@ -133,8 +133,10 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - Width changes: replays of flits up to the switch point go out under the old
   map until the acknowledgement; more than the undecodable limit of them in a
   row takes the plane down. No test reaches this case.
-- The credit-conservation proof reaches only depth 8, which does not cover a
-  delivered message; unbounded runs did not finish.
+- The credit-conservation proof closes unbounded but took 18 and 23 minutes
+  on the shared machine, past the 15-minute budget of the formal target, and its
+  round-trip cover was stopped at step 11 without a trace (Proofs and
+  equivalence, section 2.5).
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
 - Full-size synthesis misses 480 MHz at the slow corner by 73.8 ps (ideal
@@ -143,11 +145,15 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   response dispatch and snp_retry's stream pick into the other stream's
   queue free count.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
-  24 of 30 are killed and one is waived. Five survive and keep their units
-  (lane, pack and the top-level modules) out of the CI mutant run: m20 is
-  unreachable while route sends no plane-down report, m24, m25 and m26 are
-  believed equivalent (an unused error code, a reset value overwritten
-  before use, an output the top leaves unread) but not proved with eqy, and
-  m28 needs a test that sends a request before the first link-up.
+  24 of 30 are killed, one is waived and m24 (an unused error code) is
+  proved equivalent to the design by `make formal-equiv`. The line of m26 is
+  gone, because route was rewritten without the epoch strobe, and the row is
+  kept as `line gone`. Three survive and keep their units (lane and the
+  top-level modules) out of the CI mutant run: m20 is unreachable while
+  route sends no plane-down report, m25 is believed equivalent (a reset
+  value overwritten before use) but not proved, and m28 needs a test that
+  sends a request before the first link-up. The mutant runner counts an
+  equivalent row and a `line gone` row as not killed, so m24 and m26 would
+  fail its run, and m26 keeps pack out of it as well.
 - Coverage, the formal target and the remaining mutants are not yet in CI;
   place and route has not been run.
