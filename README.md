@@ -49,7 +49,7 @@ installs the packages it needs first). Other targets:
 | `make lint` | Verilator -Wall and slang on the full and reduced builds, with and without the RAM macros |
 | `make test` | every unit and top-level bench on fixed seeds |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs (product code, link delivery, credits) |
+| `make formal` | the SymbiYosys proofs (product code, link delivery, credits) and the equivalence of mutant m24 |
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
@@ -86,7 +86,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) |
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
-| Credit conservation, 4-entry pools | proved | bounded to depth 8 only | `make formal-credit` |
+| Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4), in 18 and 23 minutes against a 15-minute budget | `make formal-credit` |
 | Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +32.5 ps with an ideal clock, +38.4 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | +4.5 ps with an ideal clock, +6.4 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
@@ -165,8 +165,10 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   spare by training only.
 - During a change of width, failing flits reach link retry only one in 32, so
   a link that dies in that time reaches the undecodable limit 32 times later.
-- The credit-conservation proof reaches only depth 8, which does not cover a
-  delivered message; unbounded runs did not finish.
+- The credit-conservation proof closes unbounded but took 18 and 23 minutes
+  on the shared machine, past the 15-minute budget of the formal target, and its
+  round-trip cover was stopped at step 11 without a trace (Proofs and
+  equivalence, section 2.5).
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
 - Synthesis meets 480 MHz at the slow corner with little margin. The last
@@ -178,11 +180,15 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   `in_q` through the die request room (queue count plus this cycle's
   pushes) into the open requester bits (`active_q`) of in_trk.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
-  24 of 30 are killed and one is waived. Five survive and keep their units
-  (lane, pack and the top-level modules) out of the CI mutant run: m20 is
-  unreachable while route sends no plane-down report, m24, m25 and m26 are
-  believed equivalent (an unused error code, a reset value overwritten
-  before use, an output the top leaves unread) but not proved with eqy, and
-  m28 needs a test that sends a request before the first link-up.
+  24 of 30 are killed, one is waived and m24 (an unused error code) is
+  proved equivalent to the design by `make formal-equiv`. The line of m26 is
+  gone, because route was rewritten without the epoch strobe, and the row is
+  kept as `line gone`. Three survive and keep their units (lane and the
+  top-level modules) out of the CI mutant run: m20 is unreachable while
+  route sends no plane-down report, m25 is believed equivalent (a reset
+  value overwritten before use) but not proved, and m28 needs a test that
+  sends a request before the first link-up. The mutant runner counts an
+  equivalent row and a `line gone` row as not killed, so m24 and m26 would
+  fail its run, and m26 keeps pack out of it as well.
 - Coverage, the formal target and the remaining mutants are not yet in CI;
   place and route has not been run.
