@@ -125,8 +125,9 @@ module thc_fab_port_rx
     thc_fab_port_lines #(
         .Depth (Credits),
         .Width ($bits(slot_t)),
-        .Lanes (Lanes),
-        .Packed(1'b1)
+        .Lanes   (Lanes),
+        .Packed  (1'b1),
+        .BufLanes(4)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
