@@ -93,14 +93,14 @@ module tb_intrk;
   logic       [  NumBanks-1:0]              keep_avail;
   logic       [  NumBanks-1:0][  KeepW-1:0] keep_line;
   logic       [  NumBanks-1:0]              keep_take;
-  logic                                     keep_write;
-  logic       [     KeepW-1:0]              keep_write_line;
-  keep_line_t                               keep_write_data;
-  logic                                     keep_read;
-  logic       [     KeepW-1:0]              keep_read_line;
-  keep_line_t                               keep_read_data;
-  logic                                     keep_release;
-  logic       [     KeepW-1:0]              keep_release_line;
+  logic       [  NumBanks-1:0]              keep_write;
+  logic       [  NumBanks-1:0][  KeepW-1:0] keep_write_line;
+  keep_line_t [  NumBanks-1:0]              keep_write_data;
+  logic       [  NumBanks-1:0]              keep_read;
+  logic       [  NumBanks-1:0][  KeepW-1:0] keep_read_line;
+  keep_line_t [  NumBanks-1:0]              keep_read_data;
+  logic       [  NumBanks-1:0]              keep_release;
+  logic       [  NumBanks-1:0][  KeepW-1:0] keep_release_line;
   logic                                     keep_flush;
   logic                                     keep_empty;
 
@@ -2052,7 +2052,9 @@ module tb_intrk;
 
     // -------------------------------------------------------------------------
     // Every retained line is held by an unacknowledged data answer. A new
-    // snoop must wait for a line before it reaches the caches.
+    // snoop must wait for a line before it reaches the caches. Each half of
+    // the snoop table takes lines of its own bank, so the held IDs alternate
+    // between even and odd.
     phase = "lines held";
     force_data = 1;
     retained_auto = 0;
@@ -2060,7 +2062,11 @@ module tb_intrk;
       int held  [$];
       int extra;
       for (int count = 0; count < RetainLines; count++) begin
-        held.push_back(sid_pool.pop_front());
+        int pick;
+        pick = 0;
+        while (sid_pool[pick] % 2 != count % 2) pick++;
+        held.push_back(sid_pool[pick]);
+        sid_pool.delete(pick);
         #2 issue_peer_snoop(held[count], count % 2);
         @(posedge clk);
       end
@@ -2072,7 +2078,7 @@ module tb_intrk;
       #2 issue_peer_snoop(extra, 0);
       repeat (200) @(posedge clk);
       if (psnp[extra].snooped) fail("snoop reached the caches with no retained line free");
-      #2 peer_snoop_ack(held[0]);
+      #2 peer_snoop_ack(held[extra%2]);
       repeat (100) @(posedge clk);
       if (!psnp[extra].snooped) fail("snoop still waits after a retained line was freed");
       lines_held_cases++;
