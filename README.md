@@ -69,9 +69,9 @@ named. The targets are those of the Thurso-CCB requirements.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 91.8% and 91.9% (the two directions) | `make test-top` (target1) |
-| Data slots busy, both planes | at least 90% each | 45.6% to 46.1% | `make test-top` (target1_both) |
-| Data slots busy, even read, writeback and snoop mix | at least 90% | 50.9% on one plane, 25.3% to 25.5% on both | `make test-top` (even_mix, even_mix_both) |
+| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 99.6% and 93.3% (the two directions) | `make test-top` (target1) |
+| Data slots busy, both planes | at least 90% each | 77.7% to 78.2% | `make test-top` (target1_both) |
+| Data slots busy, even read, writeback and snoop mix | at least 90% | 67.1% to 67.3% on one plane, 42.4% to 42.7% on both | `make test-top` (even_mix, even_mix_both) |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane transition fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,052 flits | `make test-link` (trans1) |
 | Transition fault masked by repeated data, lanes 9 and 3 | on the spare within 65,536 flits | 3,695 and 3,696 flits | `make test-link` (masked) |
@@ -107,15 +107,15 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   and nothing is logged, while a transition-only lane on a third link is
   spared after 3,024 flits (target 3 not met in that case). At 1% the same
   links were spared within 11,075 flits in `make test-mesh-long`.
-- Target 1 on both planes is 45.6% to 46.1%, and the even mix 50.9% on one
-  plane and 25.3% to 25.5% on both. The die-side intake caps the
-  transaction rate at about the same level on one plane and on two: up to
-  about 100 (target 1) and 215 (even mix) die responses wait at each die's
-  d2b port for credits, because in_trk takes at most two die answers a
-  cycle (one per bank), its snoop table one operation a cycle, and fab_port
-  delivers each channel in order. The runs print the mean occupancy of
-  out_trk (363 to 481 of 512), in_trk request entries (131 to 173 of 192)
-  and write-data buffers (26 to 54 of 64).
+- Target 1 on both planes is 77.7% to 78.2% (`make test-top`, run
+  target1_both), and the even mix 67.1% to 67.3% on one plane and 42.4% to
+  42.7% on both (runs even_mix and even_mix_both). In the two-plane runs
+  out_trk holds 485 to 488 of its 512 entries on both sockets, so the caches'
+  requests wait for entries. The one-plane even mix shows no printed
+  resource near full (out_trk 323 of 512), and its limit is not yet traced.
+  At 90% on both planes each die would have to give its bridge about four
+  answers a cycle in target 1 (about 2.5 of them to in_trk) and about five
+  responses a cycle on the four-lane d2b rsp channel in the even mix.
 - A writeback waits at the head of the die request channel while its
   stream's 16 writeback line places are taken, which also holds up the other
   stream's requests (for example while a stream is held in a failover).
