@@ -329,56 +329,20 @@ Plane 1 only           Plane 1                       Plane 1
 Neither                Unchanged, held               Unchanged, held
 =====================  ============================  ===========================
 
-Every change of the map advances the 4-bit epoch by one, and ``epoch_adv_o``
-pulses in the cycle after the change. A stream is held while the plane that
+Every change of the map advances the 4-bit epoch by one. A stream is held while the plane that
 the map gives it is down. After reset the map is the both-planes map and the
 epoch is zero.
 
-5.2 Ports
----------
+5.2 Failover and restore
+------------------------
 
-The ports of thc_route are listed below. The failover and restore machine is
-not built yet. The ports that serve it are final, and their outputs are held
-at the values given in the last column until it is.
-
-========================  ====  ======================  ==================================================  ========
-Port                      Dir   Type                    Function                                            Now
-========================  ====  ======================  ==================================================  ========
-``plane_up_i``            in    ``logic [2]``           Plane up, from training                             Used
-``link_down_i``           in    ``logic [2]``           Link-down pulse from link retry                     Unread
-``llr_idle_i``            in    ``logic [2]``           No unacknowledged flit on the plane, for the drain  Unread
-``last_good_i``           in    ``seq_t [2]``           Last in-order sequence received per plane           Unread
-``lookup_addr_i``         in    ``line_addr_t [4]``     Line addresses to classify                          Used
-``lookup_stream_o``       out   ``logic [4]``           Their streams                                       Used
-``lookup_plane_o``        out   ``logic [4]``           The planes of those streams                         Used
-``stream_plane_o``        out   ``logic [2]``           Map to pack                                         Used
-``stream_hold_o``         out   ``logic [2]``           Stream holds to pack                                Used
-``epoch_o``               out   ``epoch_t``             Current epoch for new tracker entries               Used
-``epoch_adv_o``           out   ``logic``               Epoch advanced                                      Used
-``pdown_valid_o``         out   ``logic [2]``           Plane-down report to send on the survivor           0
-``pdown_o``               out   ``pdown_body_t [2]``    Dead plane and its last good sequence number        0
-``pdown_ready_i``         in    ``logic [2]``           Report taken by pack                                Unread
-``pdown_rx_valid_i``      in    ``logic [2]``           Peer's report, from unpack                          Unread
-``pdown_rx_i``            in    ``pdown_body_t [2]``    Its body                                            Unread
-``rx_freeze_o``           out   ``logic [2]``           Freeze the receiver of a dead plane                 0
-``tunnel_valid_o``        out   ``logic [2]``           Replay plane p's RAM over the survivor              0
-``tunnel_from_o``         out   ``seq_t [2]``           First sequence number to replay                     0
-``tunnel_done_i``         in    ``logic [2]``           Replay of plane p sent                              Unread
-``old_open_i``            in    ``logic``               A tracker entry from before the epoch is open       Unread
-``cfg_recovery_tmo_i``    in    ``logic [16]``          Recovery bound in cycles                            Unread
-``recovery_done_o``       out   ``logic``               No entry from before the failover is open           1
-``err_recovery_tmo_o``    out   ``logic``               Entry still open past the bound                     0
-========================  ====  ======================  ==================================================  ========
-
-On link-down of plane p the machine will freeze the receiver of p, hold
-stream p, send a plane-down report with the last good sequence number over
-the survivor, and on the peer's report ask link retry to replay plane p's
-flits after the peer's last good number over the survivor. It then moves
-stream p to the survivor, advances the epoch and waits for ``old_open_i`` to
-fall. On restore it holds the stream, waits for ``llr_idle_i`` of the
-survivor, advances the epoch and moves the stream back. Until then, a
-change of ``plane_up_i`` moves streams at once, which loses the flits of a
-dead plane that were not acknowledged.
+The failover and restore machine, its ports, plane states, stream holds and
+recovery are described in "Route: stream map, failover, restore", sections
+2 to 8. In short, on a plane-down route holds every stream that rode the dead plane, freezes its receiver, sends a
+plane-down report over the survivor, and releases the held streams on the
+survivor only after link retry has tunneled the dead plane's flits. On
+restore it waits until the survivor's link retry is idle before it moves a
+stream back. Every map change advances the epoch by one.
 
 6 Errors
 ========
@@ -392,7 +356,7 @@ Output                     Unit    Condition
 ``err_crd_ovf_o``          unpack  Messages arriving without queue space, dropped
 ``err_bad_opcode_o``       unpack  Undefined type or wrong data flag, header dropped
 ``err_clash_o``            unpack  One stream delivered on both planes in one cycle
-``err_recovery_tmo_o``     route   Reserved for the failover machine
+``err_recovery_tmo_o``     route   An old-epoch entry still open RECOVERY_TIMEOUT cycles after the handoff
 =========================  ======  ===================================================
 
 7 Verification
@@ -409,9 +373,10 @@ Then it checks that every credit came home, that the credits returned on the
 link equal the initial credits plus the messages sent, and that every receive
 queue is empty.
 
-Each side also has a route instance, whose map drives its pack. The model
-checks the stream lookups, the map and the epoch of both route instances in
-every cycle.
+Each side also has a small map model in the testbench in place of route,
+whose map drives its pack. The reference model checks the stream lookups,
+the map and the epoch of both sides in every cycle. Route has its own unit
+testbench (``make test-route``).
 
 The phases are listed below. Three seeds run at full size and one at the
 reduced size.
@@ -465,7 +430,6 @@ the reduced build about 0.04, and 256 response credits about 1.2 responses.
 8 Known limitations
 ===================
 
-* The failover and restore machine of route is not built (section 5.2).
 * A flit that waits in a builder's register when its plane goes down is not
   sent until that plane is up again, and its messages then arrive after later
   messages of their streams on the survivor. The failover machine must hand

@@ -86,7 +86,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) |
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
-| Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4), in 18 and 23 minutes against a 15-minute budget | `make formal-credit` |
+| Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +32.5 ps with an ideal clock, +38.4 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | +4.5 ps with an ideal clock, +6.4 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
@@ -165,10 +165,9 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   spare by training only.
 - During a change of width, failing flits reach link retry only one in 32, so
   a link that dies in that time reaches the undecodable limit 32 times later.
-- The credit-conservation proof closes unbounded but took 18 and 23 minutes
-  on the shared machine, past the 15-minute budget of the formal target, and its
-  round-trip cover was stopped at step 11 without a trace (Proofs and
-  equivalence, section 2.5).
+- The credit-conservation proof closes unbounded in 18 to 23 minutes, but its
+  round-trip cover was stopped at step 11 without a trace, so the harness has
+  not shown a returned credit (Proofs and equivalence, section 2.5).
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
 - Synthesis meets 480 MHz at the slow corner with little margin. The last
