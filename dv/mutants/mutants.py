@@ -18,6 +18,7 @@ HEADING = [
     "# Deliberate test bugs. Each row is applied to a copy of the tree under",
     "# build/mutants/<id>/ and run against its test there, never to the product.",
     "# Drawn by dv/mutants/mutants.py draw. Rows are only added by later draws.",
+    "# A row marked equivalent names the make target of its proof.",
 ]
 
 # -----------------------------------------------------------------------------
@@ -381,6 +382,10 @@ def locate(lines, row):
     return min(places, key=lambda index: abs(index + 1 - number))
 
 
+# statuses that a run does not overwrite
+KEPT = ("waived", "equivalent")
+
+
 def run(args):
     root = Path(args.root).resolve()
     table = Path(args.table)
@@ -433,10 +438,21 @@ def run(args):
                     status = "timeout"
                 else:
                     status = "killed" if code != 0 else "survived"
-        waived = row["status"].startswith("waived")
-        results.append((row, status, waived))
-        print(f"{row['id']}  {row['unit']:<18} {row['test']:<16} {status}{' (waived)' if waived else ''}")
-        if args.update and not waived:
+        # a waived row or one proved equivalent keeps its status
+        kept = row["status"].split(":")[0] if row["status"].startswith(KEPT) else ""
+
+        # A survivor marked equivalent counts only if its proof passes again
+        # on this tree, so a changed line cannot hide behind an old proof.
+        if kept == "equivalent" and status == "survived":
+            proof = re.search(r"\bmake\s+([\w-]+)", row["status"])
+            code, output = make(base, proof.group(1), args.timeout) if proof else (1, "no make target named\n")
+            (work / f"{row['id']}.proof.log").write_text(output)
+            if code != 0:
+                status = "survived, proof failed"
+                kept = ""
+        results.append((row, status, kept))
+        print(f"{row['id']}  {row['unit']:<18} {row['test']:<16} {status}{f' ({kept})' if kept else ''}")
+        if args.update and not kept:
             row["status"] = status
         if status in ("killed", "line gone") and not args.keep:
             shutil.rmtree(tree)
@@ -449,10 +465,41 @@ def run(args):
         "id\tunit\ttest\tresult\n" + "".join(f"{r['id']}\t{r['unit']}\t{r['test']}\t{s}\n" for r, s, _ in results)
     )
     killed = sum(1 for _, status, _ in results if status == "killed")
-    waived = sum(1 for _, status, waived in results if status == "survived" and waived)
-    failed = len(results) - killed - waived
-    print(f"{killed} killed, {waived} waived, {failed} not killed, of {len(results)}")
+    gone = sum(1 for _, status, _ in results if status == "line gone")
+    waived = sum(1 for _, status, kept in results if status == "survived" and kept == "waived")
+    equivalent = sum(1 for _, status, kept in results if status == "survived" and kept == "equivalent")
+    failed = len(results) - killed - gone - waived - equivalent
+    print(
+        f"{killed} killed, {equivalent} equivalent, {waived} waived, {gone} line gone, "
+        f"{failed} not killed, of {len(results)}"
+    )
     sys.exit(1 if failed else 0)
+
+
+# -----------------------------------------------------------------------------
+# Apply
+# -----------------------------------------------------------------------------
+
+
+def apply(args):
+    """Write the mutated copy of each row's file into a folder, for a proof."""
+    root = Path(args.root).resolve()
+    rows = {row["id"]: row for row in read_table(Path(args.table))}
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    for name in args.ids:
+        if name not in rows:
+            sys.exit(f"mutants: no row {name}")
+        row = rows[name]
+        lines = (root / row["file"]).read_text().splitlines(keepends=True)
+        index = locate(lines, row)
+        if index is None:
+            sys.exit(f"mutants: {name} line gone from {row['file']}")
+        indent = re.match(r"\s*", lines[index]).group(0)
+        lines[index] = indent + row["new"] + "\n"
+        target = out / Path(row["file"]).name
+        target.write_text("".join(lines))
+        print(f"mutants: {name} applied at {row['file']}:{index + 1}, copy in {target}")
 
 
 # -----------------------------------------------------------------------------
@@ -479,6 +526,11 @@ def main():
     run_parser.add_argument("--update", action="store_true", help="write results into the table")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
     run_parser.set_defaults(handler=run)
+
+    apply_parser = commands.add_parser("apply")
+    apply_parser.add_argument("--ids", nargs="+", required=True)
+    apply_parser.add_argument("--out", required=True, help="folder for the mutated copies")
+    apply_parser.set_defaults(handler=apply)
 
     args = parser.parse_args()
     args.handler(args)
