@@ -59,7 +59,11 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:prelink:46 \
                      reduced:prelink:47
 
-.PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover
+# the prelink runs alone (a request before the first link-up, then a short
+# outage of both planes), for the mutants of the peer state
+TOP_PRELINK_RUNS ?= full:prelink:46 reduced:prelink:47
+
+.PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -146,4 +150,13 @@ test-top-failover:
 	  $(top_run_script); \
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS test-top-failover"; else echo "FAIL test-top-failover"; fi; \
+	exit $$status
+
+test-top-prelink:
+	@mkdir -p $(TOP_DIR)
+	@status=0; \
+	for run in $(TOP_PRELINK_RUNS); do \
+	  $(top_run_script); \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS test-top-prelink"; else echo "FAIL test-top-prelink"; fi; \
 	exit $$status

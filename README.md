@@ -49,7 +49,7 @@ installs the packages it needs first). Other targets:
 | `make lint` | Verilator -Wall and slang on the full and reduced builds, with and without the RAM macros |
 | `make test` | every unit and top-level bench on fixed seeds |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs (product code, link delivery, credits) |
+| `make formal` | the SymbiYosys proofs (product code, link delivery, credits) and the eqy proof of mutant m25 |
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
@@ -95,6 +95,8 @@ named. The targets are those of the Thurso-CCB requirements.
 | Mesh, faults of both kinds at 1% of flits on three links at once | each lane on the spare within 65,536 flits | passed, spared after 3,024, 11,072 and 11,075 flits, 48,321 transactions in 24,739 cycles | `make test-mesh-long` (lane_faults:14) |
 | Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
+| One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 19 killed, 1 line gone (m26), 1 waived (m17), in 561 s | `make mutants` |
+| Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 
 ## Known issues
 
@@ -174,11 +176,19 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   response dispatch and snp_retry's stream pick into the other stream's
   queue free count.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
-  24 of 30 are killed and one is waived. Five survive and keep their units
-  (lane, pack and the top-level modules) out of the CI mutant run: m20 is
-  unreachable while route sends no plane-down report, m24, m25 and m26 are
-  believed equivalent (an unused error code, a reset value overwritten
-  before use, an output the top leaves unread) but not proved with eqy, and
-  m28 needs a test that sends a request before the first link-up.
+  the lines of m20 and m26 are gone (plane-down logging and the epoch
+  output moved into route), and m25 is proved equivalent by eqy
+  (`make formal-equiv-lane`, which sets undefined values to zero on both
+  sides alike). m24 still counts as a survivor, because its proof is not in
+  this tree, so the top-level modules stay out of the CI mutant run.
+  m28 fails the pre-link check of the prelink run, but that run also fails on
+  the unchanged design (requests sent during the outage of both planes do not
+  complete), so the mutant run cannot count it as killed.
+  The lane unit stays out too. m04, m08 and m14 are killed on the current
+  design and m25 is proved equivalent, but m15 was stopped after 18 minutes
+  without a result and m21 has not been run. A lane mutant that stalls the
+  link runs every case of the lane testbench to its 400,000-cycle watchdog
+  (m04 took about 16 minutes), so the lane rows alone would take the CI
+  mutant run well past half an hour.
 - Coverage, the formal target and the remaining mutants are not yet in CI;
   place and route has not been run.
