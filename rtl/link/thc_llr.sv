@@ -47,6 +47,7 @@ module thc_llr
     output logic                         idle_o,
     // handoff, inactive when left open on a unit without a second plane
     input  logic                         freeze_i = 1'b0,
+    input  logic                         park_i = 1'b0,
     input  logic                         tunnel_valid_i = 1'b0,
     input  seq_t                         tunnel_from_i = '0,
     output logic                         tunnel_done_o,
@@ -110,6 +111,7 @@ module thc_llr
       .cnt_corrected_o   (cnt_corrected_o),
       .idle_o            (idle_o),
       .freeze_i          (freeze_i),
+      .park_i            (park_i),
       .tunnel_valid_i    (tunnel_valid_i),
       .tunnel_from_i     (tunnel_from_i),
       .tunnel_done_o     (tunnel_done_o),

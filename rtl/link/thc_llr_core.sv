@@ -54,6 +54,7 @@ module thc_llr_core #(
     output logic                                 cnt_corrected_o,
     output logic                                 idle_o,
     input  logic                                 freeze_i,
+    input  logic                                 park_i = 1'b0,
     input  logic                                 tunnel_valid_i,
     input  logic                 [     SeqW-1:0] tunnel_from_i,
     output logic                                 tunnel_done_o,
@@ -181,6 +182,7 @@ module thc_llr_core #(
       .cnt_tx_flit_o     (cnt_tx_flit_o),
       .cnt_replay_o      (cnt_replay_o),
       .idle_o            (idle_o),
+      .park_i            (park_i),
       .tunnel_valid_i    (tunnel_valid_i),
       .tunnel_from_i     (tunnel_from_i),
       .tunnel_out_valid_o(tunnel_out_valid_o),
@@ -247,7 +249,10 @@ module thc_llr_core #(
   // Assertions
   // ===========================================================================
 
-  `THC_ASSERT(llr_no_accept_when_down, tx_ready_o |-> active_q && up_i, clk_i, rst_ni)
+  // a down link only parks the flit offered to it
+  `THC_ASSERT(llr_no_accept_when_down,
+              tx_ready_o && !(active_q && up_i) |-> park_i && !active_q && tx_valid_i, clk_i,
+              rst_ni)
   `THC_ASSERT(llr_no_delivery_when_down, dlv_wire_o |-> $past(active_q), clk_i, rst_ni)
   `THC_ASSERT(llr_retrain_is_down, retrain_o |-> link_down_o, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_link_down_known, link_down_o, clk_i, rst_ni)

@@ -400,7 +400,10 @@ module thc_llr_rx #(
   // ===========================================================================
 
   `THC_ASSERT(llr_rx_crc_aligned, r1_valid_q |-> crc_valid, clk_i, rst_ni)
-  `THC_ASSERT(llr_rx_deliver_good, dlv_valid_o |-> $past(r2_good_q), clk_i, rst_ni)
+  // a delivery off the wire passed its checks, any other came through the tunnel
+  `THC_ASSERT(llr_rx_deliver_good, dlv_wire_o |-> $past(r2_good_q), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_deliver_source, dlv_valid_o |-> dlv_wire_o || $past(tunnel_rx_valid_i), clk_i,
+              rst_ni)
   `THC_ASSERT(llr_rx_in_order, dlv_valid_o |-> (dlv_seq_o == last_good_o), clk_i, rst_ni)
   `THC_ASSERT(llr_rx_corr_excl, rx_valid_i |-> !(rx_corrected_i && rx_uncorrectable_i), clk_i,
               rst_ni)

@@ -44,6 +44,7 @@ module thc_llr_tx #(
     output logic                 cnt_tx_flit_o,
     output logic                 cnt_replay_o,
     output logic                 idle_o,
+    input  logic                 park_i,
     input  logic                 tunnel_valid_i,
     input  logic [     SeqW-1:0] tunnel_from_i,
     output logic                 tunnel_out_valid_o,
@@ -138,12 +139,34 @@ module thc_llr_tx #(
   logic             take_ready;
   logic [SlotW-1:0] new_slots;
 
-  assign take_ready        = ready_q && run_i && up_i && advance;
-  assign tx_ready_o        = take_ready && !tunnel_in_hold_i;
+  // A flit that pack built for this plane before it went down is parked in
+  // the replay buffer as the next sequenced flit, so that the resume or the
+  // tunnel carries it in order. With the window full it waits for the tunnel
+  // request, and is parked in its first cycle unless the peer's last good
+  // number equals the last acknowledged one, where 256 flits would not fit
+  // the tunnel count. The tunnel source starts only after the park.
+  logic             park;
+  logic             park_full;
+  logic             ran_q;
+
+  // only a link that has run keeps its buffer across the next start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ran_q <= 1'b0;
+    end else if (run_i) begin
+      ran_q <= 1'b1;
+    end
+  end
+
+  assign park_full = tunnel_valid_i && (tunnel_from_i != acked_q);
+  assign park              = park_i && ran_q && !run_i && !start_i && tx_valid_i
+                             && (ready_q ? !tunnel_valid_i : park_full);
+  assign take_ready = ready_q && run_i && up_i && advance;
+  assign tx_ready_o = (take_ready || park) && !tunnel_in_hold_i;
   assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i;
-  assign accept            = (tx_valid_i && tx_ready_o) || (tunnel_in_valid_i && tunnel_in_ready_o);
-  assign new_slots         = tunnel_in_hold_i ? tunnel_in_slots_i : tx_slots_i;
-  assign next_seq_d        = clear ? '0 : next_seq_q + seq_t'(accept);
+  assign accept = (tx_valid_i && tx_ready_o) || (tunnel_in_valid_i && tunnel_in_ready_o);
+  assign new_slots = tunnel_in_hold_i ? tunnel_in_slots_i : tx_slots_i;
+  assign next_seq_d = clear ? '0 : next_seq_q + seq_t'(accept);
 
   // ===========================================================================
   // Replay control
@@ -266,7 +289,7 @@ module thc_llr_tx #(
   // RAM output across a hold. The tunnel source reads only while the link is
   // stopped, when the transmitter neither writes nor replays.
   assign ram_req = accept || (replaying && advance) || tunnel_read;
-  assign ram_addr = !run_i ? tunnel_addr
+  assign ram_addr = tunnel_read ? tunnel_addr
                   : (accept ? next_seq_q[AddrW-1:0] : replay_ptr_q[AddrW-1:0]);
 
   thc_ram_1p #(
@@ -293,7 +316,7 @@ module thc_llr_tx #(
   ) u_tsrc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .tunnel_valid_i(tunnel_valid_i),
+      .tunnel_valid_i(tunnel_valid_i && !park),
       .tunnel_from_i (tunnel_from_i),
       .next_seq_i    (next_seq_q),
       .ram_free_i    (!run_i),
@@ -520,12 +543,15 @@ module thc_llr_tx #(
   `THC_ASSERT_INIT(llr_tx_window_fits, MaxOutstanding <= ReplayDepth)
   `THC_ASSERT_INIT(llr_tx_window_seq, MaxOutstanding < (1 << SeqW))
   `THC_ASSERT(llr_tx_no_accept_in_replay, !(accept && replay_q), clk_i, rst_ni)
-  `THC_ASSERT(llr_tx_no_accept_when_full, accept |-> (outstanding != MaxOut), clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_no_accept_when_full, accept && run_i |-> (outstanding != MaxOut), clk_i,
+              rst_ni)
   if (MaxOutstanding < (1 << SeqW) - 1) begin : g_window_check
     `THC_ASSERT(llr_tx_window, outstanding <= MaxOut, clk_i, rst_ni)
   end
   `THC_ASSERT(llr_tx_crc_aligned, s3_valid_q |-> crc_valid, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_tx_ready_known, tx_ready_o, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_park_before_tunnel, park && tunnel_valid_i |-> !$past(tunnel_valid_i), clk_i,
+              rst_ni)
   `THC_ASSERT(llr_tx_tunnel_in_held, tunnel_in_valid_i |-> tunnel_in_hold_i, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_ram_excl, tunnel_read |-> !accept && !replaying, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_payload_known, tx_valid_o |-> !$isunknown(tx_payload_o), clk_i, rst_ni)

@@ -226,6 +226,7 @@ module thc_plane
       .cnt_corrected_o   (cnt_corrected_o),
       .idle_o            (idle_o),
       .freeze_i          (rx_freeze_i),
+      .park_i            (1'b1),
       .tunnel_valid_i    (tunnel_valid_i),
       .tunnel_from_i     (tunnel_from_i),
       .tunnel_done_o     (tunnel_done_o),
