@@ -36,6 +36,7 @@ module thc_pack
     input  logic        [ NumPlanes-1:0]              pdown_valid_i,
     input  pdown_body_t [ NumPlanes-1:0]              pdown_i,
     output logic        [ NumPlanes-1:0]              pdown_ready_o,
+    input  logic        [ NumPlanes-1:0]              plane_up_i = '1,
     // unpack
     input  logic        [NumStreams-1:0]              crd_rx_valid_i,
     input  crd_rx_vec_t [NumStreams-1:0]              crd_rx_i,
@@ -93,7 +94,24 @@ module thc_pack
   // Plane-down reports
   // ===========================================================================
 
-  // one report per plane is held here until its builder sends it
+  // One report per plane is held here until its builder sends it. A held
+  // report is dropped when its carrier goes down or the plane it names comes
+  // back, because the peer would take a retrained plane down on it.
+  logic [NumPlanes-1:0] up_q;
+  logic [NumPlanes-1:0] pdown_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q <= '0;
+    end else begin
+      up_q <= plane_up_i;
+    end
+  end
+
+  for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_stale
+    assign pdown_stale[plane] = !plane_up_i[plane] || (plane_up_i[1-plane] && !up_q[1-plane]);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pdown_held_q <= '0;
@@ -101,7 +119,7 @@ module thc_pack
       pdown_held_q <= '0;
     end else begin
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
-        if (pdown_taken[plane]) begin
+        if (pdown_taken[plane] || pdown_stale[plane]) begin
           pdown_held_q[plane] <= 1'b0;
         end else if (pdown_valid_i[plane]) begin
           pdown_held_q[plane] <= 1'b1;
@@ -215,7 +233,7 @@ module thc_pack
         .crd_pend_i   (crd_pend),
         .crd_urgent_i (crd_urgent),
         .crd_take_o   (plane_crd_take[plane]),
-        .pdown_valid_i(pdown_held_q[plane]),
+        .pdown_valid_i(pdown_held_q[plane] && !pdown_stale[plane]),
         .pdown_i      (pdown_body_q[plane]),
         .pdown_ready_o(pdown_taken[plane]),
         .tx_valid_o   (tx_valid_o[plane]),
