@@ -258,6 +258,8 @@ module tb_route;
             tunnel_at[p] = cycle;
             tunnel_count[p]++;
           end
+          // the tunnel makes no progress while its carrier is down
+          if (!up_q[1-p]) tunnel_at[p] = tunnel_at[p] + 1;
           if (auto_tunnel[p] && cycle - tunnel_at[p] == TunnelTime) begin
             tunnel_done[p] <= 1'b1;
             done_at[p] = cycle + 1;
@@ -295,6 +297,7 @@ module tb_route;
   logic   [NumStreams-1:0] plane_prev;
   epoch_t                  epoch_prev;
   int                      down_for    [NumPlanes];
+  logic   [ NumPlanes-1:0] tunnel_seen;
   int                      moves;
   logic                    monitors_on;
 
@@ -310,8 +313,8 @@ module tb_route;
       for (int p = 0; p < NumPlanes; p++) begin
         if (tunnel_valid[p] && !rx_freeze[p])
           fail($sformatf("plane %0d tunnel while not frozen", p));
-        if (tunnel_valid[p] && down_for[1-p] >= 3)
-          fail($sformatf("plane %0d tunnel with no carrier", p));
+        if (tunnel_valid[p] && !tunnel_seen[p] && down_for[1-p] >= 3)
+          fail($sformatf("plane %0d tunnel started with no carrier", p));
       end
       // no stream rides a plane that has been down for three cycles
       for (int s = 0; s < NumStreams; s++) begin
@@ -340,6 +343,7 @@ module tb_route;
     for (int p = 0; p < NumPlanes; p++) begin
       down_for[p] <= up_q[p] ? 0 : down_for[p] + 1;
     end
+    tunnel_seen <= rst_n ? tunnel_valid : '0;
   end
 
   // Tracker model: one open entry and its epoch. Like the trackers, the
@@ -596,7 +600,9 @@ module tb_route;
     end
     alive[second] <= 1'b0;
     wait_cycles(4);
-    if (tunnel_valid != '0) fail("tunnel still requested with no carrier");
+    // section 5.8: a started tunnel waits for its carrier
+    if (tunnel_valid != (complete ? 2'b00 : 2'b01 << first))
+      fail("tunnel request not kept across the outage");
     if (stream_hold != 2'b11) fail("both streams not held in the outage");
     if (pdown_valid != '0) fail("report offered in the outage");
     auto_tunnel <= '1;
@@ -609,7 +615,14 @@ module tb_route;
     `WAIT_UNTIL(up_q[back], TrainTime + 10, "first plane back")
     wait_cycles(3);
     if (stream_plane != {NumStreams{1'(back)}}) fail("streams not moved to the first plane back");
-    if (expect_tunnel) begin
+    if (!complete && back == second) begin
+      // the interrupted tunnel goes on from where it stopped
+      if (!tunnel_valid[first] || tunnel_from[first] != peer_g)
+        fail("interrupted tunnel not continued");
+      if (stream_hold != 2'b11) fail("streams released before the tunnel ended");
+      `WAIT_UNTIL(tunnel_done[first], 2 * TunnelTime, "tunnel done")
+      wait_cycles(3);
+    end else if (expect_tunnel) begin
       if (!tunnel_valid[other]) fail("no tunnel of the other plane");
       else if (tunnel_from[other] != peer_last_good[back][other]) fail("tunnel from wrong g");
       if (stream_hold != 2'b11) fail("streams released before the replay");

@@ -125,7 +125,7 @@ module thc_route_formal
     if (rst_ni) begin
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
         done_past_q[plane] <= tunnel_valid[plane] && tunnel_done_i[plane] &&
-            plane_up_i[1-plane] && !link_down_i[1-plane] && !peer_lost_i &&
+            plane_up_i[1-plane] && !rx_freeze[1-plane] && !link_down_i[1-plane] && !peer_lost_i &&
             !(pdown_rx_valid_i[plane] && !pdown_rx_i[plane].tunnel &&
               pdown_rx_i[plane].plane != 1'(plane));
       end
@@ -174,7 +174,8 @@ module thc_route_formal
           assert (pdown[plane].plane != 1'(plane) && !pdown[plane].tunnel &&
                                  rx_freeze[pdown[plane].plane]);
         end
-        // bound after an accepted tunnel with the carrier staying up
+        // bound after an accepted tunnel with the carrier staying up (a tunnel
+        // kept across the carrier's outage ends with its carrier back)
         if (done_past_q[plane]) begin
           assert (stream_hold == '0);
         end

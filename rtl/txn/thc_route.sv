@@ -110,6 +110,7 @@ module thc_route
   logic any_up_q;
   logic first_back;
   logic tunnel_back;
+  logic drop_now;
 
   // ===========================================================================
   // Stream lookup
@@ -174,6 +175,7 @@ module thc_route
     force_d         = '0;
     link_err_d      = 1'b0;
     link_err_info_d = '0;
+    drop_now        = 1'b0;
 
     // planes leaving up, and handoffs in progress
     for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
@@ -200,8 +202,21 @@ module thc_route
           link_err_info_d.ctx[SeqW-1:0] = report_g[plane];
         end
       end else if (state_q[plane] inside {PL_FORCE, PL_FREEZE, PL_REPORT, PL_WAIT, PL_TUNNEL}) begin
-        if (!stay_up[1-plane]) begin
+        if (!stay_up[1-plane] && state_q[plane] == PL_TUNNEL && !plane_up_i[plane]) begin
+          // A started tunnel is kept across the carrier's outage, because the
+          // carrier's resume replays the items it took and the source goes on
+          // from there. It is dropped once this plane comes back first.
+          if (tunnel_done_i[plane]) begin
+            state_a[plane]        = PL_DOWN;
+            untunneled_a[plane]   = 1'b0;
+            peer_g_valid_a[plane] = 1'b0;
+            for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+              pend_a[stream][plane] = 1'b0;
+            end
+          end
+        end else if (!stay_up[1-plane]) begin
           // carrier lost: the outage rule takes over
+          drop_now              = drop_now || state_q[plane] == PL_TUNNEL;
           state_a[plane]        = PL_DOWN;
           untunneled_a[plane]   = 1'b1;
           peer_g_valid_a[plane] = 1'b0;
@@ -255,8 +270,10 @@ module thc_route
       end
     end
 
-    // planes back up, only in a cycle without a plane leaving
-    if (leave_up == '0) begin
+    // Planes back up, only in a cycle without a plane leaving. A dropped
+    // tunnel waits a cycle, so that its plane and the carrier come back by
+    // the same rule.
+    if (leave_up == '0 && !drop_now) begin
       if (any_up_q) begin
         for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
           if (up_ready[plane]) begin
@@ -271,6 +288,8 @@ module thc_route
         if (tunnel_back) begin
           state_a[!first_back]       = PL_TUNNEL;
           tunnel_from_d[!first_back] = peer_last_good_i[first_back][!first_back];
+        end
+        if (tunnel_back || state_a[!first_back] == PL_TUNNEL) begin
           for (int unsigned stream = 0; stream < NumStreams; stream++) begin
             pend_a[stream][!first_back] = 1'b1;
           end
@@ -554,8 +573,8 @@ module thc_route
                 clk_i, rst_ni)
     `THC_ASSERT(route_report_on_up_plane, pdown_valid_o[plane] |-> state_q[plane] == PL_UP, clk_i,
                 rst_ni)
-    `THC_ASSERT(route_tunnel_on_up_plane, tunnel_valid_o[plane] |-> state_q[1-plane] == PL_UP,
-                clk_i, rst_ni)
+    `THC_ASSERT(route_tunnel_on_up_plane,
+                tunnel_valid_o[plane] |-> state_q[1-plane] inside {PL_UP, PL_DOWN}, clk_i, rst_ni)
     `THC_ASSERT(route_tunnel_frozen, tunnel_valid_o[plane] |-> rx_freeze_o[plane], clk_i, rst_ni)
   end
 
