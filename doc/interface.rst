@@ -1183,6 +1183,18 @@ so requests, responses, data and credit returns all reach the same stream
 queues behind everything delivered before on plane p. The time limit for
 the handoff is target 2 of section 8.
 
+A flit that was built for plane p but had not yet been given a plane-p
+sequence number when plane p went down is numbered as the next plane-p flit
+and sent with the others, in the tunnel or at the resume of plane p. Its
+messages therefore keep their place in their streams.
+
+A report is sent only while its plane is down and its carrier is up. A
+report that has not been sent when its carrier goes down, or when its plane
+comes up again, is dropped, because the peer would otherwise take the
+retrained plane down on it. A report that was already given a sequence
+number on the carrier is still delivered after a resume of the carrier, and
+the receiver acts on it by step 1 if the plane is up there.
+
 The tunnel header is sent alone in its flit, in header slot 0, with the other
 slots zero, and a receiver looks for it only in header slot 0. Neither the
 header nor a tunneled flit is delivered as a plane-q flit. The receive count

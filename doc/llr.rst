@@ -104,6 +104,8 @@ Port                 Dir    Type          Function
 dlv_wire_o           out    logic         An in-order flit from the wire, tunnel header and
                                           flits for the other plane included (lane unit)
 freeze_i             in     logic         The receiver delivers nothing more from the wire
+park_i               in     logic         A plane that is down takes pack's pending flit
+                                          into its replay RAM (section 10.2), default low
 tunnel_valid_i       in     logic         Tunnel this plane's flits over the other plane,
                                           held until ``tunnel_done_o``
 tunnel_from_i        in     seq_t         The peer's last good number of this plane
@@ -530,10 +532,10 @@ other slot bits zero. It is built in the cycle after the start and enters the
 prefetch ahead of the first RAM word.
 
 The replay RAM is single-port. The plane's own transmitter reads it only for
-a replay and writes it only for a new flit, and both happen only while its
-link runs, so the tunnel source issues its reads only while the link is
-stopped (``run`` low). The address select takes ``run`` as its select, which
-is a register. A tunnel of a plane whose link restarts stalls until route
+a replay while its link runs, and writes it for a new flit or a parked one
+(section 10.2), which never happens once the tunnel source has started. The
+tunnel source issues its reads only while the link is stopped (``run``
+low), and its read selects the RAM address. A tunnel of a plane whose link restarts stalls until route
 drops the request.
 
 A read returns its word one cycle after the address, so the words pass
@@ -552,7 +554,7 @@ idle until ``tunnel_valid_i`` falls. A fall of ``tunnel_valid_i`` before
 -------------------------
 
 While ``tunnel_in_hold_i`` is high the transmitter takes no flit from pack
-(``tx_ready_o`` low) and takes tunnel items instead, under the same
+(``tx_ready_o`` low, and no park) and takes tunnel items instead, under the same
 conditions as pack flits: link running, no replay, window not full, lane
 ready. A tunnel item becomes a sequenced flit of the survivor in every
 respect (sequence number, replay RAM, replay, ``cnt_tx_flit_o``). Route raises
@@ -560,6 +562,21 @@ the hold with the tunnel request, so pack is held also in the cycles before
 the first item arrives, and the header and tunneled flits go ahead of all new
 traffic. A tunnel started while the survivor replays waits for the replay to
 end.
+
+A flit that pack built for a plane just before the plane went down stays
+in pack's flit register, where neither the tunnel nor the resume would carry
+it. The transmitter of a plane that is down therefore takes that flit into
+its replay RAM as its next sequenced flit (it parks it), when ``park_i`` is
+high and the link has run before. The flit then travels in the tunnel or at
+the resume, behind every earlier flit of the plane. A plane parks only until
+route requests its tunnel, because the tunnel source fixes its last number
+at the start. With 255 flits unacknowledged the flit waits for the tunnel
+request and is parked in its first cycle, and the source starts one cycle
+later. It is not parked when the peer's last good number equals the last
+acknowledged one, because 256 flits do not fit the tunnel count.
+It is then sent on the plane after its resume. thc_plane ties ``park_i``
+high, and the unit benches leave it low. A link that starts empty discards a
+parked flit with the rest of the buffer, as after a peer lost.
 
 10.3 Tunnel sink and freeze
 ---------------------------

@@ -91,7 +91,9 @@ PL_UP           ``link_down_i`` or ``plane_up_i`` low,     PL_FREEZE   Streams o
 PL_UP           Peer's report for the plane, carrier up    PL_FORCE    As above, ``force_down_o``,
                                                                        ERR_LINK_DOWN
 PL_UP           Either of the above, carrier not up        PL_DOWN     Map kept, plane marked untunneled
-Handoff         Carrier leaves PL_UP                       PL_DOWN     Handoff abandoned, plane marked
+PL_TUNNEL       Carrier leaves PL_UP, plane still down     PL_TUNNEL   Request kept across the outage
+                                                                       (section 7)
+Handoff         Carrier leaves PL_UP, other cases          PL_DOWN     Handoff abandoned, plane marked
                                                                        untunneled, its stream holds move to
                                                                        the outage rule
 PL_FORCE        Plane dropped (link-down or up low)        PL_FREEZE
@@ -154,6 +156,15 @@ DrainBackoff cycles (2,048). A drain therefore holds a stream for at most
 A plane that goes down with no plane in PL_UP, or whose handoff is
 abandoned, is marked untunneled. The map is kept and both streams are held.
 
+A plane in PL_TUNNEL keeps its request when its carrier goes down, because
+the carrier's resume replays the tunnel items it had taken and the tunnel
+source goes on from there. If the carrier comes back first, it takes every
+stream, both streams stay held and the tunnel ends with ``tunnel_done_i``
+as usual. If instead the tunneled plane's ``plane_up_i`` rises first, the
+request is dropped and the plane is marked untunneled. No plane comes back
+in that cycle, so that in the next one the two planes come back by the
+rule below, with the tunneled plane's own resume in place of its tunnel.
+
 The first plane r to come back takes every stream. Its own replay buffer
 replays at resume inside link retry. If the other plane o is untunneled,
 this side is kept and r's training blocks carried the peer's last_good
@@ -202,12 +213,9 @@ with the training cause, which logs no error of its own. ERR_LINK_DOWN
 comes from route alone. ``old_open_i`` is the OR of the three trackers'
 flags.
 
-The planes of this build have no freeze or tunnel ports, so
-``rx_freeze_o``, ``tunnel_valid_o`` and ``tunnel_from_o`` are left
-unconnected and ``tunnel_done_i`` is tied low. A failover at the top level
-therefore stays in PL_TUNNEL and holds the failed plane's streams for good,
-and a return after an outage with kept state waits in the same way. The
-failover run of ``make test-top-extra`` hangs for this reason.
+``rx_freeze_o``, ``tunnel_valid_o``, ``tunnel_from_o`` and
+``tunnel_done_i`` connect to the plane of the same index (section 10.5 of
+the link-retry description).
 
 10 Verification
 ===============
@@ -220,7 +228,8 @@ Check                       Covers
 ``make test-route``         Unit bench with two plane models, a peer and a link model: kill of
                             each plane, the peer's report before, with and after link-down,
                             report for an up plane, tunnel header dropped, both planes down in
-                            both orders with the handoff open or complete, both back at once,
+                            both orders with the handoff open (tunnel kept or dropped) or
+                            complete, both back at once,
                             peer lost, restore idle and under steady traffic, drain give-up
                             and retry, recovery done and a 200-cycle RECOVERY_TIMEOUT
 ``make formal-route``       Unbounded proof with free inputs (DrainLimit 6): a stream comes
@@ -228,10 +237,11 @@ Check                       Covers
                             peer lost, a link from empty or a move home with the carrier
                             idle. The epoch steps once per map change. A report never names a
                             plane that carries a released stream. A hold ends the cycle after
-                            an accepted tunnel_done, and with both planes up and no events a
+                            a tunnel_done accepted with the carrier in PL_UP, and with both
+                            planes up and no events a
                             hold lasts at most 2 x DrainLimit + 3 cycles.
 Assertions in thc_route     Hold while a handoff is open, handoff closed only by tunnel_done or
                             with every stream held, epoch once per map change, no report for
                             an up plane, released streams on PL_UP planes, tunnel only with
-                            the carrier up
+                            the carrier up or down, never in a handoff of its own
 ==========================  ==================================================================

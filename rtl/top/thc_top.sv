@@ -431,6 +431,7 @@ module thc_top
       .pdown_valid_i (route_pdown_valid),
       .pdown_i       (route_pdown),
       .pdown_ready_o (pack_pdown_ready),
+      .plane_up_i    (plane_up),
       .crd_rx_valid_i(crd_rx_valid),
       .crd_rx_i      (crd_rx),
       .crd_free_i    (crd_free_q),
