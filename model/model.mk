@@ -11,6 +11,9 @@ MODEL_CC      ?= cc
 # generated C must not be built with -march=native
 MODEL_CFLAGS  := -O2 -mcx16
 
+# the failover model ends every run at rest, so only a stuck state is a deadlock
+RUMUR_FLAGS_thc_msg_failover := --deadlock-detection stuck
+
 MODELS += $(MODEL_NAMES:%=model-%)
 
 # static pattern, because make skips implicit rules for phony targets
@@ -20,7 +23,7 @@ $(MODEL_NAMES:%=model-%): model-%: $(MODEL_OUT)/%.bin
 
 $(MODEL_OUT)/%.c: model/%.m
 	@mkdir -p $(MODEL_OUT)
-	$(RUMUR) --pack-state off --output $@ $<
+	$(RUMUR) --pack-state off $(RUMUR_FLAGS_$*) --output $@ $<
 
 $(MODEL_OUT)/%.bin: $(MODEL_OUT)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
