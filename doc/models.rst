@@ -36,8 +36,9 @@ classes are independent, any order across classes is explored.
 A single model of the whole protocol did not finish within 300 s (more than
 21 million states), so it is split into the four models below. Each keeps
 two sockets, two lines and one snoop ID with its generation bit, and each
-checks every property of section 2.3. ``thc_msg_failover`` joins plane loss
-and snoop timeouts with the handoff at flit level (section 2.6).
+checks every property of section 2.3, except that ``thc_msg_failover``
+checks deadlock in place of liveness. ``thc_msg_failover`` joins plane loss
+and snoop timeouts with the handoff as built at flit level (section 2.6).
 
 ====================  ================================  =================================
 Model                 Exercises                         Leaves out
@@ -48,7 +49,8 @@ Model                 Exercises                         Leaves out
 ``thc_msg_wb``        Writebacks carrying their line,   Plane loss, snoop timeouts
                       crossing snoops and reads
 ``thc_msg_failover``  Plane loss, reports, tunnels,     Writebacks, RD_SHARED, UPGRADE,
-                      restore and snoop timeouts        credits, a second plane failure
+                      restore and snoop timeouts with   credits, loss of plane 1, a second
+                      the handoff as built              failure, a second snoop
 ====================  ================================  =================================
 
 In ``thc_msg_plane`` either plane can fail and retrain at any time, also both
@@ -59,8 +61,8 @@ restore moves it back. Both are taken in the step of the plane event. A
 later handoff only holds the stream longer, and that hold is already one of
 the explored interleavings. For the same reason plane loss adds no message
 order to the other two models, and they leave the planes out. ``thc_msg_failover``
-checks this abstraction at flit level, and it holds there only with rules
-R8 to R11 (section 2.6).
+checks this abstraction at flit level against the handoff as built
+(section 2.6).
 
 The table below gives the sizes of the first three models. Section 2.6
 gives those of ``thc_msg_failover``.
@@ -120,7 +122,7 @@ No lost dirty data                          The last value is in memory, an owne
 Latest value at rest                        With nothing open, the last value is in memory or an O or M owner
 No duplicate completion                     A completion that finds no open request, or a second one, is an error
 Stream order (``thc_msg_failover`` only)    Every stream message is delivered once and in order per direction and stream
-Open work can always drain                  Liveness: from every state a state with nothing open is reachable
+Open work can always drain                  Liveness: from every state a state with nothing open is reachable. In ``thc_msg_failover`` a deadlock check: every state with open work has an enabled rule
 ==========================================  ==========================================
 
 The covers below must be reached, or the run fails.
@@ -129,7 +131,7 @@ The covers below must be reached, or the run fails.
 Cover                                                  Model
 =====================================================  ============================
 Snoop answered from the retained buffer                ``thc_msg_retry``
-Snoop waits on a retained answer of the other          all four
+Snoop waits on a retained answer of the other          all but ``thc_msg_failover``
 generation
 Snoop ack and reused snoop on different streams        all but ``thc_msg_failover``
                                                        (lines in ``thc_msg_wb``)
@@ -151,21 +153,22 @@ The table below gives the result of ``make model`` for the message models.
 ====================  ==========  ===========  ======  =============================================
 Model                 States      Rules fired  Time    Outcome
 ====================  ==========  ===========  ======  =============================================
-``thc_msg_plane``     4,789,190   26,925,204   119 s   No error, liveness proved, all covers reached
-``thc_msg_retry``     2,050,706   8,776,356    56 s    No error, liveness proved, all covers reached
-``thc_msg_wb``        2,526,824   10,692,952   232 s   No error, liveness proved, all covers reached
-``thc_msg_failover``  7,770,000   4,275,547    300 s   Time-out, no error in the explored part
+``thc_msg_plane``     4,789,190   26,925,204   136 s   No error, liveness proved, all covers reached
+``thc_msg_retry``     2,050,706   8,776,356    68 s    No error, liveness proved, all covers reached
+``thc_msg_wb``        2,526,824   10,692,952   71 s    No error, liveness proved, all covers reached
+``thc_msg_failover``  372         844          < 1 s   Deadlock, test FT-6 (section 4.1)
 ====================  ==========  ===========  ======  =============================================
 
-The times were taken with 8 threads on a machine shared with other work.
-The ``thc_msg_wb`` and ``thc_msg_failover`` runs were taken under a load
-average above 40, and the other two rows were not run again with them.
-``thc_msg_plane`` and ``thc_msg_wb`` are close to the 300 s limit and must
-be cut further if a run exceeds it. ``thc_msg_failover`` exceeds it, so
-``make model`` fails on it. Its figures are those printed last before the
-time-out, with about 56,000 states still queued. It must be cut further,
-for example to one snoop retry path or one line, and that cut is not yet
-made.
+The times were taken with 8 threads on a machine shared with other work,
+in one ``make model`` run at a load average of about 6 to 15.
+``thc_msg_wb`` took 232 s in an earlier run at a load average above 40, so
+it and ``thc_msg_plane`` must be cut further if a run exceeds 300 s.
+``thc_msg_failover`` stops at the first
+error, so ``make model`` fails on it. Its state count differs from run to
+run (372 to 1,703 states), because the threads reach the deadlock along
+different traces. The
+copy of section 2.6 without the stall finds no error in 3,639,401 states
+and 104 s.
 
 The latest-value-at-rest property cannot fail before the no-lost-dirty-data
 property does, because a state with nothing open holds no message, retained
@@ -212,8 +215,10 @@ Copy of                 Deliberate test bug                             Result  
                         and sends while its tunnel is open
 ======================  ==============================================  ==============================  =================
 
-The ``thc_msg_failover`` row was taken on a copy with a budget of two
-failures and one plane down at a time, the step before the final cut.
+The ``thc_msg_failover`` row was taken on a copy of an earlier version of
+the model, which carried rules R8 and R10 and had a budget of two failures
+with one plane down at a time. It has not been run again on the current
+model.
 
 The first three ``thc_msg_wb`` rows were taken on the earlier writeback
 flow, in which the link carried a request and a grant before the data.
@@ -242,51 +247,72 @@ directed test of R2 stays the only check of it.
 ------------------
 
 ``thc_msg_failover`` puts plane loss and snoop timeouts in one run and
-models the handoff of the interface specification, sections 5.1, 5.2 and
-5.6 to 5.8, at flit level. Each direction of each plane has a replay buffer
-and the receiver's next expected sequence number. A flit holds one stream
-message, a plane-down report, or a copy of a flit of the other plane with
-that flit's own sequence number. Link retry is reduced to the delivery of
-the buffered flit whose number is next expected, while the receiving side
-holds the plane up, and to the acknowledgement of delivered flits while
-both sides hold it up. Sequence numbers run modulo 2 over one buffered
-flit, the ratio of 256 numbers to 255 unacknowledged flits in the design.
+models the handoff as built, as Route: stream map, failover, restore
+(sections 4 to 7) and Link-level retry (section 10) describe it. Each
+direction of each plane has a replay buffer and the receiver's next expected sequence
+number. A flit holds one stream message, a plane-down report, or a copy of
+a flit of the other plane with that flit's own sequence number. Link retry
+is reduced to the delivery of the buffered flit whose number is next
+expected, while the receiving side's link runs and its route holds the plane
+in PL_UP, and to the acknowledgement of delivered flits while both links
+run. Sequence numbers run modulo 2 over one buffered flit, the ratio of 256
+numbers to 255 unacknowledged flits in the design.
 
-Each side keeps its own view of each plane, its stream map, its stream
-holds, its pending reports and its tunnels. The handoff runs as follows:
+Each side keeps the state of each plane's link, route's state of the plane
+(PL_UP, a handoff, or PL_DOWN), its stream map, its stream holds, its
+pending reports and its tunnels. The handoff runs as follows:
 
-* A side takes plane p down on its own or on the peer's report. It freezes
-  its plane-p receiver at g, queues a report with g for the other plane,
-  moves stream p to that plane and holds it. With rule R11 it holds every
-  stream that plane p carried. With the other plane down it holds both
-  streams.
-* The report is sent ahead of all other flits. On a report the side takes
-  plane p down if it is up, then tunnels its plane-p flits g+1 to its last
-  number ahead of all new traffic, and releases stream p after the last
-  one.
+* When a link goes down, or a report arrives for a plane in PL_UP, route
+  freezes the plane's receiver at g and queues a report with g for the
+  other plane. Every stream that the plane carried moves to the other plane
+  and is held (rule R11). A report for a plane in PL_UP also takes its link
+  down. With the other plane not in PL_UP the plane goes to PL_DOWN and
+  both streams are held.
+* The report is sent ahead of all other flits and carries no outage count.
+  Once its own report is sent and the peer's has arrived, the side tunnels
+  its plane-p flits g+1 to its last number ahead of all new traffic, and
+  releases the held streams after the last one, when the plane goes to
+  PL_DOWN. A tunnel of no flits is the header alone.
+* The tunnel source reads the replay buffer only while the plane's link is
+  stopped, so a tunnel stalls while that link runs again.
 * The receiver delivers a tunneled flit only if its plane-p number is next
-  expected, and advances its plane-p count. With rule R9 a copy of a
-  tunneled flit is never tunneled again. Copies are matched by number
-  alone, because a check of their outage count broke stream order (FT-5).
-* Training brings a plane up on both sides at once and acknowledges every
-  flit the receiver holds. With rule R10 it also ends the plane's own
-  handoff. A side whose other plane is down tunnels that plane's
-  undelivered flits and holds both streams until they are sent.
-* A stream moves back to its own plane once no flit that carries one of its
-  messages is unacknowledged on the other plane.
+  expected, and advances its plane-p count. A copy that is itself a
+  tunneled flit is counted and not delivered, which the model reduces to
+  not tunneling it again.
+* Training brings a link up on both sides at once and acknowledges every
+  flit the receiver holds. Route takes the plane back to PL_UP only from
+  PL_DOWN, so an open handoff of the plane stays open.
+* A stream moves back to its own plane when both planes are in PL_UP, the
+  stream is not held and the plane carrying it has no unacknowledged flit.
+  The drain hold of route only waits for that idle, so the move is one step.
 
-The first takedown of an outage draws on a budget of one failure. A second
-takedown by the other side, or one caused by a report, is free. A budget
-of two failures, which allows an outage of both planes (section 5.8 of the
-specification) and a second outage, was in the model while FT-1 to FT-5
-were found. It was then cut to one to finish within 300 s.
+A report overtaken by the training of its plane still takes that plane down
+on arrival, and its tunnel starts at a flit the peer has already taken. The
+receiver drops such copies as repeats. The model marks a report stale when
+its plane trains and starts a stale tunnel at the peer's count, which is the
+first flit the receiver takes, and so keeps the two sequence numbers from
+aliasing. The mark is the model's own and not a field of the report.
+
+A link whose peer receiver is frozen by a handoff gets no ack for its
+undelivered flits, so its replay limit takes it down. This link-down is
+free. Apart from it and the other side following, only the first link-down
+of plane 0 is taken, once per run.
 
 Above the link the model runs the coherence and snoop retry flows of
 ``thc_msg_retry`` with RD_UNIQUE, SNP_INV and local reads. Line 0 carries
-the dirty data and the snoops, and line 1 only reads, so that stream 1
-carries traffic through every handoff. A parity bit per direction and
+the dirty data and one snoop with its retry, and line 1 one read, so that
+stream 1 carries traffic through the handoff. A parity bit per direction and
 stream, carried by every stream message, detects a message that is lost,
 repeated or taken out of order when it is delivered.
+
+Because the budgets of snoops and failures end every run at rest, the
+liveness property is replaced by deadlock detection in its stuck mode
+(``--deadlock-detection stuck``), with a rule that is enabled only at rest,
+with nothing open and no stream held.
+Every state with open work and no enabled rule is reported. A cycle that
+never reaches rest is not. With liveness, a run of the copy described below,
+before the loss of plane 1 was cut, explored 4.7 million states and did not
+finish the liveness proof within 300 s.
 
 The sizes are listed below.
 
@@ -296,25 +322,48 @@ Item                           Size
 Lines, streams, planes         2, 2, 2
 Replay buffer                  1 flit per direction and plane
 Sequence numbers               0 and 1
-Plane failures                 1 first takedown
-Outage count per plane         0 to 2, carried in reports (rule R8)
+Plane failures                 1 link-down of plane 0, then the free ones above
 Stream transmit queue          3 messages per direction and stream. A remote
                                read waits until its stream's queue is empty
 Receive queue                  2 messages per direction, stream and class
 Epochs                         0 and 1, one retry per snoop
+Snoops                         1 per run, from the local read unique of line 0
 Requests                       RD_UNIQUE at the remote cache of each line.
                                Write at the remote cache and read unique at the
-                               local cache of line 0 only, so dirty data and
-                               snoops run on stream 0
+                               local cache of line 0 only
 =============================  ==================================================
 
-The model failed with the handoff as the specification states it, and each
-counterexample is a directed test (section 4.1). It also failed on a
-partial fix (FT-5). The model now carries rules R8, R10 and R11 and the
-first part of R9. R10 states decisions that the specification leaves open.
-The second part of R9 is open, and the explored part of the run with one
-failure holds no case of FT-3. The copies of the model that failed are not kept, because each
-differs from this one by a missing or changed rule or by its size.
+The cuts and what each leaves out are listed below.
+
+==========================================  ==========================================================
+Cut                                         Leaves out
+==========================================  ==========================================================
+One snoop per run                           A second snoop and with it the generation bit of a reused
+                                            snoop ID, which the other message models cover
+Only plane 0 fails                          The loss of plane 1, so stream 1 moves only by rule R11
+                                            while both streams ride plane 0 after a restore race
+One failure per run                         An outage of both planes and a second outage
+Stuck-state deadlock check for liveness     Cycles that never reach rest, such as a link that keeps
+                                            retraining
+==========================================  ==========================================================
+
+With the handoff as built the model fails (section 2.4). The training of a
+plane before its tunnel header is sent stalls the tunnel for good, because
+route leaves a handoff only on ``tunnel_done_i`` or the loss of the carrier,
+and the tunnel source waits for the plane's link to stop. Both streams then
+stay held, and the counterexample is test FT-6 (section 4.1). Rule R10,
+which ends the handoff at training, is not built, and the route
+specification states no time limit on this wait.
+
+A copy of the model in which a plane trains only after both sides have left
+its handoff finds no error in 3,639,401 states (14,700,535 rules fired,
+104 s and 151 s in two runs, each beside one other model build or run) and
+reaches both covers. With the
+stall removed, the stale report, the restore on an idle carrier and rule
+R11 as built therefore keep every property of section 2.3 at these sizes,
+with deadlock checked on stuck states. The copy is not kept, because it
+differs from the model by that one guard, and the figure gives the run time
+to expect once the stall is fixed.
 
 3 Pipeline model
 ================
@@ -435,6 +484,14 @@ R11    Every stream that plane p carries when it goes down is held until p's tun
 One more counterexample (a response queue overflow) came from the message
 model's own bound on retries and was fixed in the model.
 
+The handoff as built (Route: stream map, failover, restore, sections 4 to
+7, and Link-level retry, section 10) follows R11 and the first part of R9,
+but not R8 or R10. Its reports carry no outage count, a handoff does not
+end when its plane trains, and a report for a plane in a handoff is stored,
+not dropped. ``thc_msg_failover`` models the handoff as built, without R8
+and R10, and finds FT-6 (section 4.1). Section 2.6 gives the reason why the
+model starts a stale tunnel at the peer's count.
+
 4.1 Directed tests from the failover model
 ------------------------------------------
 
@@ -472,10 +529,17 @@ FT-5   Kill plane 1, let its handoff finish, then send a snoop     The original 
        Retrain plane 1 first so that side A tunnels the snoop                                                   trained, and the retry on plane 1 overtakes
        onto it and releases stream 0 there, retrain plane 0                                                     the original, which plane 0's link retry
        before the copy is delivered, and let the snoop time out.                                                sends later.
+FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Each side sends its tunnel header on plane   Seen in ``thc_msg_failover`` with the
+       one side detects it and the other follows on its report.    1 and releases both streams, plane 0         handoff as built: route stays in PL_TUNNEL
+       Retrain plane 0 before either side's tunnel header is       returns to PL_UP, and the RD_UNIQUE of       for plane 0, the tunnel source waits for
+       sent, by holding plane 1 in replays while the reports are   each line completes once.                    plane 0's link to stop, both streams stay
+       crossing. Then send a remote RD_UNIQUE on each line.                                                     held and neither read completes (deadlock
+                                                                                                                within 2,000 states).
 =====  ==========================================================  ===========================================  ===========================================
 
-The counterexamples were found with numbers modulo 3 over two buffered
-flits, so FT-2 and FT-3 appeared after three flits. The tests scale them to
+FT-6 was found by ``thc_msg_failover`` with the handoff as built, and its
+expected result is the one that rule R10 gives. The other counterexamples
+were found with numbers modulo 3 over two buffered flits, so FT-2 and FT-3 appeared after three flits. The tests scale them to
 the design's 256 numbers and 255 unacknowledged flits.
 
 FT-3 and FT-5 have no settled fix. Two directions remain to be modeled.
@@ -508,9 +572,11 @@ The message models leave out the following:
 * Credit returns and other link messages, which can use any plane and advance its sequence numbers without a stream message. FT-3 depends on them in the design.
 * NAK, ack time-out and replay timing. Delivery is reduced to the next expected flit of the sender's buffer.
 * The tunnel header as a flit of its own. Each tunneled flit carries its plane and number.
-* The map epoch and the recovery count of section 5.6.
-* Writebacks, RD_SHARED, UPGRADE, the remote cache dropping a clean line, the local shared read, write and evict, writes and snoops on line 1, and a second buffered flit per plane, cut to finish within 300 s. Snoop ID reuse across streams is left to the other message models.
-* More than one plane failure, so that an outage of both planes and a second outage, which FT-2 to FT-5 need, are out of reach of the model as it stands. Outage counts beyond three values.
+* The map epoch.
+* Writebacks, RD_SHARED, UPGRADE, the remote cache dropping a clean line, the local shared read, write and evict, writes and snoops on line 1, and a second buffered flit per plane, cut to finish within 300 s. Snoop ID reuse across streams and a second snoop are left to the other message models.
+* The loss of plane 1 and more than one plane failure, so that an outage of both planes and a second outage, which FT-2 to FT-5 need, are out of reach of the model as it stands. The rules for the first plane back after an outage are in the model but not reached.
+* The restore's second drain round and give-up, the settle times, RECOVERY_TIMEOUT and the recovery count of route.
+* Liveness. Deadlock is checked on stuck states only (section 2.6).
 
 Deadlock detection is on in every model. It cannot fire in
 ``thc_msg_plane`` (plane events) or in ``thc_intrk_pipe`` (the clock),

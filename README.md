@@ -87,7 +87,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | bounded to depth 8 only | `make formal-credit` |
-| Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
+| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -73.8 ps with an ideal clock, +5.8 ps by the layout estimate | `make synth` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
@@ -109,6 +109,13 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   rule for an outage of both planes (specification section 5.8) is not built.
   The plane_kill runs of the mesh bench hang with messages of the killed
   plane's stream lost between the two sockets of that plane.
+- The failover protocol model fails (`make model-thc_msg_failover`,
+  deadlock). With the handoff as built, a plane that trains before its
+  tunnel header is sent leaves route in its handoff while the tunnel source
+  waits for that plane's link to stop, so both streams stay held for good
+  (test FT-6 of the protocol models document, section 4.1). Reports carry
+  no outage count and a handoff does not end at training (rules R8 and R10
+  of that document are not built).
 - Ones-only lane faults in the mesh bench: at 10% of flits on lanes 5 and 12
   of plane 0 (sockets 0 to 1 and 2 to 0, run lane_faults:3 of
   `make test-mesh`) neither lane is moved to the spare within 65,536 flits
