@@ -88,7 +88,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
-| Protocol models | pass | four models pass, 11 to 119 s each | `make model` |
+| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +32.5 ps with an ideal clock, +38.4 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | +4.5 ps with an ideal clock, +6.4 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
@@ -120,6 +120,13 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   the case it checks is not reached. peer_lost and both prelink runs of
   `make test-top-failover` fail, as they did before the failover changes,
   and are not yet diagnosed.
+- The failover protocol model fails (`make model-thc_msg_failover`,
+  deadlock). With the handoff as built, a plane that trains before its
+  tunnel header is sent leaves route in its handoff while the tunnel source
+  waits for that plane's link to stop, so both streams stay held for good
+  (test FT-6 of the protocol models document, section 4.1). Reports carry
+  no outage count and a handoff does not end at training (rules R8 and R10
+  of that document are not built).
 - Ones-only lane faults in the mesh bench: at 10% of flits on lanes 5 and 12
   of plane 0 (sockets 0 to 1 and 2 to 0, run lane_faults:3 of
   `make test-mesh`) neither lane is moved to the spare within 65,536 flits
