@@ -34,6 +34,7 @@ The items below are built and covered by the tests named.
 | Inbound tracker with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with generation bits and retained responses | `make test-intrk` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
+| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, restore with drain, outage of both planes | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
 | Three sockets in a full mesh (six bridges) with a fabric model per socket and one reference model of every line's value and holders: snoops to both peers, die backpressure, socket reset with peer-lost cleanup | `make test-mesh` |
 
 Plane failover, restore and the outage of both planes run end to end at the
