@@ -148,7 +148,12 @@ The findings are listed below.
      - The training blocks carry both planes' last in-order sequence
        numbers. The first plane back replays the plane that failed last,
        then the untunneled flits of the other plane (section 5.8).
-     - Not yet covered, because the cross-plane handoff is not built.
+     - dv/top runs both_down_01, both_down_10 and both_down_report
+       (``make test-top-failover``): both planes drop briefly in either
+       order, once with the survivor dying before its plane-down report is
+       delivered, and the reference model sees every transaction complete
+       once, in order. dv/llr tb_handoff (``make test-llr``) runs the same
+       outages at the link level.
    * - R2-3
      - A lane that flips ones in every flit fails all of them. No flit is
        delivered, the replay-compare has no clean copy, and the plane goes
@@ -314,10 +319,11 @@ a failing case.
        owner again, so the stale line is written and socket A is cleared
        while C2 still holds X in M.
      - Data corruption
-     - Proposed: a socket sends no request for a line while a writeback of
-       that line from the same socket is open, from its req WB until the
-       COMP (sections 3.3 and 3.7). A check at bridge A would need an
-       address compare against every open writeback.
+     - Fixed in the specification as a die rule: a socket sends no request
+       for a line while a writeback of that line from the same socket is
+       open, from its req WB until the COMP (section 3.7). The bridge does
+       not check it, because that would need an address compare against
+       every open writeback.
      - Not yet covered. The message models have one cache per line on each
        socket, so they cannot reach this case. A dv/top directed case of a
        read from a second cache behind an open writeback is needed.
@@ -329,10 +335,11 @@ a failing case.
        so a line that reached the home side is lost. The cache's state
        after ERR for a writeback is not specified.
      - Data loss on peer lost
-     - Proposed: during cleanup, in_trk drains the writeback queues into
-       request entries and completes those writebacks with the home, and
-       discards only the other receive queues. A cache that receives ERR
-       for its writeback ends in I (sections 3.6 and 5.9).
+     - Partly fixed: a cache that receives COMP or ERR for its writeback
+       ends in I (section 3.6), and section 5.9 states that a line still in
+       the receive queues at peer loss is lost like any dirty line of a lost
+       peer. Draining those queues into the home is not built and is listed
+       as a known issue.
      - Not yet covered. The message models leave out peer lost. A dv/top
        case of both planes lost with writebacks queued at the home side is
        needed.
@@ -344,9 +351,10 @@ a failing case.
        request behind it waits too, so the survivor carries no new
        requests for the rest of the hold.
      - Performance, target 2 at risk
-     - Proposed: out_trk takes a writeback that finds no free place into
-       its entry and keeps it in a per-stream list until a place frees, so
-       the request channel never waits for writeback room (section 3.5).
+     - Not fixed. The coupling is stated in section 3.5 and listed as a
+       known issue. The proposed fix is a per-stream list in out_trk of
+       writebacks waiting for a place, so the request channel never waits
+       for writeback room.
      - Not yet covered. dv/top failover runs under writeback traffic
        measure target 2.
    * - W-4
@@ -357,9 +365,8 @@ a failing case.
        cycles. 64 buffers cover 71 cycles at 0.9 lines per cycle, so they
        cap writebacks at about 0.8 lines per cycle.
      - Target 1 at risk
-     - Proposed: a writeback with a request entry but no free buffer sends
-       its req WB at once and keeps its line in the stream's writeback pool
-       until the home's grant, which needs about 126 of the 128 pool lines
-       per stream. The 64 buffers are a requirement and stay.
+     - The write-data buffer is freed at the home's grant (or at COMP or
+       ERR) instead of at the COMP. The target-1 runs print buffer use
+       (26 to 54 of 64 on average) and buffers are not their limit.
      - dv/top runs target1_both and even_mix_both (``make test-top``)
        measure the figure.
