@@ -146,6 +146,18 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - A writeback waits at the head of the die request channel while its
   stream's 16 writeback line places are taken, which also holds up the other
   stream's requests (for example while a stream is held in a failover).
+- A writeback line that has reached the peer's receive queues when the peer
+  is declared lost is discarded with those queues (specification section
+  5.9), so the home keeps the old value. Draining those queues into the home
+  during cleanup is not built.
+- A read from a second cache on the writing socket can reach the home ahead
+  of that socket's open writeback of the same line. The specification
+  forbids the die to send it (section 3.7); the bridge does not check the
+  rule, and no test sends such a read.
+- The exactly-once completion proof (every accepted transaction completes
+  once, within a stated bound after recovery) is not built. Completion
+  exactly once across failover is checked only in simulation by the
+  reference models of `make test-top-failover` and `make test-mesh`.
 - The snoop timer does not expire a fixed time after the send: with
   SNP_TIMEOUT at 253, retries went out 254 to 307 cycles after the first
   send, and responses that reached the PHY up to 39 cycles after the
