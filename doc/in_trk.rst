@@ -40,10 +40,8 @@ thc_in_trk               Input and output queues, die answer lanes, link
 thc_in_trk_req           Request entries, requester ID vector, write-data
                          buffers, answers of the homes
 thc_in_trk_ack           Acknowledgement table, peer-lost walk
-thc_in_trk_snp           Snoop table input queues, link snoop heads,
-                         answer queues
-thc_in_trk_snp_half      Snoop table pipeline of one half, its snoop
-                         entries and answers of the caches
+thc_in_trk_snp           Snoop table pipeline, snoop entries, answers of
+                         the caches
 thc_in_trk_free          Free list with a two-entry prefetch
 thc_in_trk_queue         Multi-lane queue in flops
 thc_in_trk_b2d           Output queue toward fab_port
@@ -60,12 +58,11 @@ Item                               Full build  Reduced build  Storage
 =================================  ==========  =============  ==============
 Request entries (j)                192         24             Flops, 1R1W
 Requester ID vector                512 bits    64 bits        Flops
-Request info (requester, k)        2 copies    2 copies       1R1W per bank
 Acknowledgement entries (k)        512         512            Flops, 1R1W
 Write-data buffers                 64 lines    64 lines       1R1W
-Snoop table (by peer snoop ID)     2 x 128     2 x 16         1R1W per half
-Snoop entries (n)                  2 x 32      2 x 4          Flops per half
-Retained lines (r)                 2 x 32      2 x 4          1R1W per bank
+Snoop table (by peer snoop ID)     256         32             1R1W
+Snoop entries (n)                  64          8              Flops
+Retained lines (r)                 64          8              1R1W
 Local snoop IDs (s)                256         32             Flops, 1R1W
 =================================  ==========  =============  ==============
 
@@ -126,32 +123,16 @@ behind it.
 2.2 Answers from the homes and caches
 -------------------------------------
 
-The die response and data channels are buffered in input queues of eight
-messages each. A COMP or ERR whose tag names a writeback entry is marked as
-it is queued, from a vector of the entries' kinds, because the kind of an
-entry does not change while the home holds its tag. The oldest three
-responses and the oldest two data messages are offered each cycle, the two
-queues taking turns at going first, since the two channels have no order
-between them. Each queue gives up a prefix, so a
-message that cannot go holds up only the messages behind it in its own
-queue. The messages go to six lanes:
-
-* One completion lane per bank of the request entries, taken by an unmarked
-  COMP, COMP_DATA or ERR whose tag is in that bank. The bank's info RAM and
-  acknowledgement table see one access per cycle.
-* One writeback completion lane, taken by a marked COMP or ERR of either
-  bank. It reads a second copy of the bank's info RAM, written with the
-  first, and never touches the acknowledgement table.
-* One grant lane, taken by a WB_GRANT. The write-data buffer has one read
-  port.
-* Two lanes of cache answers (SNP_RSP and SNP_DATA) into the input queues of
-  the snoop table.
-
-A completion and a WB_GRANT with the same tag never go in one cycle. All
-lanes wait while any output queue they could fill lacks room, and cache
-answers also wait for room in the snoop table's input queues. The lanes are
-registered and then looked up, so a request answer reaches its entry two
-cycles after it is read from its queue.
+The die response and data channels are buffered in input queues of 8 and 4
+messages. Lane 0 takes the head of one of the two queues, in turn when both
+wait. Lane 1 takes the head of the other queue, or the second message of the
+same queue when the other head cannot go with lane 0, since the two
+channels have no order between them. Lane 1 goes with lane 0 only when the
+two meet in no RAM: two request answers whose tags are in the same bank and
+two WB_GRANT (one buffer read port) wait. A cache
+answer is issued only while the cache answer queue of the snoop table has
+room. The lanes are registered and then looked up, so a request answer
+reaches its entry two cycles after it is read from its queue.
 
 The actions on the request entries are listed below. A request answer whose
 tag or entry state matches no row is dropped and flagged (ERR_UNKNOWN_ID).
@@ -188,29 +169,24 @@ the acknowledgement queue of the snoop table has room.
 2.4 Snoop table
 ---------------
 
-The snoop table is indexed by the peer's snoop ID and is split into two
-halves by the ID's low bit, each with a 1R1W RAM and a pipeline of its own.
+The snoop table is indexed by the peer's snoop ID and is held in a 1R1W RAM.
 Each word holds a state (free, active, retained), the generation bit, the
 snoop entry n and the retained line r. A snoop entry, in flops, holds its
 state (free, active, orphan), the snoop ID, the generation, the latest epoch
 received for the snoop, the stream, the local epoch and the reserved line.
-A half allocates snoop entries and retained lines only from its own bank
-(bit 0 of n and of r equal to the half), so a cache answer (tag n) goes to
-half n[0] and every operation on one ID stays in one pipeline. A vector of
-used bits in flops qualifies the RAM words, so that the peer-lost cleanup
-can empty the table in one cycle.
+A vector of used bits in flops qualifies the RAM words, so that the
+peer-lost cleanup can empty the table in one cycle.
 
-Cache answers wait in an input queue of four per half, and SNP_ACK in an
-input queue of four per half, chosen by the ID's low bit. Snoops wait in the
-link input queues, and the head of each stream goes to the half of its ID.
-One table operation enters each half's pipeline a cycle, in the order below:
+Cache answers and SNP_ACK wait in input queues of four in front of the
+table, and snoops wait in the link input queues. One table operation enters
+the pipeline a cycle, in the order below:
 
 1. The oldest cache answer, whose ID and generation are read from its entry.
 2. Else the oldest SNP_ACK.
 3. Else the oldest snoop of stream 0, then of stream 1. A stream whose
-   snoop is in stage 1 or 2 of either half is skipped, because that snoop is
-   still at the head of its queue. A snoop taken in stage 3 in the same
-   cycle lets the next snoop of its stream enter either half at once.
+   snoop is in stage 1 or 2 is skipped, because that snoop is still at the
+   head of its queue. A snoop taken in stage 3 in the same cycle lets the
+   next snoop of its stream enter at once.
 
 The pipeline has three stages. These are the stages, tables, stall and
 bypass of the cycle-level model of the snoop table pipeline (``make
@@ -256,11 +232,11 @@ because they travel in one stream, so the last one received carries the
 newest epoch even when the epoch has wrapped. A retry that meets a retained
 word is answered with its own epoch.
 
-The snoop section has answer queues of its own, eight deep per stream and
+The snoop section has answer queues of its own, four deep per stream and
 class, whose messages fill the pack lanes that the request section leaves
-free. An operation enters stage 1 of either half only while the answer
-queues of its stream have room for every operation already in flight in
-both halves and for one more from each, so stage 3 never waits for them.
+free. An operation enters stage 1 only while the answer queues of its
+stream have room for every operation already in flight, so stage 3 never
+waits for them.
 
 The design differs from the model in the points below.
 
@@ -283,19 +259,19 @@ stage needs a ready from its queue. The queues are listed below.
 Queue                  Depth  Lanes in  Pushed by
 =====================  =====  ========  ==============================================
 Die response in        8      4         fab_port, ready for lane k with k+1 free
-Die data in            8      2         fab_port, ready for lane k with k+1 free
+Die data in            4      2         fab_port, ready for lane k with k+1 free
 Link requests in       4      2 per     unpack, ready for lane k with k+1 free
                               stream
 Link snoops in         4      2 per     unpack, ready for lane k with k+1 free
                               stream
 Link acks in           4      2 per     unpack, ready for lane k with k+1 free
                               stream
-Cache answers at the   4      2         Die answer lanes, one queue per half
+Cache answers at the   4      2         Die answer lanes
 snoop table
-SNP_ACK at the snoop   4      1         Link acknowledgement lanes, one queue
-table                                   per half
+SNP_ACK at the snoop   4      1         Link acknowledgement lanes
+table
 Die requests out       8      3         Request intake, writebacks from the link
-Die snoops out         8      2         Snoop table halves
+Die snoops out         8      1         Snoop table
 Die responses out      16     4         COMP_ACK lookups and walk, completions in
                                         cleanup
 Die data out           4      1         WB_GRANT
@@ -303,8 +279,8 @@ Link responses out     16     4 per     COMP, ERR_RSP
                               stream
 Link data out          8      2 per     COMP_DATA
                               stream
-Snoop answers out      8      2 per     Snoop table halves, one queue for
-                              stream    SNP_RSP and one for SNP_DATA
+Snoop answers out      4      1 per     Snoop table, one queue for SNP_RSP and
+                              stream    one for SNP_DATA
 =====================  =====  ========  ==============================================
 
 2.6 Peer lost
@@ -415,12 +391,10 @@ send, as the interface specification requires (section 3.5, snoop retry).
 
 The retained-response buffer is split between the two units. in_trk holds
 the snoop table, which maps a peer snoop ID to its line, and makes every
-decision. snp_retry holds the line RAMs (one per bank, RetainLines/2 lines
-of 555 bits each: final state, address and data) and the free lists of the
-two banks. Each half of the snoop table uses the bank of the same number.
-in_trk reserves a line with every new snoop entry, so a SNP_DATA from a
-cache always finds its line, and a snoop waits when no line of its half's
-bank is free. The lines are
+decision. snp_retry holds the line RAM (RetainLines lines of 555 bits:
+final state, address and data) and the free lists of its two banks. in_trk
+reserves a line with every new snoop entry, so a SNP_DATA from a cache always
+finds its line, and a snoop waits when no line is free. The lines are
 released by SNP_RSP, by SNP_ACK and by ``keep_flush_i``.
 
 A snoop that waits for a line holds only the snoop queue of its stream.
@@ -504,10 +478,9 @@ Port (in_trk side)           Lanes       Meaning
 ``keep_avail_i``             2           A free line in bank b
 ``keep_line_i``              2           That line
 ``keep_take_o``              2           Line taken for a new snoop entry
-``keep_write_o``             2           SNP_DATA line written in bank b, with line
-                                         and data
-``keep_read_o``              2           Line of bank b read, data one cycle later
-``keep_release_o``           2           Line of bank b freed by SNP_RSP or SNP_ACK
+``keep_write_o``             1           SNP_DATA line written, with line and data
+``keep_read_o``              1           Line read, data one cycle later
+``keep_release_o``           1           Line freed by SNP_RSP or SNP_ACK
 ``keep_flush_o``             1           Free every line (peer lost)
 ===========================  ==========  =========================================
 
@@ -556,10 +529,9 @@ Retained lines         Per round: a retry while the cache holds its answer is
                        reused on the other stream before its SNP_ACK, which
                        keeps the new snoop from the caches until the SNP_ACK.
 Lines held             Every retained line is held by an unacknowledged data
-                       answer, half of them under even IDs and half under odd
-                       IDs. A new snoop does not reach the caches within 200
-                       cycles, and reaches them within 100 cycles of the
-                       SNP_ACK of an ID in its own half.
+                       answer. A new snoop does not reach the caches within
+                       200 cycles, and reaches them within 100 cycles of one
+                       SNP_ACK.
 Expiry race            The peer's answer is checked in the expiry cycle of its
                        ID. It is delivered and no retry is sent.
 Retry loop             snp_retry's snoops, answers and SNP_ACK pass through

@@ -147,16 +147,10 @@ channel are always lanes 0 to n-1. The bridge obeys this on the b2d
 channels. A die that leaves a gap breaks the protocol, and the bridge's
 response to it is not specified.
 
-Inside the bridge, the snoop table is split into two halves by the low bit
-of the peer's snoop ID. Each half takes one operation a cycle, and snoops and
-SNP_ACK from the peer and snoop answers from the die (SNP_RSP and SNP_DATA)
-share it. A stream's snoops are decided in order, one every three cycles at
-most, so snoops from the peer reach the b2d snp channel at no more than two
-in three cycles on average, and fewer while snoop answers are being handled.
-The bridge takes up to six die answers a cycle from the d2b rsp and dat
-channels together: one home answer for each of the two banks of its request
-entries, one COMP or ERR of a writeback, one WB_GRANT, and two snoop
-answers.
+Inside the bridge, snoops and SNP_ACK from the peer and snoop answers from
+the die (SNP_RSP and SNP_DATA) share one snoop-table operation per cycle.
+Snoops from the peer therefore reach the b2d snp channel at no more than one
+a cycle on average, and fewer while snoop answers are being handled.
 
 The opcodes allowed on each channel are listed below. The same sets hold in
 both directions.

@@ -93,14 +93,14 @@ module tb_intrk;
   logic       [  NumBanks-1:0]              keep_avail;
   logic       [  NumBanks-1:0][  KeepW-1:0] keep_line;
   logic       [  NumBanks-1:0]              keep_take;
-  logic       [  NumBanks-1:0]              keep_write;
-  logic       [  NumBanks-1:0][  KeepW-1:0] keep_write_line;
-  keep_line_t [  NumBanks-1:0]              keep_write_data;
-  logic       [  NumBanks-1:0]              keep_read;
-  logic       [  NumBanks-1:0][  KeepW-1:0] keep_read_line;
-  keep_line_t [  NumBanks-1:0]              keep_read_data;
-  logic       [  NumBanks-1:0]              keep_release;
-  logic       [  NumBanks-1:0][  KeepW-1:0] keep_release_line;
+  logic                                     keep_write;
+  logic       [     KeepW-1:0]              keep_write_line;
+  keep_line_t                               keep_write_data;
+  logic                                     keep_read;
+  logic       [     KeepW-1:0]              keep_read_line;
+  keep_line_t                               keep_read_data;
+  logic                                     keep_release;
+  logic       [     KeepW-1:0]              keep_release_line;
   logic                                     keep_flush;
   logic                                     keep_empty;
 
@@ -2052,9 +2052,7 @@ module tb_intrk;
 
     // -------------------------------------------------------------------------
     // Every retained line is held by an unacknowledged data answer. A new
-    // snoop must wait for a line before it reaches the caches. Each half of
-    // the snoop table takes lines of its own bank, so the held IDs alternate
-    // between even and odd.
+    // snoop must wait for a line before it reaches the caches.
     phase = "lines held";
     force_data = 1;
     retained_auto = 0;
@@ -2062,11 +2060,7 @@ module tb_intrk;
       int held  [$];
       int extra;
       for (int count = 0; count < RetainLines; count++) begin
-        int pick;
-        pick = 0;
-        while (sid_pool[pick] % 2 != count % 2) pick++;
-        held.push_back(sid_pool[pick]);
-        sid_pool.delete(pick);
+        held.push_back(sid_pool.pop_front());
         #2 issue_peer_snoop(held[count], count % 2);
         @(posedge clk);
       end
@@ -2078,7 +2072,7 @@ module tb_intrk;
       #2 issue_peer_snoop(extra, 0);
       repeat (200) @(posedge clk);
       if (psnp[extra].snooped) fail("snoop reached the caches with no retained line free");
-      #2 peer_snoop_ack(held[extra%2]);
+      #2 peer_snoop_ack(held[0]);
       repeat (100) @(posedge clk);
       if (!psnp[extra].snooped) fail("snoop still waits after a retained line was freed");
       lines_held_cases++;

@@ -735,14 +735,14 @@ module thc_top
   logic       [NumBanks-1:0]            keep_avail;
   logic       [NumBanks-1:0][KeepW-1:0] keep_line;
   logic       [NumBanks-1:0]            keep_take;
-  logic       [NumBanks-1:0]            keep_write;
-  logic       [NumBanks-1:0][KeepW-1:0] keep_write_line;
-  keep_line_t [NumBanks-1:0]            keep_write_data;
-  logic       [NumBanks-1:0]            keep_read;
-  logic       [NumBanks-1:0][KeepW-1:0] keep_read_line;
-  keep_line_t [NumBanks-1:0]            keep_read_data;
-  logic       [NumBanks-1:0]            keep_release;
-  logic       [NumBanks-1:0][KeepW-1:0] keep_release_line;
+  logic                                 keep_write;
+  logic       [   KeepW-1:0]            keep_write_line;
+  keep_line_t                           keep_write_data;
+  logic                                 keep_read;
+  logic       [   KeepW-1:0]            keep_read_line;
+  keep_line_t                           keep_read_data;
+  logic                                 keep_release;
+  logic       [   KeepW-1:0]            keep_release_line;
   logic                                 keep_flush;
   logic                                 keep_empty;
 

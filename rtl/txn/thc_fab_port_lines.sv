@@ -10,15 +10,12 @@
 // later. With Packed set the pushes start at lane 0, so each lane's bank is
 // fixed by the write pointer alone.
 module thc_fab_port_lines #(
-    parameter  int unsigned Depth    = 16,
-    parameter  int unsigned Width    = 8,
-    parameter  int unsigned Lanes    = 2,
-    parameter  bit          Packed   = 1'b0,
-    // buffer entries a lane; with two, no more than two thirds of the lane
-    // count leave a cycle, and four sustain the full count
-    parameter  int unsigned BufLanes = 2,
-    localparam int unsigned CntW     = $clog2(Depth + 1),
-    localparam int unsigned PopW     = $clog2(Lanes + 1)
+    parameter  int unsigned Depth  = 16,
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Lanes  = 2,
+    parameter  bit          Packed = 1'b0,
+    localparam int unsigned CntW   = $clog2(Depth + 1),
+    localparam int unsigned PopW   = $clog2(Lanes + 1)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -35,8 +32,8 @@ module thc_fab_port_lines #(
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned BankW = $clog2(Lanes);
   localparam int unsigned RowW = PtrW - BankW;
-  localparam int unsigned BufDepth = BufLanes * Lanes;
-  localparam int unsigned BufPtrW = $clog2(BufDepth);
+  localparam int unsigned BufDepth = 2 * Lanes;
+  localparam int unsigned BufPtrW = PopW;  // log2 of BufDepth for two or four lanes
   localparam int unsigned BufCntW = BufPtrW + 1;
   // Synthesis refuses a flop array over 4,096 bits as one memory, so a wide
   // buffer is kept in slices of the word that share the pointers.
@@ -213,9 +210,8 @@ module thc_fab_port_lines #(
     end
   end
 
-  `THC_ASSERT_INIT(
-      lines_shape,
-      (Depth & (Depth - 1)) == 0 && (Lanes == 2 || Lanes == 4) && Depth >= 4 * Lanes && (BufLanes == 2 || BufLanes == 4))
+  `THC_ASSERT_INIT(lines_shape,
+                   (Depth & (Depth - 1)) == 0 && (Lanes == 2 || Lanes == 4) && Depth >= 4 * Lanes)
   `THC_ASSERT(lines_no_overflow, flush_i || push_count <= space_o, clk_i, rst_ni)
   `THC_ASSERT(lines_no_underflow, flush_i || pop_count <= CntW'(buf_count_q), clk_i, rst_ni)
   `THC_ASSERT(lines_buffer_bound, 32'(buf_count_q) + 32'(inflight_q) <= BufDepth, clk_i, rst_ni)

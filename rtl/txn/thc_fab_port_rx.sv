@@ -125,9 +125,8 @@ module thc_fab_port_rx
     thc_fab_port_lines #(
         .Depth (Credits),
         .Width ($bits(slot_t)),
-        .Lanes   (Lanes),
-        .Packed  (1'b1),
-        .BufLanes(4)
+        .Lanes (Lanes),
+        .Packed(1'b1)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -61,14 +61,14 @@ module thc_in_trk
     input  logic       [  NumBanks-1:0]              keep_avail_i,
     input  logic       [  NumBanks-1:0][  KeepW-1:0] keep_line_i,
     output logic       [  NumBanks-1:0]              keep_take_o,
-    output logic       [  NumBanks-1:0]              keep_write_o,
-    output logic       [  NumBanks-1:0][  KeepW-1:0] keep_write_line_o,
-    output keep_line_t [  NumBanks-1:0]              keep_write_data_o,
-    output logic       [  NumBanks-1:0]              keep_read_o,
-    output logic       [  NumBanks-1:0][  KeepW-1:0] keep_read_line_o,
-    input  keep_line_t [  NumBanks-1:0]              keep_read_data_i,
-    output logic       [  NumBanks-1:0]              keep_release_o,
-    output logic       [  NumBanks-1:0][  KeepW-1:0] keep_release_line_o,
+    output logic                                     keep_write_o,
+    output logic       [     KeepW-1:0]              keep_write_line_o,
+    output keep_line_t                               keep_write_data_o,
+    output logic                                     keep_read_o,
+    output logic       [     KeepW-1:0]              keep_read_line_o,
+    input  keep_line_t                               keep_read_data_i,
+    output logic                                     keep_release_o,
+    output logic       [     KeepW-1:0]              keep_release_line_o,
     output logic                                     keep_flush_o,
     // errors
     output logic                                     err_dup_req_o,
@@ -80,14 +80,6 @@ module thc_in_trk
   localparam int unsigned LinkRspPush = 4;
   localparam int unsigned LinkDatPush = 2;
   localparam int unsigned DieRspPush = 4;
-  localparam int unsigned LaneW = $clog2(DieAnsLanes);
-
-  // a die response with its writeback mark, taken from the entry at intake
-  typedef struct packed {
-    logic     wb;
-    fab_msg_t msg;
-  } die_rsp_t;
-
   localparam int unsigned LinkRspCntW = $clog2(LinkMsgOutDepth + 1);
   localparam int unsigned LinkDatCntW = $clog2(LinkDatOutDepth + 1);
 
@@ -105,33 +97,27 @@ module thc_in_trk
 
   // die inputs
   logic        [               RspLanes-1:0] rsp_push;
-  logic        [           InReqEntries-1:0] req_wb;
-  logic        [               RspLanes-1:0] rsp_wb;
-  die_rsp_t    [               RspLanes-1:0] rsp_in;
-  logic        [            DieRspHeads-1:0] rsp_head_valid;
-  die_rsp_t    [            DieRspHeads-1:0] rsp_head;
+  logic        [                        1:0] rsp_head_valid;
+  fab_msg_t    [                        1:0] rsp_head;
   logic        [$clog2(DieRspInDepth+1)-1:0] rsp_count;
   logic        [               DatLanes-1:0] dat_push;
   logic        [                        1:0] dat_head_valid;
   fab_dat_t    [                        1:0] dat_head;
   logic        [$clog2(DieDatInDepth+1)-1:0] dat_count;
-  logic                                      dat_first_q;
-  logic                                      dat_first;
-  logic                                      die_room;
-  logic                                      die_issue;
-  logic        [            DieAnsLanes-1:0] ans_valid;
-  fab_dat_t    [            DieAnsLanes-1:0] ans_msg;
-  logic        [          CacheAnsLanes-1:0] cache_valid;
-  fab_dat_t    [          CacheAnsLanes-1:0] cache_msg;
+  logic                                      take_dat_q;
+  logic                                      take_dat;
+  logic        [                        1:0] lane_valid;
+  fab_dat_t    [                        1:0] lane_msg;
+  logic        [                        1:0] lane_issue;
+  logic        [                        1:0] lane_snoop;
+  logic        [                        1:0] die_room;
+  logic                                      lane1_other;
   logic        [                        1:0] rsp_pop;
   logic        [                        1:0] dat_pop;
-  logic        [            DieAnsLanes-1:0] ans_valid_q;
-  fab_dat_t    [            DieAnsLanes-1:0] ans_msg_q;
-  logic        [          CacheAnsLanes-1:0] cache_valid_q;
-  fab_dat_t    [          CacheAnsLanes-1:0] cache_msg_q;
-  int unsigned                               done_held;
-  int unsigned                               grant_held;
-  int unsigned                               cache_held;
+  logic        [                        1:0] lane_valid_q;
+  fab_dat_t    [                        1:0] lane_msg_q;
+  logic        [                        1:0] lane_snoop_q;
+  int unsigned                               lanes_held;
 
   // link request and snoop inputs
   localparam int unsigned LinkInDepth = 4;
@@ -193,8 +179,8 @@ module thc_in_trk
   logic      [                NumBanks-1:0]                  req_rdat_push;
   logic      [                NumBanks-1:0]                  req_rdat_stream;
   txn_dat_t  [                NumBanks-1:0]                  req_rdat;
-  logic      [                NumBanks-1:0]                  snp_die_push;
-  fab_msg_t  [                NumBanks-1:0]                  snp_die;
+  logic                                                      snp_die_push;
+  fab_msg_t                                                  snp_die;
   logic      [              NumStreams-1:0][    TxLanes-1:0] snp_rsp_valid;
   txn_msg_t  [              NumStreams-1:0][    TxLanes-1:0] snp_rsp;
   logic      [              NumStreams-1:0][            1:0] snp_rsp_pop;
@@ -295,30 +281,19 @@ module thc_in_trk
   end
 
   assign rsp_push = rsp_valid_i & rsp_ready_o;
-
-  // A COMP or ERR for a writeback entry is marked as it is queued. The kind
-  // of an entry does not change while the home holds its tag, so the mark
-  // stays right until the answer is taken.
-  always_comb begin
-    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
-      rsp_wb[lane] = rsp_i[lane].op inside {FOP_COMP, FOP_ERR} &&
-          32'(rsp_i[lane].tag) < InReqEntries && req_wb[ReqIdxW'(rsp_i[lane].tag)];
-      rsp_in[lane] = '{wb: rsp_wb[lane], msg: rsp_i[lane]};
-    end
-  end
   assign dat_push = dat_valid_i & dat_ready_o;
 
   thc_in_trk_queue #(
       .Depth   (DieRspInDepth),
-      .Width   ($bits(die_rsp_t)),
+      .Width   ($bits(fab_msg_t)),
       .InLanes (RspLanes),
-      .OutLanes(DieRspHeads)
+      .OutLanes(2)
   ) u_rsp_in (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
       .push_i      (rsp_push),
-      .push_data_i (rsp_in),
+      .push_data_i (rsp_i),
       .head_valid_o(rsp_head_valid),
       .head_o      (rsp_head),
       .pop_i       (rsp_pop),
@@ -346,119 +321,77 @@ module thc_in_trk
   // Die answer lanes
   // ===========================================================================
 
-  // The queues take turns at going first and each gives up a prefix, so a
-  // message that cannot go holds up only its own queue. A completion and a
-  // grant for one tag never go together, because the grant reads the line
-  // buffer that the completion frees.
-  assign dat_first = dat_head_valid[0] && (dat_first_q || !rsp_head_valid[0]);
+  // The response and data queues take turns at lane 0. Lane 1 takes the head
+  // of the other queue when it can, and otherwise the second message of the
+  // same queue, because the two channels have no order between them. Lane 1
+  // goes with lane 0 only if the two meet in no RAM: request tags in one bank
+  // or two writeback grants (one line buffer read port). Cache answers need
+  // room at the snoop table.
+  assign take_dat = dat_head_valid[0] && (take_dat_q || !rsp_head_valid[0]);
 
   always_comb begin
-    logic [1:0] cache_used;
-    logic       rsp_go;
-    logic       dat_go;
-    ans_valid   = '0;
-    ans_msg     = '0;
-    cache_valid = '0;
-    cache_msg   = '0;
-    cache_used  = '0;
-    rsp_go      = die_room;
-    dat_go      = die_room;
-    rsp_pop     = '0;
-    dat_pop     = '0;
-    for (int unsigned step = 0; step < DieRspHeads + 2; step++) begin
-      logic                 from_dat;
-      logic     [LaneW-1:0] index;
-      logic                 valid;
-      fab_dat_t             msg;
-      logic                 snoop;
-      logic                 wb;
-      logic     [LaneW-1:0] lane;
-      logic     [LaneW-1:0] other;
-      logic     [LaneW-1:0] bank_lane;
-      logic                 fits;
+    fab_dat_t [1:0] cand;
+    logic     [1:0] cand_valid;
+    logic     [1:0] cand_req;
+    logic     [1:0] cand_clash;
+    logic           lane0_req;
+    logic           lane0_grant;
+    lane_valid[0] = take_dat ? dat_head_valid[0] : rsp_head_valid[0];
+    lane_msg[0]   = take_dat ? dat_head[0] : fab_dat_t'{hdr: rsp_head[0], data: '0};
+    lane0_req     = !(lane_msg[0].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA});
+    lane0_grant   = lane_msg[0].hdr.op == FOP_WB_GRANT;
 
-      // order of offer: the first queue's heads, then the other's
-      if (dat_first) begin
-        from_dat = step < 2;
-        index    = LaneW'((step < 2) ? step : step - 2);
-      end else begin
-        from_dat = step >= DieRspHeads;
-        index    = LaneW'((step < DieRspHeads) ? step : step - DieRspHeads);
-      end
-      if (from_dat) begin
-        wb    = 1'b0;
-        valid = dat_go && dat_head_valid[index[0]];
-        msg   = dat_head[index[0]];
-      end else begin
-        valid = rsp_go && rsp_head_valid[index];
-        msg   = fab_dat_t'{hdr: rsp_head[index].msg, data: '0};
-        wb    = rsp_head[index].wb;
-      end
-      snoop = msg.hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA};
-      bank_lane = {1'b0, msg.hdr.tag[0]};
-      if (msg.hdr.op == FOP_WB_GRANT) begin
-        lane  = LaneW'(GrantLane);
-        other = LaneW'(WbLane);
-      end else if (wb) begin
-        lane  = LaneW'(WbLane);
-        other = LaneW'(GrantLane);
-      end else begin
-        lane  = bank_lane;
-        other = LaneW'(GrantLane);
-      end
-
-      // the lane this message would take
-      if (snoop) begin
-        fits = !cache_used[1];
-      end else begin
-        fits = !ans_valid[lane] && !(ans_valid[other] && ans_msg[other].hdr.tag == msg.hdr.tag) &&
-            !(lane == LaneW'(GrantLane) && ans_valid[bank_lane] &&
-              ans_msg[bank_lane].hdr.tag == msg.hdr.tag);
-      end
-
-      if (valid && fits) begin
-        if (snoop) begin
-          cache_valid[cache_used[0]] = 1'b1;
-          cache_msg[cache_used[0]]   = msg;
-          cache_used                 = {cache_used[0], 1'b1};
-        end else begin
-          ans_valid[lane] = 1'b1;
-          ans_msg[lane]   = msg;
-        end
-        if (from_dat) dat_pop = dat_pop + 1'b1;
-        else rsp_pop = rsp_pop + 1'b1;
-      end else if (from_dat) begin
-        dat_go = 1'b0;
-      end else begin
-        rsp_go = 1'b0;
-      end
+    // candidate 0: head of the other queue, candidate 1: second of this one
+    cand[0]       = take_dat ? fab_dat_t'{hdr: rsp_head[0], data: '0} : dat_head[0];
+    cand_valid[0] = take_dat ? rsp_head_valid[0] : dat_head_valid[0];
+    cand[1]       = take_dat ? dat_head[1] : fab_dat_t'{hdr: rsp_head[1], data: '0};
+    cand_valid[1] = take_dat ? dat_head_valid[1] : rsp_head_valid[1];
+    for (int unsigned c = 0; c < 2; c++) begin
+      cand_req[c] = !(cand[c].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA});
+      cand_clash[c] = lane0_req && cand_req[c] &&
+          (lane_msg[0].hdr.tag[0] == cand[c].hdr.tag[0] ||
+           (lane0_grant && cand[c].hdr.op == FOP_WB_GRANT));
     end
-    die_issue = (rsp_pop != '0) || (dat_pop != '0);
-  end
+    lane1_other   = cand_valid[0] && !cand_clash[0];
+    lane_valid[1] = lane1_other || (cand_valid[1] && !cand_clash[1]);
+    lane_msg[1]   = lane1_other ? cand[0] : cand[1];
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      lane_snoop[lane] = lane_msg[lane].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA};
+    end
+    die_room[0]   = !cleanup_start && link_rsp_room == '1 && link_rdat_room == '1 &&
+                    die_rsp_room && die_dat_room && snp_resp_room;
+    die_room[1] = die_room[0];
+    lane_issue[0] = lane_valid[0] && die_room[0];
+    lane_issue[1] = lane_valid[1] && die_room[1] && lane_issue[0];
 
-  assign die_room = !cleanup_start && link_rsp_room == '1 && link_rdat_room == '1 &&
-      die_rsp_room && die_dat_room && snp_resp_room;
+    // pops per queue
+    rsp_pop = '0;
+    dat_pop = '0;
+    if (take_dat) begin
+      dat_pop = 2'(lane_issue[0]) + 2'(lane_issue[1] && !lane1_other);
+      rsp_pop = 2'(lane_issue[1] && lane1_other);
+    end else begin
+      rsp_pop = 2'(lane_issue[0]) + 2'(lane_issue[1] && !lane1_other);
+      dat_pop = 2'(lane_issue[1] && lane1_other);
+    end
+  end
 
   // The chosen lanes are registered before the lookups, which keeps the
   // input queue read off the table update paths.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ans_valid_q   <= '0;
-      cache_valid_q <= '0;
+      lane_valid_q <= '0;
     end else begin
-      ans_valid_q   <= ans_valid;
-      cache_valid_q <= cache_valid;
+      lane_valid_q <= lane_issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ans_msg_q   <= ans_msg;
-    cache_msg_q <= cache_msg;
+    lane_msg_q   <= lane_msg;
+    lane_snoop_q <= lane_snoop;
   end
 
-  assign done_held  = $countones(ans_valid_q) - 32'(ans_valid_q[GrantLane]);
-  assign grant_held = 32'(ans_valid_q[GrantLane]);
-  assign cache_held = $countones(cache_valid_q);
+  assign lanes_held = $countones(lane_valid_q);
 
   // ===========================================================================
   // Link inputs
@@ -530,9 +463,9 @@ module thc_in_trk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dat_first_q <= 1'b0;
-    end else if (die_issue) begin
-      dat_first_q <= !dat_first;
+      take_dat_q <= 1'b0;
+    end else if (lane_issue[0]) begin
+      take_dat_q <= !take_dat;
     end
   end
 
@@ -634,8 +567,8 @@ module thc_in_trk
       .link_wdat_valid_i (live_q ? unpack_wdat_valid_i : '0),
       .link_wdat_i       (unpack_wdat_i),
       .link_wdat_ready_o (unpack_wdat_ready_o),
-      .die_valid_i       (ans_valid_q),
-      .die_i             (ans_msg_q),
+      .die_valid_i       (lane_valid_q & ~lane_snoop_q),
+      .die_i             (lane_msg_q),
       .die_req_room_i    (die_req_room),
       .ack_avail_i       (ack_avail),
       .ack_row_i         (ack_reserve_row),
@@ -657,7 +590,6 @@ module thc_in_trk
       .link_rdat_push_o  (req_rdat_push),
       .link_rdat_stream_o(req_rdat_stream),
       .link_rdat_o       (req_rdat),
-      .wb_o              (req_wb),
       .old_o             (req_old),
       .empty_o           (req_empty),
       .err_dup_o         (req_err_dup),
@@ -697,8 +629,8 @@ module thc_in_trk
       .link_snp_valid_i   (snp_head_valid),
       .link_snp_i         (snp_head),
       .link_snp_ready_o   (snp_take),
-      .die_valid_i        (cache_valid_q),
-      .die_i              (cache_msg_q),
+      .die_valid_i        (lane_valid_q & lane_snoop_q),
+      .die_i              (lane_msg_q),
       .ack_valid_i        (snp_ack_valid_q),
       .ack_i              (snp_ack_msg_q),
       .die_count_o        (snp_resp_count),
@@ -747,7 +679,7 @@ module thc_in_trk
         32'(link_rsp_count[stream]),
         $countones(
             link_rsp_push[stream]
-        ) + done_held,
+        ) + lanes_held,
         LinkMsgOutDepth,
         LinkRspPush
       );
@@ -755,7 +687,7 @@ module thc_in_trk
         32'(link_rdat_count[stream]),
         $countones(
             link_rdat_push[stream]
-        ) + done_held,
+        ) + lanes_held,
         LinkDatOutDepth,
         LinkDatPush
       );
@@ -764,7 +696,7 @@ module thc_in_trk
 
   // The snoop section has answer queues of its own. Its messages fill the
   // pack lanes that the request section leaves free.
-  assign snp_resp_room = room_for(32'(snp_resp_count), cache_held, SnpInDepth, CacheAnsLanes);
+  assign snp_resp_room = room_for(32'(snp_resp_count), lanes_held, SnpInDepth, 2);
   assign snp_ack_room  = room_for(32'(snp_ack_count), 32'(snp_ack_valid_q), SnpInDepth, 1);
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_link
@@ -846,9 +778,7 @@ module thc_in_trk
   assign die_req_room = room_for(
       32'(die_req_count), $countones(req_die_req_push), DieReqOutDepth, 3
   );
-  assign die_snp_room = room_for(
-      32'(die_snp_count), $countones(snp_die_push), DieSnpOutDepth, NumBanks
-  );
+  assign die_snp_room = room_for(32'(die_snp_count), 32'(snp_die_push), DieSnpOutDepth, 1);
   assign die_rsp_push = {ack_out_valid, req_die_ack_push};
   assign die_rsp_msg = {
     fab_msg_t
@@ -873,14 +803,14 @@ module thc_in_trk
       32'(die_rsp_count),
       $countones(
           die_rsp_push
-      ) + done_held + $countones(
+      ) + lanes_held + $countones(
           ack_go_q
       ),
       DieRspOutDepth,
       4
   );
   assign die_dat_room = room_for(
-      32'(die_dat_count), 32'(req_die_dat_push) + grant_held, DieDatOutDepth, 1
+      32'(die_dat_count), 32'(req_die_dat_push) + lanes_held, DieDatOutDepth, 1
   );
 
   thc_in_trk_b2d #(
@@ -902,7 +832,7 @@ module thc_in_trk
   thc_in_trk_b2d #(
       .Depth  (DieSnpOutDepth),
       .Width  ($bits(fab_msg_t)),
-      .InLanes(NumBanks),
+      .InLanes(1),
       .Lanes  (SnpLanes)
   ) u_b2d_snp (
       .clk_i      (clk_i),
@@ -1001,7 +931,7 @@ module thc_in_trk
 
   `THC_ASSERT(in_trk_no_traffic_in_cleanup,
               cleanup_q |-> unpack_req_ready_o == '0 && unpack_snp_ready_o == '0, clk_i, rst_ni)
-  `THC_ASSERT(in_trk_cache_lanes_packed, cache_valid[1] |-> cache_valid[0], clk_i, rst_ni)
+  `THC_ASSERT(in_trk_lane1_after_lane0, lane_issue[1] |-> lane_issue[0], clk_i, rst_ni)
   `THC_ASSERT_KNOWN(in_trk_valid_known, {
                     rsp_valid_i, dat_valid_i, pack_rsp_ready_i, pack_rdat_ready_i, b2d_req_ready_i,
                     b2d_snp_ready_i, b2d_rsp_ready_i, b2d_dat_ready_i, peer_lost_i}, clk_i, rst_ni)

@@ -14,14 +14,6 @@ package thc_in_trk_pkg;
   // odd bank. Allocation lane 0 takes the even bank and lane 1 the odd bank.
   localparam int unsigned NumBanks = 2;
 
-  // Die answers to the request section: one completion per bank, one
-  // writeback grant and one writeback completion a cycle. Cache answers go
-  // to the snoop table on lanes of their own.
-  localparam int unsigned DieAnsLanes = NumBanks + 2;
-  localparam int unsigned GrantLane = NumBanks;
-  localparam int unsigned WbLane = NumBanks + 1;
-  localparam int unsigned CacheAnsLanes = 2;
-
   localparam int unsigned ReqRows = InReqEntries / NumBanks;
   localparam int unsigned ReqRowW = $clog2(ReqRows);
   localparam int unsigned ReqIdxW = ReqRowW + 1;
@@ -55,8 +47,7 @@ package thc_in_trk_pkg;
   // ===========================================================================
 
   localparam int unsigned DieRspInDepth = 8;
-  localparam int unsigned DieRspHeads = 3;  // die responses looked at a cycle
-  localparam int unsigned DieDatInDepth = 8;
+  localparam int unsigned DieDatInDepth = 4;
   localparam int unsigned DieSnpInDepth = 4;
   localparam int unsigned SnpInDepth = 4;  // cache answers and SNP_ACK at the snoop table
   localparam int unsigned SnpInCntW = $clog2(SnpInDepth + 1);

@@ -8,10 +8,8 @@
 // first, bank 1 when it can. Intake lane 0 allocates in bank 0 when it can
 // and lane 1 in the other bank, each read with its acknowledgement
 // reservation in the same bank of the acknowledgement table. The die answers
-// reach this section on one completion lane per bank, one grant lane and one
-// lane for the COMP or ERR of a writeback. The acknowledgement table sees one
-// access per bank. The info RAM of each bank has a copy for the writeback
-// lane, and a grant needs no info read, only the line buffer.
+// reach this section on two lanes whose tags never share a bank, so the info
+// RAMs see one read per bank.
 module thc_in_trk_req
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -29,9 +27,9 @@ module thc_in_trk_req
     input  logic      [  NumStreams-1:0]              link_wdat_valid_i,
     input  txn_dat_t  [  NumStreams-1:0]              link_wdat_i,
     output logic      [  NumStreams-1:0]              link_wdat_ready_o,
-    // die answers, lane b for bank b, then the grant lane
-    input  logic      [ DieAnsLanes-1:0]              die_valid_i,
-    input  fab_dat_t  [ DieAnsLanes-1:0]              die_i,
+    // die answers, tags in different banks
+    input  logic      [    NumBanks-1:0]              die_valid_i,
+    input  fab_dat_t  [    NumBanks-1:0]              die_i,
     // room in the output queues for one more cycle of pushes
     input  logic                                      die_req_room_i,
     // acknowledgement table
@@ -57,7 +55,6 @@ module thc_in_trk_req
     output logic      [    NumBanks-1:0]              link_rdat_stream_o,
     output txn_dat_t  [    NumBanks-1:0]              link_rdat_o,
     // status
-    output logic      [InReqEntries-1:0]              wb_o,
     output logic      [InReqEntries-1:0]              old_o,
     output logic                                      empty_o,
     // errors
@@ -84,11 +81,11 @@ module thc_in_trk_req
 
   // entries that the die answer actions free
   function automatic logic [NumBanks-1:0][ReqRows-1:0] act_frees(
-      act_e [DieAnsLanes-1:0] lane_act, logic [DieAnsLanes-1:0] bank,
-      logic [DieAnsLanes-1:0][ReqRowW-1:0] row);
+      act_e [NumBanks-1:0] lane_act, logic [NumBanks-1:0] bank,
+      logic [NumBanks-1:0][ReqRowW-1:0] row);
     logic [NumBanks-1:0][ReqRows-1:0] frees;
     frees = '0;
-    for (int unsigned lane = 0; lane < DieAnsLanes; lane++) begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       if (lane_act[lane] inside {ACT_COMP_DATA, ACT_COMP_UPG, ACT_COMP_WB, ACT_ERR_READ, ACT_ERR_WB})
       begin
         frees[bank[lane]][row[lane]] = 1'b1;
@@ -160,19 +157,17 @@ module thc_in_trk_req
   fab_msg_t                                                wdat_req_q;
 
   // die answers
-  act_e       [  DieAnsLanes-1:0]                          act;
-  logic       [  DieAnsLanes-1:0]                          die_bank;
-  logic       [  DieAnsLanes-1:0][ReqRowW-1:0]             die_row;
-  logic       [  DieAnsLanes-1:0]                          die_known;
-  logic       [  DieAnsLanes-1:0]                          die_unknown;
-  logic       [  DieAnsLanes-1:0]                          die_buf_done;
-  act_e       [  DieAnsLanes-1:0]                          act_q;
-  answer_t    [  DieAnsLanes-1:0]                          answer_q;
+  act_e       [     NumBanks-1:0]                          act;
+  logic       [     NumBanks-1:0]                          die_bank;
+  logic       [     NumBanks-1:0][ReqRowW-1:0]             die_row;
+  logic       [     NumBanks-1:0]                          die_known;
+  logic       [     NumBanks-1:0]                          die_unknown;
+  logic       [     NumBanks-1:0]                          die_buf_done;
+  act_e       [     NumBanks-1:0]                          act_q;
+  answer_t    [     NumBanks-1:0]                          answer_q;
   req_info_t  [     NumBanks-1:0]                          info_rdata;
-  req_info_t  [     NumBanks-1:0]                          wb_info_rdata;
-  logic       [     NumBanks-1:0]                          wb_info_re;
   req_info_t  [     NumBanks-1:0]                          info_wdata;
-  req_info_t  [  DieAnsLanes-1:0]                          lane_info;
+  req_info_t  [     NumBanks-1:0]                          lane_info;
   logic       [     NumBanks-1:0]                          info_re;
   logic       [     NumBanks-1:0][ReqRowW-1:0]             info_raddr;
   logic                                                    line_re;
@@ -389,7 +384,7 @@ module thc_in_trk_req
   // ===========================================================================
 
   always_comb begin
-    for (int unsigned lane = 0; lane < DieAnsLanes; lane++) begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       fab_tag_t   tag;
       req_state_e entry_state;
       tag             = die_i[lane].hdr.tag;
@@ -417,11 +412,6 @@ module thc_in_trk_req
           default: act[lane] = ACT_NONE;
         endcase
       end
-
-      // The writeback lane acts only on writeback entries.
-      if (lane == WbLane && !(entry_state inside {REQ_WB_HOME, REQ_WB_SENT})) begin
-        act[lane] = ACT_NONE;
-      end
       die_unknown[lane] = die_valid_i[lane] && act[lane] == ACT_NONE;
 
       // The buffer is freed once the home has taken the line or declined it.
@@ -430,17 +420,22 @@ module thc_in_trk_req
     end
   end
 
-  // entry RAM reads, issued for every valid lane so the state check stays
-  // off the read address path
+  // entry RAM reads, routed by bank, issued for every valid lane so the
+  // state check stays off the read address path
   always_comb begin
+    info_re    = '0;
+    info_raddr = '0;
+    line_re    = 1'b0;
+    line_raddr = '0;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      info_re[lane]    = die_valid_i[lane];
-      info_raddr[lane] = die_row[lane];
-    end
-    line_re    = die_valid_i[GrantLane];
-    line_raddr = buf_q[die_bank[GrantLane]][die_row[GrantLane]];
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      wb_info_re[bank] = die_valid_i[WbLane] && die_bank[WbLane] == 1'(bank);
+      if (die_valid_i[lane]) begin
+        info_re[die_bank[lane]]    = 1'b1;
+        info_raddr[die_bank[lane]] = die_row[lane];
+      end
+      if (die_valid_i[lane] && die_i[lane].hdr.op == FOP_WB_GRANT) begin
+        line_re    = 1'b1;
+        line_raddr = buf_q[die_bank[lane]][die_row[lane]];
+      end
     end
   end
 
@@ -453,7 +448,7 @@ module thc_in_trk_req
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < DieAnsLanes; lane++) begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       answer_q[lane].stream <= stream_q[die_bank[lane]][die_row[lane]];
       answer_q[lane].msg    <= die_i[lane];
     end
@@ -473,9 +468,8 @@ module thc_in_trk_req
       for (int unsigned row = 0; row < ReqRows; row++) begin
         req_state_e entry_state;
         entry_state = state_q[bank][row];
-        for (int unsigned lane = 0; lane < DieAnsLanes; lane++) begin
-          if (die_valid_i[lane] && die_i[lane].hdr.tag == FabTagW'(row * NumBanks + bank) &&
-              (lane != WbLane || entry_state inside {REQ_WB_HOME, REQ_WB_SENT})) begin
+        for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+          if (die_valid_i[lane] && die_i[lane].hdr.tag == FabTagW'(row * NumBanks + bank)) begin
             case (die_i[lane].hdr.op)
               FOP_COMP_DATA: begin
                 if (entry_state inside {REQ_READ, REQ_UPGRADE}) entry_done[bank][row] = 1'b1;
@@ -504,7 +498,7 @@ module thc_in_trk_req
   always_comb begin
     entry_free = entry_done;
     buf_free   = '0;
-    for (int unsigned lane = 0; lane < DieAnsLanes; lane++) begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       if (die_buf_done[lane]) begin
         buf_free[buf_q[die_bank[lane]][die_row[lane]]] = 1'b1;
       end
@@ -561,8 +555,8 @@ module thc_in_trk_req
     end else if (cleanup_start_i) begin
       active_q <= '0;
     end else begin
-      for (int unsigned lane = 0; lane < DieAnsLanes; lane++) begin
-        if (lane != GrantLane && act_q[lane] inside {ACT_COMP_DATA, ACT_COMP_UPG, ACT_COMP_WB, ACT_ERR_READ,
+      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+        if (act_q[lane] inside {ACT_COMP_DATA, ACT_COMP_UPG, ACT_COMP_WB, ACT_ERR_READ,
                                        ACT_ERR_WB}) begin
           active_q[lane_info[lane].requester[OutIdW-1:0]] <= 1'b0;
         end
@@ -616,20 +610,6 @@ module thc_in_trk_req
         .raddr_i(info_raddr[bank]),
         .rdata_o(info_rdata[bank])
     );
-
-    // copy for the writeback completion lane
-    thc_ram_1r1w #(
-        .Depth(ReqRamDepth),
-        .Width($bits(req_info_t))
-    ) u_info_wb (
-        .clk_i  (clk_i),
-        .we_i   (bank_alloc[bank]),
-        .waddr_i(entry_row[bank]),
-        .wdata_i(info_wdata[bank]),
-        .re_i   (wb_info_re[bank]),
-        .raddr_i(die_row[WbLane]),
-        .rdata_o(wb_info_rdata[bank])
-    );
   end
 
   thc_in_trk_free #(
@@ -662,11 +642,11 @@ module thc_in_trk_req
   // Pushes
   // ===========================================================================
 
+  // the info RAM of lane l is the bank of its tag
   always_comb begin
-    lane_info         = '0;
-    lane_info[0]      = info_rdata[0];
-    lane_info[1]      = info_rdata[1];
-    lane_info[WbLane] = wb_info_rdata[answer_q[WbLane].msg.hdr.tag[0]];
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      lane_info[lane] = info_rdata[answer_q[lane].msg.hdr.tag[0]];
+    end
   end
 
   always_comb begin
@@ -687,33 +667,29 @@ module thc_in_trk_req
     die_req_o[2]      = wdat_req_q;
 
     // completions, grants and errors to the peer
-    for (int unsigned lane = 0; lane < DieAnsLanes; lane++) begin
-      answer_t     answer;
-      int unsigned slot;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      answer_t answer;
       answer = answer_q[lane];
-      slot   = (lane == WbLane) ? 1 : 2 + lane;
-      link_rsp_stream_o[slot]    = answer.stream;
-      link_rsp_o[slot].body.id_a = lane_info[lane].requester;
-      link_rsp_o[slot].body.addr = answer.msg.hdr.addr;
-      if (lane != GrantLane) begin
-        unique case (act_q[lane])
-          ACT_COMP_UPG: begin
-            link_rsp_push_o[slot]       = !cleanup_i;
-            link_rsp_o[slot].mtype      = MSG_COMP;
-            link_rsp_o[slot].body.id_b  = IdW'(lane_info[lane].ack);
-            link_rsp_o[slot].body.state = answer.msg.hdr.state;
-          end
-          ACT_COMP_WB: begin
-            link_rsp_push_o[slot]  = !cleanup_i;
-            link_rsp_o[slot].mtype = MSG_COMP;
-          end
-          ACT_ERR_READ, ACT_ERR_WB: begin
-            link_rsp_push_o[slot]  = !cleanup_i;
-            link_rsp_o[slot].mtype = MSG_ERR_RSP;
-          end
-          default: ;
-        endcase
-      end
+      link_rsp_stream_o[2+lane]    = answer.stream;
+      link_rsp_o[2+lane].body.id_a = lane_info[lane].requester;
+      link_rsp_o[2+lane].body.addr = answer.msg.hdr.addr;
+      unique case (act_q[lane])
+        ACT_COMP_UPG: begin
+          link_rsp_push_o[2+lane]       = !cleanup_i;
+          link_rsp_o[2+lane].mtype      = MSG_COMP;
+          link_rsp_o[2+lane].body.id_b  = IdW'(lane_info[lane].ack);
+          link_rsp_o[2+lane].body.state = answer.msg.hdr.state;
+        end
+        ACT_COMP_WB: begin
+          link_rsp_push_o[2+lane]  = !cleanup_i;
+          link_rsp_o[2+lane].mtype = MSG_COMP;
+        end
+        ACT_ERR_READ, ACT_ERR_WB: begin
+          link_rsp_push_o[2+lane]  = !cleanup_i;
+          link_rsp_o[2+lane].mtype = MSG_ERR_RSP;
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -764,13 +740,17 @@ module thc_in_trk_req
 
   // writeback line to the home
   always_comb begin
-    die_dat_push_o      = act_q[GrantLane] == ACT_GRANT;
-    die_dat_o           = '0;
-    die_dat_o.hdr.op    = FOP_WB_DATA;
-    die_dat_o.hdr.tag   = answer_q[GrantLane].msg.hdr.ack_id;
-    die_dat_o.hdr.addr  = line_rdata.addr;
-    die_dat_o.hdr.state = line_rdata.state;
-    die_dat_o.data      = line_rdata.data;
+    die_dat_push_o = act_q[0] == ACT_GRANT || act_q[1] == ACT_GRANT;
+    die_dat_o      = '0;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      if (act_q[lane] == ACT_GRANT) begin
+        die_dat_o.hdr.op    = FOP_WB_DATA;
+        die_dat_o.hdr.tag   = answer_q[lane].msg.hdr.ack_id;
+        die_dat_o.hdr.addr  = line_rdata.addr;
+        die_dat_o.hdr.state = line_rdata.state;
+        die_dat_o.data      = line_rdata.data;
+      end
+    end
   end
 
   // ===========================================================================
@@ -781,14 +761,6 @@ module thc_in_trk_req
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       for (int unsigned row = 0; row < ReqRows; row++) begin
         old_o[row*NumBanks+bank] = state_q[bank][row] != REQ_FREE && epoch_q[bank][row] != epoch_i;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      for (int unsigned row = 0; row < ReqRows; row++) begin
-        wb_o[row*NumBanks+bank] = state_q[bank][row] inside {REQ_WB_HOME, REQ_WB_SENT};
       end
     end
   end
@@ -817,7 +789,7 @@ module thc_in_trk_req
   always_comb begin
     err_unknown_o      = 1'b0;
     err_unknown_info_o = '0;
-    for (int lane = DieAnsLanes - 1; lane >= 0; lane--) begin
+    for (int lane = NumBanks - 1; lane >= 0; lane--) begin
       if (die_unknown[lane]) begin
         err_unknown_o                = 1'b1;
         err_unknown_info_o.mtype     = 5'(die_i[lane].hdr.op);
@@ -831,18 +803,14 @@ module thc_in_trk_req
   // Checks
   // ===========================================================================
 
-  `THC_ASSERT(req_die_lane_bank,
-              (!die_valid_i[0] || !die_bank[0]) && (!die_valid_i[1] || die_bank[1]), clk_i, rst_ni)
   `THC_ASSERT(
-      req_die_lane_ops,
-      (!die_valid_i[0] || die_i[0].hdr.op inside {FOP_COMP, FOP_COMP_DATA, FOP_ERR}) && (!die_valid_i[1] || die_i[1].hdr.op inside {FOP_COMP, FOP_COMP_DATA, FOP_ERR}) && (!die_valid_i[GrantLane] || die_i[GrantLane].hdr.op == FOP_WB_GRANT) && (!die_valid_i[WbLane] || die_i[WbLane].hdr.op inside {FOP_COMP, FOP_ERR}),
-      clk_i, rst_ni)
-  `THC_ASSERT(
-      req_die_grant_apart,
-      die_valid_i[GrantLane] |-> (!die_valid_i[0] || die_i[0].hdr.tag != die_i[GrantLane].hdr.tag) && (!die_valid_i[1] || die_i[1].hdr.tag != die_i[GrantLane].hdr.tag) && (!die_valid_i[WbLane] || die_i[WbLane].hdr.tag != die_i[GrantLane].hdr.tag),
+      req_die_banks_differ,
+      &die_valid_i |-> die_i[0].hdr.tag[0] != die_i[1].hdr.tag[0] || die_i[0].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA} || die_i[1].hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA},
       clk_i, rst_ni)
   `THC_ASSERT(req_answer_frees, entry_done == act_frees(act, die_bank, die_row), clk_i, rst_ni)
-  `THC_ASSERT(req_answer_grants, |entry_grant == (act[GrantLane] == ACT_GRANT), clk_i, rst_ni)
+  `THC_ASSERT(req_answer_grants, |entry_grant == (act[0] == ACT_GRANT || act[1] == ACT_GRANT),
+              clk_i, rst_ni)
+  `THC_ASSERT(req_one_grant, !(act[0] == ACT_GRANT && act[1] == ACT_GRANT), clk_i, rst_ni)
   `THC_ASSERT(req_wb_bank_own, wdat_alloc |-> !bank_req[wdat_bank], clk_i, rst_ni)
   `THC_ASSERT(req_wb_type, wdat_held_q |-> wdat.msg.mtype == MSG_WB_DATA, clk_i, rst_ni)
   `THC_ASSERT(

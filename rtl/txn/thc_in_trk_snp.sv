@@ -1,259 +1,608 @@
 // =============================================================================
-// thc_in_trk_snp.sv : in_trk snoop table, two halves by snoop ID
+// thc_in_trk_snp.sv : in_trk snoop table pipeline and snoop entries
 // =============================================================================
 
 `include "thc_assert.svh"
 
-// The table is split by the low bit of the peer's snoop ID. Each half holds
-// the snoop entries and retained lines of its own bank, so a cache answer
-// (tag n) goes to half n[0] and every operation on one ID stays in one
-// pipeline. The halves share the link snoop heads and the answer queues.
+// One table operation enters a cycle: a cache answer, else a SNP_ACK, else
+// a snoop of a stream with no snoop in flight. Stage 1 drives the table RAM
+// read, stage 2 takes the read data and merges the write of the last cycle,
+// stage 3 decides and writes. An operation in stage 2 whose ID is in stage 3
+// stalls stages 1 and 2 for a cycle and reads the RAM again.
 module thc_in_trk_snp
   import thc_pkg::*;
   import thc_txn_pkg::*;
   import thc_in_trk_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  epoch_t                                      epoch_i,
-    input  logic                                        cleanup_start_i,
-    input  logic                                        cleanup_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  epoch_t                                   epoch_i,
+    input  logic                                     cleanup_start_i,
+    input  logic                                     cleanup_i,
     // link snoops, taken from lane 0 when decided
-    input  logic       [   NumStreams-1:0][RxLanes-1:0] link_snp_valid_i,
-    input  txn_msg_t   [   NumStreams-1:0][RxLanes-1:0] link_snp_i,
-    output logic       [   NumStreams-1:0][RxLanes-1:0] link_snp_ready_o,
+    input  logic       [NumStreams-1:0][RxLanes-1:0] link_snp_valid_i,
+    input  txn_msg_t   [NumStreams-1:0][RxLanes-1:0] link_snp_i,
+    output logic       [NumStreams-1:0][RxLanes-1:0] link_snp_ready_o,
     // cache answers and SNP_ACK, into their input queues
-    input  logic       [CacheAnsLanes-1:0]              die_valid_i,
-    input  fab_dat_t   [CacheAnsLanes-1:0]              die_i,
-    output logic       [    SnpInCntW-1:0]              die_count_o,
-    input  logic                                        ack_valid_i,
-    input  txn_msg_t                                    ack_i,
-    output logic       [    SnpInCntW-1:0]              ack_count_o,
-    // room for die snoops
-    input  logic                                        die_snp_room_i,
-    // retained lines, one bank per half
-    input  logic       [     NumBanks-1:0]              keep_avail_i,
-    input  logic       [     NumBanks-1:0][  KeepW-1:0] keep_line_i,
-    output logic       [     NumBanks-1:0]              keep_take_o,
-    output logic       [     NumBanks-1:0]              keep_write_o,
-    output logic       [     NumBanks-1:0][  KeepW-1:0] keep_write_line_o,
-    output keep_line_t [     NumBanks-1:0]              keep_write_data_o,
-    output logic       [     NumBanks-1:0]              keep_read_o,
-    output logic       [     NumBanks-1:0][  KeepW-1:0] keep_read_line_o,
-    input  keep_line_t [     NumBanks-1:0]              keep_read_data_i,
-    output logic       [     NumBanks-1:0]              keep_release_o,
-    output logic       [     NumBanks-1:0][  KeepW-1:0] keep_release_line_o,
-    // die snoops, one cycle after the decision
-    output logic       [     NumBanks-1:0]              die_snp_push_o,
-    output fab_msg_t   [     NumBanks-1:0]              die_snp_o,
+    input  logic       [  NumBanks-1:0]              die_valid_i,
+    input  fab_dat_t   [  NumBanks-1:0]              die_i,
+    output logic       [ SnpInCntW-1:0]              die_count_o,
+    input  logic                                     ack_valid_i,
+    input  txn_msg_t                                 ack_i,
+    output logic       [ SnpInCntW-1:0]              ack_count_o,
+    // room for a die snoop
+    input  logic                                     die_snp_room_i,
+    // retained lines
+    input  logic       [  NumBanks-1:0]              keep_avail_i,
+    input  logic       [  NumBanks-1:0][  KeepW-1:0] keep_line_i,
+    output logic       [  NumBanks-1:0]              keep_take_o,
+    output logic                                     keep_write_o,
+    output logic       [     KeepW-1:0]              keep_write_line_o,
+    output keep_line_t                               keep_write_data_o,
+    output logic                                     keep_read_o,
+    output logic       [     KeepW-1:0]              keep_read_line_o,
+    input  keep_line_t                               keep_read_data_i,
+    output logic                                     keep_release_o,
+    output logic       [     KeepW-1:0]              keep_release_line_o,
+    // die snoop, one cycle after the decision
+    output logic                                     die_snp_push_o,
+    output fab_msg_t                                 die_snp_o,
     // answers to the peer, per stream
-    output logic       [   NumStreams-1:0][TxLanes-1:0] rsp_valid_o,
-    output txn_msg_t   [   NumStreams-1:0][TxLanes-1:0] rsp_o,
-    input  logic       [   NumStreams-1:0][        1:0] rsp_pop_i,
-    output logic       [   NumStreams-1:0][TxLanes-1:0] rdat_valid_o,
-    output txn_dat_t   [   NumStreams-1:0][TxLanes-1:0] rdat_o,
-    input  logic       [   NumStreams-1:0][        1:0] rdat_pop_i,
+    output logic       [NumStreams-1:0][TxLanes-1:0] rsp_valid_o,
+    output txn_msg_t   [NumStreams-1:0][TxLanes-1:0] rsp_o,
+    input  logic       [NumStreams-1:0][        1:0] rsp_pop_i,
+    output logic       [NumStreams-1:0][TxLanes-1:0] rdat_valid_o,
+    output txn_dat_t   [NumStreams-1:0][TxLanes-1:0] rdat_o,
+    input  logic       [NumStreams-1:0][        1:0] rdat_pop_i,
     // status
-    output logic       [   SnpEntries-1:0]              old_o,
-    output logic                                        empty_o,
-    output logic                                        err_unknown_o,
-    output err_info_t                                   err_unknown_info_o
+    output logic       [SnpEntries-1:0]              old_o,
+    output logic                                     empty_o,
+    output logic                                     err_unknown_o,
+    output err_info_t                                err_unknown_info_o
 );
 
-  localparam int unsigned AnsDepth = 8;
+  localparam int unsigned AnsDepth = 4;
   localparam int unsigned AnsCntW = $clog2(AnsDepth + 1);
 
-  // input queues, one per half
-  logic      [  NumBanks-1:0][CacheAnsLanes-1:0]      resp_push;
-  logic      [  NumBanks-1:0]                         resp_head_valid;
-  fab_dat_t  [  NumBanks-1:0]                         resp_head;
-  logic      [  NumBanks-1:0]                         resp_pop;
-  logic      [  NumBanks-1:0][    SnpInCntW-1:0]      resp_count;
-  logic      [  NumBanks-1:0]                         ack_push;
-  logic      [  NumBanks-1:0]                         ack_head_valid;
-  txn_msg_t  [  NumBanks-1:0]                         ack_head;
-  logic      [  NumBanks-1:0]                         ack_pop;
-  logic      [  NumBanks-1:0][    SnpInCntW-1:0]      ack_count;
+  typedef enum logic [1:0] {
+    OP_SNOOP = 2'd0,
+    OP_ACK   = 2'd1,
+    OP_RESP  = 2'd2
+  } op_kind_e;
 
-  // link snoop heads
-  logic      [NumStreams-1:0]                         snoop_pop;
-  logic      [NumStreams-1:0]                         head_valid;
-  txn_msg_t  [NumStreams-1:0]                         head_msg;
-  logic      [  NumBanks-1:0][   NumStreams-1:0]      half_snp_valid;
-  logic      [  NumBanks-1:0][   NumStreams-1:0]      half_pop;
-  logic      [  NumBanks-1:0][   NumStreams-1:0]      half_flight;
-  logic      [NumStreams-1:0]                         busy;
+  // table word, in RAM
+  typedef struct packed {
+    sid_state_e         state;
+    logic               gen;
+    logic [SnpEntW-1:0] entry;
+    logic [KeepW-1:0]   line;
+  } word_t;
 
-  // answers
-  logic      [  NumBanks-1:0][   NumStreams-1:0][2:0] owed;
-  logic      [NumStreams-1:0]                         ans_room;
-  logic      [  NumBanks-1:0]                         ans_push;
-  logic      [  NumBanks-1:0]                         ans_stream;
-  txn_dat_t  [  NumBanks-1:0]                         ans;
-  logic      [NumStreams-1:0][     NumBanks-1:0]      rsp_push;
-  logic      [NumStreams-1:0][     NumBanks-1:0]      rdat_push;
-  txn_msg_t  [  NumBanks-1:0]                         ans_msg;
-  logic      [NumStreams-1:0][      AnsCntW-1:0]      rsp_count;
-  logic      [NumStreams-1:0][      AnsCntW-1:0]      rdat_count;
+  typedef struct packed {
+    logic               valid;
+    op_kind_e           kind;
+    logic [SnpIdW-1:0]  sid;
+    logic               gen;
+    logic               stream;
+    logic [SnpEntW-1:0] entry;
+    word_t              word;
+    txn_msg_t           msg;     // snoop or SNP_ACK
+    fab_dat_t           answer;  // cache answer
+  } op_t;
 
-  // status
-  logic      [  NumBanks-1:0][   SnpEntRows-1:0]      half_old;
-  logic      [  NumBanks-1:0]                         half_empty;
-  logic      [  NumBanks-1:0]                         half_unknown;
-  err_info_t [  NumBanks-1:0]                         half_unknown_info;
+  typedef struct packed {
+    logic              valid;
+    logic [SnpIdW-1:0] sid;
+    word_t             word;
+  } write_t;
+
+  typedef enum logic [2:0] {
+    V_NONE    = 3'd0,
+    V_ALLOC   = 3'd1,
+    V_SUPPRESS = 3'd2,
+    V_ANSWER  = 3'd3,
+    V_WAIT    = 3'd4,
+    V_DROP    = 3'd5,
+    V_RELEASE = 3'd6,
+    V_REPLY   = 3'd7   // cache answer: retain or free
+  } verdict_e;
+
+  // tables
+  logic      [    SnpIds-1:0]                 used_q;
+  sne_t      [SnpEntries-1:0]                 sne_q;
+  logic      [SnpEntries-1:0]                 sne_gen_q;
+  epoch_t    [SnpEntries-1:0]                 sne_peer_epoch_q;
+  word_t                                      rdata;
+  logic                                       re;
+  logic      [    SnpIdW-1:0]                 raddr;
+  write_t                                     write;
+  write_t                                     last_write_q;
+
+  // pipeline
+  op_t                                        st1_q;
+  op_t                                        st2_q;
+  op_t                                        st3_q;
+  op_t                                        st1_d;
+  op_t                                        st2_d;
+  op_t                                        st3_d;
+  op_t                                        pick;
+  word_t                                      merged;
+  logic                                       stall;
+  verdict_e                                   verdict;
+  epoch_t                                     answer_epoch;
+  logic      [NumStreams-1:0]                 snoop_pop;
+  logic      [NumStreams-1:0]                 in_flight;
+  logic      [NumStreams-1:0]                 head_valid;
+  txn_msg_t  [NumStreams-1:0]                 head_msg;
+
+  // input queues
+  logic                                       resp_head_valid;
+  fab_dat_t                                   resp_head;
+  logic                                       resp_pop;
+  logic                                       ack_head_valid;
+  txn_msg_t                                   ack_head;
+  logic                                       ack_pop;
+
+  // entries and lines
+  logic      [  NumBanks-1:0]                 entry_avail;
+  logic      [  NumBanks-1:0][   SnpEntW-2:0] entry_row;
+  logic      [  NumBanks-1:0]                 entry_take;
+  logic      [  NumBanks-1:0][SnpEntRows-1:0] entry_free;
+  logic      [  NumBanks-1:0]                 entry_empty;
+  logic                                       entry_bank;
+  logic                                       line_bank;
+  logic      [   SnpEntW-1:0]                 new_entry;
+
+  // outputs of the decision
+  logic                                       snp_q;
+  txn_msg_t                                   snp_msg_q;
+  logic      [   SnpEntW-1:0]                 snp_entry_q;
+  logic                                       ans_q;
+  logic                                       ans_keep_q;
+  logic                                       ans_stream_q;
+  txn_dat_t                                   ans_msg_q;
+  logic      [NumStreams-1:0]                 rsp_push;
+  logic      [NumStreams-1:0]                 rdat_push;
+  txn_dat_t                                   ans_out;
+  logic      [NumStreams-1:0][   AnsCntW-1:0] rsp_count;
+  logic      [NumStreams-1:0][   AnsCntW-1:0] rdat_count;
+  logic      [NumStreams-1:0]                 ans_room;
+  logic                                       unknown;
+  err_info_t                                  unknown_info;
 
   // ===========================================================================
   // Input queues
   // ===========================================================================
 
-  // A cache answer goes to the half of its entry's bank, a SNP_ACK to the
-  // half of its ID. The larger count stands for both, which keeps the room
-  // check in front of the die answer lanes unchanged.
+  thc_in_trk_queue #(
+      .Depth   (SnpInDepth),
+      .Width   ($bits(fab_dat_t)),
+      .InLanes (NumBanks),
+      .OutLanes(1)
+  ) u_resp_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (die_valid_i),
+      .push_data_i (die_i),
+      .head_valid_o(resp_head_valid),
+      .head_o      (resp_head),
+      .pop_i       (resp_pop),
+      .count_o     (die_count_o)
+  );
+
+  thc_in_trk_queue #(
+      .Depth   (SnpInDepth),
+      .Width   ($bits(txn_msg_t)),
+      .InLanes (1),
+      .OutLanes(1)
+  ) u_ack_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (ack_valid_i),
+      .push_data_i (ack_i),
+      .head_valid_o(ack_head_valid),
+      .head_o      (ack_head),
+      .pop_i       (ack_pop),
+      .count_o     (ack_count_o)
+  );
+
+  // ===========================================================================
+  // Stage 1: pick
+  // ===========================================================================
+
+  // Answers first, then acknowledgements, then snoops, stream 0 first. A
+  // stream whose snoop is in stages 1 to 3 is skipped, because that snoop is
+  // still the head of its queue. A snoop taken in stage 3 this cycle makes
+  // room for the next one at once.
   always_comb begin
-    for (int unsigned half = 0; half < NumBanks; half++) begin
-      for (int unsigned lane = 0; lane < CacheAnsLanes; lane++) begin
-        resp_push[half][lane] = die_valid_i[lane] && die_i[lane].hdr.tag[0] == 1'(half);
-      end
-      ack_push[half] = ack_valid_i && ack_i.body.id_a[0] == 1'(half);
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      in_flight[stream] = (st1_q.valid && st1_q.kind == OP_SNOOP && st1_q.stream == 1'(stream)) ||
+                          (st2_q.valid && st2_q.kind == OP_SNOOP && st2_q.stream == 1'(stream));
     end
   end
 
-  assign die_count_o = (resp_count[0] > resp_count[1]) ? resp_count[0] : resp_count[1];
-  assign ack_count_o = (ack_count[0] > ack_count[1]) ? ack_count[0] : ack_count[1];
-
-  for (genvar half = 0; half < NumBanks; half++) begin : g_in
-    thc_in_trk_queue #(
-        .Depth   (SnpInDepth),
-        .Width   ($bits(fab_dat_t)),
-        .InLanes (CacheAnsLanes),
-        .OutLanes(1)
-    ) u_resp_in (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_i      (resp_push[half]),
-        .push_data_i (die_i),
-        .head_valid_o(resp_head_valid[half]),
-        .head_o      (resp_head[half]),
-        .pop_i       (resp_pop[half]),
-        .count_o     (resp_count[half])
-    );
-
-    thc_in_trk_queue #(
-        .Depth   (SnpInDepth),
-        .Width   ($bits(txn_msg_t)),
-        .InLanes (1),
-        .OutLanes(1)
-    ) u_ack_in (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (cleanup_start_i),
-        .push_i      (ack_push[half]),
-        .push_data_i (ack_i),
-        .head_valid_o(ack_head_valid[half]),
-        .head_o      (ack_head[half]),
-        .pop_i       (ack_pop[half]),
-        .count_o     (ack_count[half])
-    );
+  always_comb begin
+    logic [SnpEntW-1:0] entry;
+    head_valid = '0;
+    head_msg   = '0;
+    pick       = '0;
+    resp_pop   = 1'b0;
+    ack_pop    = 1'b0;
+    entry      = resp_head.hdr.tag[SnpEntW-1:0];
+    if (resp_head_valid) begin
+      pick.valid  = ans_room[sne_q[entry].stream];
+      pick.kind   = OP_RESP;
+      pick.entry  = entry;
+      pick.sid    = sne_q[entry].sid;
+      pick.gen    = sne_gen_q[entry];
+      pick.stream = sne_q[entry].stream;
+      pick.answer = resp_head;
+      resp_pop    = pick.valid;
+    end else if (ack_head_valid) begin
+      pick.valid = 1'b1;
+      pick.kind  = OP_ACK;
+      pick.sid   = ack_head.body.id_a[SnpIdW-1:0];
+      pick.gen   = ack_head.body.gen;
+      pick.msg   = ack_head;
+      ack_pop    = 1'b1;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        head_valid[stream] = snoop_pop[stream] ? link_snp_valid_i[stream][1] : link_snp_valid_i[stream][0];
+        head_msg[stream] = snoop_pop[stream] ? link_snp_i[stream][1] : link_snp_i[stream][0];
+        if (!pick.valid && head_valid[stream] && !in_flight[stream] && ans_room[stream]) begin
+          pick.valid  = 1'b1;
+          pick.kind   = OP_SNOOP;
+          pick.stream = 1'(stream);
+          pick.sid    = head_msg[stream].body.id_a[SnpIdW-1:0];
+          pick.gen    = head_msg[stream].body.gen;
+          pick.msg    = head_msg[stream];
+        end
+      end
+    end
+    if (cleanup_i) begin
+      // only cache answers are left to drain
+      pick.valid = resp_pop;
+      ack_pop    = 1'b0;
+    end
+    if (stall) begin
+      pick.valid = 1'b0;
+      resp_pop   = 1'b0;
+      ack_pop    = 1'b0;
+    end
   end
 
   // ===========================================================================
-  // Link snoop heads
+  // Table RAM
   // ===========================================================================
 
-  // A snoop leaves its queue in stage 3 of its half, and the next snoop of
-  // that stream may enter either half in the same cycle.
+  // A stalled stage 2 reads its word again. A read in the cycle of a write to
+  // the same word returns the old word, which stage 2 replaces by the write.
+  assign re    = stall ? st2_q.valid : st1_q.valid;
+  assign raddr = stall ? st2_q.sid : st1_q.sid;
+
+  thc_ram_1r1w #(
+      .Depth(SnpIds),
+      .Width($bits(word_t))
+  ) u_table (
+      .clk_i  (clk_i),
+      .we_i   (write.valid),
+      .waddr_i(write.sid),
+      .wdata_i(write.word),
+      .re_i   (re),
+      .raddr_i(raddr),
+      .rdata_o(rdata)
+  );
+
+  // ===========================================================================
+  // Stage 2: merge and stall
+  // ===========================================================================
+
+  // A word counts only while its ID is marked used, so the peer-lost cleanup
+  // can empty the table in one cycle.
   always_comb begin
-    snoop_pop        = half_pop[0] | half_pop[1];
-    busy             = half_flight[0] | half_flight[1];
+    merged = rdata;
+    if (!used_q[st2_q.sid]) begin
+      merged       = '0;
+      merged.state = SID_FREE;
+    end
+    if (last_write_q.valid && last_write_q.sid == st2_q.sid) begin
+      merged = last_write_q.word;
+    end
+  end
+
+  assign stall = st2_q.valid && st3_q.valid && st3_q.sid == st2_q.sid;
+
+  // ===========================================================================
+  // Stage 3: decide and write
+  // ===========================================================================
+
+  assign entry_bank = !entry_avail[0];
+  assign line_bank = !keep_avail_i[0];
+  assign new_entry = {entry_row[entry_bank], entry_bank};
+
+  always_comb begin
+    verdict      = V_NONE;
+    answer_epoch = '0;
+    write        = '0;
+    write.sid    = st3_q.sid;
+    // during the cleanup only cache answers are decided
+    if (st3_q.valid && (!cleanup_i || st3_q.kind == OP_RESP)) begin
+      unique case (st3_q.kind)
+        OP_SNOOP: begin
+          if (st3_q.msg.body.id_a[IdW-1:SnpIdW] != '0) begin
+            verdict = V_DROP;
+          end else begin
+            unique case (st3_q.word.state)
+              SID_FREE: begin
+                if (entry_avail[entry_bank] && keep_avail_i[line_bank] && die_snp_room_i) begin
+                  verdict          = V_ALLOC;
+                  write.valid      = 1'b1;
+                  write.word.state = SID_ACTIVE;
+                  write.word.gen   = st3_q.gen;
+                  write.word.entry = new_entry;
+                  write.word.line  = keep_line_i[line_bank];
+                end else begin
+                  verdict = V_WAIT;
+                end
+              end
+              // An active ID of the other generation also waits. A home side
+              // that reuses an ID only after an answer never sends it.
+              SID_ACTIVE: verdict = (st3_q.word.gen == st3_q.gen) ? V_SUPPRESS : V_WAIT;
+              SID_RETAINED: begin
+                verdict      = (st3_q.word.gen == st3_q.gen) ? V_ANSWER : V_WAIT;
+                answer_epoch = st3_q.msg.body.epoch;
+              end
+              default:    verdict = V_WAIT;
+            endcase
+          end
+        end
+        OP_ACK: begin
+          if (st3_q.msg.body.id_a[IdW-1:SnpIdW] == '0 && st3_q.word.state == SID_RETAINED &&
+              st3_q.word.gen == st3_q.gen) begin
+            verdict          = V_RELEASE;
+            write.valid      = 1'b1;
+            write.word.state = SID_FREE;
+          end else begin
+            verdict = V_DROP;
+          end
+        end
+        default: begin
+          if (sne_q[st3_q.entry].state == SNE_ACTIVE) begin
+            verdict          = V_REPLY;
+            answer_epoch     = sne_peer_epoch_q[st3_q.entry];
+            write.valid      = 1'b1;
+            write.word.gen   = st3_q.gen;
+            write.word.line  = sne_q[st3_q.entry].line;
+            write.word.state = (st3_q.answer.hdr.op == FOP_SNP_DATA) ? SID_RETAINED : SID_FREE;
+          end else begin
+            verdict = V_DROP;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    snoop_pop = '0;
+    if (st3_q.valid && st3_q.kind == OP_SNOOP &&
+        verdict inside {V_ALLOC, V_SUPPRESS, V_ANSWER, V_DROP}) begin
+      snoop_pop[st3_q.stream] = 1'b1;
+    end
     link_snp_ready_o = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       link_snp_ready_o[stream][0] = snoop_pop[stream];
-      head_valid[stream] = snoop_pop[stream] ? link_snp_valid_i[stream][1] :
-          link_snp_valid_i[stream][0];
-      head_msg[stream] = snoop_pop[stream] ? link_snp_i[stream][1] : link_snp_i[stream][0];
-      for (int unsigned half = 0; half < NumBanks; half++) begin
-        half_snp_valid[half][stream] = head_valid[stream] &&
-            head_msg[stream].body.id_a[0] == 1'(half);
-      end
     end
   end
 
   // ===========================================================================
-  // Halves
+  // Pipeline registers
   // ===========================================================================
 
-  for (genvar half = 0; half < NumBanks; half++) begin : g_half
-    thc_in_trk_snp_half #(
-        .Half(1'(half))
-    ) u_half (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .epoch_i            (epoch_i),
-        .cleanup_start_i    (cleanup_start_i),
-        .cleanup_i          (cleanup_i),
-        .resp_valid_i       (resp_head_valid[half]),
-        .resp_i             (resp_head[half]),
-        .resp_pop_o         (resp_pop[half]),
-        .ack_valid_i        (ack_head_valid[half]),
-        .ack_i              (ack_head[half]),
-        .ack_pop_o          (ack_pop[half]),
-        .snp_valid_i        (half_snp_valid[half]),
-        .snp_i              (head_msg),
-        .snp_busy_i         (busy),
-        .snp_pop_o          (half_pop[half]),
-        .snp_flight_o       (half_flight[half]),
-        .owed_o             (owed[half]),
-        .ans_room_i         (ans_room),
-        .die_snp_room_i     (die_snp_room_i),
-        .keep_avail_i       (keep_avail_i[half]),
-        .keep_line_i        (keep_line_i[half]),
-        .keep_take_o        (keep_take_o[half]),
-        .keep_write_o       (keep_write_o[half]),
-        .keep_write_line_o  (keep_write_line_o[half]),
-        .keep_write_data_o  (keep_write_data_o[half]),
-        .keep_read_o        (keep_read_o[half]),
-        .keep_read_line_o   (keep_read_line_o[half]),
-        .keep_read_data_i   (keep_read_data_i[half]),
-        .keep_release_o     (keep_release_o[half]),
-        .keep_release_line_o(keep_release_line_o[half]),
-        .die_snp_push_o     (die_snp_push_o[half]),
-        .die_snp_o          (die_snp_o[half]),
-        .ans_push_o         (ans_push[half]),
-        .ans_stream_o       (ans_stream[half]),
-        .ans_o              (ans[half]),
-        .old_o              (half_old[half]),
-        .empty_o            (half_empty[half]),
-        .unknown_o          (half_unknown[half]),
-        .unknown_info_o     (half_unknown_info[half])
+  // Peer lost: snoops and acknowledgements in flight are dropped, cache
+  // answers go on and free their entries.
+  always_comb begin
+    st1_d = st1_q;
+    st2_d = st2_q;
+    st3_d = st3_q;
+    if (stall) begin
+      st3_d.valid = 1'b0;
+    end else begin
+      st3_d      = st2_q;
+      st3_d.word = merged;
+      st2_d      = st1_q;
+      st1_d      = pick;
+    end
+    if (cleanup_start_i) begin
+      st1_d.valid = st1_d.valid && st1_d.kind == OP_RESP;
+      st2_d.valid = st2_d.valid && st2_d.kind == OP_RESP;
+      st3_d.valid = st3_d.valid && st3_d.kind == OP_RESP;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st1_q        <= '0;
+      st2_q        <= '0;
+      st3_q        <= '0;
+      last_write_q <= '0;
+    end else begin
+      st1_q        <= st1_d;
+      st2_q        <= st2_d;
+      st3_q        <= st3_d;
+      last_write_q <= cleanup_start_i ? '0 : write;
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  always_comb begin
+    entry_free = '0;
+    if (st3_q.valid && st3_q.kind == OP_RESP && sne_q[st3_q.entry].state != SNE_FREE) begin
+      entry_free[st3_q.entry[0]][st3_q.entry[SnpEntW-1:1]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    entry_take             = '0;
+    keep_take_o            = '0;
+    entry_take[entry_bank] = verdict == V_ALLOC;
+    keep_take_o[line_bank] = verdict == V_ALLOC;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < SnpEntries; entry++) begin
+        sne_q[entry].state <= SNE_FREE;
+      end
+      used_q <= '0;
+    end else begin
+      if (verdict == V_ALLOC) begin
+        sne_q[new_entry] <= '{
+            state: SNE_ACTIVE,
+            sid: st3_q.sid,
+            stream: st3_q.stream,
+            epoch: epoch_i,
+            line: keep_line_i[line_bank]
+        };
+      end
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned row = 0; row < SnpEntRows; row++) begin
+          if (entry_free[bank][row]) begin
+            sne_q[row*NumBanks+bank].state <= SNE_FREE;
+          end
+        end
+      end
+      if (write.valid) begin
+        used_q[write.sid] <= write.word.state != SID_FREE;
+      end
+
+      // Peer lost: the table empties and open entries drop their answers.
+      if (cleanup_start_i) begin
+        used_q <= '0;
+        for (int unsigned entry = 0; entry < SnpEntries; entry++) begin
+          if (sne_q[entry].state == SNE_ACTIVE && !entry_free[entry%NumBanks][entry/NumBanks]) begin
+            sne_q[entry].state <= SNE_ORPHAN;
+          end
+        end
+      end
+    end
+  end
+
+  // generation and latest peer epoch of each entry
+  always_ff @(posedge clk_i) begin
+    if (verdict == V_ALLOC) begin
+      sne_gen_q[new_entry]        <= st3_q.gen;
+      sne_peer_epoch_q[new_entry] <= st3_q.msg.body.epoch;
+    end
+    if (verdict == V_SUPPRESS) begin
+      sne_peer_epoch_q[st3_q.word.entry] <= st3_q.msg.body.epoch;
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    thc_in_trk_free #(
+        .Entries(SnpEntRows)
+    ) u_free (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(1'b0),
+        .avail_o(entry_avail[bank]),
+        .index_o(entry_row[bank]),
+        .take_i (entry_take[bank]),
+        .free_i (entry_free[bank]),
+        .empty_o(entry_empty[bank])
     );
   end
 
   // ===========================================================================
-  // Answer queues
+  // Retained lines
   // ===========================================================================
 
-  // An operation is picked only while its stream's answer queues have room
-  // for every operation already in flight in both halves, so stage 3 never
-  // waits for them.
   always_comb begin
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      int unsigned owed_all;
-      owed_all = 32'(owed[0][stream]) + 32'(owed[1][stream]);
-      ans_room[stream] = 32'(rsp_count[stream]) + owed_all + NumBanks <= AnsDepth &&
-          32'(rdat_count[stream]) + owed_all + NumBanks <= AnsDepth;
+    keep_write_o = verdict == V_REPLY && st3_q.answer.hdr.op == FOP_SNP_DATA;
+    keep_write_line_o = sne_q[st3_q.entry].line;
+    keep_write_data_o = '{
+        state: st3_q.answer.hdr.state,
+        addr: st3_q.answer.hdr.addr,
+        data: st3_q.answer.data
+    };
+    keep_read_o = verdict == V_ANSWER;
+    keep_read_line_o = st3_q.word.line;
+    keep_release_o      = (verdict == V_REPLY && st3_q.answer.hdr.op != FOP_SNP_DATA) ||
+                          verdict == V_RELEASE;
+    keep_release_line_o = (verdict == V_RELEASE) ? st3_q.word.line : sne_q[st3_q.entry].line;
+  end
+
+  // ===========================================================================
+  // Outputs, one cycle after the decision
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_q      <= 1'b0;
+      ans_q      <= 1'b0;
+      ans_keep_q <= 1'b0;
+    end else begin
+      snp_q      <= verdict == V_ALLOC;
+      ans_q      <= verdict inside {V_ANSWER, V_REPLY};
+      ans_keep_q <= verdict == V_ANSWER;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    snp_msg_q <= st3_q.msg;
+    snp_entry_q <= new_entry;
+    ans_stream_q <= st3_q.stream;
+    ans_msg_q <= '0;
+    ans_msg_q.msg.mtype      <= (verdict == V_ANSWER || st3_q.answer.hdr.op == FOP_SNP_DATA) ?
+                                MSG_SNP_DATA : MSG_SNP_RSP;
+    ans_msg_q.msg.body.id_a <= IdW'(st3_q.sid);
+    ans_msg_q.msg.body.gen <= st3_q.gen;
+    ans_msg_q.msg.body.epoch <= answer_epoch;
+    ans_msg_q.msg.body.state <= st3_q.answer.hdr.state;
+    ans_msg_q.msg.body.addr <= st3_q.answer.hdr.addr;
+    ans_msg_q.data <= st3_q.answer.data;
+  end
+
   always_comb begin
-    for (int unsigned half = 0; half < NumBanks; half++) begin
-      ans_msg[half] = ans[half].msg;
-      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        rsp_push[stream][half] = ans_push[half] && ans_stream[half] == 1'(stream) &&
-            ans[half].msg.mtype == MSG_SNP_RSP;
-        rdat_push[stream][half] = ans_push[half] && ans_stream[half] == 1'(stream) &&
-            ans[half].msg.mtype == MSG_SNP_DATA;
-      end
+    die_snp_push_o = snp_q;
+    die_snp_o      = '0;
+    die_snp_o.op   = fab_op_of(snp_msg_q.mtype);
+    die_snp_o.addr = snp_msg_q.body.addr;
+    die_snp_o.tag  = FabTagW'(snp_entry_q);
+  end
+
+  // answer from the retained line, with the epoch of the retry
+  always_comb begin
+    ans_out = ans_msg_q;
+    if (ans_keep_q) begin
+      ans_out.msg.body.state = keep_read_data_i.state;
+      ans_out.msg.body.addr  = keep_read_data_i.addr;
+      ans_out.data           = keep_read_data_i.data;
+    end
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      rsp_push[stream]  = ans_q && !cleanup_i && ans_stream_q == 1'(stream) &&
+                          ans_msg_q.msg.mtype == MSG_SNP_RSP;
+      rdat_push[stream] = ans_q && !cleanup_i && ans_stream_q == 1'(stream) &&
+                          ans_msg_q.msg.mtype == MSG_SNP_DATA;
+    end
+  end
+
+  // An operation is picked only while its stream's answer queues have room
+  // for every operation already in flight, so stage 3 never waits for them.
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      int unsigned owed;
+      owed = 32'(ans_q && ans_stream_q == 1'(stream));
+      owed += 32'(st1_q.valid && st1_q.stream == 1'(stream));
+      owed += 32'(st2_q.valid && st2_q.stream == 1'(stream));
+      owed += 32'(st3_q.valid && st3_q.stream == 1'(stream));
+      ans_room[stream] = 32'(rsp_count[stream]) + owed < AnsDepth &&
+                         32'(rdat_count[stream]) + owed < AnsDepth;
     end
   end
 
@@ -261,14 +610,14 @@ module thc_in_trk_snp
     thc_in_trk_queue #(
         .Depth   (AnsDepth),
         .Width   ($bits(txn_msg_t)),
-        .InLanes (NumBanks),
+        .InLanes (1),
         .OutLanes(TxLanes)
     ) u_rsp (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .flush_i     (cleanup_start_i),
         .push_i      (rsp_push[stream]),
-        .push_data_i (ans_msg),
+        .push_data_i (ans_out.msg),
         .head_valid_o(rsp_valid_o[stream]),
         .head_o      (rsp_o[stream]),
         .pop_i       (rsp_pop_i[stream]),
@@ -278,14 +627,14 @@ module thc_in_trk_snp
     thc_in_trk_queue #(
         .Depth   (AnsDepth),
         .Width   ($bits(txn_dat_t)),
-        .InLanes (NumBanks),
+        .InLanes (1),
         .OutLanes(TxLanes)
     ) u_rdat (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .flush_i     (cleanup_start_i),
         .push_i      (rdat_push[stream]),
-        .push_data_i (ans),
+        .push_data_i (ans_out),
         .head_valid_o(rdat_valid_o[stream]),
         .head_o      (rdat_o[stream]),
         .pop_i       (rdat_pop_i[stream]),
@@ -298,23 +647,43 @@ module thc_in_trk_snp
   // ===========================================================================
 
   always_comb begin
-    for (int unsigned row = 0; row < SnpEntRows; row++) begin
-      for (int unsigned half = 0; half < NumBanks; half++) begin
-        old_o[row*NumBanks+half] = half_old[half][row];
-      end
+    for (int unsigned entry = 0; entry < SnpEntries; entry++) begin
+      old_o[entry] = sne_q[entry].state != SNE_FREE && sne_q[entry].epoch != epoch_i;
     end
   end
 
-  assign empty_o = &half_empty && resp_head_valid == '0;
-  assign err_unknown_o = |half_unknown;
-  assign err_unknown_info_o = half_unknown[0] ? half_unknown_info[0] : half_unknown_info[1];
+  assign empty_o = &entry_empty && !st1_q.valid && !st2_q.valid && !st3_q.valid && !resp_head_valid;
+
+  always_comb begin
+    unknown      = st3_q.valid && verdict == V_DROP &&
+                   !(st3_q.kind == OP_RESP && sne_q[st3_q.entry].state == SNE_ORPHAN);
+    unknown_info = '0;
+    if (st3_q.kind == OP_RESP) begin
+      unknown_info.mtype     = 5'(st3_q.answer.hdr.op);
+      unknown_info.ctx[11:0] = st3_q.answer.hdr.tag;
+      unknown_info.ctx[31]   = 1'b1;
+    end else begin
+      unknown_info.mtype     = st3_q.msg.mtype;
+      unknown_info.stream    = ^st3_q.msg.body.addr;
+      unknown_info.ctx[11:0] = 12'(st3_q.msg.body.id_a);
+    end
+  end
+
+  assign err_unknown_o      = unknown && !(st3_q.kind == OP_SNOOP);
+  assign err_unknown_info_o = unknown_info;
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  `THC_ASSERT(snp_one_stream_in_flight, (half_flight[0] & half_flight[1]) == '0, clk_i, rst_ni)
-  `THC_ASSERT(snp_one_pop_per_stream, (half_pop[0] & half_pop[1]) == '0, clk_i, rst_ni)
+  `THC_ASSERT(snp_one_op_in_stage3, !(stall && !st3_q.valid), clk_i, rst_ni)
+  `THC_ASSERT(snp_resp_known,
+              st3_q.valid && st3_q.kind == OP_RESP |-> sne_q[st3_q.entry].state != SNE_FREE, clk_i,
+              rst_ni)
+  `THC_ASSERT(
+      snp_reply_active,
+      verdict == V_REPLY |-> st3_q.word.state == SID_ACTIVE && st3_q.word.entry == st3_q.entry,
+      clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_valid_known, {link_snp_valid_i, die_valid_i, ack_valid_i}, clk_i, rst_ni)
 
 endmodule

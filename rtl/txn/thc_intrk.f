@@ -5,7 +5,6 @@ ${THC_ROOT}/rtl/txn/thc_in_trk_count.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk_b2d.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk_ack.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk_req.sv
-${THC_ROOT}/rtl/txn/thc_in_trk_snp_half.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk_snp.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry_keep.sv

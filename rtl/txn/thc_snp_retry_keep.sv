@@ -16,14 +16,14 @@ module thc_snp_retry_keep
     output logic       [NumBanks-1:0]            avail_o,
     output logic       [NumBanks-1:0][KeepW-1:0] line_o,
     input  logic       [NumBanks-1:0]            take_i,
-    input  logic       [NumBanks-1:0]            write_i,
-    input  logic       [NumBanks-1:0][KeepW-1:0] write_line_i,
-    input  keep_line_t [NumBanks-1:0]            write_data_i,
-    input  logic       [NumBanks-1:0]            read_i,
-    input  logic       [NumBanks-1:0][KeepW-1:0] read_line_i,
-    output keep_line_t [NumBanks-1:0]            read_data_o,
-    input  logic       [NumBanks-1:0]            release_i,
-    input  logic       [NumBanks-1:0][KeepW-1:0] release_line_i,
+    input  logic                                 write_i,
+    input  logic       [   KeepW-1:0]            write_line_i,
+    input  keep_line_t                           write_data_i,
+    input  logic                                 read_i,
+    input  logic       [   KeepW-1:0]            read_line_i,
+    output keep_line_t                           read_data_o,
+    input  logic                                 release_i,
+    input  logic       [   KeepW-1:0]            release_line_i,
     output logic                                 empty_o
 );
 
@@ -31,14 +31,10 @@ module thc_snp_retry_keep
   logic [NumBanks-1:0][   KeepW-2:0] free_row;
   logic [NumBanks-1:0]               bank_empty;
 
-  // Each bank is used by one half of the snoop table, which passes only
-  // lines of its own bank.
   always_comb begin
     free_mask = '0;
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      if (release_i[bank]) begin
-        free_mask[bank][release_line_i[bank][KeepW-1:1]] = 1'b1;
-      end
+    if (release_i) begin
+      free_mask[release_line_i[0]][release_line_i[KeepW-1:1]] = 1'b1;
     end
   end
 
@@ -57,31 +53,25 @@ module thc_snp_retry_keep
     );
 
     assign line_o[bank] = {free_row[bank], 1'(bank)};
-
-    thc_ram_1r1w #(
-        .Depth(KeepRows),
-        .Width($bits(keep_line_t))
-    ) u_lines (
-        .clk_i  (clk_i),
-        .we_i   (write_i[bank]),
-        .waddr_i(write_line_i[bank][KeepW-1:1]),
-        .wdata_i(write_data_i[bank]),
-        .re_i   (read_i[bank]),
-        .raddr_i(read_line_i[bank][KeepW-1:1]),
-        .rdata_o(read_data_o[bank])
-    );
   end
+
+  thc_ram_1r1w #(
+      .Depth(RetainLines),
+      .Width($bits(keep_line_t))
+  ) u_lines (
+      .clk_i  (clk_i),
+      .we_i   (write_i),
+      .waddr_i(write_line_i),
+      .wdata_i(write_data_i),
+      .re_i   (read_i),
+      .raddr_i(read_line_i),
+      .rdata_o(read_data_o)
+  );
 
   assign empty_o = &bank_empty;
 
   `THC_ASSERT(keep_no_take_in_flush, flush_i |-> take_i == '0, clk_i, rst_ni)
-  `THC_ASSERT(
-      keep_write_read_apart,
-      (write_i & read_i) == '0 || (write_line_i[0] != read_line_i[0] && write_line_i[1] != read_line_i[1]),
-      clk_i, rst_ni)
-  `THC_ASSERT(
-      keep_lines_in_bank,
-      (!write_i[0] || !write_line_i[0][0]) && (!write_i[1] || write_line_i[1][0]) && (!read_i[0] || !read_line_i[0][0]) && (!read_i[1] || read_line_i[1][0]) && (!release_i[0] || !release_line_i[0][0]) && (!release_i[1] || release_line_i[1][0]),
-      clk_i, rst_ni)
+  `THC_ASSERT(keep_write_read_apart, write_i && read_i |-> write_line_i != read_line_i, clk_i,
+              rst_ni)
 
 endmodule

@@ -73,9 +73,9 @@ named. The targets are those of the Thurso-CCB requirements.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 99.6% and 93.3% (the two directions) | `make test-top` (target1) |
-| Data slots busy, both planes | at least 90% each | 77.7% to 78.2% | `make test-top` (target1_both) |
-| Data slots busy, even read, writeback and snoop mix | at least 90% | 67.1% to 67.3% on one plane, 42.4% to 42.7% on both | `make test-top` (even_mix, even_mix_both) |
+| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 91.8% and 91.9% (the two directions) | `make test-top` (target1) |
+| Data slots busy, both planes | at least 90% each | 45.6% to 46.1% | `make test-top` (target1_both) |
+| Data slots busy, even read, writeback and snoop mix | at least 90% | 50.9% on one plane, 25.3% to 25.5% on both | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 300 and 320 cycles (plane 0), 311 and 310 (plane 1), 348 and 447 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way); the same in the t2_long runs |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
@@ -134,15 +134,20 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   and nothing is logged, while a transition-only lane on a third link is
   spared after 3,024 flits (target 3 not met in that case). At 1% the same
   links were spared within 11,075 flits in `make test-mesh-long`.
-- Target 1 on both planes is 77.7% to 78.2% (`make test-top`, run
-  target1_both), and the even mix 67.1% to 67.3% on one plane and 42.4% to
-  42.7% on both (runs even_mix and even_mix_both). In the two-plane runs
-  out_trk holds 485 to 488 of its 512 entries on both sockets, so the caches'
-  requests wait for entries. The one-plane even mix shows no printed
-  resource near full (out_trk 323 of 512), and its limit is not yet traced.
-  At 90% on both planes each die would have to give its bridge about four
-  answers a cycle in target 1 (about 2.5 of them to in_trk) and about five
-  responses a cycle on the four-lane d2b rsp channel in the even mix.
+- Target 1 on both planes is 45.6% to 46.1%, and the even mix 50.9% on one
+  plane and 25.3% to 25.5% on both. The die-side intake caps the
+  transaction rate at about the same level on one plane and on two: up to
+  about 100 (target 1) and 215 (even mix) die responses wait at each die's
+  d2b port for credits, because in_trk takes at most two die answers a
+  cycle (one per bank), its snoop table one operation a cycle, and fab_port
+  delivers each channel in order. The runs print the mean occupancy of
+  out_trk (363 to 481 of 512), in_trk request entries (131 to 173 of 192)
+  and write-data buffers (26 to 54 of 64). A wider intake (six die answers a
+  cycle into in_trk, a snoop table split in two, four-lane die receive
+  buffers) measured 77.7% to 78.2% on both planes, with out_trk then the
+  limit at 485 to 488 of 512 entries, but it put a path about 570 ps longer
+  than the clock period into in_trk and made the mesh run reset_socket:4
+  deliver a request that no die had sent, so it was taken out again.
 - A writeback waits at the head of the die request channel while its
   stream's 16 writeback line places are taken, which also holds up the other
   stream's requests (for example while a stream is held in a failover).
