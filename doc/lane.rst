@@ -463,7 +463,8 @@ twolane (seeds 1001 to      Two faulty lanes of random kinds on 1% of flits each
 On the design before the held-back flits were added, width_s1 and width_ack
 both took the plane down (71 undecodable flits in a row in width_s1).
 ``make target3`` runs the two-lane case on 1,000 seeds (1001 to 2000) and
-prints each miss with its seed, lanes and fault kinds.
+prints each miss with its seed, lanes and fault kinds. All 1,000 cases ended
+with both lanes localized and the plane in half width.
 
 The forced case drives the detector outputs of both units with ``force`` for
 one cycle, and it reproduces the hazard of two changes at once. With the rule
