@@ -90,12 +90,13 @@ named. The targets are those of the Thurso-CCB requirements.
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +32.5 ps with an ideal clock, +38.4 ps by the layout estimate | `make synth` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +10.7 ps with an ideal clock, +7.3 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | +4.5 ps with an ideal clock, +6.4 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once | `make test-mesh-long` (plane_kill:13) |
 | Mesh, faults of both kinds at 1% of flits on three links at once | each lane on the spare within 65,536 flits | passed, spared after 3,024, 11,072 and 11,075 flits, 48,321 transactions in 24,739 cycles | `make test-mesh-long` (lane_faults:14) |
+| Mesh, ones-only faults at 10% of flits on two links and a transition-only fault on a third | each lane on the spare within 65,536 flits | passed, spared 3,027, 4,033 and 7,042 cycles after the faults start | `make test-mesh` (lane_faults:3) |
 | Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 19 killed, 1 line gone (m26), 1 waived (m17), in 561 s | `make mutants` |
@@ -128,12 +129,6 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   (test FT-6 of the protocol models document, section 4.1). Reports carry
   no outage count and a handoff does not end at training (rules R8 and R10
   of that document are not built).
-- Ones-only lane faults in the mesh bench: at 10% of flits on lanes 5 and 12
-  of plane 0 (sockets 0 to 1 and 2 to 0, run lane_faults:3 of
-  `make test-mesh`) neither lane is moved to the spare within 65,536 flits
-  and nothing is logged, while a transition-only lane on a third link is
-  spared after 3,024 flits (target 3 not met in that case). At 1% the same
-  links were spared within 11,075 flits in `make test-mesh-long`.
 - Target 1 on both planes is 45.6% to 46.1%, and the even mix 50.9% on one
   plane and 25.3% to 25.5% on both. The die-side intake caps the
   transaction rate at about the same level on one plane and on two: up to
@@ -191,13 +186,11 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
 - Synthesis meets 480 MHz at the slow corner with little margin. The last
-  `make synth` left +32.5 ps (ideal clock), worst from in_trk's request
-  intake register (`in_q`) into its entry state, and
-  `make synth SYN_F=rtl/thc_reduced.f` left +4.5 ps, worst in the lane
-  decoder's syndrome check. A full-size run before the last out_trk and pack
-  changes missed by 22.9 ps on a path those changes do not touch: from
-  `in_q` through the die request room (queue count plus this cycle's
-  pushes) into the open requester bits (`active_q`) of in_trk.
+  full-size `make synth` left +10.7 ps (ideal clock), worst from the
+  peer-lost counter into route's recovery timer. Earlier runs before the
+  handoff merge put the worst path from in_trk's request intake register
+  (`in_q`) through the die request room into its open requester bits, and
+  one of them missed by 22.9 ps there, so the margin moves with each run.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
   the lines of m20 and m26 are gone (plane-down logging and the epoch
   output moved into route), m24 is proved equivalent by `make formal-equiv`
