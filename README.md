@@ -91,7 +91,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +10.7 ps with an ideal clock, +7.3 ps by the layout estimate | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | +4.5 ps with an ideal clock, +6.4 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
+| Reduced-build synthesis, same corner and clock | no negative slack | -109.7 ps with an ideal clock, +4.3 ps by the layout estimate (+4.5 ps ideal before the handoff merge) | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once | `make test-mesh-long` (plane_kill:13) |
@@ -191,6 +191,11 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   handoff merge put the worst path from in_trk's request intake register
   (`in_q`) through the die request room into its open requester bits, and
   one of them missed by 22.9 ps there, so the margin moves with each run.
+  The reduced build misses by 109.7 ps (ideal clock; +4.3 ps by the layout
+  estimate) on 13 endpoints in in_trk: the die request queue's write
+  pointer into its storage, and the request intake register `in_q` into the
+  link request queue count. Two rounds of pipelining were made; these paths
+  are listed with that best figure.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
   the lines of m20 and m26 are gone (plane-down logging and the epoch
   output moved into route), m24 is proved equivalent by `make formal-equiv`
