@@ -35,12 +35,6 @@ module thc_fab_port_lines #(
   localparam int unsigned BufDepth = 2 * Lanes;
   localparam int unsigned BufPtrW = PopW;  // log2 of BufDepth for two or four lanes
   localparam int unsigned BufCntW = BufPtrW + 1;
-  // Synthesis refuses a flop array over 4,096 bits as one memory, so a wide
-  // buffer is kept in slices of the word that share the pointers.
-  localparam int unsigned MemBits = 4096;
-  localparam int unsigned Slices = (Width * BufDepth + MemBits - 1) / MemBits;
-  localparam int unsigned SliceW = (Width + Slices - 1) / Slices;
-  localparam int unsigned PadW = SliceW * Slices;
 
   logic [   PtrW-1:0]            wr_ptr_q;
   logic [   PtrW-1:0]            fetch_ptr_q;
@@ -48,6 +42,7 @@ module thc_fab_port_lines #(
   logic [   CntW-1:0]            unfetched_q;
   logic [   PopW-1:0]            inflight_q;
   logic [  BankW-1:0]            inflight_bank_q;
+  logic [  Width-1:0]            buf_q           [BufDepth];
   logic [BufPtrW-1:0]            buf_rd_q;
   logic [BufPtrW-1:0]            buf_wr_q;
   logic [BufCntW-1:0]            buf_count_q;
@@ -133,29 +128,10 @@ module thc_fab_port_lines #(
   // Buffer and head window
   // ===========================================================================
 
-  logic [Lanes-1:0][PadW-1:0] buf_in;
-  logic [Lanes-1:0][PadW-1:0] buf_out;
-
-  always_comb begin
+  always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      buf_in[lane] = PadW'(bank_rdata[inflight_bank_q+BankW'(lane)]);
-    end
-  end
-
-  for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
-    logic [SliceW-1:0] buf_q[BufDepth];
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (PopW'(lane) < inflight_q) begin
-          buf_q[buf_wr_q+BufPtrW'(lane)] <= buf_in[lane][slice*SliceW+:SliceW];
-        end
-      end
-    end
-
-    always_comb begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        buf_out[lane][slice*SliceW+:SliceW] = buf_q[buf_rd_q+BufPtrW'(lane)];
+      if (PopW'(lane) < inflight_q) begin
+        buf_q[buf_wr_q+BufPtrW'(lane)] <= bank_rdata[inflight_bank_q+BankW'(lane)];
       end
     end
   end
@@ -165,7 +141,7 @@ module thc_fab_port_lines #(
     pop_count[PopW-1:0] = pop_i;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       head_valid_o[lane] = BufCntW'(lane) < buf_count_q;
-      head_o[lane]       = buf_out[lane][Width-1:0];
+      head_o[lane]       = buf_q[buf_rd_q+BufPtrW'(lane)];
     end
   end
 
