@@ -419,6 +419,67 @@ Transition, 1% of flits         17       4,124 to 4,153
 Transition, every flit          17       4,172
 ==============================  =======  =====================================
 
+Both testbenches end a run at the first watchdog, because every later case
+would only wait for its own watchdog as well. Each direction has a progress
+watchdog, which fires when no flit has been delivered for twice
+``cfg_window_i`` plus 2,048 cycles while flits are offered. The longest
+legitimate pause is a lane that fails every flit. Nothing is delivered until
+the detector names the lane at the end of a window and the spare change
+decodes, which takes one window of decoded flits (two cycles each in half
+width) and a lane-code round trip. Isolation checks, replays, the map hunt
+and changes of width pause delivery for a few hundred cycles at most, and
+these benches run no training. The limits and the longest pauses measured
+on seeds 1 to 3 of ``make test-lane`` and on ``make test-lane-sweep`` are
+listed in the table below, in cycles (seeds 4 to 11 gave no longer pause).
+
+===================================  ========  ============  =======================
+Cases                                Window    Limit         Longest pause
+===================================  ========  ============  =======================
+tb_lane fault cases                  1,024     4,096         200 (transient lane 9)
+tb_lane half-width framing           off       2,048         266
+tb_lane_pair cases                   1,024     4,096         422 (forced case)
+Sweep, 1% of flits                   4,096     10,240        70
+Sweep, transition on every flit      4,096     10,240        4,171
+===================================  ========  ============  =======================
+
+Every case also keeps its total budget (400,000 cycles in tb_lane, 200,000
+in tb_lane_pair). In the single-lane cases of tb_lane that start with the
+spare free (flip-ones lane 5, transition lane 12), the lane must be on the
+spare within 65,536 flits on the wire, as target 3 requires. While it is on
+the spare and not yet confirmed, the isolation check must end within
+``cfg_check_len_i`` + 16 + 2,048 cycles, which leaves the same margin for
+the lane-code round trip.
+
+The one-line mutants of the unit (deliberate test bugs, each applied to a
+copy of the tree) run in ``make mutants`` against ``make test-lane``. The
+whole target takes about 30 s, so no shorter test is used. m25 is proved
+equivalent by ``make formal-equiv-lane``, and the check that kills each of
+the others on seed 1 is listed in the table below.
+
+======  ===============  ==============================  ========================================
+Row     Module           Effect of the change            Failing check
+======  ===============  ==============================  ========================================
+m04     thc_lane_ctl     The isolation check counts      Flip-ones lane 5, isolation check
+                         only cycles without a decoded   undecided past its bound
+                         flit
+m08     thc_lane_enc     Half-width positions reach      Encoder lanes against the model in the
+                         wrong lanes                     half-width code cases
+m14     thc_lane_health  The compare result register     Flip-ones lane 5 not on the spare
+                         never loads                     within 65,536 flits
+m15     thc_lane_health  The wait for the raw copy's     As m14
+                         number never counts down, so
+                         no copy is compared
+m21     thc_lane_health  Every column counts for every   As m14
+                         lane, so every flit has too
+                         many lanes for the syndrome
+                         count and a compare counts
+                         all lanes
+======  ===============  ==============================  ========================================
+
+The six lane rows alone (``make mutants`` with thc_lane the only unit in
+its list) took 163 s and 189 s in two runs, of which the proof of m25 took
+37 s to 45 s.
+
 The link testbench (dv/link, ``make test-link``) runs thc_train, thc_lane
 and thc_llr on both sides of one plane. It compares ``lane_tx_o`` with a
 product code computed in the testbench from each flit that ``tx_ready_o``

@@ -10,6 +10,9 @@ module tb_lane;
   import tb_lane_model_pkg::*;
 
   localparam int WatchdogFlits = 400000;
+  localparam int StallMargin = 2048;
+  localparam int SpareFlits = 65536;
+  localparam int CheckSettle = 16;
   localparam int CodeDelay = 8;
   localparam int AckDelay = 24;
   localparam int SentDepth = 256;
@@ -274,6 +277,31 @@ module tb_lane;
   end
 
   // ===========================================================================
+  // Progress watchdog
+  // ===========================================================================
+
+  // The longest legitimate pause is a lane that fails every flit until the
+  // detector names it at the end of a window and the spare change decodes,
+  // one window plus a lane-code round trip. A window counts decoded flits,
+  // so the limit doubles for half width.
+  int quiet_cycles = 0;
+  int longest_quiet = 0;
+  int last_delivered = 0;
+
+  function automatic int stall_limit();
+    return 2 * int'(cfg_window) + StallMargin;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !link_mode || !send || delivered != last_delivered) quiet_cycles = 0;
+    else quiet_cycles++;
+    last_delivered = delivered;
+    if (quiet_cycles > longest_quiet) longest_quiet = quiet_cycles;
+    if (quiet_cycles > stall_limit())
+      stop_run($sformatf("no flit delivered for %0d cycles", quiet_cycles));
+  end
+
+  // ===========================================================================
   // Functions
   // ===========================================================================
 
@@ -345,6 +373,14 @@ module tb_lane;
   task automatic fail(string msg);
     errors++;
     $error("%s", msg);
+  endtask
+
+  // A watchdog ends the run at once, because every later case would only
+  // wait for its own watchdog as well.
+  task automatic stop_run(string msg);
+    fail(msg);
+    $display("FAIL test-lane: %0d errors, stopped by the watchdog", errors);
+    $finish;
   endtask
 
   // ===========================================================================
@@ -772,6 +808,7 @@ module tb_lane;
     dr8_nak_cycle = -1;
     sent_count.delete();
     sent_hist.delete();
+    longest_quiet = 0;
   endtask
 
   // Lane faults from the start until the expected lanes are confirmed, or
@@ -780,7 +817,15 @@ module tb_lane;
                              output int cycles);
     bit changed = 0;
     int start_delivered;
+    bit one_lane;
+    bit spared = 0;
+    bit on_spare;
+    int wire_flits = 0;
+    int check_cycles = 0;
     cycles = 0;
+
+    // one faulty lane with the spare free must be on it within SpareFlits
+    one_lane = how == END_CONFIRM && lanes.size() == 1 && !init.spare_used && !init.half;
     idle_until_drained();
     @(posedge clk);
     #0.3;
@@ -807,10 +852,24 @@ module tb_lane;
         dr8_cycle     = cycles;
       end
       if (dr8_naks >= 0 && dr8_nak_cycle < 0 && naks > dr8_naks) dr8_nak_cycle = cycles;
+      if (lane_rx_valid) wire_flits++;
+      on_spare = one_lane && rx_map.spare_used && int'(rx_map.spare_col) == lanes[0];
+      if (on_spare) spared = 1;
+      if (one_lane && !spared && wire_flits > SpareFlits)
+        stop_run($sformatf("%s: lane %0d not on the spare within %0d flits", name, lanes[0],
+                           SpareFlits));
+
+      // The isolation check decides within its length once the change ends.
+      // A lane returned by the check may be spared again later.
+      if (on_spare && faults_seen == 0) check_cycles++;
+      else check_cycles = 0;
+      if (check_cycles > int'(cfg_check_len) + CheckSettle + StallMargin)
+        stop_run($sformatf("%s: lane %0d spared, check undecided after %0d cycles", name,
+                           lanes[0], check_cycles));
       if (how == END_CONFIRM && faults_seen >= lanes.size() && tx_map === rx_map) break;
       if (how == END_RETURN && changed && rx_map === init && tx_map === init) break;
     end
-    if (cycles >= WatchdogFlits) fail($sformatf("%s: watchdog after %0d cycles", name, cycles));
+    if (cycles >= WatchdogFlits) stop_run($sformatf("%s: watchdog after %0d cycles", name, cycles));
     if (how == END_CONFIRM) begin
       foreach (lanes[i]) begin
         bit found = 0;
@@ -837,9 +896,9 @@ module tb_lane;
     final_map = rx_map;
     if (tx_map !== rx_map) fail($sformatf("%s: transmit and receive maps differ", name));
     $display(
-        "%s: %0d cycles, %0d delivered, %0d NAKs, confirmed %p, half %0b bad %0d spare %0b col %0d, miscorrected %0d",
+        "%s: %0d cycles, %0d delivered, %0d NAKs, confirmed %p, half %0b bad %0d spare %0b col %0d, miscorrected %0d, longest pause %0d",
         name, cycles, delivered, naks, fault_idx_list, rx_map.half, rx_map.half_bad,
-        rx_map.spare_used, rx_map.spare_col, miscorrected);
+        rx_map.spare_used, rx_map.spare_col, miscorrected, longest_quiet);
     faults.delete();
     corrupt_pct = 0;
     slip_every  = 0;
@@ -877,8 +936,9 @@ module tb_lane;
     if (naks < 5) fail($sformatf("%s: only %0d replays", name, naks));
     if (delivered < cycles_to_run / 3)
       fail($sformatf("%s: %0d flits delivered in %0d cycles", name, delivered, cycles_to_run));
-    $display("%s: %0d cycles, %0d delivered, %0d NAKs, %0d slips, miscorrected %0d", name,
-             cycles_to_run, delivered, naks, cycles_to_run / slip_every, miscorrected);
+    $display("%s: %0d cycles, %0d delivered, %0d NAKs, %0d slips, miscorrected %0d, longest pause %0d",
+             name, cycles_to_run, delivered, naks, cycles_to_run / slip_every, miscorrected,
+             longest_quiet);
     corrupt_pct = 0;
     slip_every  = 0;
     strict      = 1;

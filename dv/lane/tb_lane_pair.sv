@@ -10,6 +10,7 @@ module tb_lane_pair;
   import tb_lane_model_pkg::*;
 
   localparam int Watchdog = 200000;
+  localparam int StallMargin = 2048;
   localparam int AckDelay = 24;
   localparam int SentDepth = 256;
   localparam int SweepFlits = 65536;
@@ -139,6 +140,7 @@ module tb_lane_pair;
   int               cancels = 0;
   int               late_acks = 0;
   int               both_due = 0;
+  string            test_name = "test-lane-pair";
 
   function automatic bit isolated(lane_map_t map, int lane);
     if (map.half && lane == int'(map.half_bad)) return 1;
@@ -148,6 +150,14 @@ module tb_lane_pair;
   task automatic fail(string msg);
     errors++;
     $error("%s", msg);
+  endtask
+
+  // A watchdog ends the run at once, because every later case would only
+  // wait for its own watchdog as well.
+  task automatic stop_run(string msg);
+    fail(msg);
+    $display("FAIL %s: %0d errors, stopped by the watchdog", test_name, errors);
+    $finish;
   endtask
 
   function automatic pay_t random_payload();
@@ -346,6 +356,33 @@ module tb_lane_pair;
   end
 
   // ===========================================================================
+  // Progress watchdog, one per direction
+  // ===========================================================================
+
+  // The longest legitimate pause is a lane that fails every flit until the
+  // detector names it at the end of a window and the spare change decodes,
+  // one window plus a lane-code round trip. A window counts decoded flits,
+  // so the limit doubles for half width.
+  int quiet_cycles[2] = '{0, 0};
+  int longest_quiet[2] = '{0, 0};
+  int last_delivered[2] = '{0, 0};
+
+  function automatic int stall_limit();
+    return 2 * int'(cfg_window) + StallMargin;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (!rst_n || !send || delivered[d] != last_delivered[d]) quiet_cycles[d] = 0;
+      else quiet_cycles[d]++;
+      last_delivered[d] = delivered[d];
+      if (quiet_cycles[d] > longest_quiet[d]) longest_quiet[d] = quiet_cycles[d];
+      if (quiet_cycles[d] > stall_limit())
+        stop_run($sformatf("direction %0d: no flit delivered for %0d cycles", d, quiet_cycles[d]));
+    end
+  end
+
+  // ===========================================================================
   // Cases
   // ===========================================================================
 
@@ -372,6 +409,7 @@ module tb_lane_pair;
       exp_seq[d]      = '0;
       last_bit[d]     = '0;
       confirmed[d].delete();
+      longest_quiet[d] = 0;
       faults[d].delete();
       sent_count[d].delete();
       sent_hist[d].delete();
@@ -402,7 +440,7 @@ module tb_lane_pair;
         break;
       end
     end
-    if (cycles >= Watchdog) fail($sformatf("%s: watchdog after %0d cycles", name, cycles));
+    if (cycles >= Watchdog) stop_run($sformatf("%s: watchdog after %0d cycles", name, cycles));
     for (int d = 0; d < 2; d++) begin
       automatic int lanes[$] = (d == 0) ? lanes_ab : lanes_ba;
       foreach (lanes[i]) begin
@@ -423,8 +461,8 @@ module tb_lane_pair;
             "%s: direction %0d delivered %0d flits in 2000 cycles", name, d, delivered[d] - start[d]
             ));
       $display(
-          "%s, direction %0d: %0d cycles, %0d delivered, %0d NAKs, confirmed %p, miscorrected %0d",
-          name, d, cycles, delivered[d], naks[d], confirmed[d], miscorrected[d]);
+          "%s, direction %0d: %0d cycles, %0d delivered, %0d NAKs, confirmed %p, miscorrected %0d, longest pause %0d",
+          name, d, cycles, delivered[d], naks[d], confirmed[d], miscorrected[d], longest_quiet[d]);
     end
     send = 0;
     repeat (12) @(posedge clk);
@@ -454,6 +492,7 @@ module tb_lane_pair;
       naks[d]        = 0;
       exp_seq[d]     = '0;
       confirmed[d].delete();
+      longest_quiet[d] = 0;
       faults[d].delete();
       sent_count[d].delete();
       sent_hist[d].delete();
@@ -492,10 +531,11 @@ module tb_lane_pair;
       end
     end
     hold_s1 = 0;
-    if (cycles >= Watchdog) fail($sformatf("forced case: watchdog after %0d cycles", cycles));
+    if (cycles >= Watchdog) stop_run($sformatf("forced case: watchdog after %0d cycles", cycles));
     if (confirmed[0].size() != 0 || confirmed[1].size() != 0) fail("forced case: lane confirmed");
-    $display("forced case: %0d cycles, delivered %0d and %0d, S-1 lost %0d, sent without GO %0d",
-             cycles, delivered[0], delivered[1], held_s1, s1_without_go);
+    $display("forced case: %0d cycles, delivered %0d and %0d, S-1 lost %0d, sent without GO %0d, longest pauses %0d and %0d",
+             cycles, delivered[0], delivered[1], held_s1, s1_without_go, longest_quiet[0],
+             longest_quiet[1]);
     if (held_s1 == 0) fail("forced case: S-1 was never lost");
     if (s1_without_go == 0) fail("forced case: S-1 never went out with ACK in place of GO");
     send = 0;
@@ -528,6 +568,7 @@ module tb_lane_pair;
       exp_seq[d]      = '0;
       last_bit[d]     = '0;
       confirmed[d].delete();
+      longest_quiet[d] = 0;
       faults[d].delete();
       sent_count[d].delete();
       sent_hist[d].delete();
@@ -549,9 +590,9 @@ module tb_lane_pair;
     end
     start = delivered[0];
     repeat (2000) @(posedge clk);
-    $display("sweep %s lane %0d at %0d%%: %s after %0d flits, confirmed %p, %0d NAKs, miscorrected %0d",
+    $display("sweep %s lane %0d at %0d%%: %s after %0d flits, confirmed %p, %0d NAKs, miscorrected %0d, longest pause %0d",
              kind.name(), lane, pct, spared ? "spared" : "not spared", flits, confirmed[0], naks[0],
-             miscorrected[0]);
+             miscorrected[0], longest_quiet[0]);
     if (!spared) fail($sformatf("sweep %s lane %0d: not on the spare within %0d flits", kind.name(),
                                 lane, SweepFlits));
     else if (confirmed[0].size() != 1 || confirmed[0][0] != lane)
@@ -598,6 +639,7 @@ module tb_lane_pair;
     #0.3;
     rst_n = 1'b1;
     if ($value$plusargs("sweep=%s", spec)) begin
+      test_name = "test-lane-sweep";
       sweep(spec);
       if (errors == 0) $display("PASS test-lane-sweep");
       else $display("FAIL test-lane-sweep: %0d errors", errors);

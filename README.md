@@ -86,7 +86,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Two faulty lanes, 1% of flits each (target 3) | at least 95% of 1,000 cases localized in half width | 1,000 of 1,000 (seeds 1001 to 2000) | `make target3` |
 | Fault-free plane, single flips on one flit in 1,000 per lane | full width, no lane confirmed | 62 lanes isolated and returned per run of 150,000 flits (both directions, two seeds), none confirmed | `make test-link` (noise) |
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) |
-| Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
+| Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts), 13 minutes a run (decoder 709 s, encoder 34 s, covers 22 s) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
@@ -100,6 +100,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 19 killed, 1 line gone (m26), 1 waived (m17), in 561 s | `make mutants` |
+| One-line RTL mutants of the lane unit (m04, m08, m14, m15, m21, m25) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 5 killed, m25 proved equivalent, in 163 s and 189 s (two runs of the lane rows alone) | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 
 ## Known issues
@@ -204,11 +205,7 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   check of the prelink run (`make test-top-prelink`), but that run also
   fails on the unchanged design (requests sent during the outage of both
   planes do not complete), so the run cannot count it as killed, and the
-  top-level modules stay out of the CI mutant run. The lane unit stays out
-  too: m04, m08 and m14 are killed, but m15 was stopped after 18 minutes
-  without a result and m21 has not been run. A lane mutant that stalls the
-  link runs every case of the lane testbench to its 400,000-cycle watchdog
-  (m04 took about 16 minutes), so the lane rows alone would take the CI
-  mutant run well past half an hour.
+  top-level modules stay out of the CI mutant run. The figure of the whole
+  CI mutant run (561 s) was measured before the lane unit joined it.
 - Coverage, the formal target and the remaining mutants are not yet in CI;
   place and route has not been run.
