@@ -39,7 +39,8 @@ TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
                   full:t2_long_p0:41 full:t2_long_p1:42 full:t2_long_one_way:43
 
 # plane failover, restore, outages of both planes and peer lost; the
-# control, snoop_race and prelink runs need no failover
+# control, snoop_race and prelink runs need no failover. The ft runs are the
+# directed tests of the failover model (Thurso-CCB protocol models, section 4.1).
 TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_kill_p0:31 \
                      full:t2_kill_p1:32 \
@@ -57,7 +58,11 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:peer_lost:44 \
                      full:recovery_timeout:45 \
                      full:prelink:46 \
-                     reduced:prelink:47
+                     reduced:prelink:47 \
+                     full:ft6_early_retrain:48 \
+                     full:ft1_held_report:49 \
+                     full:ft4_snoop_retry:50 \
+                     full:ft2_nested_copy:51
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

@@ -1367,6 +1367,10 @@ module tb_top;
           "snoop_race":        test_snoop_race(1'b0);
           "snoop_race_dirty":  test_snoop_race(1'b1);
           "snoop_race_failover": test_snoop_race_failover();
+          "ft1_held_report":   test_ft1_held_report();
+          "ft6_early_retrain": test_ft6_early_retrain();
+          "ft4_snoop_retry":   test_ft4_snoop_retry();
+          "ft2_nested_copy":   test_ft2_nested_copy();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

@@ -14,6 +14,13 @@
   import "DPI-C" function int thc_top_int_recovery_done_mask();
   import "DPI-C" function int thc_top_ctrl_retrain_shift();
   import "DPI-C" function int thc_top_err_log_valid_mask();
+  import "DPI-C" function int thc_top_off_replay_limit();
+  import "DPI-C" function int thc_top_off_plane_status(int plane);
+  import "DPI-C" function int thc_top_plane_status_idle_mask();
+  import "DPI-C" function int thc_top_off_undec_limit();
+  import "DPI-C" function int thc_top_off_ack_timeout();
+  import "DPI-C" function int thc_top_plane_status_last_good_mask();
+  import "DPI-C" function int thc_top_plane_status_last_good_shift();
 
   // ===========================================================================
   // Settings
@@ -156,7 +163,8 @@
   longint failover_resume_at  [NumSockets];
 
   // plane-down reports, per sender and plane
-  longint report_at [NumSockets][NumPlanes];
+  longint report_at  [NumSockets][NumPlanes];
+  seq_t   report_seq [NumSockets][NumPlanes];
 
   // restore: the move back of the dead plane's stream
   bit     restore_armed;
@@ -180,9 +188,80 @@
   longint     snooped_send_at [line_addr_t][$];
   epoch_t     snooped_send_ep [line_addr_t][$];
   longint     snooped_rsp_at  [line_addr_t][$];
+  int         snooped_send_pl [line_addr_t][$];
   epoch_t     snooped_rsp_ep  [line_addr_t][$];
 
+  // first new stream-0 message on plane 0 once armed, each socket
+  bit     resume_armed;
+  longint resume_p0_at [NumSockets];
+
+  function automatic void resume_flit(int unsigned s, int unsigned p, payload_t payload);
+    if (p != 0 || resume_p0_at[s] >= 0) return;
+    for (int slot = 0; slot < NumHdrSlots; slot++) begin
+      hdr_t header;
+      header = payload.slots.hdr[slot];
+      if (is_txn(header) && header.stream == 1'b0 && resume_p0_at[s] < 0) resume_p0_at[s] = cycle;
+    end
+  endfunction
+
+  // FT-2: socket 1's first sends on plane 1, and on plane 0 the tunnel of
+  // plane 1 with the tunnel header of plane 0 nested in it
+  typedef struct {
+    longint at;
+    seq_t   seq;
+  } send_event_t;
+
+  bit          nest_armed;
+  send_event_t nest_sends [$];
+  longint      nest_outer_at;
+  longint      nest_inner_at;
+  longint      nest_carrier_at;
+  seq_t        nest_carrier_seq;
+  bit          nest_have_header;
+  seq_t        nest_last_good;
+  int unsigned nest_carrier_txns;
+
+  function automatic void nest_clear();
+    nest_sends.delete();
+    nest_outer_at = -1;
+    nest_inner_at = -1;
+    nest_carrier_at = -1;
+    nest_have_header = 1'b0;
+  endfunction
+
+  function automatic void nest_flit(int unsigned p, payload_t payload);
+    hdr_t header;
+    header = payload.slots.hdr[0];
+    if (p == 1) begin
+      send_event_t event_entry;
+      if (header.mtype == MSG_PLANE_DOWN && header.body.pdown.tunnel &&
+          header.body.pdown.plane == 1'b0 && !nest_have_header) begin
+        nest_have_header = 1'b1;
+        nest_last_good = header.body.pdown.last_good;
+      end
+      event_entry.at = cycle;
+      event_entry.seq = payload.ctrl.seq;
+      nest_sends.push_back(event_entry);
+      return;
+    end
+    if (header.mtype == MSG_PLANE_DOWN && header.body.pdown.tunnel) begin
+      if (header.body.pdown.plane == 1'b1 && nest_outer_at < 0) nest_outer_at = cycle;
+      else if (header.body.pdown.plane == 1'b0 && nest_outer_at >= 0 && nest_inner_at < 0)
+        nest_inner_at = cycle;
+      return;
+    end
+    if (nest_inner_at >= 0 && nest_carrier_at < 0) begin
+      nest_carrier_at = cycle;
+      nest_carrier_seq = payload.ctrl.seq;
+      nest_carrier_txns = 0;
+      for (int slot = 0; slot < NumHdrSlots; slot++)
+        if (is_txn(payload.slots.hdr[slot])) nest_carrier_txns++;
+    end
+  endfunction
+
   initial begin
+    nest_armed = 1'b0;
+    resume_armed = 1'b0;
     forget_sequences();
     replay_overlap = '{0, 0};
     replayed = '{0, 0};
@@ -285,8 +364,10 @@
     for (int slot = 0; slot < NumHdrSlots; slot++) begin
       hdr_t header;
       header = payload.slots.hdr[slot];
-      if (header.mtype == MSG_PLANE_DOWN && !header.body.pdown.tunnel && report_at[s][p] < 0)
+      if (header.mtype == MSG_PLANE_DOWN && !header.body.pdown.tunnel && report_at[s][p] < 0) begin
         report_at[s][p] = cycle;
+        report_seq[s][p] = payload.ctrl.seq;
+      end
       if (map_armed && is_txn(header) && header.stream != 1'(p)) begin
         map_errors++;
         if (map_first == "")
@@ -299,6 +380,7 @@
         if (s == snooped_home && header.mtype inside {MSG_SNP_SHARED, MSG_SNP_INV}) begin
           snooped_send_at[header.body.txn.addr].push_back(cycle);
           snooped_send_ep[header.body.txn.addr].push_back(header.body.txn.epoch);
+          snooped_send_pl[header.body.txn.addr].push_back(p);
         end
         if (s != snooped_home && header.mtype inside {MSG_SNP_RSP, MSG_SNP_DATA}) begin
           snooped_rsp_at[header.body.txn.addr].push_back(cycle);
@@ -333,6 +415,8 @@
         if (failover_armed) failover_flit(s, p, payload);
         if (restore_armed) restore_flit(s, p, payload);
         if (fill_armed && s == 0 && p == fill_plane) fill_sent++;
+        if (resume_armed) resume_flit(s, p, payload);
+        if (nest_armed && s == 1) nest_flit(p, payload);
         other_flit(s, p, payload);
       end
     end
@@ -938,10 +1022,19 @@
   // Writeback crossing a snoop to the same line during failover
   // ===========================================================================
 
+  // In one cycle socket 0 writes back each of its dirty stream-0 lines and
+  // the local agent of home 1 reads the same line unique, which sends SNP_INV
+  // to socket 0. Plane 0 dies while the snoops and the WB_DATA cross on it.
   task automatic test_wb_snoop_failover();
     int unsigned picked [$];
     longint start;
+    longint killed;
     longint crossings;
+    longint early;
+    longint answered;
+    longint stale;
+    longint live;
+    longint total;
     profile_full();
     for (int s = 0; s < NumSockets; s++) caches[s].keep_owned_pct = 0;
     stall_limit = FailoverStall;
@@ -949,9 +1042,11 @@
     reset_all();
     wait_link(2'b11, LinkBound);
     watch = 1'b1;
+    total = 0;
 
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
       picked.delete();
+
       // dirty stream-0 lines of socket 0, homed on socket 1
       for (int n = round * 2000; n < (round + 1) * 2000 && picked.size() < 24; n++)
         if (stream_of(caches[0].lines[n]) == 1'b0) picked.push_back(n);
@@ -961,27 +1056,41 @@
         @(posedge clk);
       foreach (picked[k]) caches[0].store(picked[k]);
 
-      // writeback and snoop of each line in the same cycle, then the kill
+      // writeback and read unique of each line in the same cycle, then the kill
       crossings = caches[0].wb_crossings;
+      early = caches[0].wb_early_snoops;
+      answered = caches[0].snoop_data;
+      stale = homes[1].stale_wbs;
+      live = homes[1].live_wbs;
       foreach (picked[k]) begin
         homes[1].local_write[picked[k]] = 1'b1;
         homes[1].send_snoop(picked[k], 1'b1);
         caches[0].issue(picked[k], FOP_WB);
       end
-      repeat (40 + 60 * round) @(posedge clk);
+      repeat (20 + 40 * round) @(posedge clk);
+      killed = cycle;
       kill_plane(0, 1'b0);
-      $display("round %0d: %0d writebacks and snoops, plane 0 killed at %0d", round, picked.size(),
-               cycle);
       start = cycle;
       while ((caches[0].open_count != 0 || homes[1].open_count() != 0) && cycle - start < 20_000)
         @(posedge clk);
-      $display("round %0d: %0d writebacks met their snoop at the cache, home saw %0d stale writebacks in all",
-               round, caches[0].wb_crossings - crossings, homes[1].stale_wbs);
+      $display("round %0d: %0d writebacks and read uniques, plane 0 killed at %0d; at the cache %0d snoops met an open writeback after its WB_DATA and %0d before its grant, %0d answered with data; home 1 completed %0d writebacks without a write and %0d with one",
+               round, picked.size(), killed, caches[0].wb_crossings - crossings,
+               caches[0].wb_early_snoops - early, caches[0].snoop_data - answered,
+               homes[1].stale_wbs - stale, homes[1].live_wbs - live);
+      total += caches[0].wb_crossings - crossings;
       if (caches[0].wb_crossings == crossings)
-        problem($sformatf("round %0d: no writeback crossed its snoop", round));
+        problem($sformatf("round %0d: no snoop met an open writeback at the cache", round));
       revive_plane(0);
       wait_link(2'b11, LinkBound);
+
+      // each line read back from its home holds the local agent's write
+      foreach (picked[k]) caches[0].issue(picked[k], FOP_RD_SHARED);
+      start = cycle;
+      while ((caches[0].open_count != 0 || homes[1].open_count() != 0) && cycle - start < 20_000)
+        @(posedge clk);
+      if (caches[0].open_count != 0) problem($sformatf("round %0d: read-back not complete", round));
     end
+    $display("%0d snoops met an open writeback in all", total);
     close_failover(FailoverErrors);
   endtask
 
@@ -1061,6 +1170,7 @@
     snooped_watch[addr] = 1'b1;
     snooped_send_at[addr].delete();
     snooped_send_ep[addr].delete();
+    snooped_send_pl[addr].delete();
     snooped_rsp_at[addr].delete();
     snooped_rsp_ep[addr].delete();
   endfunction
@@ -1315,5 +1425,679 @@
       problem($sformatf("%0d late responses on the wire, STALE_RSP counted %0d", total_stale,
                         stale_after - stale_before));
     snooped_armed = 1'b0;
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // Directed tests of the failover model
+  // ===========================================================================
+
+  // Socket 0 is side A of the tests and socket 1 side B.
+
+  localparam longint ReadBound   = 5_000;
+  localparam longint TunnelBound = 2 * ResumeBound;
+
+  // events that wait_both looks for
+  localparam int unsigned EvTrainStart = 0;
+  localparam int unsigned EvTrainEnd   = 1;
+  localparam int unsigned EvReport     = 2;
+  localparam int unsigned EvTunnel     = 3;
+
+  // training starts and ends of each transmitter, once armed
+  bit     plane_watch;
+  bit     plane_training [NumSockets][NumPlanes];
+  longint train_start    [NumSockets][NumPlanes][$];
+  longint train_end      [NumSockets][NumPlanes][$];
+
+  initial plane_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (plane_watch) begin
+      for (int s = 0; s < NumSockets; s++) begin
+        for (int p = 0; p < NumPlanes; p++) begin
+          bit training;
+          training = is_training(phy_tx[s][p]);
+          if (training && !plane_training[s][p]) train_start[s][p].push_back(cycle);
+          if (!training && plane_training[s][p] && phy_tx[s][p] != '0)
+            train_end[s][p].push_back(cycle);
+          if (training || phy_tx[s][p] != '0) plane_training[s][p] = training;
+        end
+      end
+    end
+  end
+
+  function automatic void ft_arm();
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        plane_training[s][p] = 1'b0;
+        train_start[s][p].delete();
+        train_end[s][p].delete();
+        report_at[s][p] = -1;
+      end
+      resume_p0_at[s] = -1;
+    end
+    plane_watch = 1'b1;
+    failover_arm(0);
+  endfunction
+
+  function automatic longint first_after(longint events[$], longint after);
+    foreach (events[k]) if (events[k] > after) return events[k];
+    return -1;
+  endfunction
+
+  // wait until both sockets show an event of plane 0 after a cycle, or the
+  // bound passes
+  task automatic wait_both(input int unsigned kind, input longint after, input longint bound,
+                           output longint at [NumSockets]);
+    longint start;
+    start = cycle;
+    forever begin
+      for (int s = 0; s < NumSockets; s++) begin
+        case (kind)
+          EvTrainStart: at[s] = first_after(train_start[s][0], after);
+          EvTrainEnd:   at[s] = first_after(train_end[s][0], after);
+          EvReport:     at[s] = (report_at[s][1] > after) ? report_at[s][1] : -1;
+          default:      at[s] = (failover_tunnel_at[s] > after) ? failover_tunnel_at[s] : -1;
+        endcase
+      end
+      if ((at[0] >= 0 && at[1] >= 0) || cycle - start > bound) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // Whether an ack that socket s received on plane p by cycle by covers seq,
+  // sent at cycle sent. Acks are counted on from the last one received
+  // before the send, so a window of more than 128 flits does not alias.
+  function automatic bit ack_passes(int unsigned s, int unsigned p, seq_t seq, longint sent,
+                                    longint by);
+    seq_t base;
+    seq_t need;
+    int   n;
+    base = 8'hFF;
+    n = 0;
+    while (n < ack_log[s][p].size() && ack_log[s][p][n].at + Delay <= sent) begin
+      base = ack_log[s][p][n].ack;
+      n++;
+    end
+    need = seq - base;
+    if (need == 0) return 1'b1;
+    for (; n < ack_log[s][p].size(); n++) begin
+      if (ack_log[s][p][n].at + Delay > by) break;
+      if (seq_t'(ack_log[s][p][n].ack - base) >= need) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the peer's ack on plane 1 covers socket s's plane-down report by a cycle
+  function automatic bit report_acked(int unsigned s, longint by);
+    return report_at[s][1] >= 0 && ack_passes(s, 1, report_seq[s][1], report_at[s][1], by);
+  endfunction
+
+  // Open work drains within a bound, else the test ends here rather than
+  // after the long drain of close_failover.
+  task automatic ft_drain(input string what);
+    longint start;
+    traffic(1'b0);
+    start = cycle;
+    while (open_total() != 0 && cycle - start < 2 * ReadBound) @(posedge clk);
+    if (open_total() != 0) begin
+      problem($sformatf("%s: %0d transactions still open %0d cycles later", what, open_total(),
+                        2 * ReadBound));
+      report_state();
+      ref_model.report_flight(10);
+      finish_test(problems[0]);
+    end
+  endtask
+
+  task automatic clear_interrupts();
+    for (int s = 0; s < NumSockets; s++) begin
+      reg_write(s, thc_top_off_err_log(), 32'(thc_top_err_log_valid_mask()));
+      reg_write(s, thc_top_off_int_status(), 32'hFFFF_FFFF);
+    end
+  endtask
+
+  // plane 0 down again after its retraining, and ERR_LINK_DOWN since then
+  task automatic check_plane0_stays_up(input longint retrained);
+    logic [31:0] value;
+    for (int s = 0; s < NumSockets; s++) begin
+      longint again;
+      again = first_after(train_start[s][0], retrained);
+      if (again >= 0)
+        problem($sformatf("socket %0d took plane 0 down again at %0d after its retraining at %0d",
+                          s, again, retrained));
+      reg_read(s, thc_top_off_int_status(), value);
+      if (value[ERR_LINK_DOWN]) begin
+        logic [31:0] context_value;
+        reg_read(s, thc_top_off_err_log(), value);
+        reg_read(s, thc_top_off_err_ctx(), context_value);
+        problem($sformatf("socket %0d logged ERR_LINK_DOWN after plane 0 retrained (ERR_LOG %h, ERR_CTX %h)",
+                          s, value, context_value));
+      end
+    end
+  endtask
+
+  // stream map of both sockets back to stream s on plane s
+  task automatic wait_map_home(input longint bound, output longint at);
+    logic [31:0] status [NumSockets];
+    longint start;
+    start = cycle;
+    at = -1;
+    while (at < 0 && cycle - start < bound) begin
+      for (int s = 0; s < NumSockets; s++) read_status(s, status[s]);
+      if (field(status[0], thc_top_status_stream_plane_mask(), thc_top_status_stream_plane_shift()) == 2 &&
+          field(status[1], thc_top_status_stream_plane_mask(), thc_top_status_stream_plane_shift()) == 2 &&
+          status[0][1:0] == 2'b11 && status[1][1:0] == 2'b11)
+        at = cycle;
+      else repeat (50) @(posedge clk);
+    end
+    for (int s = 0; s < NumSockets; s++)
+      $display("socket %0d: STATUS %h (planes up %b, stream map %b, recovering %0d)", s, status[s],
+               status[s][1:0], 2'(field(status[s], thc_top_status_stream_plane_mask(),
+                                        thc_top_status_stream_plane_shift())),
+               (status[s] & 32'(thc_top_status_recovering_mask())) != 0);
+  endtask
+
+  // FT-1: side A's plane-down report held on plane 1 until plane 0 has
+  // retrained and B's pending plane-0 flits are acknowledged there. Plane 0
+  // dies from B to A only, so A detects it first and B follows on A's
+  // training blocks.
+  task automatic test_ft1_held_report();
+    longint killed;
+    longint detected [NumSockets];
+    longint reported [NumSockets];
+    longint retrained [NumSockets];
+    longint tunnel [NumSockets];
+    longint trained;
+    longint covered;
+    longint released;
+    longint home_at;
+    longint start;
+    seq_t   pending;
+    int     acked;
+    profile_random();
+    stall_limit = FailoverStall;
+    ref_model.check_order = 1'b1;
+    reset_all();
+    write_both(thc_top_off_replay_limit(), 32'd255);
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (FailoverWarmUp) @(posedge clk);
+
+    // acks from a little before the kill, enough to know what was pending
+    ack_logging = 1'b1;
+    clear_ack_log();
+    repeat (4 * Delay) @(posedge clk);
+
+    // The link holds up to 255 replays on plane 1, about 130,000 cycles,
+    // so only the report is held and plane 1 stays up.
+    ft_arm();
+    watch = 1'b0;
+    killed = cycle;
+    u_bp_p0_ba.kill(KillNoise);
+    u_bp_p1_ab.set_crc_spoil(1'b1);
+    pending = seq_high[1][0];
+    acked = last_ack(1, 0, killed);
+    $display("FT-1: plane 0 from socket 1 to socket 0 killed and plane 1 from socket 0 to socket 1 failing its CRC at %0d; socket 1 last sent plane-0 seq %0d, last ack received %0d",
+             killed, pending, acked);
+    if (ack_passes(1, 0, pending, killed, killed)) problem("FT-1 stimulus: socket 1 had no unacknowledged plane-0 flit at the kill");
+
+    wait_both(EvTrainStart, killed, ResumeWait, detected);
+    wait_both(EvReport, killed, ResumeWait, reported);
+    $display("FT-1: plane 0 taken down by socket 0 at %0d and socket 1 at %0d; plane-down reports on plane 1 sent at %0d and %0d",
+             detected[0], detected[1], reported[0], reported[1]);
+    if (detected[0] < 0 || detected[1] < 0) problem("FT-1 stimulus: plane 0 not taken down on both sides");
+    else if (detected[0] > detected[1]) problem("FT-1 stimulus: socket 1 detected the loss of plane 0 first");
+    if (reported[0] < 0) problem("FT-1 stimulus: socket 0 sent no plane-down report on plane 1");
+
+    u_bp_p0_ba.revive();
+    $display("FT-1: plane 0 revived at %0d", cycle);
+    wait_both(EvTrainEnd, killed, LinkBound, retrained);
+    trained = (retrained[0] > retrained[1]) ? retrained[0] : retrained[1];
+    $display("FT-1: plane 0 retrained, first flits sent by socket 0 at %0d and socket 1 at %0d",
+             retrained[0], retrained[1]);
+    if (retrained[0] < 0 || retrained[1] < 0) begin
+      problem("FT-1: plane 0 did not retrain with plane 1 held");
+      report_state();
+      finish_test(problems[0]);
+    end
+    clear_interrupts();
+
+    // socket 1's plane-0 flits from before the kill, acknowledged on plane 0
+    start = cycle;
+    covered = -1;
+    while (covered < 0 && cycle - start < ResumeWait) begin
+      @(posedge clk);
+      if (ack_passes(1, 0, pending, killed, cycle)) covered = cycle;
+    end
+    $display("FT-1: socket 1 plane-0 seq %0d acknowledged on plane 0 by %0d; no tunnel header yet from socket 1 (%0d)",
+             pending, covered, failover_tunnel_at[1]);
+    if (covered < 0) problem("FT-1 stimulus: socket 1's plane-0 flits not acknowledged after the retraining");
+    if (report_acked(0, cycle)) problem("FT-1 stimulus: socket 0's report reached socket 1 before the release");
+
+    // the held report and what followed it reach socket 1
+    u_bp_p1_ab.set_crc_spoil(1'b0);
+    released = cycle;
+    resume_armed = 1'b1;
+    for (int s = 0; s < NumSockets; s++) resume_p0_at[s] = -1;
+    $display("FT-1: plane 1 from socket 0 clean again at %0d", released);
+    wait_map_home(TunnelBound, home_at);
+    start = cycle;
+    while ((resume_p0_at[0] < 0 || resume_p0_at[1] < 0) && cycle - start < TunnelBound) @(posedge clk);
+    wait_both(EvTunnel, killed, 0, tunnel);
+    $display("FT-1: tunnel headers for plane 0 sent on plane 1 by socket 0 at %0d and socket 1 at %0d; socket 0's report acknowledged by socket 1: %0d",
+             failover_tunnel_at[0], failover_tunnel_at[1], report_acked(0, cycle));
+    if (!report_acked(0, cycle)) problem("FT-1 stimulus: socket 0's report never reached socket 1");
+    $display("FT-1: stream map home on both sides at %0d; first new stream-0 message on plane 0 after the release from socket 0 at %0d, socket 1 at %0d",
+             home_at, resume_p0_at[0], resume_p0_at[1]);
+    for (int s = 0; s < NumSockets; s++)
+      $display("FT-1: socket %0d trained plane 0 at %p and sent flits again at %p", s,
+               train_start[s][0], train_end[s][0]);
+    check_plane0_stays_up(trained);
+    if (home_at < 0) problem("FT-1: stream 0 not back on plane 0 on both sides");
+    for (int s = 0; s < NumSockets; s++)
+      if (resume_p0_at[s] < 0) problem($sformatf("FT-1: socket %0d sent no new stream-0 message on plane 0", s));
+    resume_armed = 1'b0;
+    ack_logging = 1'b0;
+    ft_drain("FT-1");
+    watch = 1'b1;
+    close_failover(FailoverErrors);
+  endtask
+
+  // FT-6: both plane-down reports held on plane 1 until plane 0 has
+  // retrained, with no flit outstanding on plane 0 at the kill. Plane 0 dies
+  // from B to A only. B cannot follow on A's report, which plane 1 holds, so
+  // it detects the loss itself on A's training blocks.
+  task automatic test_ft6_early_retrain();
+    string  reason;
+    longint killed;
+    longint detected [NumSockets];
+    longint reported [NumSockets];
+    longint retrained [NumSockets];
+    longint tunnel [NumSockets];
+    longint trained;
+    longint released;
+    longint home_at;
+    longint start;
+    logic [31:0] value [NumSockets];
+    int unsigned picked [NumSockets][$];
+    profile_light();
+    stall_limit = FailoverStall;
+    ref_model.check_order = 1'b1;
+    reset_all();
+    write_both(thc_top_off_replay_limit(), 32'd255);
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (2_000) @(posedge clk);
+    drain(reason);
+    if (reason != "") problem(reason);
+
+    // nothing outstanding on plane 0
+    start = cycle;
+    forever begin
+      for (int s = 0; s < NumSockets; s++) reg_read(s, thc_top_off_plane_status(0), value[s]);
+      if ((value[0] & value[1] & 32'(thc_top_plane_status_idle_mask())) != 0) break;
+      if (cycle - start > 5_000) begin
+        problem($sformatf("FT-6 stimulus: plane 0 not idle (P0_STATUS %h %h)", value[0], value[1]));
+        break;
+      end
+    end
+
+    ft_arm();
+    ack_logging = 1'b1;
+    clear_ack_log();
+    watch = 1'b0;
+    u_bp_p1_ab.set_crc_spoil(1'b1);
+    u_bp_p1_ba.set_crc_spoil(1'b1);
+    repeat (4) @(posedge clk);
+    killed = cycle;
+    u_bp_p0_ba.kill(KillNoise);
+    $display("FT-6: plane 1 failing its CRC both ways, plane 0 from socket 1 to socket 0 killed at %0d with both sides idle on plane 0",
+             killed);
+    wait_both(EvTrainStart, killed, ResumeWait, detected);
+    wait_both(EvReport, killed, ResumeWait, reported);
+    $display("FT-6: plane 0 taken down by socket 0 at %0d and socket 1 at %0d; plane-down reports on plane 1 sent at %0d and %0d",
+             detected[0], detected[1], reported[0], reported[1]);
+    if (detected[0] < 0 || detected[1] < 0) problem("FT-6 stimulus: plane 0 not taken down on both sides");
+    if (reported[0] < 0 || reported[1] < 0) problem("FT-6 stimulus: a plane-down report was not sent");
+
+    u_bp_p0_ba.revive();
+    $display("FT-6: plane 0 revived at %0d", cycle);
+    wait_both(EvTrainEnd, killed, LinkBound, retrained);
+    trained = (retrained[0] > retrained[1]) ? retrained[0] : retrained[1];
+    $display("FT-6: plane 0 retrained, first flits sent by socket 0 at %0d and socket 1 at %0d; tunnel headers so far %0d %0d",
+             retrained[0], retrained[1], failover_tunnel_at[0], failover_tunnel_at[1]);
+    if (retrained[0] < 0 || retrained[1] < 0) begin
+      problem("FT-6: plane 0 did not retrain with plane 1 held");
+      report_state();
+      finish_test(problems[0]);
+    end
+    for (int s = 0; s < NumSockets; s++) begin
+      if (failover_tunnel_at[s] >= 0)
+        problem($sformatf("FT-6 stimulus: socket %0d sent its tunnel header at %0d, before plane 0 retrained",
+                          s, failover_tunnel_at[s]));
+      if (report_acked(s, cycle))
+        problem($sformatf("FT-6 stimulus: socket %0d's report crossed before plane 0 retrained", s));
+    end
+    clear_interrupts();
+
+    // the reports cross, then one remote read unique on each line
+    repeat (200) @(posedge clk);
+    u_bp_p1_ab.set_crc_spoil(1'b0);
+    u_bp_p1_ba.set_crc_spoil(1'b0);
+    released = cycle;
+    $display("FT-6: plane 1 clean again at %0d", released);
+    wait_both(EvTunnel, killed, TunnelBound, tunnel);
+    $display("FT-6: tunnel headers for plane 0 sent on plane 1 by socket 0 at %0d and socket 1 at %0d; reports acknowledged on plane 1: %0d %0d",
+             tunnel[0], tunnel[1], report_acked(0, cycle), report_acked(1, cycle));
+    for (int s = 0; s < NumSockets; s++)
+      if (!report_acked(s, cycle)) problem($sformatf("FT-6 stimulus: socket %0d's report never crossed plane 1", s));
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int st = 0; st < NumStreams; st++) begin
+        for (int n = 0; n < caches[s].lines.size(); n++) begin
+          if (stream_of(caches[s].lines[n]) == 1'(st) && caches[s].state[n] == ST_I &&
+              !caches[s].busy[n]) begin
+            picked[s].push_back(n);
+            break;
+          end
+        end
+      end
+      for (int k = 0; k < picked[s].size(); k++) caches[s].issue(picked[s][k], FOP_RD_UNIQUE);
+    end
+    $display("FT-6: RD_UNIQUE of one stream-0 and one stream-1 line from each socket at %0d", cycle);
+    start = cycle;
+    while (caches[0].open_count + caches[1].open_count != 0 && cycle - start < ReadBound)
+      @(posedge clk);
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int k = 0; k < picked[s].size(); k++) begin
+        $display("FT-6: socket %0d RD_UNIQUE of stream-%0d line %h %s", s,
+                 stream_of(caches[s].lines[picked[s][k]]), caches[s].lines[picked[s][k]],
+                 caches[s].busy[picked[s][k]] ? "still open" : "completed");
+        if (caches[s].busy[picked[s][k]])
+          problem($sformatf("FT-6: RD_UNIQUE of stream-%0d line %h from socket %0d open %0d cycles after it was issued (plane 0 retrained at %0d, tunnel headers %0d %0d)",
+                            stream_of(caches[s].lines[picked[s][k]]), caches[s].lines[picked[s][k]],
+                            s, cycle - start, trained, tunnel[0], tunnel[1]));
+      end
+    end
+    wait_map_home(TunnelBound, home_at);
+    for (int s = 0; s < NumSockets; s++)
+      $display("FT-6: socket %0d trained plane 0 at %p and sent flits again at %p", s,
+               train_start[s][0], train_end[s][0]);
+    // Both reports cross only after the retraining, so they are stale, and
+    // whether a tunnel header follows them is not judged.
+    if (tunnel[0] < 0 || tunnel[1] < 0) $display("FT-6: a side sent no tunnel header for plane 0");
+    if (home_at < 0) problem("FT-6: stream map not back to stream s on plane s on both sides");
+    check_plane0_stays_up(trained);
+    ack_logging = 1'b0;
+
+    // a stuck read would hold the drain for its whole limit
+    if (caches[0].open_count + caches[1].open_count != 0) begin
+      report_state();
+      finish_test(problems[0]);
+    end
+    ft_drain("FT-6");
+    watch = 1'b1;
+    close_failover(FailoverErrors);
+  endtask
+
+  // snoop time-out of FT-4, about the round trip of an undisturbed snoop
+  localparam int unsigned Ft4Timeout = 200;
+
+  // A restore that cannot drain holds stream p, then both streams, for 2,048
+  // cycles each, and then releases both on their planes for 2,048 cycles.
+  localparam longint RestoreGiveUp = 2 * 2_048 + 200;
+
+  // snoops of one line as they reach socket 1's PHY, by epoch, first arrival
+  bit         arrive_armed;
+  line_addr_t arrive_line;
+  longint     arrive_at [epoch_t];
+
+  initial arrive_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (arrive_armed) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (is_training(phy_rx[1][p]) || !is_sequenced(phy_rx[1][p])) continue;
+        for (int slot = 0; slot < NumHdrSlots; slot++) begin
+          hdr_t header;
+          header = header_at(phy_rx[1][p], slot);
+          if (header.mtype inside {MSG_SNP_SHARED, MSG_SNP_INV} &&
+              header.body.txn.addr == arrive_line && !arrive_at.exists(header.body.txn.epoch))
+            arrive_at[header.body.txn.epoch] = cycle;
+        end
+      end
+    end
+  end
+
+  // FT-4: a stream-0 snoop sent on plane 1 while plane 0 has retrained but
+  // stream 0 is not yet restored, lost with plane 1, then timed out
+  task automatic test_ft4_snoop_retry();
+    longint killed;
+    longint handed;
+    longint retrained [NumSockets];
+    longint sent;
+    longint lost;
+    longint start;
+    longint answered;
+    longint detected;
+    longint tunnel [NumSockets];
+    logic [31:0] status;
+    epoch_t first;
+    int unsigned n;
+    int unsigned m;
+    line_addr_t addr;
+    set_straight_all();
+    profile_light();
+    stall_limit = FailoverStall;
+    ref_model.check_order = 1'b1;
+    reset_all();
+    write_both(thc_top_off_replay_limit(), 32'd255);
+    reg_write(0, thc_top_off_snp_timeout(), 32'(Ft4Timeout));
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    n = 0;
+    while (stream_of(homes[0].lines[n]) != 1'b0) n++;
+    addr = homes[0].lines[n];
+    m = 0;
+    while (stream_of(caches[0].lines[m]) != 1'b1) m++;
+    snooped_home = 0;
+    watch_line(addr);
+    snooped_armed = 1'b1;
+
+    // plane 0 fails over to plane 1
+    ft_arm();
+    killed = cycle;
+    kill_plane(0, 1'b0);
+    wait_both(EvTunnel, killed, ResumeWait, tunnel);
+    repeat (Settle) @(posedge clk);
+    handed = cycle;
+    $display("FT-4: plane 0 killed at %0d, tunnel headers on plane 1 at %0d and %0d", killed,
+             tunnel[0], tunnel[1]);
+    if (tunnel[0] < 0 || tunnel[1] < 0) problem("FT-4 stimulus: plane 0 did not fail over");
+
+    // Acks to socket 0 on plane 1 are lost, and one request leaves a flit
+    // unacknowledged there, so stream 0 cannot be restored.
+    watch = 1'b0;
+    u_bp_p1_ba.set_crc_spoil(1'b1);
+    caches[0].issue(m, FOP_RD_SHARED);
+    repeat (2 * Delay) @(posedge clk);
+    revive_plane(0);
+    wait_both(EvTrainEnd, handed, LinkBound, retrained);
+    $display("FT-4: plane 0 retrained, first flits from socket 0 at %0d and socket 1 at %0d",
+             retrained[0], retrained[1]);
+
+    // the restore gives up and releases stream 0 on plane 1
+    while (cycle < retrained[0] + RestoreGiveUp) @(posedge clk);
+    read_status(0, status);
+    $display("FT-4: socket 0 STATUS %h before the snoop", status);
+    if (status[0] != 1'b1) problem("FT-4 stimulus: plane 0 not up on socket 0");
+    if (field(status, thc_top_status_stream_plane_mask(), thc_top_status_stream_plane_shift()) != 3)
+      problem("FT-4 stimulus: stream 0 restored before the snoop");
+
+    // the snoop goes out on plane 1, which dies before delivering it
+    arrive_line = addr;
+    arrive_at.delete();
+    arrive_armed = 1'b1;
+    homes[0].local_write[n] = 1'b1;
+    homes[0].send_snoop(n, 1'b1);
+    start = cycle;
+    while (snooped_send_at[addr].size() == 0 && cycle - start < 1_500) @(posedge clk);
+    kill_plane(1, 1'b0);
+    u_bp_p1_ba.set_crc_spoil(1'b0);
+    lost = cycle;
+    first = '0;
+    sent = -1;
+    if (snooped_send_at[addr].size() > 0) begin
+      first = snooped_send_ep[addr][0];
+      sent = snooped_send_at[addr][0];
+    end
+    $display("FT-4: snoop of line %h issued at %0d, first sent at %0d (epoch %0d) on plane %0d, plane 1 killed at %0d",
+             addr, start, sent, first, (sent < 0) ? -1 : snooped_send_pl[addr][0], lost);
+    if (sent < 0) problem("FT-4 stimulus: the snoop was not sent");
+    else if (snooped_send_pl[addr][0] != 1) problem("FT-4 stimulus: the snoop was not sent on plane 1");
+    else if (arrive_at.exists(first)) problem("FT-4 stimulus: the snoop reached socket 1 before plane 1 died");
+    detect_down(1, detected);
+
+    // the home's one answer, then plane 1 back
+    start = cycle;
+    while (homes[0].busy[n] == HOME_WAIT_SNOOP && cycle - start < ResumeWait) @(posedge clk);
+    answered = cycle;
+    repeat (2 * Delay) @(posedge clk);
+    $display("FT-4: home 0 answered at %0d; sends of the snoop at %p with epochs %p", answered,
+             snooped_send_at[addr], snooped_send_ep[addr]);
+    foreach (arrive_at[e]) $display("FT-4: epoch %0d first reached socket 1 at %0d", e, arrive_at[e]);
+    if (homes[0].busy[n] == HOME_WAIT_SNOOP) problem("FT-4: the snoop was never answered");
+    if (!arrive_at.exists(first)) problem("FT-4: the original snoop never reached socket 1");
+    foreach (arrive_at[e]) begin
+      if (e != first && (!arrive_at.exists(first) || arrive_at[e] < arrive_at[first]))
+        problem($sformatf("FT-4: the retry with epoch %0d reached socket 1 at %0d, before the original snoop (epoch %0d, %0d)",
+                          e, arrive_at[e], first, arrive_at.exists(first) ? arrive_at[first] : -1));
+    end
+    if (arrive_at.size() < 2) problem("FT-4 stimulus: the snoop did not time out before its answer");
+    arrive_armed = 1'b0;
+    snooped_armed = 1'b0;
+
+    revive_plane(1);
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    close_failover(FailoverErrors);
+  endtask
+
+  // The carrier of the nested copy of plane-0 flit g+1 is numbered K + G + 1
+  // after it on plane 0, for K tunneled flits and G plane-1 flits from the
+  // last one socket 0 took on plane 1 up to the nested tunnel header.
+  localparam int unsigned NestOffset = 255;
+
+  // ack time-out of socket 1 in FT-2, so that its plane-1 replays come soon
+  localparam int unsigned NestAckTimeout = 100;
+
+  // Socket 0 stops taking socket 1's plane-1 flits this long after the kill:
+  // early enough to leave the target among those not yet taken, late enough
+  // that socket 1's plane-1 window does not fill before its tunnel header.
+  localparam int unsigned NestHoldLead = 40;
+
+  // FT-2: socket 1 tunnels its undelivered plane-0 flits on plane 1, plane 1
+  // dies before socket 0 takes them, and plane 0 comes back first
+  task automatic test_ft2_nested_copy();
+    longint killed;
+    longint detected [NumSockets];
+    longint held;
+    longint released;
+    longint resent;
+    longint lost;
+    longint start;
+    longint retrained [NumSockets];
+    logic [31:0] value;
+    int unsigned tunneled;
+    int unsigned gap;
+    int unsigned offset;
+    seq_t   header_seq;
+    seq_t   target;
+    seq_t   seen_p0;
+    seq_t   seen_p1;
+    reset_full_traffic();
+    write_both(thc_top_off_replay_limit(), 32'd255);
+    reg_write(1, thc_top_off_ack_timeout(), 32'(NestAckTimeout));
+    run_full_traffic();
+
+    // plane 0 dies from socket 1; socket 0 then stops taking socket 1's
+    // plane-1 flits, so that it can be brought to any of them later
+    ft_arm();
+    nest_clear();
+    nest_armed = 1'b1;
+    watch = 1'b0;
+    killed = cycle;
+    u_bp_p0_ba.kill(KillNoise);
+    repeat (NestHoldLead) @(posedge clk);
+    u_bp_p1_ba.set_crc_spoil(1'b1);
+    held = cycle;
+    wait_both(EvTrainStart, killed, ResumeWait, detected);
+    start = cycle;
+    while (failover_tunnel_at[1] < 0 && cycle - start < ResumeWait) @(posedge clk);
+    $display("FT-2: plane 0 from socket 1 to socket 0 killed at %0d; taken down by socket 0 at %0d and socket 1 at %0d; plane 1 from socket 1 failing its CRC from %0d; socket 1 tunnel header on plane 1 at %0d",
+             killed, detected[0], detected[1], held, failover_tunnel_at[1]);
+
+    // Socket 0 takes socket 1's plane-1 flits up to the target in the next
+    // replay, and plane 1 dies as the target reaches it: one backplane delay
+    // and the deskew of the slowest lane after the send.
+    tunneled = failover_tunnel_len[1];
+    header_seq = failover_tunnel_seq[1];
+    gap = (NestOffset - 1 > tunneled) ? NestOffset - 1 - tunneled : 0;
+    target = seq_t'(header_seq - gap);
+    repeat (8) @(posedge clk);
+    u_bp_p1_ba.set_crc_spoil(1'b0);
+    released = cycle;
+    resent = -1;
+    while (resent < 0 && cycle - released < 4 * NestAckTimeout) begin
+      @(posedge clk);
+      if (phy_tx[1][1] != '0 && !is_training(phy_tx[1][1]) && is_sequenced(phy_tx[1][1]) &&
+          flit_payload(phy_tx[1][1]).ctrl.seq == target)
+        resent = cycle;
+    end
+    while (resent >= 0 && cycle < resent + Delay + 1 + u_bp_p1_ba.skew_max) @(posedge clk);
+    kill_plane(1, 1'b0);
+    lost = cycle;
+    $display("FT-2: %0d plane-0 flits tunneled behind plane-1 seq %0d; plane 1 clean from %0d, seq %0d sent again at %0d, plane 1 killed at %0d",
+             tunneled, header_seq, released, target, resent, lost);
+    if (failover_tunnel_at[1] < 0) problem("FT-2 stimulus: socket 1 sent no tunnel header on plane 1");
+    else if (tunneled == 0 || gap == 0) problem($sformatf("FT-2 stimulus: %0d tunneled flits, no plane-1 gap fits", tunneled));
+    else if (resent < 0) problem($sformatf("FT-2 stimulus: plane-1 seq %0d not sent again", target));
+    repeat (2 * Delay) @(posedge clk);
+    reg_read(0, thc_top_off_plane_status(0), value);
+    seen_p0 = seq_t'(field(value, thc_top_plane_status_last_good_mask(), thc_top_plane_status_last_good_shift()));
+    reg_read(0, thc_top_off_plane_status(1), value);
+    seen_p1 = seq_t'(field(value, thc_top_plane_status_last_good_mask(), thc_top_plane_status_last_good_shift()));
+    $display("FT-2: socket 0 last good on plane 0 %0d, on plane 1 %0d (wanted %0d)", seen_p0,
+             seen_p1, target);
+    if (seen_p1 != target) problem($sformatf("FT-2 stimulus: socket 0 took plane-1 seq %0d, not %0d", seen_p1, target));
+
+    // plane 0 back first, then the nested copy on it
+    repeat (Outage) @(posedge clk);
+    revive_plane(0);
+    $display("FT-2: plane 0 revived at %0d", cycle);
+    wait_both(EvTrainEnd, lost, LinkBound, retrained);
+    start = cycle;
+    while (nest_carrier_at < 0 && cycle - start < ResumeWait) @(posedge clk);
+    offset = int'(seq_t'(nest_carrier_seq - seq_t'(nest_last_good + 1)));
+    $display("FT-2: plane 0 retrained at %0d and %0d; socket 1 tunnel of plane 1 on plane 0 at %0d, nested tunnel header at %0d, carrier of the nested copy of plane-0 seq %0d at %0d with seq %0d, %0d after it",
+             retrained[0], retrained[1], nest_outer_at, nest_inner_at,
+             seq_t'(nest_last_good + 1), nest_carrier_at, nest_carrier_seq, offset);
+    if (seen_p0 != nest_last_good)
+      problem($sformatf("FT-2: socket 0 shows last good %0d on plane 0, the tunnel header %0d",
+                        seen_p0, nest_last_good));
+    if (nest_carrier_at < 0) problem("FT-2 stimulus: no nested copy seen on plane 0");
+    else if (offset != NestOffset)
+      problem($sformatf("FT-2 stimulus: nested copy carried %0d after its original, not %0d", offset,
+                        NestOffset));
+    else if (nest_carrier_txns == 0)
+      problem("FT-2 stimulus: the nested copy holds no transaction message, so the reference model could not see it twice");
+    $display("FT-2: the nested copy holds %0d transaction messages", nest_carrier_txns);
+    nest_armed = 1'b0;
+    repeat (Settle) @(posedge clk);
+    revive_plane(1);
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    ft_drain("FT-2");
     close_failover(FailoverErrors);
   endtask

@@ -593,6 +593,7 @@ package tb_top_pkg;
     longint unsigned snoops;
     longint unsigned snoop_data;
     longint unsigned wb_crossings;
+    longint unsigned wb_early_snoops;
 
     // one-shot hold of the next snoop answer for a line, in cycles
     int unsigned answer_delay [line_addr_t];
@@ -621,6 +622,7 @@ package tb_top_pkg;
       snoops = 0;
       snoop_data = 0;
       wb_crossings = 0;
+      wb_early_snoops = 0;
       enabled = 1'b0;
       reset();
     endfunction
@@ -857,13 +859,16 @@ package tb_top_pkg;
       with_data = 1'b0;
       final_state = ST_I;
 
-      if (wb_phase[n] == WB_WAIT_GRANT && !wb_snooped[n]) begin
-        // answer from the line being written back, then still send WB_DATA
-        wb_crossings++;
+      if (wb_phase[n] != WB_NONE) begin
+        // An open writeback keeps its line until COMP, so every snoop is
+        // answered from it with data and final state I, before or after the
+        // WB_DATA has gone.
+        if (wb_phase[n] == WB_WAIT_COMP) wb_crossings++;
+        else wb_early_snoops++;
         with_data = 1'b1;
         wb_snooped[n] = 1'b1;
         set_state(n, ST_I);
-      end else if (wb_phase[n] == WB_NONE) begin
+      end else begin
         case (state[n])
           ST_S: final_state = (item.hdr.op == FOP_SNP_SHARED &&
                                $urandom_range(99) < keep_shared_pct) ? ST_S : ST_I;

@@ -52,3 +52,15 @@ int thc_top_status_recovering_mask(void) { return (int)THC_STATUS_RECOVERING_MAS
 int thc_top_int_recovery_done_mask(void) { return (int)THC_INT_STATUS_RECOVERY_DONE_MASK; }
 int thc_top_ctrl_retrain_shift(void) { return (int)THC_CTRL_RETRAIN_SHIFT; }
 int thc_top_err_log_valid_mask(void) { return (int)THC_ERR_LOG_VALID_MASK; }
+
+/* link limits and plane status, for the directed failover tests */
+int thc_top_off_replay_limit(void) { return (int)THC_REPLAY_LIMIT_OFFSET; }
+int thc_top_off_plane_status(int plane)
+{
+  return (int)(plane ? THC_P1_STATUS_OFFSET : THC_P0_STATUS_OFFSET);
+}
+int thc_top_plane_status_idle_mask(void) { return (int)THC_P0_STATUS_IDLE_MASK; }
+int thc_top_off_undec_limit(void) { return (int)THC_UNDEC_LIMIT_OFFSET; }
+int thc_top_plane_status_last_good_mask(void) { return (int)THC_P0_STATUS_LAST_GOOD_MASK; }
+int thc_top_plane_status_last_good_shift(void) { return (int)THC_P0_STATUS_LAST_GOOD_SHIFT; }
+int thc_top_off_ack_timeout(void) { return (int)THC_ACK_TIMEOUT_OFFSET; }

@@ -79,6 +79,8 @@ named. The targets are those of the Thurso-CCB requirements.
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 300 and 320 cycles (plane 0), 311 and 310 (plane 1), 348 and 447 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way); the same in the t2_long runs |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
+| Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) |
+| Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-6 and FT-1 fail (the handoff never ends, see known issues); FT-3 and FT-5 not built | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report) |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
@@ -118,10 +120,25 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - Mesh plane_kill:2 (`make test-mesh`) reads INT_STATUS.RECOVERY_DONE 500
   cycles after the restore links, before the older-epoch entries have closed
   under its load (they close about 1,000 cycles later).
-- wb_snoop_failover never makes a writeback meet its snoop at the cache, so
-  the case it checks is not reached. peer_lost and both prelink runs of
-  `make test-top-failover` fail, as they did before the failover changes,
-  and are not yet diagnosed.
+- peer_lost and both prelink runs of `make test-top-failover` fail, as
+  they did before the failover changes, and are not yet diagnosed.
+- ft6_early_retrain (FT-6) fails. Plane 1 is held in replays while both
+  plane-down reports cross it, and plane 0 retrains first. Once the reports
+  arrive neither side sends a tunnel header, both keep both streams on
+  plane 1 with RECOVERING set, and a remote RD_UNIQUE on each stream from
+  each socket never completes. The handoff does not end at training (rule
+  R10 of the protocol models document is not built). In this run the other
+  side detects the loss on training blocks, not on the held report.
+- ft1_held_report (FT-1) fails. Side A's report, numbered on plane 1 and
+  held there until plane 0 has retrained and side B's plane-0 flits are
+  acknowledged, reaches B afterwards. B does not take plane 0 down again,
+  but it sends no tunnel header, keeps stream 0 on plane 1 and stops
+  sending on both planes, so about 2,900 transactions stay open. Reports
+  carry no outage count and a handoff does not end at training (rules R8
+  and R10 are not built). This run reaches the numbered-report case of the
+  first failover item above.
+- FT-3 and FT-5 of the protocol models document are not built at the top
+  level.
 - The failover protocol model fails (`make model-thc_msg_failover`,
   deadlock). With the handoff as built, a plane that trains before its
   tunnel header is sent leaves route in its handoff while the tunnel source
@@ -165,9 +182,6 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   time-out in cycles with no tolerance, so the bench sweeps the response
   across the expiry one cycle at a time and checks each outcome, but cannot
   pin the race of section 3.7 to its cycle from the ports.
-- The cache model of the top-level bench answers a snoop with SNP_RSP once
-  its WB_DATA is sent and before the COMP, where section 3.6 gives SNP_DATA
-  with final state I, so that case of the specification is not exercised.
 - Zero-load latency is 34 cycles for a request and 39 for completion data,
   above the 32-cycle budget; the link stack takes 19 of them.
 - Random errors above one flit in 1,000 per lane can still confirm lanes that
