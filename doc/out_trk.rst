@@ -33,14 +33,17 @@ and every read of them is guarded by a reset valid or count.
 2.1 Die-to-bridge channels
 --------------------------
 
-Each lane is registered at the port, and the credit and opcode checks work
-on the registered lanes. Each channel has a buffer with one slot per
-credit. The request and snoop buffers are flops. The response buffer (32
-slots) and the data buffer (16 lines) are thc_ram_1r1w banks, one per lane,
-with slot s in bank s modulo the lane count, so the pushes or reads of one
-cycle never meet in one bank. A buffer in flops of two entries per lane in
-front of the banks gives the head window from a short mux, which adds two
-cycles to these two channels.
+The credit and opcode checks work on the lanes at the port, and a lane is
+written into its channel's buffer in the cycle it arrives, so a message is
+offered to its tracker in the next cycle. Each channel has a buffer with one
+slot per credit. The request and snoop buffers are flops. The response
+buffer (32 slots) and the data buffer (16 lines) are thc_ram_1r1w banks, one
+per lane, with slot s in bank s modulo the lane count, so the pushes or
+reads of one cycle never meet in one bank. A buffer in flops of two entries
+per lane in front of the banks gives the head window from a short mux. While
+the banks hold nothing and no read is in flight, arriving lanes are written
+straight into that buffer. Otherwise the banks add two cycles to these two
+channels.
 
 The buffer sizes and the opcodes taken on each channel are listed below.
 The sizes are the bridge's initial credits.

@@ -295,6 +295,12 @@ that buffer. Fetches count reads still in flight, so the buffer never
 overflows. Eight entries cover the entries being delivered, the reads in
 flight and the reads being issued at two a cycle.
 
+While the banks hold nothing and no read is in flight, a flit part is
+written straight into the flop buffer, provided the buffer has room for a
+whole part. A message then reaches the tracker port one cycle after the
+demux register instead of three. The select of this bypass uses registered
+counts only.
+
 Each data pool of each stream is the same queue with one bank and one lane
 (256 entries for response data, 128 for writeback data, 620 bits each), so the
 line is handed over with its header. A header class takes at most four
@@ -359,7 +365,66 @@ Output                     Unit    Condition
 ``err_recovery_tmo_o``     route   An old-epoch entry still open RECOVERY_TIMEOUT cycles after the handoff
 =========================  ======  ===================================================
 
-7 Verification
+7 Zero-load latency
+===================
+
+The bridge latency limit is 32 cycles one way at zero load, from a d2b port
+to the peer's b2d port with the backplane delay left out (Thurso-CCB
+interface specification, section 8). The table below gives the cycles of
+every unit on the way, for a request (RD_SHARED from a cache to the peer's
+home) and for completion data (COMP_DATA from the home back to the cache). A
+unit's cycles count from the cycle a message is on its input to the cycle it
+is on the input of the next unit.
+
+===================  ===================================================  =======  ====
+Unit                 Stages                                               Request  Data
+===================  ===================================================  =======  ====
+fab_port receive     Credit and opcode checks, buffer write in the cycle  1        1
+                     of arrival
+out_trk              Request queue, allocation into the link request      2        \-
+                     queue
+in_trk               Die data queue, lane register, lookup, link data     \-       4
+                     queue
+pack                 Class queue, flit builder and flit register          2        2
+llr transmit         Source select and RAM write, slot register, first    4        4
+                     CRC stage, CRC fold and output register
+lane transmit        Parities and flit map, overall parity and spare mux  2        2
+train transmit       Output register                                      1        1
+backplane            Left out (64 cycles in the top-level testbench)      \-       \-
+train receive        Window words, shift, deskew buffer write and read,   6        6
+                     output register
+lane receive         Row and column checks, syndrome, correction          3        3
+llr receive          Slot partials, CRC compare, delivery register        3        3
+unpack               Slot demux register, receive queue buffer            2        2
+in_trk               Lookup register, allocation, die request register    4        \-
+                     and queue
+out_trk              Answer register (through rsp_dispatch), lookup, die  \-       3
+                     data buffer
+fab_port transmit    Arbitration and output register                      1        1
+Total                                                                     31       32
+===================  ===================================================  =======  ====
+
+Completion data takes one cycle more than a request because in_trk holds an
+answer of the home in its die data queue and a lane register before the
+lookup, which out_trk does not need for a request. out_trk completes the
+line one cycle sooner than in_trk sends a request to the home, which takes
+back one of those two cycles.
+
+Three bypasses keep the figure within the budget. fab_port checks and
+buffers each die lane in the cycle it arrives, with no port register. The
+RAM buffers of fab_port and out_trk (thc_fab_port_lines) and the receive
+queues of unpack write an arriving message straight into their flop output
+buffer while their banks are empty. Each bypass is selected from registered
+counts, so none of them lengthens a path that starts at a tracker's ready.
+Without a bypass a RAM buffer adds two cycles (bank write and fetch). The
+data path passes two such buffers that the request path does not (the die
+data buffers of fab_port and out_trk), so it would be five cycles slower than
+a request instead of one.
+
+The figures are measured by the latency run of ``make test-top``, which
+sends one request at a time on lines of both streams.
+
+8 Verification
 ==============
 
 The unit testbench (``make test-pack``) joins two pack and unpack pairs
@@ -414,10 +479,11 @@ Result                                                  Value
 ======================================================  ====================
 Data-slot occupancy under saturation, each plane and    100%
 direction
-Shortest delay from pack input to unpack output over    13 cycles
+Shortest delay from pack input to unpack output over    11 cycles
 a 6-cycle channel
-Messages taken per cycle at one side under saturation,  req 2.18, snp 0.60,
-both streams together (full size)                       rsp 2.42, rdat 1.00,
+Messages taken per cycle at one side under saturation,  req 2.33 to 2.37,
+both streams together (full size, three seeds)          snp 0.61 to 0.62,
+                                                        rsp 2.47, rdat 1.00,
                                                         wdat 1.00
 ======================================================  ====================
 
@@ -427,7 +493,7 @@ round trip, the pipelines and the wait for a credit message). Over it, 64
 snoop credits per stream allow about 0.3 snoops per stream per cycle, the 8 of
 the reduced build about 0.04, and 256 response credits about 1.2 responses.
 
-8 Known limitations
+9 Known limitations
 ===================
 
 * A flit that waits in a builder's register when its plane goes down is not

@@ -6,9 +6,10 @@
 
 // Slot s sits in bank s mod Lanes, so the pushes or fetches of one cycle never
 // meet in one bank. Fetched entries wait in a small buffer in flops, which
-// gives the head window from a short mux. A push is at the head two cycles
-// later. With Packed set the pushes start at lane 0, so each lane's bank is
-// fixed by the write pointer alone.
+// gives the head window from a short mux. A push is at the head three cycles
+// later, or in the next cycle while the banks and the reads are empty. With
+// Packed set the pushes start at lane 0, so each lane's bank is fixed by the
+// write pointer alone.
 module thc_fab_port_lines #(
     parameter  int unsigned Depth  = 16,
     parameter  int unsigned Width  = 8,
@@ -49,6 +50,8 @@ module thc_fab_port_lines #(
 
   logic [   CntW-1:0]            push_count;
   logic [   CntW-1:0]            pop_count;
+  logic                          bypass;
+  logic [  Lanes-1:0][ PtrW-1:0] push_slot;
   logic [   PopW-1:0]            fetch;
   logic [  Lanes-1:0]            bank_we;
   logic [  Lanes-1:0][ RowW-1:0] bank_waddr;
@@ -56,6 +59,16 @@ module thc_fab_port_lines #(
   logic [  Lanes-1:0]            bank_re;
   logic [  Lanes-1:0][ RowW-1:0] bank_raddr;
   logic [  Lanes-1:0][Width-1:0] bank_rdata;
+
+  // ===========================================================================
+  // Bypass
+  // ===========================================================================
+
+  // With no entry in the banks or in flight, pushes are written straight into
+  // the buffer behind the entries already there, which saves the bank write
+  // and the fetch. The select uses registered counts only, and the buffer
+  // must have room for a full push.
+  assign bypass = (unfetched_q == '0) && (inflight_q == '0) && (buf_count_q <= BufCntW'(Lanes));
 
   // ===========================================================================
   // Write side
@@ -68,12 +81,15 @@ module thc_fab_port_lines #(
     bank_wdata = push_data_i;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic [PtrW-1:0] slot;
-      slot = Packed ? wr_ptr_q + PtrW'(lane) : wr_ptr_q + push_count[PtrW-1:0];
+      push_slot[lane] = Packed ? PtrW'(lane) : push_count[PtrW-1:0];
+      slot            = wr_ptr_q + push_slot[lane];
       if (push_i[lane]) begin
-        bank_we[slot[BankW-1:0]]    = 1'b1;
-        bank_waddr[slot[BankW-1:0]] = slot[PtrW-1:BankW];
-        bank_wdata[slot[BankW-1:0]] = push_data_i[lane];
-        push_count                  = push_count + 1'b1;
+        if (!bypass) begin
+          bank_we[slot[BankW-1:0]]    = 1'b1;
+          bank_waddr[slot[BankW-1:0]] = slot[PtrW-1:BankW];
+          bank_wdata[slot[BankW-1:0]] = push_data_i[lane];
+        end
+        push_count = push_count + 1'b1;
       end
     end
   end
@@ -128,10 +144,15 @@ module thc_fab_port_lines #(
   // Buffer and head window
   // ===========================================================================
 
+  // A bypass happens only with no read in flight, so the two writes never
+  // meet.
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       if (PopW'(lane) < inflight_q) begin
         buf_q[buf_wr_q+BufPtrW'(lane)] <= bank_rdata[inflight_bank_q+BankW'(lane)];
+      end
+      if (bypass && push_i[lane]) begin
+        buf_q[buf_wr_q+BufPtrW'(push_slot[lane])] <= push_data_i[lane];
       end
     end
   end
@@ -174,15 +195,20 @@ module thc_fab_port_lines #(
       buf_wr_q        <= '0;
       buf_count_q     <= '0;
     end else begin
-      wr_ptr_q        <= wr_ptr_q + push_count[PtrW-1:0];
-      fetch_ptr_q     <= fetch_ptr_q + PtrW'(fetch);
       count_q         <= count_q + push_count - pop_count;
-      unfetched_q     <= unfetched_q + push_count - CntW'(fetch);
+      fetch_ptr_q     <= fetch_ptr_q + PtrW'(fetch);
       inflight_q      <= fetch;
       inflight_bank_q <= fetch_ptr_q[BankW-1:0];
-      buf_wr_q        <= buf_wr_q + inflight_q;
       buf_rd_q        <= buf_rd_q + pop_i;
-      buf_count_q     <= buf_count_q + BufCntW'(inflight_q) - BufCntW'(pop_i);
+      if (bypass) begin
+        buf_wr_q    <= buf_wr_q + BufPtrW'(push_count);
+        buf_count_q <= buf_count_q + BufCntW'(push_count) - BufCntW'(pop_i);
+      end else begin
+        wr_ptr_q    <= wr_ptr_q + push_count[PtrW-1:0];
+        unfetched_q <= unfetched_q + push_count - CntW'(fetch);
+        buf_wr_q    <= buf_wr_q + inflight_q;
+        buf_count_q <= buf_count_q + BufCntW'(inflight_q) - BufCntW'(pop_i);
+      end
     end
   end
 
@@ -191,6 +217,9 @@ module thc_fab_port_lines #(
   `THC_ASSERT(lines_no_overflow, flush_i || push_count <= space_o, clk_i, rst_ni)
   `THC_ASSERT(lines_no_underflow, flush_i || pop_count <= CntW'(buf_count_q), clk_i, rst_ni)
   `THC_ASSERT(lines_buffer_bound, 32'(buf_count_q) + 32'(inflight_q) <= BufDepth, clk_i, rst_ni)
+  `THC_ASSERT(lines_bypass_at_head,
+              bypass && push_i != '0 && buf_count_q == '0 && !flush_i |=> head_valid_o[0], clk_i,
+              rst_ni)
   `THC_ASSERT(lines_packed, !Packed || (push_i & (push_i + 1'b1)) == '0, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(lines_control_known, {push_i, pop_i, flush_i}, clk_i, rst_ni)
 

@@ -52,7 +52,9 @@ module thc_unpack_queue #(
   logic [CntW-1:0] free_with_in;
   logic [CntW-1:0] ram_without_in;
   logic [CntW-1:0] ram_with_in;
+  logic [BufCntW-1:0] buf_in;
   logic accept;
+  logic bypass;
   logic [TakeW-1:0] fetch;
   logic [TakeW-1:0] take;
 
@@ -92,9 +94,16 @@ module thc_unpack_queue #(
 
   // Messages taken in the last cycle are added here instead of into free_q,
   // because the take count arrives late through the consumers' ready.
-  assign free_now  = free_q + CntW'(taken_q);
-  assign accept    = free_now >= CntW'(in_count);
+  assign free_now = free_q + CntW'(taken_q);
+  assign accept = free_now >= CntW'(in_count);
   assign in_drop_o = (in_count != '0) && !accept;
+
+  // With nothing in the banks or in flight, a flit part is written straight
+  // into the output buffer, which saves the bank write and the fetch. The
+  // select uses registered counts only, and the buffer must have room for a
+  // whole part.
+  assign bypass = (ram_cnt_q == '0) && (inflight_q == '0) &&
+      (buf_cnt_q <= BufCntW'(BufDepth - Banks));
 
   // lane k goes to bank (wr_ptr + k) mod Banks
   always_comb begin
@@ -104,7 +113,7 @@ module thc_unpack_queue #(
       lane = BankW'(bank) - bank_of(wr_ptr_q);
       lane_count = '0;
       lane_count[BankW-1:0] = lane;
-      bank_we[bank] = accept && (lane_count < in_count);
+      bank_we[bank] = accept && !bypass && (lane_count < in_count);
       bank_waddr[bank] = row_of(wr_ptr_q);
       if (RowDepth > 1 && BankW'(bank) < bank_of(wr_ptr_q)) begin
         bank_waddr[bank] = bank_waddr[bank] + 1'b1;
@@ -176,10 +185,17 @@ module thc_unpack_queue #(
   assign taken_o = take;
   assign count_o = CntW'(Depth) - free_now;
 
+  // A bypass happens only with no read in flight, so the two writes never
+  // meet.
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < OutLanes; lane++) begin
       if (TakeW'(lane) < inflight_q) begin
         buf_q[buf_wr_q+BufPtrW'(lane)] <= bank_rdata[bank_of(inflight_ptr_q+PtrW'(lane))];
+      end
+    end
+    for (int unsigned lane = 0; lane < Banks; lane++) begin
+      if (accept && bypass && in_valid_i[lane]) begin
+        buf_q[buf_wr_q+BufPtrW'(lane)] <= in_data_i[lane];
       end
     end
   end
@@ -194,6 +210,7 @@ module thc_unpack_queue #(
   assign free_with_in    = free_now - CntW'(in_count);
   assign ram_without_in  = ram_cnt_q - CntW'(fetch);
   assign ram_with_in     = ram_without_in + CntW'(in_count);
+  assign buf_in          = (accept && bypass) ? BufCntW'(in_count) : BufCntW'(inflight_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,18 +236,18 @@ module thc_unpack_queue #(
       buf_rd_q       <= '0;
       buf_cnt_q      <= '0;
     end else begin
-      if (accept) begin
+      if (accept && !bypass) begin
         wr_ptr_q <= wr_ptr_q + PtrW'(in_count);
       end
       rd_ptr_q       <= rd_ptr_q + PtrW'(fetch);
       free_q         <= accept ? free_with_in : free_without_in;
       taken_q        <= take;
-      ram_cnt_q      <= accept ? ram_with_in : ram_without_in;
+      ram_cnt_q      <= (accept && !bypass) ? ram_with_in : ram_without_in;
       inflight_q     <= fetch;
       inflight_ptr_q <= rd_ptr_q;
-      buf_wr_q       <= buf_wr_q + BufPtrW'(inflight_q);
+      buf_wr_q       <= buf_wr_q + BufPtrW'(buf_in);
       buf_rd_q       <= buf_rd_q + BufPtrW'(take);
-      buf_cnt_q      <= buf_cnt_q + BufCntW'(inflight_q) - BufCntW'(take);
+      buf_cnt_q      <= buf_cnt_q + buf_in - BufCntW'(take);
     end
   end
 
@@ -238,10 +255,14 @@ module thc_unpack_queue #(
   // Assertions
   // ===========================================================================
 
-  `THC_ASSERT_INIT(unpack_queue_banks, (Banks & (Banks - 1)) == 0 && OutLanes <= Banks)
+  `THC_ASSERT_INIT(unpack_queue_banks,
+                   (Banks & (Banks - 1)) == 0 && OutLanes <= Banks && Banks <= BufDepth)
   `THC_ASSERT_INIT(unpack_queue_depth, (Depth & (Depth - 1)) == 0 && Depth >= Banks)
   `THC_ASSERT(unpack_queue_free_range, free_now <= CntW'(Depth), clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_buf_range, buf_cnt_q <= BufCntW'(BufDepth), clk_i, rst_ni)
+  `THC_ASSERT(unpack_queue_bypass_at_head,
+              accept && bypass && in_valid_i[0] && buf_cnt_q == '0 && !flush_i |=> out_valid_o[0],
+              clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_drop_flagged, (in_count != '0) && !accept |-> in_drop_o, clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_in_contiguous, (in_valid_i & (in_valid_i + 1'b1)) == '0, clk_i, rst_ni)
   `THC_ASSERT(unpack_queue_ready_in_order, (out_ready_i & (out_ready_i + 1'b1)) == '0, clk_i,

@@ -79,7 +79,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 300 and 320 cycles (plane 0), 311 and 310 (plane 1), 348 and 447 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way); the same in the t2_long runs |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
-| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
+| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 31 (RD_SHARED), 32 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
 | Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
@@ -168,8 +168,6 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - The cache model of the top-level bench answers a snoop with SNP_RSP once
   its WB_DATA is sent and before the COMP, where section 3.6 gives SNP_DATA
   with final state I, so that case of the specification is not exercised.
-- Zero-load latency is 34 cycles for a request and 39 for completion data,
-  above the 32-cycle budget; the link stack takes 19 of them.
 - Random errors above one flit in 1,000 per lane can still confirm lanes that
   have no fault: the heavy runs of `make test-link` (3% of flits with three
   flips and 1% dropped) end in half width, delivering every flit once.
