@@ -73,15 +73,15 @@ named. The targets are those of the Thurso-CCB requirements.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 91.8% and 91.9% (the two directions) | `make test-top` (target1) |
-| Data slots busy, both planes | at least 90% each | 45.6% to 46.1% | `make test-top` (target1_both) |
+| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 94.5% and 93.0% (the two directions) | `make test-top` (target1) |
+| Data slots busy, both planes | at least 90% each | 47.2% | `make test-top` (target1_both) |
 | Data slots busy, even read, writeback and snoop mix | at least 90% | 50.9% on one plane, 25.3% to 25.5% on both | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 300 and 320 cycles (plane 0), 311 and 310 (plane 1), 348 and 447 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way); the same in the t2_long runs |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) |
 | Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-6 and FT-1 fail (the handoff never ends, see known issues); FT-3 and FT-5 not built | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report) |
-| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 34 (RD_SHARED), 39 (COMP_DATA) | `make test-top` (latency) |
+| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 31 (RD_SHARED), 32 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
 | Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
@@ -92,7 +92,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +10.7 ps with an ideal clock, +7.3 ps by the layout estimate | `make synth` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +48.9 ps with an ideal clock, +29.0 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -109.7 ps with an ideal clock, +4.3 ps by the layout estimate (+4.5 ps ideal before the handoff merge) | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
@@ -183,8 +183,6 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   time-out in cycles with no tolerance, so the bench sweeps the response
   across the expiry one cycle at a time and checks each outcome, but cannot
   pin the race of section 3.7 to its cycle from the ports.
-- Zero-load latency is 34 cycles for a request and 39 for completion data,
-  above the 32-cycle budget; the link stack takes 19 of them.
 - Random errors above one flit in 1,000 per lane can still confirm lanes that
   have no fault: the heavy runs of `make test-link` (3% of flits with three
   flips and 1% dropped) end in half width, delivering every flit once.
@@ -201,8 +199,8 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
 - Synthesis meets 480 MHz at the slow corner with little margin. The last
-  full-size `make synth` left +10.7 ps (ideal clock), worst from the
-  peer-lost counter into route's recovery timer. Earlier runs before the
+  full-size `make synth` left +48.9 ps (ideal clock), worst from
+  out_trk's writeback intake into its peer-lost bit. Earlier runs before the
   handoff merge put the worst path from in_trk's request intake register
   (`in_q`) through the die request room into its open requester bits, and
   one of them missed by 22.9 ps there, so the margin moves with each run.
