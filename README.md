@@ -147,8 +147,8 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   (test FT-6 of the protocol models document, section 4.1). Reports carry
   no outage count and a handoff does not end at training (rules R8 and R10
   of that document are not built).
-- Target 1 on both planes is 45.6% to 46.1%, and the even mix 50.9% on one
-  plane and 25.3% to 25.5% on both. The die-side intake caps the
+- Target 1 on both planes is 47.2%, and the even mix 51.0% on one
+  plane and 25.4% on both. The die-side intake caps the
   transaction rate at about the same level on one plane and on two: up to
   about 100 (target 1) and 215 (even mix) die responses wait at each die's
   d2b port for credits, because in_trk takes at most two die answers a
