@@ -170,12 +170,19 @@ replays at resume inside link retry. If the other plane o is untunneled,
 this side is kept and r's training blocks carried the peer's last_good
 values, route puts o in PL_TUNNEL with ``tunnel_from_o`` equal to the
 peer's last_good of o from r's training, and both streams stay held until
-``tunnel_done_i`` of o. Otherwise both streams are released at once. If
-both planes come back in one cycle, plane 0 is taken as first and plane 1
-still sends its tunnel, because a stream may have left plane 1 before all
-of its plane-1 flits were delivered. The plane that did not come back first
-returns to PL_UP when its tunnel is done, and its home stream then comes
-back by a restore.
+``tunnel_done_i`` of o. Otherwise both streams are released at once. The
+plane that did not come back first returns to PL_UP when its tunnel is
+done, and its home stream then comes back by a restore.
+
+If both planes come back in one cycle and a tunnel would be due, neither
+plane tunnels, because the link reads a plane's replay buffer for a tunnel
+only while that plane's own transmitter is stopped. Both planes go to
+PL_UP, each resumes its own flits, and both streams are released. Each
+stream goes to the plane it was last released on, where its
+unacknowledged flits wait. This rule is not used after the outage dropped a
+started tunnel, because the carrier's resume repeats only the part of that
+tunnel it had sent. Plane 0 is then taken as first and plane 1 as the plane
+to tunnel, and that tunnel stalls while plane 1 is up.
 
 ``peer_lost_i`` abandons every handoff, clears the untunneled marks and all
 holds except the one for no plane in PL_UP, and ends a recovery without

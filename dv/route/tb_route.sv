@@ -258,8 +258,10 @@ module tb_route;
             tunnel_at[p] = cycle;
             tunnel_count[p]++;
           end
-          // the tunnel makes no progress while its carrier is down
-          if (!up_q[1-p]) tunnel_at[p] = tunnel_at[p] + 1;
+          // The tunnel makes no progress while its carrier is down, nor
+          // while its own plane is up, because the link reads the replay
+          // buffer for a tunnel only while that plane's transmitter is stopped.
+          if (!up_q[1-p] || up_q[p]) tunnel_at[p] = tunnel_at[p] + 1;
           if (auto_tunnel[p] && cycle - tunnel_at[p] == TunnelTime) begin
             tunnel_done[p] <= 1'b1;
             done_at[p] = cycle + 1;
@@ -637,27 +639,35 @@ module tb_route;
     `WAIT_UNTIL(both_up_idle, TrainTime + 60, "both planes home")
   endtask
 
-  // both planes back in one cycle: plane 0 carries, plane 1 still tunnels
-  task automatic scenario_both_at_once();
-    start("both planes down with the handoff open, both back at once");
-    auto_tunnel[0] <= 1'b0;
-    alive[0] <= 1'b0;
-    wait_cycles(10);
-    peer_report(0, 8'd40);
-    `WAIT_UNTIL(tunnel_valid[0], 40, "tunnel request")
-    alive[1] <= 1'b0;
+  // Both planes back in one cycle: each resumes its own flits and neither
+  // tunnels. A stream whose handoff the outage abandoned, before its tunnel
+  // started, goes back to the plane that holds its flits.
+  task automatic scenario_both_at_once(input logic handoff);
+    epoch_t e0;
+    start($sformatf("both planes down, handoff %s, both back at once", handoff ? "open" : "none"));
+    if (handoff) begin
+      alive[0] <= 1'b0;
+      `WAIT_UNTIL(report_count == 1, 40, "plane-down report")
+      wait_cycles(5);
+      if (tunnel_valid != 2'b00) fail("tunnel requested before the peer's report");
+      alive[1] <= 1'b0;
+    end else begin
+      alive <= 2'b00;
+    end
     wait_cycles(5);
     if (stream_hold != 2'b11) fail("both streams not held in the outage");
+    if (stream_plane != (handoff ? 2'b11 : 2'b10)) fail("map before the return");
+    e0 = epoch;
     auto_tunnel <= '1;
     peer_last_good[0][1] <= 8'd90;
     alive <= 2'b11;
     `WAIT_UNTIL(up_q == 2'b11, TrainTime + 10, "planes back")
     wait_cycles(3);
-    if (stream_plane != 2'b00) fail("streams not on plane 0");
-    if (!tunnel_valid[1] || tunnel_from[1] != 8'd90) fail("plane 1 tunnel not requested from 90");
-    if (stream_hold != 2'b11) fail("streams released before plane 1's tunnel");
-    `WAIT_UNTIL(tunnel_done[1], 2 * TunnelTime, "tunnel done")
-    `WAIT_UNTIL(both_up_idle, TrainTime + 60, "both planes home")
+    if (tunnel_valid != 2'b00) fail("tunnel requested for a plane that is up");
+    if (stream_plane != 2'b10) fail("streams not on the planes that hold their flits");
+    if (epoch != epoch_t'(e0 + (handoff ? 1 : 0))) fail("epoch step at the return");
+    if (stream_hold != 2'b00) fail("streams still held with both planes up");
+    `WAIT_UNTIL(both_up_idle, TrainTime + 100, "both planes home")
   endtask
 
   task automatic scenario_timeout(input int p);
@@ -764,7 +774,8 @@ module tb_route;
     scenario_both(1, 1'b1, 0);
     scenario_both(1, 1'b1, 1);
     scenario_both(0, 1'b1, 0);
-    scenario_both_at_once();
+    scenario_both_at_once(1'b1);
+    scenario_both_at_once(1'b0);
     scenario_peer_lost();
     scenario_drain_backoff();
     scenario_restore_load(0);

@@ -91,6 +91,8 @@ module thc_route
   logic [NumStreams-1:0] drain_q, drain_d;
   logic drain_all_q, drain_all_d;
   logic [NumStreams-1:0] hold_q, hold_d;
+  logic [NumStreams-1:0] sent_on_q;
+  logic cut_q;
   logic [DrainW-1:0] drain_cnt_q, drain_cnt_d;
   logic [DrainW-1:0] backoff_q, backoff_d;
   epoch_t epoch_q;
@@ -110,6 +112,7 @@ module thc_route
   logic any_up_q;
   logic first_back;
   logic tunnel_back;
+  logic both_back;
   logic drop_now;
 
   // ===========================================================================
@@ -157,6 +160,7 @@ module thc_route
   assign any_up_q = state_q[0] == PL_UP || state_q[1] == PL_UP;
   assign first_back = !up_ready[0];
   assign tunnel_back = untunneled_q[!first_back] && state_kept_i && peer_seq_valid_i[first_back];
+  assign both_back = tunnel_back && up_ready == '1 && !cut_q;
 
   // ===========================================================================
   // Failover and outage
@@ -281,6 +285,16 @@ module thc_route
             untunneled_a[plane] = 1'b0;
           end
         end
+      end else if (both_back) begin
+        // The tunnel source reads only while its plane is stopped, so two
+        // planes back in one cycle each resume their own flits. A stream
+        // goes to the plane it last sent on, behind its own unacknowledged
+        // flits.
+        for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+          state_a[plane] = PL_UP;
+        end
+        untunneled_a = '0;
+        map_a        = sent_on_q;
       end else if (up_ready != '0) begin
         state_a[first_back] = PL_UP;
         untunneled_a        = '0;
@@ -419,6 +433,23 @@ module thc_route
       backoff_q      <= backoff_d;
       if (advance) begin
         epoch_q <= epoch_q + 1'b1;
+      end
+    end
+  end
+
+  // Plane each stream last sent on, and a tunnel cut by the outage. The
+  // carrier's resume repeats only the part of a cut tunnel it had sent, so
+  // both planes may not resume together after one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_on_q <= 2'b10;
+      cut_q     <= 1'b0;
+    end else begin
+      cut_q <= (drop_now || (cut_q && !any_up_q)) && !peer_lost_i;
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (!hold_q[stream]) begin
+          sent_on_q[stream] <= map_q[stream];
+        end
       end
     end
   end

@@ -99,7 +99,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Mesh, ones-only faults at 10% of flits on two links and a transition-only fault on a third | each lane on the spare within 65,536 flits | passed, spared 3,027, 4,033 and 7,042 cycles after the faults start | `make test-mesh` (lane_faults:3) |
 | Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
-| One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 19 killed, 1 line gone (m26), 1 waived (m17), in 561 s | `make mutants` |
+| One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, top) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 20 killed, 1 equivalent (m24), 2 lines gone (m20, m26), 1 waived (m17), in 1,498 s beside another bench run (the three top-level rows alone 346 s) | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 
 ## Known issues
@@ -119,9 +119,18 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   cycles after the restore links, before the older-epoch entries have closed
   under its load (they close about 1,000 cycles later).
 - wb_snoop_failover never makes a writeback meet its snoop at the cache, so
-  the case it checks is not reached. peer_lost and both prelink runs of
-  `make test-top-failover` fail, as they did before the failover changes,
-  and are not yet diagnosed.
+  the case it checks is not reached. peer_lost:44 of
+  `make test-top-failover` fails in the testbench. A snoop meets a
+  writeback whose flit is still unacknowledged when both planes die, and
+  the cache model answers it with SNP_RSP (see the cache-model item below).
+  The peer-lost cleanup clears link retry, so the home waits for good for
+  that writeback, and the test counts open home transactions before the
+  home model's peer-lost reset, which would close the wait.
+- After an outage that dropped a started tunnel, two planes that train in
+  the same cycle leave route waiting for a tunnel of plane 1, which the
+  link does not send while plane 1 is up, so both streams stay held.
+  Without a dropped tunnel, both planes resume their own flits. No bench
+  run reaches the stalled case.
 - The failover protocol model fails (`make model-thc_msg_failover`,
   deadlock). With the handoff as built, a plane that trains before its
   tunnel header is sent leaves route in its handoff while the tunnel source
@@ -200,15 +209,12 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   the lines of m20 and m26 are gone (plane-down logging and the epoch
   output moved into route), m24 is proved equivalent by `make formal-equiv`
   and m25 by `make formal-equiv-lane` (eqy, undefined values set to zero on
-  both sides alike), and m17 is waived. m28 survives: it fails the pre-link
-  check of the prelink run (`make test-top-prelink`), but that run also
-  fails on the unchanged design (requests sent during the outage of both
-  planes do not complete), so the run cannot count it as killed, and the
-  top-level modules stay out of the CI mutant run. The lane unit stays out
-  too: m04, m08 and m14 are killed, but m15 was stopped after 18 minutes
-  without a result and m21 has not been run. A lane mutant that stalls the
-  link runs every case of the lane testbench to its 400,000-cycle watchdog
-  (m04 took about 16 minutes), so the lane rows alone would take the CI
-  mutant run well past half an hour.
+  both sides alike), and m17 is waived. m28 is killed by the prelink run
+  (`make test-top-prelink`), and the top-level modules run in the CI
+  mutant run. The lane unit stays out: m04, m08 and m14 are killed, but
+  m15 was stopped after 18 minutes without a result and m21 has not been
+  run. A lane mutant that stalls the link runs every case of the lane
+  testbench to its 400,000-cycle watchdog (m04 took about 16 minutes), so
+  the lane rows alone would take the CI mutant run well past half an hour.
 - Coverage, the formal target and the remaining mutants are not yet in CI;
   place and route has not been run.
