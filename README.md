@@ -101,7 +101,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Mesh, ones-only faults at 10% of flits on two links and a transition-only fault on a third | each lane on the spare within 65,536 flits | passed, spared 3,027, 4,033 and 7,042 cycles after the faults start | `make test-mesh` (lane_faults:3) |
 | Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
-| One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 19 killed, 1 line gone (m26), 1 waived (m17), in 561 s | `make mutants` |
+| One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, top; the lane unit in the next row) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 20 killed, 1 equivalent (m24), 2 lines gone (m20, m26), 1 waived (m17), in 1,498 s beside another bench run (the three top-level rows alone 346 s) | `make mutants` |
 | One-line RTL mutants of the lane unit (m04, m08, m14, m15, m21, m25) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 5 killed, m25 proved equivalent, in 163 s and 189 s (two runs of the lane rows alone) | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 
@@ -121,8 +121,6 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - Mesh plane_kill:2 (`make test-mesh`) reads INT_STATUS.RECOVERY_DONE 500
   cycles after the restore links, before the older-epoch entries have closed
   under its load (they close about 1,000 cycles later).
-- peer_lost and both prelink runs of `make test-top-failover` fail, as
-  they did before the failover changes, and are not yet diagnosed.
 - ft6_early_retrain (FT-6) fails. Plane 1 is held in replays while both
   plane-down reports cross it, and plane 0 retrains first. Once the reports
   arrive neither side sends a tunnel header, both keep both streams on
@@ -140,6 +138,11 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   first failover item above.
 - FT-3 and FT-5 of the protocol models document are not built at the top
   level.
+- After an outage that dropped a started tunnel, two planes that train in
+  the same cycle leave route waiting for a tunnel of plane 1, which the
+  link does not send while plane 1 is up, so both streams stay held.
+  Without a dropped tunnel, both planes resume their own flits. No bench
+  run reaches the stalled case.
 - The failover protocol model fails (`make model-thc_msg_failover`,
   deadlock). With the handoff as built, a plane that trains before its
   tunnel header is sent leaves route in its handoff while the tunnel source
@@ -213,11 +216,10 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   the lines of m20 and m26 are gone (plane-down logging and the epoch
   output moved into route), m24 is proved equivalent by `make formal-equiv`
   and m25 by `make formal-equiv-lane` (eqy, undefined values set to zero on
-  both sides alike), and m17 is waived. m28 survives: it fails the pre-link
-  check of the prelink run (`make test-top-prelink`), but that run also
-  fails on the unchanged design (requests sent during the outage of both
-  planes do not complete), so the run cannot count it as killed, and the
-  top-level modules stay out of the CI mutant run. The figure of the whole
-  CI mutant run (561 s) was measured before the lane unit joined it.
+  both sides alike), and m17 is waived. m28 is killed by the prelink run
+  (`make test-top-prelink`), and the top-level modules run in the CI
+  mutant run. The lane unit joined it
+  too: m15 and m21 are killed by the spare and isolation bounds of the
+  lane testbench.
 - Coverage, the formal target and the remaining mutants are not yet in CI;
   place and route has not been run.
