@@ -283,6 +283,16 @@ Snoop answers out      4      1 per     Snoop table, one queue for SNP_RSP and
                               stream    one for SNP_DATA
 =====================  =====  ========  ==============================================
 
+A queue first orders its pushes into slots, slot k taking the lane with k
+pushes below it, and a one-hot write pointer then places the slots in the
+rows behind the tail. The push bits arrive late in the cycle, and this keeps
+them out of a pointer adder, a row decoder and a priority chain.
+
+The room of the die request queue is registered. It is formed a cycle early
+from the next count for each possible number of allocations, and the
+allocations of the cycle pick one, which gives the value of a direct
+compare in the cycle of use.
+
 2.6 Peer lost
 -------------
 

@@ -204,6 +204,9 @@ module thc_in_trk
   logic      [              DieRspPush-1:0]                  die_rsp_push;
   fab_msg_t  [              DieRspPush-1:0]                  die_rsp_msg;
   logic                                                      die_req_room;
+  logic                                                      die_req_room_q;
+  logic      [                         2:0]                  req_die_req_alloc;
+  logic      [                         3:0]                  die_req_fits;
   logic                                                      die_snp_room;
   logic                                                      die_rsp_room;
   logic                                                      die_dat_room;
@@ -570,6 +573,7 @@ module thc_in_trk
       .die_valid_i       (lane_valid_q & ~lane_snoop_q),
       .die_i             (lane_msg_q),
       .die_req_room_i    (die_req_room),
+      .die_req_alloc_o   (req_die_req_alloc),
       .ack_avail_i       (ack_avail),
       .ack_row_i         (ack_reserve_row),
       .ack_reserve_o     (ack_reserve),
@@ -774,10 +778,29 @@ module thc_in_trk
     end
   end
 
+  // The die request room is registered. Next cycle's count and pushes are
+  // known a cycle early apart from this cycle's allocations, so the room is
+  // formed for each number of them and the allocations pick one.
+  always_comb begin
+    int unsigned next_count;
+    next_count = 32'(die_req_count) + $countones(req_die_req_push) -
+        $countones(b2d_req_valid_o & b2d_req_ready_i);
+    for (int unsigned pushes = 0; pushes < 4; pushes++) begin
+      die_req_fits[pushes] = room_for(next_count, pushes, DieReqOutDepth, 3);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      die_req_room_q <= 1'b1;
+    end else begin
+      die_req_room_q <= die_req_fits[$countones(req_die_req_alloc)];
+    end
+  end
+
+  assign die_req_room = die_req_room_q;
+
   // die queues
-  assign die_req_room = room_for(
-      32'(die_req_count), $countones(req_die_req_push), DieReqOutDepth, 3
-  );
   assign die_snp_room = room_for(32'(die_snp_count), 32'(snp_die_push), DieSnpOutDepth, 1);
   assign die_rsp_push = {ack_out_valid, req_die_ack_push};
   assign die_rsp_msg = {
@@ -932,6 +955,8 @@ module thc_in_trk
   `THC_ASSERT(in_trk_no_traffic_in_cleanup,
               cleanup_q |-> unpack_req_ready_o == '0 && unpack_snp_ready_o == '0, clk_i, rst_ni)
   `THC_ASSERT(in_trk_lane1_after_lane0, lane_issue[1] |-> lane_issue[0], clk_i, rst_ni)
+  `THC_ASSERT(in_trk_die_req_room, die_req_room_q == room_for(
+              32'(die_req_count), $countones(req_die_req_push), DieReqOutDepth, 3), clk_i, rst_ni)
   `THC_ASSERT_KNOWN(in_trk_valid_known, {
                     rsp_valid_i, dat_valid_i, pack_rsp_ready_i, pack_rdat_ready_i, b2d_req_ready_i,
                     b2d_snp_ready_i, b2d_rsp_ready_i, b2d_dat_ready_i, peer_lost_i}, clk_i, rst_ni)

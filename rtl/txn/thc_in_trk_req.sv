@@ -32,6 +32,8 @@ module thc_in_trk_req
     input  fab_dat_t  [    NumBanks-1:0]              die_i,
     // room in the output queues for one more cycle of pushes
     input  logic                                      die_req_room_i,
+    // allocations of this cycle, the die request pushes of the next
+    output logic      [             2:0]              die_req_alloc_o,
     // acknowledgement table
     input  logic      [    NumBanks-1:0]              ack_avail_i,
     input  logic      [    NumBanks-1:0][AckRowW-1:0] ack_row_i,
@@ -287,9 +289,10 @@ module thc_in_trk_req
     end
   end
 
-  assign entry_take    = bank_alloc;
-  assign buf_take      = wdat_alloc;
-  assign ack_reserve_o = bank_req;
+  assign die_req_alloc_o = {wdat_alloc, in_alloc};
+  assign entry_take      = bank_alloc;
+  assign buf_take        = wdat_alloc;
+  assign ack_reserve_o   = bank_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

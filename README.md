@@ -90,8 +90,8 @@ named. The targets are those of the Thurso-CCB requirements.
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +10.7 ps with an ideal clock, +7.3 ps by the layout estimate | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | -109.7 ps with an ideal clock, +4.3 ps by the layout estimate (+4.5 ps ideal before the handoff merge) | `make synth SYN_F=rtl/thc_reduced.f` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +72.2 ps with an ideal clock, +12.8 ps by the layout estimate | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | +39.8 ps with an ideal clock, +1.9 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once | `make test-mesh-long` (plane_kill:13) |
@@ -187,16 +187,23 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
 - Synthesis meets 480 MHz at the slow corner with little margin. The last
-  full-size `make synth` left +10.7 ps (ideal clock), worst from the
-  peer-lost counter into route's recovery timer. Earlier runs before the
-  handoff merge put the worst path from in_trk's request intake register
-  (`in_q`) through the die request room into its open requester bits, and
-  one of them missed by 22.9 ps there, so the margin moves with each run.
-  The reduced build misses by 109.7 ps (ideal clock; +4.3 ps by the layout
-  estimate) on 13 endpoints in in_trk: the die request queue's write
-  pointer into its storage, and the request intake register `in_q` into the
-  link request queue count. Two rounds of pipelining were made; these paths
-  are listed with that best figure.
+  full-size `make synth` left +72.2 ps with an ideal clock, worst in
+  training's lane lock, and +12.8 ps by the layout estimate, worst from
+  unpack's flit stage into a header queue count. The last reduced-build run
+  (`make synth SYN_F=rtl/thc_reduced.f`) left +39.8 ps with an ideal clock,
+  worst from fab_port's die response buffer into in_trk's die response input
+  queue count, and +1.9 ps by the layout estimate, worst from in_trk's die
+  data input queue into its die answer lane register. The reduced build had
+  missed by 109.7 ps on in_trk's die request queue writes and on its request
+  intake (`in_q` through the die request room into the link request queue
+  count). That logic is the same size in both builds, and the miss came
+  from high-fanout nets that synthesis left on small cells in the reduced
+  build. Those paths were shortened (a one-hot queue write pointer with the
+  pushes ordered into slots, and a registered die request room), and none of
+  them is now among the 200 worst endpoints of either build. Paths that did
+  not change move by tens of picoseconds from run to run (route's recovery
+  timer ranged from -20.2 ps to +50.5 ps over three reduced-build runs), so
+  the margin moves with each run.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
   the lines of m20 and m26 are gone (plane-down logging and the epoch
   output moved into route), m24 is proved equivalent by `make formal-equiv`
