@@ -12,20 +12,29 @@ MESH_KNOWN := $(THC_ROOT)/dv/mesh/known_failures
 # 3,000 quiet cycles and the long ones after 20,000, past the default snoop
 # timeout. Lane faults hit 10% of flits in the short run and 1% in the long.
 # The corrupt run flips a data bit at a die port and passes only when the
-# reference model reports that line.
+# reference model reports that line. The fault_kill and kill_fault runs put
+# a 1% lane fault on plane 1 of sockets 0 and 1 before or after plane 0 of
+# that pair is killed, and kill_among_faults faults the other two pairs.
 MESH_ARGS ?= +traffic=2000 +stall=3000 +drain=10000
 MESH_RUNS ?= full:lane_faults:3:+fault_ppm=100000 \
              full:random:1 \
              full:plane_kill:2 \
              full:reset_socket:4 \
-             full:corrupt:5
+             full:corrupt:5 \
+             full:fault_kill_ones:21 \
+             full:kill_fault_trans:24
 
 MESH_LONG_ARGS ?= +traffic=20000 +stall=20000 +drain=40000
 MESH_LONG_RUNS ?= full:lane_faults:14 \
                   full:random:11 \
                   full:random:12 \
                   full:plane_kill:13 \
-                  full:reset_socket:15
+                  full:reset_socket:15 \
+                  full:fault_kill_ones:41 \
+                  full:fault_kill_trans:42 \
+                  full:kill_fault_ones:43 \
+                  full:kill_fault_trans:44 \
+                  full:kill_among_faults:45
 
 # two simulations at a time
 MESH_JOBS ?= 2

@@ -25,6 +25,8 @@ module tb_mesh;
   import "DPI-C" function int thc_mesh_status_epoch_mask();
   import "DPI-C" function int thc_mesh_status_epoch_shift();
   import "DPI-C" function int thc_mesh_int_recovery_done_mask();
+  import "DPI-C" function int thc_mesh_off_recovery_timeout();
+  import "DPI-C" function int thc_mesh_recovery_timeout_mask();
 
   // ===========================================================================
   // Settings
@@ -368,7 +370,9 @@ module tb_mesh;
 
   // hook for a test to explain a failure from what is left open
   function automatic void explain_failure();
-    if (test_name == "plane_kill") explain_kill();
+    if (test_name == "plane_kill" || test_name == "kill_among_faults" ||
+        test_name.substr(0, 9) == "fault_kill" || test_name.substr(0, 9) == "kill_fault")
+      explain_kill();
   endfunction
 
   always @(posedge clk) begin
@@ -414,10 +418,17 @@ module tb_mesh;
   // APB
   // ===========================================================================
 
+  // One access at a time per bridge, for tests that poll from two processes.
+  // A flag rather than a semaphore, because a free bridge must not add a
+  // scheduling point that reorders the accesses of the other tests.
+  bit apb_busy [NumSockets][NumPeers];
+
   task automatic apb(input int unsigned s, input int unsigned k, input bit write,
                      input int unsigned addr, input logic [31:0] wdata,
                      output logic [31:0] rdata, output bit slverr);
     longint waited;
+    while (apb_busy[s][k]) @(posedge clk);
+    apb_busy[s][k] = 1'b1;
     @(posedge clk);
     psel[s][k]    <= 1'b1;
     penable[s][k] <= 1'b0;
@@ -438,6 +449,7 @@ module tb_mesh;
                                                          peer_of(s, k), addr));
     psel[s][k]    <= 1'b0;
     penable[s][k] <= 1'b0;
+    apb_busy[s][k] = 1'b0;
   endtask
 
   task automatic reg_read(input int unsigned s, input int unsigned k, input int unsigned addr,
@@ -740,6 +752,95 @@ module tb_mesh;
     end
   endtask
 
+  // A restore drains stream p for up to 2,048 cycles and then both streams
+  // for up to 2,048 more before the map moves back, and retries 2,048
+  // cycles after a failed drain without a limit. The bench allows one retry.
+  localparam longint RestoreAllowance = 2 * 4_096 + 2_048;
+
+  // Margin on RECOVERY_TIMEOUT for the poll interval, the APB reads and the
+  // cycles between the map change and the handoff.
+  localparam longint RecoveryMargin = 256;
+  localparam int unsigned RecoveryPoll = 16;
+
+  // Recovery complete on one bridge of the killed pair: the stream map
+  // reaches map within RestoreAllowance of start, and RECOVERY_DONE is set
+  // no later than the programmed RECOVERY_TIMEOUT plus RecoveryMargin after
+  // the handoff. handoff_by is a cycle known to be at or after the handoff,
+  // or negative to take the first read that shows the map moved.
+  task automatic await_side(input int unsigned side, input logic [1:0] map, input longint start,
+                            input longint handoff_by, input string when, output string reason);
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] events;
+    longint timeout;
+    longint moved;
+    longint done;
+    longint base;
+    bit earlier_timeout;
+    int unsigned s;
+    int unsigned k;
+    s = side ? KillB : KillA;
+    k = slot_of(s, side ? KillA : KillB);
+    reason = "";
+    reg_read(s, k, thc_mesh_off_recovery_timeout(), value);
+    timeout = longint'(value & 32'(thc_mesh_recovery_timeout_mask()));
+    moved = -1;
+    done = -1;
+    base = -1;
+
+    // a time-out of an earlier recovery stays in INT_STATUS for the final check
+    reg_read(s, k, thc_top_off_int_status(), events);
+    earlier_timeout = events[ERR_RECOVERY_TMO];
+    forever begin
+      reg_read(s, k, thc_top_off_status(), status);
+      reg_read(s, k, thc_top_off_int_status(), events);
+      if (moved < 0 && ((status & 32'(thc_mesh_status_stream_plane_mask())) >>
+                        thc_mesh_status_stream_plane_shift()) == 32'(map))
+        moved = cycle;
+      if (moved >= 0 && base < 0) base = (handoff_by >= 0) ? handoff_by : moved;
+      if (events[ERR_RECOVERY_TMO] && !earlier_timeout) begin
+        reason = $sformatf("bridge %0d-%0d %s: ERR_RECOVERY_TMO logged (RECOVERY_TIMEOUT %0d)", s,
+                           peer_of(s, k), when, timeout);
+        break;
+      end
+      if ((events & 32'(thc_mesh_int_recovery_done_mask())) != 0) begin
+        done = cycle;
+        if (moved < 0)
+          reason = $sformatf("bridge %0d-%0d %s: RECOVERY_DONE set, STATUS.STREAM_PLANE %b, expected %b",
+                             s, peer_of(s, k), when, (status & 32'(thc_mesh_status_stream_plane_mask()))
+                             >> thc_mesh_status_stream_plane_shift(), map);
+        break;
+      end
+      if (moved < 0 && cycle - start > RestoreAllowance + RecoveryMargin) begin
+        reason = $sformatf("bridge %0d-%0d %s: stream map not %b %0d cycles after cycle %0d",
+                           s, peer_of(s, k), when, map, cycle - start, start);
+        break;
+      end
+      if (base >= 0 && cycle - base > timeout + RecoveryMargin) begin
+        reason = $sformatf("bridge %0d-%0d %s: INT_STATUS.RECOVERY_DONE not set %0d cycles after the handoff (RECOVERY_TIMEOUT %0d plus %0d), STATUS %h",
+                           s, peer_of(s, k), when, cycle - base, timeout, RecoveryMargin, status);
+        break;
+      end
+      repeat (RecoveryPoll) @(posedge clk);
+    end
+    $display("bridge %0d-%0d %s: map %b seen at %0d (%0d cycles after %0d), RECOVERY_DONE seen at %0d (%0d cycles after the handoff bound base %0d, %0d after %0d), bound %0d",
+             s, peer_of(s, k), when, map, moved, moved < 0 ? -1 : moved - start, start, done,
+             (done < 0 || base < 0) ? -1 : done - base, base, done < 0 ? -1 : done - start,
+             start, timeout + RecoveryMargin);
+  endtask
+
+  // both bridges of the killed pair, polled side by side
+  task automatic await_recovery(input logic [1:0] map, input longint start,
+                                input longint handoff_by[2], input string when);
+    string reasons [2];
+    fork
+      await_side(0, map, start, handoff_by[0], when, reasons[0]);
+      await_side(1, map, start, handoff_by[1], when, reasons[1]);
+    join
+    for (int side = 0; side < 2; side++)
+      if (kill_reason == "" && reasons[side] != "") kill_reason = reasons[side];
+  endtask
+
   task automatic test_plane_kill();
     longint kill_window;
     int unsigned stuck;
@@ -748,9 +849,11 @@ module tb_mesh;
     longint unsigned others_before [3];
     longint unsigned others_after [3];
     longint killed;
+    longint detected;
     profile_random();
     reset_all();
     wait_link(2'b11, LinkBound);
+    program_recovery_timeout();
     watch = 1'b1;
     traffic(1'b1);
     repeat (traffic_cycles / 4) @(posedge clk);
@@ -760,6 +863,7 @@ module tb_mesh;
     others_before[1] = pair_done(1, 2);
     others_before[2] = pair_done(KillA, KillB);
     check_map(2'b10, 0, 1'b0, "before the kill");
+    fo_arm();
     killed = cycle;
     $display("plane 0 between sockets %0d and %0d killed at cycle %0d", KillA, KillB, cycle);
     link_command(KillA, KillB, 0, BpKill);
@@ -770,24 +874,27 @@ module tb_mesh;
     // message of the pair crosses plane 1
     down_seen = -1;
     resumed = -1;
-    while (cycle - killed < kill_window) begin
-      @(posedge clk);
-      for (int side = 0; side < 2; side++) begin
-        int unsigned s;
-        int unsigned k;
-        s = side ? KillB : KillA;
-        k = slot_of(s, side ? KillA : KillB);
-        if (down_seen < 0 && is_training(phy_tx[s][k][0])) down_seen = cycle;
-        if (down_seen >= 0 && resumed < 0 && is_sequenced(phy_tx[s][k][1]) &&
-            !is_training(phy_tx[s][k][1])) begin
-          for (int slot = 0; slot < NumHdrSlots; slot++) begin
-            hdr_t header;
-            header = header_at(phy_tx[s][k][1], slot);
-            if (header.mtype >= MSG_RD_SHARED && header.stream == 1'b0) resumed = cycle;
+    fork
+      detect_down(detected);
+      while (cycle - killed < kill_window) begin
+        @(posedge clk);
+        for (int side = 0; side < 2; side++) begin
+          int unsigned s;
+          int unsigned k;
+          s = side ? KillB : KillA;
+          k = slot_of(s, side ? KillA : KillB);
+          if (down_seen < 0 && is_training(phy_tx[s][k][0])) down_seen = cycle;
+          if (down_seen >= 0 && resumed < 0 && is_sequenced(phy_tx[s][k][1]) &&
+              !is_training(phy_tx[s][k][1])) begin
+            for (int slot = 0; slot < NumHdrSlots; slot++) begin
+              hdr_t header;
+              header = header_at(phy_tx[s][k][1], slot);
+              if (header.mtype >= MSG_RD_SHARED && header.stream == 1'b0) resumed = cycle;
+            end
           end
         end
       end
-    end
+    join
     $display("plane 0 down at %0d, stream 0 of the pair on plane 1 at %0d", down_seen, resumed);
 
     // With plane 1 up, what was sent before the kill must all arrive
@@ -802,6 +909,10 @@ module tb_mesh;
     else if (kill_reason == "" && (resumed < 0 || resumed - down_seen > ResumeBound))
       kill_reason = $sformatf("stream 0 of sockets %0d and %0d did not resume on plane 1 within %0d cycles of link-down (target 2)",
                               KillA, KillB, ResumeBound);
+
+    // target 2 also as the top-level bench measures it
+    judge_resume(killed, detected);
+    fo_disarm();
     others_after[0] = pair_done(0, 2);
     others_after[1] = pair_done(1, 2);
     others_after[2] = pair_done(KillA, KillB);
@@ -815,11 +926,401 @@ module tb_mesh;
     link_command(KillA, KillB, 0, BpRevive);
     $display("plane 0 revived at cycle %0d", cycle);
     wait_link(2'b11, LinkBound);
-    repeat (traffic_cycles / 4) @(posedge clk);
+    await_recovery(2'b10, cycle, '{-1, -1}, "after the restore");
     check_map(2'b10, 2, 1'b1, "after the restore");
+    repeat (traffic_cycles / 4) @(posedge clk);
     deferred_reason = kill_reason;
     close_test(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
                32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH);
+  endtask
+
+  // ===========================================================================
+  // Failover under a lane fault on the survivor
+  // ===========================================================================
+
+  // Per sending side of the killed pair, on plane 1: the tunnel header for
+  // plane 0, the tunneled flits after it and the first new stream-0 message,
+  // and any training on plane 1 until the tracker is disarmed.
+  bit     fo_armed;
+  longint fo_tunnel_at  [2];
+  seq_t   fo_tunnel_seq [2];
+  int     fo_tunnel_len [2];
+  longint fo_tunneled   [2];
+  longint fo_early_at   [2];
+  longint fo_resume_at  [2];
+  longint fo_unread     [2];
+  longint fo_drop_at    [2];
+
+  initial fo_armed = 1'b0;
+
+  function automatic void fo_arm();
+    for (int side = 0; side < 2; side++) begin
+      fo_tunnel_at[side] = -1;
+      fo_tunnel_len[side] = 0;
+      fo_tunneled[side] = 0;
+      fo_early_at[side] = -1;
+      fo_resume_at[side] = -1;
+      fo_unread[side] = 0;
+      fo_drop_at[side] = -1;
+    end
+    fo_armed = 1'b1;
+  endfunction
+
+  function automatic void fo_disarm();
+    fo_armed = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (fo_armed) begin
+      for (int side = 0; side < 2; side++) begin
+        phy_word_t  word;
+        code_word_t flit;
+        payload_t   payload;
+        hdr_t       header;
+        int unsigned s;
+        int unsigned k;
+        int unsigned position;
+        s = side ? KillB : KillA;
+        k = slot_of(s, side ? KillA : KillB);
+        word = phy_tx[s][k][1];
+        if (is_training(word)) begin
+          if (fo_drop_at[side] < 0) fo_drop_at[side] = cycle;
+          continue;
+        end
+        if (word == '0 || fo_resume_at[side] >= 0) continue;
+        if (!unmap_word(word, flit)) begin
+          fo_unread[side]++;
+          continue;
+        end
+        payload = payload_of(flit);
+        if (!payload.ctrl.seqd) continue;
+
+        // the header opens the tunnel, the flits numbered after it are plane 0's
+        header = payload.slots.hdr[0];
+        if (fo_tunnel_at[side] < 0 && header.mtype == MSG_PLANE_DOWN &&
+            header.body.pdown.tunnel && header.body.pdown.plane == 1'b0) begin
+          fo_tunnel_at[side]  = cycle;
+          fo_tunnel_seq[side] = payload.ctrl.seq;
+          fo_tunnel_len[side] = int'(8'(header.body.pdown.tunnel_last - header.body.pdown.last_good));
+          continue;
+        end
+
+        // A go-back-N replay on plane 1 can send tunneled flits again after
+        // later ones, so each flit is placed by its own number.
+        if (fo_tunnel_at[side] >= 0) begin
+          position = int'(8'(payload.ctrl.seq - fo_tunnel_seq[side]));
+          if (position == 0) continue;
+          if (position <= fo_tunnel_len[side]) begin
+            fo_tunneled[side]++;
+            continue;
+          end
+        end
+        for (int slot = 0; slot < NumHdrSlots; slot++) begin
+          header = payload.slots.hdr[slot];
+          if (!is_txn(header) || header.stream != 1'b0) continue;
+          if (fo_tunnel_at[side] < 0 && fo_early_at[side] < 0) fo_early_at[side] = cycle;
+          if (fo_tunnel_at[side] >= 0 && fo_resume_at[side] < 0) fo_resume_at[side] = cycle;
+        end
+      end
+    end
+  end
+
+  // bench allowances: wait for link-down in STATUS, wait past the resume
+  // bound to print how late a resume was, and fault start ahead of the kill
+  localparam longint DownWait  = 20_000;
+  localparam longint Settle    = 2_000;
+  localparam longint FaultLead = 500;
+  localparam int unsigned SparePoll = 256;
+
+  task automatic poll_down(input int unsigned side, input longint limit, output longint at);
+    logic [31:0] status;
+    int unsigned s;
+    int unsigned k;
+    s = side ? KillB : KillA;
+    k = slot_of(s, side ? KillA : KillB);
+    at = -1;
+    while (at < 0 && cycle < limit) begin
+      reg_read(s, k, thc_top_off_status(), status);
+      if (status[0] == 1'b0) at = cycle;
+    end
+  endtask
+
+  // Link-down detection is the first cycle in which a STATUS read of either
+  // bridge of the pair, polled back to back over APB, shows plane 0 down.
+  task automatic detect_down(output longint detected);
+    longint at [2];
+    longint limit;
+    limit = cycle + DownWait;
+    fork
+      poll_down(0, limit, at[0]);
+      poll_down(1, limit, at[1]);
+    join
+    $display("plane 0 down in STATUS at %0d on bridge %0d-%0d and %0d on bridge %0d-%0d", at[0],
+             KillA, KillB, at[1], KillB, KillA);
+    if ((at[0] < 0 || at[1] < 0) && kill_reason == "")
+      kill_reason = "plane 0 not shown down on both bridges of the pair";
+    detected = (at[0] < 0) ? at[1] : (at[1] < 0) ? at[0] : (at[0] < at[1] ? at[0] : at[1]);
+  endtask
+
+  // Resume is the first new stream-0 message of a side at the peer's PHY,
+  // its send on plane 1 plus the backplane delay.
+  task automatic judge_resume(input longint killed, input longint detected);
+    while ((fo_resume_at[0] < 0 || fo_resume_at[1] < 0) &&
+           cycle - (detected < 0 ? killed : detected) < ResumeBound + Settle)
+      @(posedge clk);
+    $display("link-down detection: first STATUS read showing plane 0 down, cycle %0d (kill at %0d)",
+             detected, killed);
+    for (int side = 0; side < 2; side++) begin
+      int unsigned s;
+      s = side ? KillB : KillA;
+      $display("socket %0d: tunnel header on plane 1 at %0d (%0d flits, %0d tunneled seen), first new stream-0 message sent at %0d, at the peer PHY at %0d, %0d words read under no lane map",
+               s, fo_tunnel_at[side], fo_tunnel_len[side], fo_tunneled[side], fo_resume_at[side],
+               fo_resume_at[side] < 0 ? -1 : fo_resume_at[side] + Delay, fo_unread[side]);
+      if (kill_reason != "") continue;
+      if (fo_early_at[side] >= 0)
+        kill_reason = $sformatf("socket %0d sent a stream-0 message on plane 1 at %0d before its tunnel header",
+                                s, fo_early_at[side]);
+      else if (fo_tunnel_at[side] < 0)
+        kill_reason = $sformatf("socket %0d sent no tunnel header for plane 0", s);
+      else if (fo_resume_at[side] < 0 || detected < 0)
+        kill_reason = $sformatf("socket %0d: stream 0 did not resume on plane 1", s);
+      else begin
+        $display("socket %0d: resume %0d cycles after link-down detection, bound %0d", s,
+                 fo_resume_at[side] + Delay - detected, ResumeBound);
+        if (fo_resume_at[side] + Delay - detected > ResumeBound)
+          kill_reason = $sformatf("socket %0d: stream 0 resumed %0d cycles after link-down detection, over %0d (target 2)",
+                                  s, fo_resume_at[side] + Delay - detected, ResumeBound);
+      end
+    end
+  endtask
+
+  // receiver of a faulty direction, polled until the lane is on the spare
+  longint spare_at [3];
+
+  task automatic watch_spare(input int unsigned index, input int unsigned src,
+                             input int unsigned dst, input int unsigned plane,
+                             input int unsigned lane, input longint start);
+    logic [31:0] map;
+    lane_map_t rx_map;
+    spare_at[index] = -1;
+    while (spare_at[index] < 0 && cycle - start <= SpareBound) begin
+      reg_read(dst, slot_of(dst, src), thc_top_off_lane_map(plane), map);
+      rx_map = lane_map_t'(map & 32'(thc_top_lane_map_rx_mask()));
+      if (rx_map.spare_used && rx_map.spare_col == LaneIdxW'(lane)) spare_at[index] = cycle;
+      else repeat (SparePoll) @(posedge clk);
+    end
+  endtask
+
+  // lane on the spare within SpareBound flits of the fault start
+  task automatic judge_spare(input int unsigned index, input int unsigned src,
+                             input int unsigned dst, input int unsigned plane,
+                             input int unsigned lane, input longint start);
+    logic [31:0] map;
+    reg_read(dst, slot_of(dst, src), thc_top_off_lane_map(plane), map);
+    if (spare_at[index] < 0) begin
+      if (kill_reason == "")
+        kill_reason = $sformatf("lane %0d of plane %0d from socket %0d to %0d not on the spare %0d flits after the fault started (%0d faulty flits, lane map %h)",
+                                lane, plane, src, dst, SpareBound,
+                                bp_fault_flits[src][slot_of(src, dst)][plane], map);
+    end else begin
+      $display("lane %0d of plane %0d from socket %0d to %0d spared after %0d cycles (%0d faulty flits), lane map %h",
+               lane, plane, src, dst, spare_at[index] - start,
+               bp_fault_flits[src][slot_of(src, dst)][plane], map);
+    end
+  endtask
+
+  function automatic void start_fault(int unsigned src, int unsigned dst, int unsigned plane,
+                                      int unsigned kind, int unsigned lane, int unsigned ppm);
+    backplane(src, slot_of(src, dst), plane, BpFault, kind, lane, ppm);
+    $display("fault %s on lane %0d of plane %0d from socket %0d to %0d, %0d of every million flits, at cycle %0d",
+             kind == FaultOnes ? "ones only" : "transitions only", lane, plane, src, dst, ppm,
+             cycle);
+  endfunction
+
+  // RECOVERY_TIMEOUT on both bridges of the killed pair, where a run sets it
+  task automatic program_recovery_timeout();
+    int unsigned value;
+    if (!$value$plusargs("recovery_timeout=%d", value)) return;
+    reg_write(KillA, slot_of(KillA, KillB), thc_mesh_off_recovery_timeout(), 32'(value));
+    reg_write(KillB, slot_of(KillB, KillA), thc_mesh_off_recovery_timeout(), 32'(value));
+    $display("RECOVERY_TIMEOUT %0d on the killed pair", value);
+  endtask
+
+  // A lane of plane 1 from KillA to KillB fails while plane 0 of the pair
+  // fails over to plane 1, and plane 0 is restored once the lane is on the
+  // spare. late: the fault starts once plane 1 carries both streams, else
+  // FaultLead cycles before the kill.
+  task automatic test_fault_failover(input int unsigned kind, input bit late);
+    int unsigned lane;
+    int unsigned ppm;
+    longint fault_start;
+    longint killed;
+    longint detected;
+    longint handoff_by [2];
+
+    profile_random();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    program_recovery_timeout();
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (traffic_cycles / 4) @(posedge clk);
+    if (!$value$plusargs("fault_ppm=%d", ppm)) ppm = 10_000;
+    lane = $urandom_range(NumCols - 1);
+    check_map(2'b10, 0, 1'b0, "before the kill");
+    fo_arm();
+    fault_start = -1;
+    if (!late) begin
+      start_fault(KillA, KillB, 1, kind, lane, ppm);
+      fault_start = cycle;
+      fork
+        watch_spare(0, KillA, KillB, 1, lane, fault_start);
+      join_none
+      repeat (FaultLead) @(posedge clk);
+    end
+
+    killed = cycle;
+    $display("plane 0 between sockets %0d and %0d killed at cycle %0d", KillA, KillB, cycle);
+    link_command(KillA, KillB, 0, BpKill);
+    detect_down(detected);
+    judge_resume(killed, detected);
+    if (late) begin
+      start_fault(KillA, KillB, 1, kind, lane, ppm);
+      fault_start = cycle;
+      fork
+        watch_spare(0, KillA, KillB, 1, lane, fault_start);
+      join_none
+    end
+    for (int side = 0; side < 2; side++) handoff_by[side] = fo_resume_at[side];
+    await_recovery(2'b11, killed, handoff_by, "after the kill");
+    check_map(2'b11, 1, 1'b1, "after the kill");
+
+    // plane 0 stays down until the lane is on the spare
+    wait fork;
+    judge_spare(0, KillA, KillB, 1, lane, fault_start);
+    fo_armed = 1'b0;
+    for (int side = 0; side < 2; side++) begin
+      if (fo_drop_at[side] >= 0 && kill_reason == "")
+        kill_reason = $sformatf("plane 1 of socket %0d went down at cycle %0d under the lane fault",
+                                side ? KillB : KillA, fo_drop_at[side]);
+    end
+
+    link_command(KillA, KillB, 0, BpRevive);
+    $display("plane 0 revived at cycle %0d", cycle);
+    wait_link(2'b11, LinkBound);
+    await_recovery(2'b10, cycle, '{-1, -1}, "after the restore");
+    check_map(2'b10, 2, 1'b1, "after the restore");
+    repeat (traffic_cycles / 4) @(posedge clk);
+    deferred_reason = kill_reason;
+    close_test(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
+               32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH |
+               32'h1 << ERR_LANE_FAULT);
+  endtask
+
+  // first training seen on a watched plane, either direction
+  bit     drop_watch [NumSockets][NumPeers][NumPlanes];
+  longint drop_seen  [NumSockets][NumPeers][NumPlanes];
+
+  initial begin
+    foreach (drop_watch[s, k, p]) begin
+      drop_watch[s][k][p] = 1'b0;
+      drop_seen[s][k][p] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    foreach (drop_watch[s, k, p]) begin
+      if (drop_watch[s][k][p] && drop_seen[s][k][p] < 0 && is_training(phy_tx[s][k][p]))
+        drop_seen[s][k][p] = cycle;
+    end
+  end
+
+  function automatic void watch_drop(int unsigned a, int unsigned b, int unsigned plane);
+    drop_watch[a][slot_of(a, b)][plane] = 1'b1;
+    drop_watch[b][slot_of(b, a)][plane] = 1'b1;
+  endfunction
+
+  function automatic void judge_drop(int unsigned a, int unsigned b, int unsigned plane);
+    for (int side = 0; side < 2; side++) begin
+      int unsigned s;
+      int unsigned k;
+      s = side ? b : a;
+      k = slot_of(s, side ? a : b);
+      drop_watch[s][k][plane] = 1'b0;
+      if (drop_seen[s][k][plane] >= 0 && kill_reason == "")
+        kill_reason = $sformatf("plane %0d of bridge %0d-%0d went down at cycle %0d under the lane fault",
+                                plane, s, peer_of(s, k), drop_seen[s][k][plane]);
+    end
+  endfunction
+
+  // Lane faults on the two other pairs, one of each kind on a plane of its
+  // own, while plane 0 of the killed pair fails over and comes back.
+  task automatic test_kill_among_faults();
+    int unsigned src  [2] = '{1, 2};
+    int unsigned dst  [2] = '{2, 0};
+    int unsigned pl   [2] = '{0, 1};
+    int unsigned kind [2] = '{FaultOnes, FaultTransition};
+    int unsigned lane [2];
+    int unsigned ppm;
+    longint fault_start;
+    longint killed;
+    longint detected;
+    longint handoff_by [2];
+
+    profile_random();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    program_recovery_timeout();
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (traffic_cycles / 4) @(posedge clk);
+    if (!$value$plusargs("fault_ppm=%d", ppm)) ppm = 10_000;
+    check_map(2'b10, 0, 1'b0, "before the kill");
+    fo_arm();
+    fault_start = cycle;
+    for (int f = 0; f < 2; f++) begin
+      lane[f] = $urandom_range(NumCols - 1);
+      start_fault(src[f], dst[f], pl[f], kind[f], lane[f], ppm);
+      watch_drop(src[f], dst[f], pl[f]);
+    end
+    fork
+      watch_spare(0, src[0], dst[0], pl[0], lane[0], fault_start);
+      watch_spare(1, src[1], dst[1], pl[1], lane[1], fault_start);
+    join_none
+    repeat (FaultLead) @(posedge clk);
+
+    killed = cycle;
+    $display("plane 0 between sockets %0d and %0d killed at cycle %0d", KillA, KillB, cycle);
+    link_command(KillA, KillB, 0, BpKill);
+    detect_down(detected);
+    judge_resume(killed, detected);
+    for (int side = 0; side < 2; side++) handoff_by[side] = fo_resume_at[side];
+    await_recovery(2'b11, killed, handoff_by, "after the kill");
+    check_map(2'b11, 1, 1'b1, "after the kill");
+
+    // plane 0 stays down until both lanes are on the spare
+    wait fork;
+    for (int f = 0; f < 2; f++) begin
+      judge_spare(f, src[f], dst[f], pl[f], lane[f], fault_start);
+      judge_drop(src[f], dst[f], pl[f]);
+    end
+    fo_armed = 1'b0;
+    for (int side = 0; side < 2; side++) begin
+      if (fo_drop_at[side] >= 0 && kill_reason == "")
+        kill_reason = $sformatf("plane 1 of socket %0d went down at cycle %0d while it carried both streams",
+                                side ? KillB : KillA, fo_drop_at[side]);
+    end
+
+    link_command(KillA, KillB, 0, BpRevive);
+    $display("plane 0 revived at cycle %0d", cycle);
+    wait_link(2'b11, LinkBound);
+    await_recovery(2'b10, cycle, '{-1, -1}, "after the restore");
+    check_map(2'b10, 2, 1'b1, "after the restore");
+    repeat (traffic_cycles / 4) @(posedge clk);
+    deferred_reason = kill_reason;
+    close_test(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
+               32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH |
+               32'h1 << ERR_LANE_FAULT);
   endtask
 
   // Faults of both kinds on three links at once, each on its own plane and
@@ -1086,6 +1587,11 @@ module tb_mesh;
           "lane_faults": test_lane_faults();
           "reset_socket": test_reset_socket();
           "corrupt":      test_corrupt();
+          "fault_kill_ones":  test_fault_failover(FaultOnes, 1'b0);
+          "fault_kill_trans": test_fault_failover(FaultTransition, 1'b0);
+          "kill_fault_ones":  test_fault_failover(FaultOnes, 1'b1);
+          "kill_fault_trans": test_fault_failover(FaultTransition, 1'b1);
+          "kill_among_faults": test_kill_among_faults();
           default:       finish_test($sformatf("no test named %s", test_name));
         endcase
       end

@@ -1448,4 +1448,38 @@ package tb_mesh_pkg;
     return word[0][15:0] == TrainMarker || word[0][15:0] == ~TrainMarker;
   endfunction
 
+  function automatic bit is_txn(hdr_t header);
+    return header.mtype >= MSG_RD_SHARED;
+  endfunction
+
+  // ===========================================================================
+  // Flit view at the PHY, full width with the spare in use or not
+  // ===========================================================================
+
+  // The sender's words are clean code words, so of the straight reading and
+  // the readings with one column taken from the spare lane, the one whose
+  // rows all check is the flit. A released lane carries the check pattern.
+  function automatic bit unmap_word(phy_word_t word, output code_word_t flit);
+    row_vec_t rows;
+    rows = '0;
+    for (int c = 0; c < NumCols; c++) begin
+      flit[c] = word[c];
+      rows ^= word[c];
+    end
+    if (rows == '0) return 1'b1;
+    for (int c = 0; c < NumCols; c++) begin
+      if ((rows ^ word[c] ^ word[SpareLane]) == '0) begin
+        flit[c] = word[SpareLane];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic payload_t payload_of(code_word_t flit);
+    logic [PayloadBits-1:0] bits;
+    for (int k = 0; k < PayloadBits; k++) bits[k] = flit[k%PayCols][k/PayCols];
+    return payload_t'(bits);
+  endfunction
+
 endpackage

@@ -92,12 +92,18 @@ named. The targets are those of the Thurso-CCB requirements.
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +10.7 ps with an ideal clock, +7.3 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -109.7 ps with an ideal clock, +4.3 ps by the layout estimate (+4.5 ps ideal before the handoff merge) | `make synth SYN_F=rtl/thc_reduced.f` |
-| Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
-| Mesh, the same on another seed | as above | passed, 48,049 transactions in 21,429 cycles | `make test-mesh-long` (random:12) |
-| Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once | `make test-mesh-long` (plane_kill:13) |
-| Mesh, faults of both kinds at 1% of flits on three links at once | each lane on the spare within 65,536 flits | passed, spared after 3,024, 11,072 and 11,075 flits, 48,321 transactions in 24,739 cycles | `make test-mesh-long` (lane_faults:14) |
+| Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) |
+| Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) |
+| Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) |
+| Mesh, faults of both kinds at 1% of flits on three links at once | each lane on the spare within 65,536 flits | passed, spared after 3,021, 3,024 and 3,027 flits, 35,107 transactions in 16,251 cycles | `make test-mesh-long` (lane_faults:14) |
 | Mesh, ones-only faults at 10% of flits on two links and a transition-only fault on a third | each lane on the spare within 65,536 flits | passed, spared 3,027, 4,033 and 7,042 cycles after the faults start | `make test-mesh` (lane_faults:3) |
-| Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 33,155 transactions in 15,972 cycles | `make test-mesh-long` (reset_socket:15) |
+| Mesh, socket 2 reset under traffic, peers clean up and link again | every transaction completes once, first access after reset | passed, 31,885 transactions in 15,839 cycles | `make test-mesh-long` (reset_socket:15) |
+| Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic, INT_STATUS.RECOVERY_DONE polled over APB every 16 cycles | resume within 2,000 cycles of link-down detection, RECOVERY_DONE within RECOVERY_TIMEOUT (65,536 cycles) of the handoff plus 256 cycles for the polling | resume 287 and 283 cycles; RECOVERY_DONE 1,254 and 792 cycles after the move back was seen, 1,574 and 1,112 after both planes were seen up | `make test-mesh` (plane_kill:2) |
+| Mesh, ones-only fault at 1% of flits on a lane of plane 1 from socket 0 to 1, plane 0 of that pair killed 500 cycles later and restored once the lane is on the spare; resume measured as in the failover rows above, spare as cycles from the fault start to the first P1_LANE_MAP read (every 256 cycles) that shows it | resume within 2,000 cycles of link-down detection, the lane on the spare within 65,536 flits, every transaction once with the reference model's values, recovery within RECOVERY_TIMEOUT after the failover and the restore | passed; resume 433 and 311 cycles (seed 21), 920 and 987 (seed 41), one figure per socket; spared after 3,976 and 3,451 cycles | `make test-mesh` (fault_kill_ones:21), `make test-mesh-long` (fault_kill_ones:41) |
+| Mesh, the same with a transition-only fault | as above | passed; resume 740 and 791 cycles, spared after 3,474 cycles | `make test-mesh-long` (fault_kill_trans:42) |
+| Mesh, plane 0 between sockets 0 and 1 killed, then a ones-only fault at 1% of flits on a lane of plane 1 from socket 0 to 1 once plane 1 carries both streams, plane 0 restored once the lane is on the spare | as above | passed; resume 283 and 289 cycles, spared after 3,125 cycles | `make test-mesh-long` (kill_fault_ones:43) |
+| Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) |
+| Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | One-line RTL mutants of the units in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 19 killed, 1 line gone (m26), 1 waived (m17), in 561 s | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
@@ -115,9 +121,6 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   for a plane with a full replay buffer is not parked when the peer's last
   good number equals the last acknowledged one, and goes out after that
   plane relinks. Neither case is reached by a bench run.
-- Mesh plane_kill:2 (`make test-mesh`) reads INT_STATUS.RECOVERY_DONE 500
-  cycles after the restore links, before the older-epoch entries have closed
-  under its load (they close about 1,000 cycles later).
 - wb_snoop_failover never makes a writeback meet its snoop at the cache, so
   the case it checks is not reached. peer_lost and both prelink runs of
   `make test-top-failover` fail, as they did before the failover changes,
