@@ -757,7 +757,9 @@ Bits      Field             Meaning
 16        ``tunnel``        0 for a report, 1 for a tunnel header
 24:17     ``tunnel_last``   Tunnel header: sequence number of the last
                             tunneled flit
-109:25    ``rsvd``          Zero
+32:25     ``outage``        Report: outage count of the plane (section
+                            5.6). Tunnel header: zero.
+109:33    ``rsvd``          Zero
 ========  ================  =============================================
 
 Link messages are not credited. They are sent only in sequenced flits, so
@@ -1142,19 +1144,20 @@ A side that takes plane p down while plane q is up fails over. The steps are
 listed below, from the view of each side.
 
 1. The side freezes its plane-p receiver at the last in-order sequence
-   number g and sends a plane-down report (plane p, last_good g) on plane q.
-   A side that receives a report for an up plane takes the plane down
-   (ERR_LINK_DOWN) and sends its own report. ERR_LINK_DOWN is logged only
-   for such a report, with the report's plane and last_good as context. A
-   report for a plane that is already down on the receiving side is not an
-   error.
+   number g and sends a plane-down report (plane p, last_good g, outage
+   count of p) on plane q. A side that receives a report with the current
+   outage count for an up plane takes the plane down (ERR_LINK_DOWN) and
+   sends its own report. ERR_LINK_DOWN is logged only for such a report,
+   with the report's plane and last_good as context. A report for a plane
+   that is already down on the receiving side is not an error.
 2. The map moves stream p to plane q and the epoch advances (section 5.1).
    Stream p is held from the moment plane p goes down. Every stream that
    rode plane p at that moment moves and is held in the same way.
-3. On receiving the peer's report with g, the side sends on plane q a tunnel
-   header (plane p, last_good g, tunnel_last equal to its last sequence
-   number on plane p), followed at once by its plane-p flits g+1 to
-   tunnel_last, in order, one per plane-q flit. These tunneled flits are
+3. Once it has sent its own report and holds the peer's report with g,
+   the side requests the tunnel and sends on plane q a tunnel header
+   (plane p, last_good g, tunnel_last equal to its last sequence number on
+   plane p), followed at once by its plane-p flits g+1 to tunnel_last, in
+   order, one per plane-q flit. These tunneled flits are
    sequenced on plane q and go ahead of all new traffic on plane q. The
    number of tunneled flits is tunnel_last - g modulo 256, and can be zero.
 4. The receiver takes the tunneled flits that follow a tunnel header as
@@ -1188,12 +1191,44 @@ sequence number when plane p went down is numbered as the next plane-p flit
 and sent with the others, in the tunnel or at the resume of plane p. Its
 messages therefore keep their place in their streams.
 
+Each side keeps an 8-bit outage count per plane. The count is zero after
+reset and after a peer lost (section 5.9), and advances by one, modulo 256,
+in every cycle in which the plane links (section 5.3), so both sides hold
+the same count for a plane from its link-up on. A report carries the count
+of its plane when it is made. A side drops a received report whose count
+differs from its own count of that plane, with no action and no error,
+because the plane has linked again since the report was made.
+
 A report is sent only while its plane is down and its carrier is up. A
 report that has not been sent when its carrier goes down, or when its plane
-comes up again, is dropped, because the peer would otherwise take the
-retrained plane down on it. A report that was already given a sequence
-number on the carrier is still delivered after a resume of the carrier, and
-the receiver acts on it by step 1 if the plane is up there.
+links again, is dropped. A report that was already given a sequence number
+on the carrier is still delivered after a resume of the carrier, and the
+receiver drops it by its count if the plane has linked since. A report
+held for 256 or more link-ups of its plane would match the count again and
+is outside this rule.
+
+A plane can link again while its handoff is still open on a side. If the
+side has not yet requested the tunnel of p (step 3), the handoff ends in
+the cycle in which the side sees plane p up. The side sends no report and
+no tunnel of p, releases the freeze of p, and moves every stream that is
+held for the handoff back to plane p and releases it in the same cycle,
+which advances the epoch and is the handoff of step 5. Link retry on p
+resumes from the peer's last_good of p in the training blocks (section
+5.3), so every flit after it is replayed on p itself ahead of any new flit
+and keeps its order. A stream that rode plane q when p went down was not
+held, stays on q and returns home by a restore (section 5.7).
+
+If the side has already requested the tunnel of p, the tunnel is sent in
+full, from the header to tunnel_last. Plane p's link runs and its receiver
+delivers from the wire, but its transmitter sends idle flits only, with no
+new and no replayed sequenced flit and with its ack time-out stopped, until
+plane q has acknowledged every flit it sent, the tunneled ones included. No
+new traffic is taken on plane q in that time. The handoff of step 5 is
+then the first cycle in which plane q has no unacknowledged flit after the
+last tunneled flit was taken. The held streams are released on plane q in
+it, and stream p returns to plane p by a restore. The wait keeps the new sequence numbers of p from wrapping onto a
+tunneled copy that plane q has not yet delivered. A report for a plane
+whose tunnel is being sent is ignored.
 
 The tunnel header is sent alone in its flit, in header slot 0, with the other
 slots zero, and a receiver looks for it only in header slot 0. Neither the
@@ -1232,7 +1267,10 @@ of that plane plus one, and then the flits of the other plane's buffer that
 have not been tunneled yet (above the highest tunneled sequence number), as
 tunneled flits under a tunnel header. Both streams stay held until then. The
 receive count of each plane advances for its flits delivered directly or
-tunneled, so no flit is lost or delivered twice.
+tunneled, so no flit is lost or delivered twice. If the other plane links
+again before that tunnel ends, the tunnel is finished and acknowledged as
+section 5.6 states for a requested tunnel, also when both planes link in
+the same cycle.
 
 A tunnel that the outage interrupted continues where it stopped when its
 carrying plane comes back first. That plane's resume replays the tunnel
@@ -1273,8 +1311,9 @@ cleanup below, with STATUS.CLEANUP set and training held.
   response and drops it.
 * Each entry of the acknowledgement table sends COMP_ACK (tag h) to its
   home.
-* Retained snoop lines are freed, link retry on both planes is cleared and
-  the class credits are set back to their initial values.
+* Retained snoop lines are freed, link retry on both planes is cleared,
+  the class credits are set back to their initial values and the outage
+  counts of both planes are set to zero.
 
 A home must take an ERR answer to a snoop as meaning that the peer holds no
 copy. When the cleanup is done the side is empty, logs ERR_PEER_LOST and

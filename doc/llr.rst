@@ -425,7 +425,8 @@ channel model in each direction, and joins the tunnel ports of the two units
 of a side as thc_top does. A stand-in for route takes a plane down on both
 sides, freezes its receivers, reads each side's last good number after the
 freeze and raises the peer's tunnel request a random number of cycles later,
-holding it until ``tunnel_done_o``. Every unit sends random pack traffic with
+holding it until ``tunnel_done_o``, or for a plane that has trained again
+until the survivor is idle. Every unit sends random pack traffic with
 a running tag in the top 16 slot bits. The phases are listed below, each from
 reset.
 
@@ -446,6 +447,14 @@ reset.
    takes are never delivered, and the survivor goes down. Plane 0 comes back
    first and resumes, the survivor's flits are tunneled over it, and the
    survivor then comes back and carries new traffic.
+8. Plane 0 dies with flits unacknowledged and the survivor's lanes stopped,
+   so no tunnel item goes out, and plane 0 resumes 40 cycles after the
+   tunnel request (test FT-6 of the protocol models). The survivor then runs
+   with 3% of each error, so tunneled flits arrive late. The tunnel must
+   still be sent in full while plane 0 runs, the stand-in holds the request
+   until the survivor is idle, and pack's new plane-0 flits, offered from 20
+   cycles after the resume, follow. The phase fails if a tunnel item leaves
+   while the survivor is stopped.
 
 The checks are listed below.
 
@@ -470,17 +479,20 @@ value flagged as uncorrectable. The lanes take a flit in every cycle, since
 holds multiplied the run time and the retry proof covers them. Side A offers
 pack flits on both planes,
 stamped with a per-plane count in the top three slot bits. Side B offers none
-and acknowledges. Both planes link empty. Plane 0 can die in any cycle and
-stays down, and plane 1 stays up. Side B's plane 0 receiver is frozen from
-the death, and a stand-in for route raises side A's tunnel request in any
-later cycle with side B's last good number of plane 0 at that cycle, and
-holds it until done. thc_handoff_check asserts on side B, for each plane,
+and acknowledges. Both planes link empty. Plane 0 can die in any cycle, and
+plane 1 stays up. Side B's plane 0 receiver is frozen from the death, and a
+stand-in for route raises side A's tunnel request in any later cycle with
+side B's last good number of plane 0 at that cycle, and holds it until
+done. While the request stands, plane 0 can train again in any cycle on
+both sides. It then resumes, its receivers open, and the stand-in holds
+the request after done until side A's plane 1 is idle, as route does. thc_handoff_check asserts on side B, for each plane,
 that every delivery carries the count of that plane's deliveries before it,
 that no delivery runs ahead of the source, that at most MaxOutstanding flits
 are taken and not delivered, and that no tunnel header is delivered. The CRC
 compare and the LFSR are cut points as in the retry proof. Covers reach a
 tunnel of two flits or more with its last delivery, plane 1 traffic after a
-tunnel and a tunnel of no flits.
+tunnel, a tunnel of no flits, and a plane-0 delivery after a tunnel during
+which plane 0 trained again.
 
 The proof is bounded to 25 cycles from reset (abc bmc3), which reaches a
 tunnel of a few flits with errors on both planes. Unbounded runs (abc pdr,
@@ -498,11 +510,12 @@ Make target          Result                                 Conditions
 ==================== ====================================== ==================
 test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      3 pass. Tunnels of 0 to 255 flits,
-                     255 in phase 2 of every seed
+                     255 in phase 2 of every seed. Seeds
+                     4 to 8 of tb_handoff also pass
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 44 min
-formal-handoff       No failure within 25 cycles, all 3     abc bmc3, 4 min
+formal-handoff       No failure within 25 cycles, all 4     abc bmc3, 3 min
                      covers hit
-synth (thc_llr)      Slack +209 ps ideal clock, +35 ps      Slow corner,
+synth (thc_llr)      Slack +227 ps ideal clock, +4.8 ps     Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
@@ -513,7 +526,9 @@ through the pacing select of the stage 2 slots (section 3) into the first
 CRC stage. The margin is small because ``up_i`` is timed as a port with an
 input delay of 417 ps, while in the plane it comes from a register of
 thc_train. The tunnel ports are timed as ports in the same way, and no path
-through them is among the 200 worst endpoints.
+from them is among the 200 worst endpoints. The figure moves between runs of the same design by tens of picoseconds
+(+29.8 ps by the layout estimate in another run with the tunnel source on
+a running link).
 
 10 Plane handoff
 ================
@@ -521,22 +536,30 @@ through them is among the 200 worst endpoints.
 10.1 Tunnel source
 ------------------
 
-When route raises ``tunnel_valid_i`` of a plane that is down, that plane's
-thc_llr_tsrc takes the request once the plane's link has stopped and sends the tunnel header and then the flits ``tunnel_from_i`` + 1
-to its last sequence number, read from its own replay RAM, to the transmitter
-of the other plane. The last number and the header are fixed in the cycle the
-request is taken. The header is a flit of its own with the plane-down message
-of the interface specification in header slot 0 (plane, last_good equal to
-``tunnel_from_i``, tunnel set, tunnel_last equal to the last number) and all
-other slot bits zero. It is built in the cycle after the start and enters the
-prefetch ahead of the first RAM word.
+When route raises ``tunnel_valid_i`` of a plane, that plane's thc_llr_tsrc
+takes the request and sends the tunnel header and then the flits
+``tunnel_from_i`` + 1 to its last sequence number, read from its own replay
+RAM, to the transmitter of the other plane. The last number and the header
+are fixed in the cycle the request is taken. The header is a flit of its own
+with the plane-down message of the interface specification in header slot 0
+(plane, last_good equal to ``tunnel_from_i``, tunnel set, tunnel_last equal
+to the last number) and all other slot bits zero. It is built in the cycle
+after the start and enters the prefetch ahead of the first RAM word.
 
-The replay RAM is single-port. The plane's own transmitter reads it only for
-a replay while its link runs, and writes it for a new flit or a parked one
-(section 10.2), which never happens once the tunnel source has started. The
-tunnel source issues its reads only while the link is stopped (``run``
-low), and its read selects the RAM address. A tunnel of a plane whose link restarts stalls until route
-drops the request.
+The replay RAM is single-port. The plane's own transmitter reads it for a
+replay and writes it for a new flit or a parked one (section 10.2). While
+the request stands (``busy``) the transmitter takes no flit and replays
+none, so the tunnel source has the RAM, and its read selects the address.
+The source does not read while stage 1 holds a replay word, which it can
+keep in the RAM output across a lane hold. The request is normally raised
+while the plane is down, but the plane can train again before the tunnel
+ends (Thurso- CCB interface specification, section 5.6). Its link then runs
+with idle flits only and its ack time-out stands still, the tunnel goes on
+to its end, and the resume replay and new flits follow once route drops the
+request, which it holds until the carrier has acknowledged the tunnel. The
+same path serves the return of both planes in one cycle, in which route
+requests the tunnel of plane 1 while plane 1 already runs (Route: stream
+map, failover, restore, section 7).
 
 A read returns its word one cycle after the address, so the words pass
 through a prefetch FIFO of four entries (thc_fifo). A read is issued while the
@@ -602,7 +625,10 @@ tunnel ends such a run. The tunnel count is kept across a resumed link and
 cleared by a link that starts empty.
 
 ``freeze_i`` stops deliveries from the wire, so ``last_good_o`` changes only
-with tunneled flits while it is high. A flit in the receive pipeline when the
+with tunneled flits while it is high. A tunneled flit that arrives in the
+cycle of a wire delivery is not taken. Both can only carry the next
+expected number when they are the same flit, which happens once the plane
+has trained while the peer's tunnel of it is still in flight. A flit in the receive pipeline when the
 plane goes down is therefore not delivered once route freezes the plane.
 
 The lane unit takes ``dlv_wire_o``, the in-order flits from the wire, for its

@@ -50,7 +50,8 @@ Model                 Exercises                         Leaves out
                       crossing snoops and reads
 ``thc_msg_failover``  Plane loss, reports, tunnels,     Writebacks, RD_SHARED, UPGRADE,
                       restore and snoop timeouts with   credits, loss of plane 1, a second
-                      the handoff as built              failure, a second snoop
+                      the handoff as built              failure, a second snoop, requests
+                                                        on line 1
 ====================  ================================  =================================
 
 In ``thc_msg_plane`` either plane can fail and retrain at any time, also both
@@ -156,19 +157,17 @@ Model                 States      Rules fired  Time    Outcome
 ``thc_msg_plane``     4,789,190   26,925,204   136 s   No error, liveness proved, all covers reached
 ``thc_msg_retry``     2,050,706   8,776,356    68 s    No error, liveness proved, all covers reached
 ``thc_msg_wb``        2,526,824   10,692,952   71 s    No error, liveness proved, all covers reached
-``thc_msg_failover``  372         844          < 1 s   Deadlock, test FT-6 (section 4.1)
+``thc_msg_failover``  323,874     1,134,744    14 s    No error, no deadlock, all covers reached
 ====================  ==========  ===========  ======  =============================================
 
 The times were taken with 8 threads on a machine shared with other work,
 in one ``make model`` run at a load average of about 6 to 15.
 ``thc_msg_wb`` took 232 s in an earlier run at a load average above 40, so
-it and ``thc_msg_plane`` must be cut further if a run exceeds 300 s.
-``thc_msg_failover`` stops at the first
-error, so ``make model`` fails on it. Its state count differs from run to
-run (372 to 1,703 states), because the threads reach the deadlock along
-different traces. The
-copy of section 2.6 without the stall finds no error in 3,639,401 states
-and 104 s.
+it and ``thc_msg_plane`` must be cut further if a run exceeds 300 s. The
+``thc_msg_failover`` figure is from a ``make model-thc_msg_failover`` run
+at a load average of about 30, after rules R8 and R10 were added and the
+read of line 1 was cut (section 2.6). An earlier run of the same model at a
+load average of about 45 took 21 s.
 
 The latest-value-at-rest property cannot fail before the no-lost-dirty-data
 property does, because a state with nothing open holds no message, retained
@@ -213,12 +212,20 @@ Copy of                 Deliberate test bug                             Result  
                         in_trk takes it only from the queue head
 ``thc_msg_failover``    A stream is released when the report arrives    Stream order                    281,446
                         and sends while its tunnel is open
+``thc_msg_failover``    A report is acted on whatever its outage count  Tunnel starts at a flit the     352
+                        (no R8)                                         replay buffer no longer holds
+                                                                        (FT-1)
+``thc_msg_failover``    A handoff does not end when its plane trains,   Deadlock (FT-6)                 86
+                        and the tunnel waits for the plane's link to
+                        stop (no R10)
 ======================  ==============================================  ==============================  =================
 
-The ``thc_msg_failover`` row was taken on a copy of an earlier version of
-the model, which carried rules R8 and R10 and had a budget of two failures
-with one plane down at a time. It has not been run again on the current
-model.
+The first ``thc_msg_failover`` row was taken on a copy of an earlier
+version of the model, which had a budget of two failures with one plane
+down at a time. It has not been run again on the current model. The other
+two were run on copies of the current model. Their state counts change
+from run to run, because the threads reach the error along different
+traces.
 
 The first three ``thc_msg_wb`` rows were taken on the earlier writeback
 flow, in which the link carried a request and a grant before the data.
@@ -262,36 +269,38 @@ Each side keeps the state of each plane's link, route's state of the plane
 (PL_UP, a handoff, or PL_DOWN), its stream map, its stream holds, its
 pending reports and its tunnels. The handoff runs as follows:
 
-* When a link goes down, or a report arrives for a plane in PL_UP, route
-  freezes the plane's receiver at g and queues a report with g for the
-  other plane. Every stream that the plane carried moves to the other plane
-  and is held (rule R11). A report for a plane in PL_UP also takes its link
-  down. With the other plane not in PL_UP the plane goes to PL_DOWN and
-  both streams are held.
-* The report is sent ahead of all other flits and carries no outage count.
-  Once its own report is sent and the peer's has arrived, the side tunnels
-  its plane-p flits g+1 to its last number ahead of all new traffic, and
-  releases the held streams after the last one, when the plane goes to
-  PL_DOWN. A tunnel of no flits is the header alone.
-* The tunnel source reads the replay buffer only while the plane's link is
-  stopped, so a tunnel stalls while that link runs again.
+* When a link goes down, or a current report arrives for a plane in PL_UP,
+  route freezes the plane's receiver at g and queues a report with g for
+  the other plane. Every stream that the plane carried moves to the other
+  plane and is held (rule R11). A report for a plane in PL_UP also takes
+  its link down. With the other plane not in PL_UP the plane goes to
+  PL_DOWN and both streams are held.
+* The report is sent ahead of all other flits and carries the plane's
+  outage count (rule R8). Once its own report is sent and the peer's has
+  arrived, the side tunnels its plane-p flits g+1 to its last number ahead
+  of all new traffic, and releases the held streams after the last one. A
+  tunnel of no flits is the header alone. A report for a plane whose tunnel
+  is open is ignored.
 * The receiver delivers a tunneled flit only if its plane-p number is next
   expected, and advances its plane-p count. A copy that is itself a
   tunneled flit is counted and not delivered, which the model reduces to
   not tunneling it again.
-* Training brings a link up on both sides at once and acknowledges every
-  flit the receiver holds. Route takes the plane back to PL_UP only from
-  PL_DOWN, so an open handoff of the plane stays open.
+* Training brings a link up on both sides at once, advances the plane's
+  outage count and acknowledges every flit the receiver holds. A handoff
+  of the plane whose report is not yet sent or whose tunnel is not yet
+  requested ends there (rule R10). Its report and tunnel are dropped, route
+  takes the plane to PL_UP, and the held streams move to the plane and are
+  released. A requested tunnel goes on while the plane runs, with the
+  plane's receiver open. Its transmitter sends nothing of its own until the
+  carrier has no unacknowledged flit, and the handoff ends then.
 * A stream moves back to its own plane when both planes are in PL_UP, the
   stream is not held and the plane carrying it has no unacknowledged flit.
   The drain hold of route only waits for that idle, so the move is one step.
 
-A report overtaken by the training of its plane still takes that plane down
-on arrival, and its tunnel starts at a flit the peer has already taken. The
-receiver drops such copies as repeats. The model marks a report stale when
-its plane trains and starts a stale tunnel at the peer's count, which is the
-first flit the receiver takes, and so keeps the two sequence numbers from
-aliasing. The mark is the model's own and not a field of the report.
+A received report whose outage count is not the current one is dropped.
+The model keeps the count as a stale mark, set on every report of a plane
+that is in a replay buffer when the plane trains, which stands for a count
+that never wraps. A report not yet sent is dropped at the training. The 8-bit wrap of the design is not modeled.
 
 A link whose peer receiver is frozen by a handoff gets no ack for its
 undelivered flits, so its replay limit takes it down. This link-down is
@@ -300,8 +309,8 @@ of plane 0 is taken, once per run.
 
 Above the link the model runs the coherence and snoop retry flows of
 ``thc_msg_retry`` with RD_UNIQUE, SNP_INV and local reads. Line 0 carries
-the dirty data and one snoop with its retry, and line 1 one read, so that
-stream 1 carries traffic through the handoff. A parity bit per direction and
+the dirty data and one snoop with its retry. Line 1 carries no request
+(see the cuts below), so stream 1 is idle. A parity bit per direction and
 stream, carried by every stream message, detects a message that is lost,
 repeated or taken out of order when it is delivered.
 
@@ -328,9 +337,8 @@ Stream transmit queue          3 messages per direction and stream. A remote
 Receive queue                  2 messages per direction, stream and class
 Epochs                         0 and 1, one retry per snoop
 Snoops                         1 per run, from the local read unique of line 0
-Requests                       RD_UNIQUE at the remote cache of each line.
-                               Write at the remote cache and read unique at the
-                               local cache of line 0 only
+Requests                       RD_UNIQUE, write at the remote cache and read
+                               unique at the local cache, all of line 0 only
 =============================  ==================================================
 
 The cuts and what each leaves out are listed below.
@@ -342,28 +350,25 @@ One snoop per run                           A second snoop and with it the gener
                                             snoop ID, which the other message models cover
 Only plane 0 fails                          The loss of plane 1, so stream 1 moves only by rule R11
                                             while both streams ride plane 0 after a restore race
+No request on line 1                        Stream 1 traffic beside the tunnel on plane 1, so the
+                                            order of new traffic behind tunneled flits is checked for
+                                            stream 0 only
 One failure per run                         An outage of both planes and a second outage
 Stuck-state deadlock check for liveness     Cycles that never reach rest, such as a link that keeps
                                             retraining
 ==========================================  ==========================================================
 
-With the handoff as built the model fails (section 2.4). The training of a
-plane before its tunnel header is sent stalls the tunnel for good, because
-route leaves a handoff only on ``tunnel_done_i`` or the loss of the carrier,
-and the tunnel source waits for the plane's link to stop. Both streams then
-stay held, and the counterexample is test FT-6 (section 4.1). Rule R10,
-which ends the handoff at training, is not built, and the route
-specification states no time limit on this wait.
+The read of line 1 was cut to keep the run within 300 s. With it, and
+with the stream transmit queue cut to two messages instead, a copy of the
+model found no error and reached both covers in 5,228,031 states
+(22,183,956 rules fired, 337 s at a load average of about 40). The copy is
+not kept, because it differs from the model in those two lines.
 
-A copy of the model in which a plane trains only after both sides have left
-its handoff finds no error in 3,639,401 states (14,700,535 rules fired,
-104 s and 151 s in two runs, each beside one other model build or run) and
-reaches both covers. With the
-stall removed, the stale report, the restore on an idle carrier and rule
-R11 as built therefore keep every property of section 2.3 at these sizes,
-with deadlock checked on stuck states. The copy is not kept, because it
-differs from the model by that one guard, and the figure gives the run time
-to expect once the stall is fixed.
+Before rules R8 and R10 were built the model failed with a deadlock (test
+FT-6, section 4.1). The training of a plane before its tunnel header was
+sent stalled the tunnel for good, because route left a handoff only on
+``tunnel_done_i`` or the loss of the carrier, and the tunnel source waited
+for the plane's link to stop, so both streams stayed held.
 
 3 Pipeline model
 ================
@@ -464,18 +469,24 @@ R6     A snoop that meets an active entry of the other generation, or an ack wit
        right generation and no retained word, is a protocol error.                     R2 (section 2.5). The RTL reports both.
 R7     The in_trk pipeline of section 3.1, with the stall and the last-write merge.    Pipeline model. Test: cache answer and snoop retry for one ID on consecutive
                                                                                        cycles, and a data answer followed at once by its acknowledgement.
-R8     Each plane has an outage count, advanced on both sides when the plane trains.   Counterexample in ``thc_msg_failover``: a report delayed on the survivor
-       A plane-down report carries the count of its plane, and a side drops a report   took the retrained plane down again and started a tunnel at a flit already
-       whose count is not the current one.                                             freed from the replay buffer. Test FT-1.
+R8     Each plane has an 8-bit outage count, advanced on both sides when the plane     Counterexample in ``thc_msg_failover``: a report delayed on the survivor
+       links and cleared with the peer. A plane-down report carries the count of its   took the retrained plane down again and started a tunnel at a flit already
+       plane, and a side drops a report whose count is not its current one.            freed from the replay buffer. Test FT-1. The model keeps the count as a
+                                                                                       stale mark that never wraps.
 R9     A tunneled flit is never tunneled again. A tunneled copy must never match a     Counterexamples in ``thc_msg_failover``: a copy tunneled back onto its own
        later use of its number on its own plane. Dropping a copy whose plane has       plane met that plane's count (FT-2), and a copy left on the survivor after
        trained since it was made fixes FT-3 but breaks order (FT-5), so this second    its plane trained matched a later use of its number (FT-3). The outage
        part is open, and the model matches copies by number alone.                     count check then failed as FT-5. Tests FT-2, FT-3 and FT-5.
-R10    When plane p trains, its handoff ends. A report for p not yet sent is dropped,  Model decisions in ``thc_msg_failover``. Without the first, R8 leaves
-       a tunnel of p's flits stops, and stream p is released. It moves back to plane   stream p held for good. Without the second, a tunnel that goes on after
-       p at once, unless messages it sent on the other plane before the outage are     its plane trained makes copies under the new outage count, and FT-3
-       still unacknowledged there, in which case restore moves it later. A report for  recurs. Moving the stream back without the drain reordered a snoop and
-       a plane whose tunnel is still being sent is ignored.                            its retry. Test: FT-1 checks that stream p resumes.
+R10    When plane p trains before its side has requested p's tunnel, the handoff       Counterexample FT-6 in ``thc_msg_failover`` with the handoff as built: a
+       ends. An unsent report is dropped, no tunnel follows, and the streams held for  tunnel that waited for p's link to stop stalled once p trained, and both
+       the handoff move to p and are released at once. A tunnel already requested is   streams stayed held. Model decisions for the rest. Stopping a requested
+       sent in full while p runs, p's transmitter sends no flit of its own until the   tunnel would leave the receiver counting tunneled flits that never come, so
+       other plane has acknowledged it, and restore moves stream p home later. A       it runs to its end. p then waits for the other plane to acknowledge every
+       report for a plane whose tunnel is being sent is ignored.                       copy, because the link bench with errors on the survivor showed a late copy
+                                                                                       matching a new flit of p after 256 numbers, the case of FT-3. Moving a
+                                                                                       stream with flits on the other plane back without the drain reordered a
+                                                                                       snoop and its retry in an earlier model, so only held streams move at once.
+                                                                                       Tests FT-6 and FT-1.
 R11    Every stream that plane p carries when it goes down is held until p's tunnel    Counterexample in ``thc_msg_failover``: stream 0 rode plane 1 before its
        has been sent, not only stream p. When a handoff ends, a held stream goes to    restore when plane 1 failed, so the snoop retry went on plane 0 ahead of
        the plane that holds its unacknowledged flits, or else to its own plane.        the original still on plane 1. Test FT-4.
@@ -485,12 +496,8 @@ One more counterexample (a response queue overflow) came from the message
 model's own bound on retries and was fixed in the model.
 
 The handoff as built (Route: stream map, failover, restore, sections 4 to
-7, and Link-level retry, section 10) follows R11 and the first part of R9,
-but not R8 or R10. Its reports carry no outage count, a handoff does not
-end when its plane trains, and a report for a plane in a handoff is stored,
-not dropped. ``thc_msg_failover`` models the handoff as built, without R8
-and R10, and finds FT-6 (section 4.1). Section 2.6 gives the reason why the
-model starts a stale tunnel at the peer's count.
+7, and Link-level retry, section 10) follows R8, R10, R11 and the first
+part of R9, and ``thc_msg_failover`` models it so (section 2.6).
 
 4.1 Directed tests from the failover model
 ------------------------------------------
@@ -499,16 +506,20 @@ The counterexamples of ``thc_msg_failover`` with the handoff as the
 interface specification states it (sections 5.6 and 5.8) are written as
 directed tests for the top-level testbench below. Each gives the result
 expected with rules R8 to R11 and the result the specification's text
-leads to.
+leads to. The specification states R8 and R10 (section 5.6), so for FT-1
+and FT-6 the last column gives what the benches show and what was seen
+before these rules.
 
 =====  ==========================================================  ===========================================  ===========================================
 Test   Stimulus                                                    Expected                                     Seen under the specification's text
 =====  ==========================================================  ===========================================  ===========================================
-FT-1   Kill plane 0 so that side A detects it first, and hold      Plane 0 stays up after its training, no      Side B takes the retrained plane 0 down
-       side A's plane-down report on plane 1 by corrupting the     second ERR_LINK_DOWN, every transaction      again (ERR_LINK_DOWN) and starts a tunnel
-       A-to-B flits of plane 1 until plane 0 has retrained and     completes once and stream 0 resumes on       at g+1, a flit it has already freed from its
-       side B's pending plane-0 flits are delivered and            plane 0.                                     replay buffer after the direct delivery.
-       acknowledged on plane 0. Then let plane 1 recover.
+FT-1   Kill plane 0 so that side A detects it first, and hold      Plane 0 stays up after its training, no      With R8 the report is dropped by its outage
+       side A's plane-down report on plane 1 by corrupting the     second ERR_LINK_DOWN, every transaction      count. The route unit bench drops it after
+       A-to-B flits of plane 1 until plane 0 has retrained and     completes once and stream 0 resumes on       the training and keeps plane 0 up (``make
+       side B's pending plane-0 flits are delivered and            plane 0.                                     test-route``). Without R8: side B took the
+       acknowledged on plane 0. Then let plane 1 recover.                                                       retrained plane down again and started a
+                                                                                                                tunnel at g+1, a flit already freed from
+                                                                                                                its replay buffer.
 FT-2   Kill plane 0 so that side B tunnels its undelivered         Each plane-0 flit is delivered once.         The nested copy of a plane-0 flit is
        plane-0 flits on plane 1, then kill plane 1 before it                                                    compared with plane 0's own count, which
        acknowledges them, and retrain plane 0 first, so that the                                                the flits carrying it have advanced by 256,
@@ -529,18 +540,22 @@ FT-5   Kill plane 1, let its handoff finish, then send a snoop     The original 
        Retrain plane 1 first so that side A tunnels the snoop                                                   trained, and the retry on plane 1 overtakes
        onto it and releases stream 0 there, retrain plane 0                                                     the original, which plane 0's link retry
        before the copy is delivered, and let the snoop time out.                                                sends later.
-FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Each side sends its tunnel header on plane   Seen in ``thc_msg_failover`` with the
-       one side detects it and the other follows on its report.    1 and releases both streams, plane 0         handoff as built: route stays in PL_TUNNEL
-       Retrain plane 0 before either side's tunnel header is       returns to PL_UP, and the RD_UNIQUE of       for plane 0, the tunnel source waits for
-       sent, by holding plane 1 in replays while the reports are   each line completes once.                    plane 0's link to stop, both streams stay
-       crossing. Then send a remote RD_UNIQUE on each line.                                                     held and neither read completes (deadlock
-                                                                                                                within 2,000 states).
+FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Plane 0 returns to PL_UP on each side and    No deadlock in ``thc_msg_failover`` with
+       one side detects it and the other follows on its report.    both streams are released. A side that had   R10 (section 2.4). Unit benches: route
+       Retrain plane 0 before either side's tunnel header is       requested its tunnel sends it in full,       moves stream 0 back at the training (``make
+       sent, by holding plane 1 in replays while the reports are   header first, with no plane-0 flit of its    test-route``), and a requested tunnel is
+       crossing. Then send a remote RD_UNIQUE on each line.        own before its end. A side that had not      sent while plane 0 runs (``make test-llr``,
+                                                                   ends its handoff at the training. The        phase train_in_tunnel). Without R10: route
+                                                                   RD_UNIQUE of each line completes once.       stayed in PL_TUNNEL, the tunnel source
+                                                                                                                waited for plane 0's link to stop, and both
+                                                                                                                streams stayed held.
 =====  ==========================================================  ===========================================  ===========================================
 
-FT-6 was found by ``thc_msg_failover`` with the handoff as built, and its
-expected result is the one that rule R10 gives. The other counterexamples
-were found with numbers modulo 3 over two buffered flits, so FT-2 and FT-3 appeared after three flits. The tests scale them to
-the design's 256 numbers and 255 unacknowledged flits.
+FT-6 was found by ``thc_msg_failover`` with the handoff as built before
+R10, and its expected result is the one that rule R10 gives. The other
+counterexamples were found with numbers modulo 3 over two buffered flits,
+so FT-2 and FT-3 appeared after three flits. The tests scale them to the
+design's 256 numbers and 255 unacknowledged flits.
 
 FT-3 and FT-5 have no settled fix. Two directions remain to be modeled.
 After plane p trains while copies of its flits are still unacknowledged on
@@ -573,7 +588,8 @@ The message models leave out the following:
 * NAK, ack time-out and replay timing. Delivery is reduced to the next expected flit of the sender's buffer.
 * The tunnel header as a flit of its own. Each tunneled flit carries its plane and number.
 * The map epoch.
-* Writebacks, RD_SHARED, UPGRADE, the remote cache dropping a clean line, the local shared read, write and evict, writes and snoops on line 1, and a second buffered flit per plane, cut to finish within 300 s. Snoop ID reuse across streams and a second snoop are left to the other message models.
+* Writebacks, RD_SHARED, UPGRADE, the remote cache dropping a clean line, the local shared read, write and evict, every request, write and snoop on line 1 (so stream 1 carries no message), and a second buffered flit per plane, cut to finish within 300 s. Snoop ID reuse across streams and a second snoop are left to the other message models.
+* The 8-bit wrap of the outage count (rule R8), which the model keeps as a stale mark that never wraps, and the skew between the two sides' link-up, since training brings a plane up on both sides in one step.
 * The loss of plane 1 and more than one plane failure, so that an outage of both planes and a second outage, which FT-2 to FT-5 need, are out of reach of the model as it stands. The rules for the first plane back after an outage are in the model but not reached.
 * The restore's second drain round and give-up, the settle times, RECOVERY_TIMEOUT and the recovery count of route.
 * Liveness. Deadlock is checked on stuck states only (section 2.6).

@@ -43,8 +43,10 @@ Port                      Dir  Use
 ``pdown_o``               out  Report body (tunnel clear)
 ``pdown_ready_i``         in   Pack takes the report
 ``pdown_rx_valid_i``      in   Plane-down message received on that plane
-``pdown_rx_i``            in   Its body. Tunnel headers are dropped here.
+``pdown_rx_i``            in   Its body. Tunnel headers, and reports whose outage count
+                               is not the plane's current one, are dropped here.
 ``rx_freeze_o``           out  Level. The plane's receiver delivers nothing from the wire
+                               (low again once the plane trains during its tunnel)
 ``tunnel_valid_o``        out  Level. Send this plane's flits after ``tunnel_from_o``
                                over the other plane
 ``tunnel_done_i``         in   Pulse when the last tunneled flit is taken
@@ -97,11 +99,17 @@ Handoff         Carrier leaves PL_UP, other cases          PL_DOWN     Handoff a
                                                                        untunneled, its stream holds move to
                                                                        the outage rule
 PL_FORCE        Plane dropped (link-down or up low)        PL_FREEZE
+PL_FREEZE       Plane trained (``plane_up_i`` high after   PL_UP       Handoff ends (section 4.1)
+                a low), carrier in PL_UP
+PL_REPORT       Same                                       PL_UP       As above
+PL_WAIT         Same                                       PL_UP       As above
 PL_FREEZE       Second cycle                               PL_REPORT   g = ``last_good_i``
 PL_REPORT       ``pdown_ready_i`` of the carrier           PL_WAIT
 PL_WAIT         Peer's report seen (stored from any        PL_TUNNEL   ``tunnel_from_o`` = peer's g
                 earlier state)
-PL_TUNNEL       ``tunnel_done_i``                          PL_DOWN     Streams held for the plane released
+PL_TUNNEL       ``tunnel_done_i``, plane not trained, or   PL_DOWN     Streams held for the plane released
+                carrier idle after ``tunnel_done_i``
+                with the plane trained
 PL_DOWN         ``plane_up_i`` after having been low,      PL_UP       Restore follows (section 6)
                 other plane in PL_UP
 PL_DOWN         Same, no plane in PL_UP                    PL_UP       First plane back (section 7)
@@ -110,6 +118,32 @@ PL_DOWN         Same, no plane in PL_UP                    PL_UP       First pla
 A plane returns to PL_UP only after ``plane_up_i`` has been low since it
 left PL_UP, so a plane that is still dropping is not taken back. No plane
 comes back in a cycle in which another leaves PL_UP.
+
+4.1 Training during a handoff
+-----------------------------
+
+A plane that trains before its tunnel is requested (PL_FREEZE, PL_REPORT
+or PL_WAIT) leaves its handoff at once for PL_UP. Route stops offering its
+report (pack drops one it still holds when the plane comes up, and one
+already numbered on the carrier reaches the peer with the old outage count
+and is dropped there), a stored peer report is cleared, and
+every stream held for the handoff moves back to the plane and is released
+in the same cycle, so the epoch advances once. The link resumes from the peer's last good number
+and replays those streams' flits on the plane itself.
+
+A plane that trains in PL_TUNNEL stays there, because the header may
+already be on the carrier. Its receiver is released from the cycle after
+it trains, and its own transmitter stays idle while ``tunnel_valid_o`` is
+high (Link-level retry, section 10.1). On ``tunnel_done_i`` route keeps the
+request, which also keeps new traffic off the carrier, until the first
+cycle with ``llr_idle_i`` of the carrier, so that every tunneled flit is
+acknowledged before the plane numbers new flits. The plane then passes
+through PL_DOWN to PL_UP, and its stream comes home by a restore.
+
+Each plane has an 8-bit outage count, which steps at every rise of
+``plane_up_i`` and is cleared by ``peer_lost_i`` and reset. It is sent in
+every report, and a received report with another count is dropped before
+it can store a g, force the plane down or log an error.
 
 5 Stream holds
 ==============
@@ -231,17 +265,27 @@ Check                       Covers
                             both orders with the handoff open (tunnel kept or dropped) or
                             complete, both back at once,
                             peer lost, restore idle and under steady traffic, drain give-up
-                            and retry, recovery done and a 200-cycle RECOVERY_TIMEOUT
+                            and retry, recovery done and a 200-cycle RECOVERY_TIMEOUT, a plane
+                            that trains before its tunnel request (FT-6) followed by the
+                            peer's stale report (FT-1), a plane that trains during its
+                            tunnel, and a report with the previous outage count for an up
+                            plane
 ``make formal-route``       Unbounded proof with free inputs (DrainLimit 6): a stream comes
                             back on another plane only after that plane's tunnel was taken, a
                             peer lost, a link from empty or a move home with the carrier
                             idle. The epoch steps once per map change. A report never names a
                             plane that carries a released stream. A hold ends the cycle after
-                            a tunnel_done accepted with the carrier in PL_UP, and with both
+                            a tunnel_done accepted with the carrier in PL_UP and the plane
+                            down, and with both
                             planes up and no events a
-                            hold lasts at most 2 x DrainLimit + 3 cycles.
-Assertions in thc_route     Hold while a handoff is open, handoff closed only by tunnel_done or
-                            with every stream held, epoch once per map change, no report for
-                            an up plane, released streams on PL_UP planes, tunnel only with
-                            the carrier up or down, never in a handoff of its own
+                            hold lasts at most 2 x DrainLimit + 3 cycles. A plane is forced
+                            down only by a report that carries the outage count the harness
+                            keeps by the specification.
+Assertions in thc_route     Hold while a handoff is open, handoff closed only by tunnel_done,
+                            by the plane training before its tunnel or with every stream
+                            held, epoch once per map change, no report for an up plane,
+                            released streams on PL_UP planes, tunnel only with the carrier up
+                            or down, never in a handoff of its own, a handoff without a
+                            tunnel request ends when its plane trains, a report with a stale
+                            outage count forces nothing down
 ==========================  ==================================================================

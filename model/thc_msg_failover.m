@@ -104,12 +104,12 @@ type
     active : boolean;
     next   : Seq;
     left   : 0..SeqCount;
+    sent   : boolean;
   end;
 
   Report : record
     pending  : boolean;
     lastGood : Seq;
-    stale    : boolean;
   end;
 
   LocalCache : record
@@ -422,6 +422,7 @@ begin
   tunnel[x][p].active := true;
   tunnel[x][p].next   := first;
   tunnel[x][p].left   := count;
+  tunnel[x][p].sent   := false;
 end;
 
 -- Route takes plane p out of PL_UP, after a link-down or a peer's report.
@@ -444,7 +445,6 @@ begin
     route[x][p] := ROUTE_HANDOFF;
     report[x][p].pending  := true;
     report[x][p].lastGood := SeqDiff(expected[RxDir(x)][p], 1);
-    report[x][p].stale    := false;
     for l : Line do
       if carrier[x][l] = p then
         hold[x][l] := true;
@@ -459,16 +459,17 @@ begin
   end;
 end;
 
--- A report carries no outage count, so a report that plane p's training
--- overtook still forces p down. Its tunnel then starts at a flit the peer
--- has already taken. The receiver drops such copies as repeats, so the model
--- starts a stale tunnel at the peer's count, which also keeps the small
--- sequence space from aliasing.
+-- A report from before the plane's last training is dropped (R8). A report
+-- for a plane whose tunnel is already being sent is ignored (R10).
 procedure HandleReport(x : Side; p : Plane; g : Seq; stale : boolean);
 var d     : Dir;
 var first : Seq;
 begin
   d := TxDir(x);
+
+  if stale then
+    return;
+  end;
 
   if route[x][p] = ROUTE_UP then
     up[x][p] := false;
@@ -476,11 +477,7 @@ begin
   end;
 
   if route[x][p] = ROUTE_HANDOFF & !tunnel[x][p].active then
-    if stale then
-      first := expected[d][p];
-    else
-      first := SeqAdd(g, 1);
-    end;
+    first := SeqAdd(g, 1);
     StartTunnel(x, p, first,
                 SeqDiff(SeqAdd(replay[BIdx(d, p)].base, replay[BIdx(d, p)].count), first));
   end;
@@ -518,9 +515,17 @@ begin
   end;
 end;
 
+-- Route freezes a plane's receiver out of PL_UP, except during a tunnel
+-- that goes on after the plane trained.
+function Frozen(x : Side; p : Plane) : boolean;
+begin
+  return route[x][p] = ROUTE_DOWN | (route[x][p] = ROUTE_HANDOFF & !up[x][p]);
+end;
+
+-- A transmitter yields its replay buffer to its own plane's tunnel.
 function ReplayLimit(x : Side; p : Plane) : boolean;
 begin
-  return route[Peer(x)][p] != ROUTE_UP
+  return Frozen(Peer(x), p) & !tunnel[x][p].active
          & Delivered(TxDir(x), p) < replay[BIdx(TxDir(x), p)].count;
 end;
 
@@ -547,7 +552,7 @@ ruleset x : Side; p : Plane do
   end;
 
   rule "report sent"
-    up[x][p] & route[x][p] = ROUTE_UP & report[x][1 - p].pending
+    up[x][p] & route[x][p] = ROUTE_UP & report[x][1 - p].pending & !tunnel[x][p].active
     & replay[BIdx(TxDir(x), p)].count < BufDepth
   ==>
   var f : Flit;
@@ -556,19 +561,19 @@ ruleset x : Side; p : Plane do
     f.kind     := FLIT_REPORT;
     f.plane    := 1 - p;
     f.lastGood := report[x][1 - p].lastGood;
-    f.stale    := report[x][1 - p].stale;
+    f.stale    := false;
     f.tunneled := false;
     Append(TxDir(x), p, f);
     undefine report[x][1 - p];
     report[x][1 - p].pending := false;
   end;
 
-  -- The tunnel source reads the failed plane's replay buffer only while that
-  -- plane's link is stopped, so a tunnel stalls while the plane runs again.
-  -- A tunnel of no flits is the header alone and still needs the stop.
+  -- A requested tunnel runs to its end, also once the failed plane has
+  -- trained, while that plane's transmitter yields its replay buffer. A
+  -- tunnel of no flits is the header alone.
   rule "tunneled flit sent"
     up[x][p] & route[x][p] = ROUTE_UP & !report[x][1 - p].pending
-    & tunnel[x][1 - p].active & !up[x][1 - p]
+    & tunnel[x][1 - p].active & !tunnel[x][1 - p].sent
     & replay[BIdx(TxDir(x), p)].count < BufDepth
   ==>
   var d   : Dir;
@@ -596,7 +601,9 @@ ruleset x : Side; p : Plane do
       tunnel[x][src].left := tunnel[x][src].left - 1;
     end;
 
-    if tunnel[x][src].left = 0 then
+    if tunnel[x][src].left = 0 & up[x][src] then
+      tunnel[x][src].sent := true;
+    elsif tunnel[x][src].left = 0 then
       Release(x);
       route[x][src] := ROUTE_DOWN;
       undefine tunnel[x][src];
@@ -604,8 +611,26 @@ ruleset x : Side; p : Plane do
     end;
   end;
 
+  -- A plane that trained during its tunnel sends nothing of its own until
+  -- the carrier has every tunneled flit acknowledged, so that its new
+  -- numbers cannot meet a copy still on the carrier. The handoff ends then.
+  rule "tunnel acknowledged"
+    route[x][p] = ROUTE_UP & tunnel[x][1 - p].active & tunnel[x][1 - p].sent
+    & replay[BIdx(TxDir(x), p)].count = 0
+  ==>
+  begin
+    Release(x);
+    if up[x][1 - p] then
+      route[x][1 - p] := ROUTE_UP;
+    else
+      route[x][1 - p] := ROUTE_DOWN;
+    end;
+    undefine tunnel[x][1 - p];
+    tunnel[x][1 - p].active := false;
+  end;
+
   rule "flit delivered"
-    up[Receiver(TxDir(x))][p] & route[Receiver(TxDir(x))][p] = ROUTE_UP
+    up[Receiver(TxDir(x))][p] & !Frozen(Receiver(TxDir(x)), p) & !tunnel[x][p].active
     & Delivered(TxDir(x), p) < replay[BIdx(TxDir(x), p)].count
   ==>
   var d : Dir;
@@ -643,7 +668,7 @@ ruleset x : Side; l : Line do
     up[x][carrier[x][l]] & route[x][carrier[x][l]] = ROUTE_UP
     & !hold[x][l] & txq[TIdx(TxDir(x), l)].count > 0
     & !report[x][1 - carrier[x][l]].pending
-    & !tunnel[x][1 - carrier[x][l]].active
+    & !tunnel[x][1 - carrier[x][l]].active & !tunnel[x][carrier[x][l]].active
     & replay[BIdx(TxDir(x), carrier[x][l])].count < BufDepth
   ==>
   var d : Dir;
@@ -664,10 +689,14 @@ ruleset x : Side; l : Line do
 
 endruleset;
 
--- Training brings a plane's link up on both sides at once, and link retry
--- resumes from the last good numbers, so delivered flits count as
--- acknowledged. Route takes the plane back only from PL_DOWN. A handoff of
--- the plane that is still open stays open, and its report becomes stale.
+-- Training brings a plane's link up on both sides at once and advances the
+-- plane's outage count (R8), which the model keeps as a stale mark on every
+-- report of the plane then in a replay buffer. Link retry resumes from the
+-- last good numbers, so delivered flits count as acknowledged. A handoff of
+-- the plane that has not yet sent its report or requested its tunnel ends
+-- here (R10). Its report and tunnel are dropped and the held streams go to
+-- the plane, where the resume replays their flits. A requested tunnel runs
+-- to its end.
 ruleset p : Plane do
 
   rule "plane trains"
@@ -677,8 +706,18 @@ ruleset p : Plane do
   begin
     for x : Side do
       up[x][p] := true;
-      if report[x][p].pending then
-        report[x][p].stale := true;
+      if route[x][p] = ROUTE_HANDOFF & (!tunnel[x][p].active | report[x][p].pending) then
+        route[x][p] := ROUTE_UP;
+        undefine tunnel[x][p];
+        tunnel[x][p].active := false;
+        undefine report[x][p];
+        report[x][p].pending := false;
+        for l : Line do
+          if hold[x][l] then
+            hold[x][l]    := false;
+            carrier[x][l] := p;
+          end;
+        end;
       end;
     end;
     for dd : Dir do
@@ -884,9 +923,10 @@ ruleset l : Line do
   end;
 
   -- remote cache
-  -- a request waits while answers of its stream are queued
+  -- A request waits while answers of its stream are queued. Line 1 sends no
+  -- request, which keeps the run within 300 s.
   rule "remote read unique"
-    remote[l].state = ST_I & remote[l].pend = PEND_NONE
+    l = 0 & remote[l].state = ST_I & remote[l].pend = PEND_NONE
     & txq[TIdx(TO_HOME, l)].count = 0
   ==>
   begin

@@ -43,6 +43,7 @@ module tb_handoff;
   int unsigned         load_pct              [2][2];
   bit                  offering_on           [2][2];
   int unsigned         hold_pct = 0;
+  bit                  lane_stop             [2][2];
   logic                lane_ready            [2][2];
 
   // ===========================================================================
@@ -68,6 +69,8 @@ module tb_handoff;
   seq_t                last_good             [2][2];
   logic                cnt_replay            [2][2];
   logic                tunnel_done           [2][2];
+  logic                llr_idle              [2][2];
+  logic                done_seen             [2][2];
   logic                tsrc_valid            [2][2];
   slots_t              tsrc_slots            [2][2];
   logic                tin_ready             [2][2];
@@ -113,7 +116,7 @@ module tb_handoff;
           .cnt_replay_o      (cnt_replay[s][p]),
           .cnt_nak_o         (),
           .cnt_corrected_o   (),
-          .idle_o            (),
+          .idle_o            (llr_idle[s][p]),
           .freeze_i          (freeze[s][p]),
           .tunnel_valid_i    (tunnel_valid[s][p]),
           .tunnel_from_i     (tunnel_from[s][p]),
@@ -164,7 +167,7 @@ module tb_handoff;
   always @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
       for (int p = 0; p < 2; p++) begin
-        lane_ready[s][p] <= ($urandom_range(99) >= hold_pct);
+        lane_ready[s][p] <= !lane_stop[s][p] && ($urandom_range(99) >= hold_pct);
       end
     end
   end
@@ -306,12 +309,20 @@ module tb_handoff;
     end
   endtask
 
-  // route drops the request in the cycle after done
+  // Route drops the request in the cycle after done, or for a plane that
+  // has trained again once the survivor has every tunneled flit
+  // acknowledged.
   always @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
       for (int p = 0; p < 2; p++) begin
-        if (tunnel_done[s][p]) begin
+        if (!tunnel_valid[s][p]) begin
+          done_seen[s][p] <= 1'b0;
+        end else if (tunnel_done[s][p] && up[s][p]) begin
+          done_seen[s][p] <= 1'b1;
+        end
+        if ((tunnel_done[s][p] && !up[s][p]) || (done_seen[s][p] && llr_idle[s][1-p])) begin
           tunnel_valid[s][p] <= 1'b0;
+          done_seen[s][p]    <= 1'b0;
         end
       end
     end
@@ -387,6 +398,7 @@ module tb_handoff;
         resume[s][p]            = 1'b0;
         freeze[s][p]            = 1'b0;
         tunnel_valid[s][p]      = 1'b0;
+        done_seen[s][p]         = 1'b0;
         tunnel_from[s][p]       = '0;
         offering_on[s][p]       = 1'b1;
         load_pct[s][p]          = 70;
@@ -398,6 +410,7 @@ module tb_handoff;
         tunnels_done[s][p]      = 0;
         replays_in_tunnel[s][p] = 0;
         bubbles[s][p]           = 0;
+        lane_stop[s][p]         = 1'b0;
         sent[s][p].delete();
         set_channel_errors(s, p, 0);
       end
@@ -664,6 +677,56 @@ module tb_handoff;
     repeat (600) @(posedge clk);
     drain(20000);
     expect_done(1, 1, 1);
+
+    // 8. plane 0 trains again before its tunnel header is sent (test FT-6 of
+    // the protocol models). The survivor's lanes are stopped from the
+    // request until plane 0 runs, so no item goes out before the training.
+    // The tunnel must still be sent in full while plane 0 runs, with plane
+    // 0's transmitter taking no flit and replaying none until it is done,
+    // and pack's new plane-0 flits then follow the resume replay.
+    start_phase("train_in_tunnel");
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    repeat (800) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 100);
+    end
+    repeat (120) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      lane_stop[s][1] = 1'b1;
+    end
+    kill_plane(0, 8);
+    for (int s = 0; s < 2; s++) begin
+      resume[s][0] <= 1'b1;
+    end
+    repeat (40) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 0);
+      up[s][0] <= 1'b1;
+    end
+    repeat (20) @(posedge clk);
+    // route opens the receiver of a trained plane whose tunnel goes on
+    for (int s = 0; s < 2; s++) begin
+      freeze[s][0]      <= 1'b0;
+      offering_on[s][0] <= 1'b1;
+    end
+    repeat (200) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      if (tunnel_items[s][0] != 0) begin
+        $error("%s: side %0d tunnel items went out with the survivor stopped", phase_name, s);
+        errors++;
+      end
+      lane_stop[s][1] = 1'b0;
+    end
+    // Errors on the survivor delay the last tunneled flits behind plane 0's
+    // resume replay, so tunneled and wire flits of plane 0 meet at the
+    // receiver.
+    set_errors(1, 3);
+    wait_done(0);
+    repeat (600) @(posedge clk);
+    set_errors(1, 0);
+    drain(20000);
+    expect_done(0, 50, 50);
 
     if (errors == 0) begin
       $display("PASS test-handoff");

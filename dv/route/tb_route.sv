@@ -276,10 +276,28 @@ module tb_route;
     end
   end
 
-  task automatic peer_report(input int p, input seq_t g, input logic tunnel = 1'b0);
+  // Outage count of each plane as the peer keeps it (specification section
+  // 5.6): one step at every link-up of the plane, cleared with the peer.
+  outage_t [NumPlanes-1:0] peer_outage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_outage <= '0;
+    end else if (peer_lost) begin
+      peer_outage <= '0;
+    end else begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (up_q[p] && !up_prev[p]) peer_outage[p] <= peer_outage[p] + 1'b1;
+      end
+    end
+  end
+
+  task automatic peer_report(input int p, input seq_t g, input logic tunnel = 1'b0,
+                             input int outage = -1);
     pdown_rx_valid[1-p] <= 1'b1;
     pdown_rx[1-p] <= '{
         rsvd: '0,
+        outage: (outage < 0) ? peer_outage[p] : outage_t'(outage),
         tunnel_last: tunnel ? g + 8'd3 : 8'd0,
         tunnel: tunnel,
         last_good: g,
@@ -311,7 +329,8 @@ module tb_route;
         fail("epoch moved without a map change");
       if (stream_plane != plane_prev) moves++;
       for (int p = 0; p < NumPlanes; p++) begin
-        if (tunnel_valid[p] && !rx_freeze[p])
+        // a tunnel that goes on after its plane trained leaves it open
+        if (tunnel_valid[p] && !rx_freeze[p] && !up_q[p] && !up_prev[p])
           fail($sformatf("plane %0d tunnel while not frozen", p));
         if (tunnel_valid[p] && !tunnel_seen[p] && down_for[1-p] >= 3)
           fail($sformatf("plane %0d tunnel started with no carrier", p));
@@ -553,6 +572,11 @@ module tb_route;
     peer_report(p, peer_g, 1'b1);
     wait_cycles(5);
     if (force_down != '0 || force_count[p] != 0 || stream_hold != 0) fail("tunnel header acted on");
+    // so must a report with the count from before the plane's last training
+    peer_report(p, peer_g, 1'b0, int'(outage_t'(peer_outage[p] - 1'b1)));
+    wait_cycles(5);
+    if (force_down != '0 || force_count[p] != 0 || stream_hold != 0 || err_link_down)
+      fail("report with a stale outage count acted on");
     open_entry();
     peer_report(p, peer_g);
     wait_cycles(1);
@@ -660,6 +684,77 @@ module tb_route;
     `WAIT_UNTIL(both_up_idle, TrainTime + 60, "both planes home")
   endtask
 
+  // FT-6: plane p trains before its tunnel is requested, because the peer's
+  // report has not arrived (held on the survivor). The handoff ends at the
+  // training: no tunnel, stream p goes back to plane p at once and the
+  // receiver opens. The peer's report, when it then arrives with the count
+  // from before the training, is dropped (FT-1).
+  task automatic scenario_train_first(input int p);
+    int q = 1 - p;
+    epoch_t e0;
+    seq_t peer_g;
+    outage_t old_count;
+    logic [1:0] map_home;
+    start($sformatf("plane %0d trains before its tunnel is requested", p));
+    e0 = epoch;
+    map_home = stream_plane;
+    old_count = peer_outage[p];
+    peer_g = 8'($urandom);
+    alive[p] <= 1'b0;
+    `WAIT_UNTIL(report_count == 1, 40, "own report")
+    wait_cycles(3);
+    if (stream_hold[p] !== 1'b1 || stream_plane[p] != 1'(q))
+      fail("stream not held on the survivor");
+    alive[p] <= 1'b1;
+    `WAIT_UNTIL(up_q[p], TrainTime + 10, "plane trained")
+    `WAIT_UNTIL(stream_hold == 2'b00, 6, "stream released at the training")
+    if (stream_plane != map_home)
+      fail($sformatf("map %b after the training, expected %b", stream_plane, map_home));
+    if (epoch != epoch_t'(e0 + 2)) fail("epoch not advanced once each way");
+    wait_cycles(2);
+    if (rx_freeze[p]) fail("receiver still frozen after the training");
+    if (tunnel_count[p] != 0) fail("tunnel requested after the training");
+    // FT-1: the delayed report carries the old count and takes nothing down
+    peer_report(p, peer_g, 1'b0, int'(old_count));
+    wait_cycles(8);
+    if (force_count[p] != 0) fail("stale report forced the trained plane down");
+    if (err_link_down) fail("ERR_LINK_DOWN for a stale report");
+    if (stream_hold != 2'b00 || stream_plane != map_home) fail("stale report moved a stream");
+    if (tunnel_count[p] != 0) fail("stale report started a tunnel");
+    if (report_count != 1) fail($sformatf("%0d reports sent, expected 1", report_count));
+  endtask
+
+  // plane p trains while its tunnel is requested and not done: the tunnel
+  // runs to its end with the receiver open, the request stays until the
+  // carrier is idle, and stream p then comes home by a restore
+  task automatic scenario_train_in_tunnel(input int p);
+    int q = 1 - p;
+    start($sformatf("plane %0d trains during its tunnel", p));
+    auto_tunnel[p] <= 1'b0;
+    alive[p] <= 1'b0;
+    wait_cycles(10);
+    peer_report(p, 8'd21);
+    `WAIT_UNTIL(tunnel_valid[p], 40, "tunnel request")
+    alive[p] <= 1'b1;
+    `WAIT_UNTIL(up_q[p], TrainTime + 10, "plane trained")
+    wait_cycles(4);
+    if (!tunnel_valid[p]) fail("tunnel request dropped at the training");
+    if (rx_freeze[p]) fail("receiver frozen during the tunnel after the training");
+    if (stream_hold[p] !== 1'b1) fail("stream released before the tunnel ended");
+    // the link model counts the tunnel time from here
+    tunnel_at[p] = cycle;
+    auto_tunnel[p] <= 1'b1;
+    idle_knob[q]   <= 1'b0;
+    `WAIT_UNTIL(tunnel_done[p], 2 * TunnelTime, "tunnel done")
+    wait_cycles(AckRtt + 10);
+    if (!tunnel_valid[p]) fail("request dropped before the carrier was idle");
+    if (stream_hold[p] !== 1'b1) fail("stream released before the carrier was idle");
+    idle_knob[q] <= 1'b1;
+    `WAIT_UNTIL(!tunnel_valid[p], AckRtt + 10, "request dropped once the carrier is idle")
+    `WAIT_UNTIL(both_up_idle, TrainTime + 60, "both planes home")
+    if (force_count[p] != 0) fail("plane forced down");
+  endtask
+
   task automatic scenario_timeout(input int p);
     longint handoff;
     start($sformatf("recovery time-out, plane %0d", p), 24'd200);
@@ -758,6 +853,8 @@ module tb_route;
       scenario_in_flight(p, -1);
       scenario_report_up(p);
       scenario_timeout(p);
+      scenario_train_first(p);
+      scenario_train_in_tunnel(p);
     end
     scenario_both(0, 1'b0, 1);
     scenario_both(0, 1'b0, 0);

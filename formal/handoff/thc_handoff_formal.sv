@@ -21,7 +21,8 @@ module thc_handoff_formal #(
     input logic [1:0][1:0]               bad_i,
     input logic [1:0][1:0][PayloadW-1:0] garbage_i,
     input logic                          kill_i,
-    input logic                          report_i
+    input logic                          report_i,
+    input logic                          back_i
 );
 
   localparam logic [TimerW-1:0] AckTimeout = TimerW'(6);
@@ -38,9 +39,15 @@ module thc_handoff_formal #(
   // holds, which the retry proof covers. Plane 0 can die in any cycle and
   // stays down, while plane 1 stays up. The report of side B reaches side A
   // any number of cycles later, with B's frozen last good number of plane 0,
-  // and A then tunnels plane 0 over plane 1 until done.
+  // and A then tunnels plane 0 over plane 1 until done. Plane 0 may train
+  // again in any cycle while the tunnel is requested, and then resumes with
+  // its receivers open. Route then keeps the request until plane 1 has
+  // every tunneled flit acknowledged.
   logic       up_q;
   logic       dead_q;
+  logic       back_q;
+  logic       ack_wait_q;
+  logic       a1_idle;
   logic       report_q;
   logic       done_q;
   seq_t       from_q;
@@ -51,11 +58,13 @@ module thc_handoff_formal #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      up_q     <= 1'b0;
-      dead_q   <= 1'b0;
-      report_q <= 1'b0;
-      done_q   <= 1'b0;
-      from_q   <= '0;
+      up_q       <= 1'b0;
+      dead_q     <= 1'b0;
+      back_q     <= 1'b0;
+      ack_wait_q <= 1'b0;
+      report_q   <= 1'b0;
+      done_q     <= 1'b0;
+      from_q     <= '0;
     end else begin
       up_q <= 1'b1;
       if (up_q && kill_i) begin
@@ -65,13 +74,19 @@ module thc_handoff_formal #(
         report_q <= 1'b1;
         from_q   <= b0_last_good;
       end
-      if (tunnel_done) begin
+      if (tunnel_done && back_q) begin
+        ack_wait_q <= 1'b1;
+      end
+      if ((tunnel_done && !back_q) || (ack_wait_q && a1_idle)) begin
         done_q <= 1'b1;
+      end
+      if (tunnel_valid && back_i) begin
+        back_q <= 1'b1;
       end
     end
   end
 
-  assign up           = {up_q, up_q && !dead_q};
+  assign up           = {up_q, up_q && (!dead_q || back_q)};
   assign tunnel_valid = report_q && !done_q;
 
   // ===========================================================================
@@ -117,6 +132,7 @@ module thc_handoff_formal #(
   seq_t [1:0][1:0]               sink_count;
   seq_t [1:0][1:0]               last_good;
   logic [1:0][1:0]               done;
+  logic [1:0][1:0]               idle;
 
   for (genvar s = 0; s < 2; s++) begin : g_side
     for (genvar p = 0; p < 2; p++) begin : g_plane
@@ -160,7 +176,7 @@ module thc_handoff_formal #(
           .lc_rx_valid_o     (),
           .lc_rx_o           (),
           .up_i              (up[p]),
-          .resume_i          (1'b0),
+          .resume_i          (p == 0 && dead_q),
           .peer_last_good_i  (last_good[1-s][p]),
           .link_down_o       (),
           .down_cause_o      (),
@@ -174,8 +190,8 @@ module thc_handoff_formal #(
           .cnt_replay_o      (),
           .cnt_nak_o         (),
           .cnt_corrected_o   (),
-          .idle_o            (),
-          .freeze_i          (p == 0 && dead_q),
+          .idle_o            (idle[s][p]),
+          .freeze_i          (p == 0 && dead_q && !back_q),
           .tunnel_valid_i    (s == 0 && p == 0 && tunnel_valid),
           .tunnel_from_i     (from_q),
           .tunnel_done_o     (done[s][p]),
@@ -204,6 +220,7 @@ module thc_handoff_formal #(
 
   assign a_ready      = tx_ready[0];
   assign tunnel_done  = done[0][0];
+  assign a1_idle      = idle[0][1];
   assign b0_last_good = last_good[1][0];
   assign b_dlv_valid  = dlv_valid[1];
   assign b_dlv_slots  = dlv_slots[1];
@@ -218,14 +235,19 @@ module thc_handoff_formal #(
 
   // a tunnel that carries flits delivers one of them, and plane 0 finishes
   logic [2:0] tunneled_q = '0;
+  logic       back_early_q = 1'b0;
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      if (back_q && tunnel_valid && tunneled_q != '0) begin
+        back_early_q <= 1'b1;
+      end
       if (sink_valid[1][1] && tunneled_q != 3'd7) begin
         tunneled_q <= tunneled_q + 1'b1;
       end
       cover_tunneled : cover (tunneled_q == 3'd2 && done_q && b_dlv_valid[0]);
       cover_plane1_after : cover (done_q && tunneled_q != '0 && b_dlv_valid[1]);
       cover_empty_tunnel : cover (done_q && tunneled_q == '0 && dead_q);
+      cover_back_in_tunnel : cover (back_early_q && done_q && b_dlv_valid[0]);
     end
   end
 `endif

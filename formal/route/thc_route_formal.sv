@@ -114,8 +114,40 @@ module thc_route_formal
   logic   [NumStreams-1:0][          4:0] quiet_hold_q = '0;
 
   logic                                   quiet;
+  // a tunnel that goes on after its plane trained waits for tunnel_done
   assign quiet = plane_up_i == 2'b11 && link_down_i == '0 && pdown_rx_valid_i == '0 &&
-      !peer_lost_i && rx_freeze == '0;
+      !peer_lost_i && rx_freeze == '0 && tunnel_valid == '0;
+
+  // Outage count as the specification gives it: one step per link-up,
+  // cleared by peer lost. A plane is forced down only by a report that
+  // carried the current count.
+  outage_t [NumPlanes-1:0] count_q = '0;
+  logic    [NumPlanes-1:0] up_past_q = '0;
+  logic    [NumPlanes-1:0] fresh_q = '0;
+  logic    [NumPlanes-1:0] freeze_past_q = '0;
+  logic    [NumPlanes-1:0] tunnel_past_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_q   <= '0;
+      up_past_q <= '0;
+      fresh_q   <= '0;
+    end else begin
+      up_past_q <= plane_up_i;
+      for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+        fresh_q[plane] <= pdown_rx_valid_i[1-plane] && !pdown_rx_i[1-plane].tunnel &&
+            pdown_rx_i[1-plane].plane == 1'(plane) &&
+            pdown_rx_i[1-plane].outage == count_q[plane];
+        if (peer_lost_i) begin
+          count_q[plane] <= '0;
+        end else if (plane_up_i[plane] && !up_past_q[plane]) begin
+          count_q[plane] <= count_q[plane] + 1'b1;
+        end
+      end
+    end
+    freeze_past_q <= rx_freeze;
+    tunnel_past_q <= tunnel_valid;
+  end
 
   always_ff @(posedge clk_i) begin
     plane_past_q <= stream_plane;
@@ -124,7 +156,8 @@ module thc_route_formal
     epoch_past_q <= epoch;
     if (rst_ni) begin
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
-        done_past_q[plane] <= tunnel_valid[plane] && tunnel_done_i[plane] &&
+        // a plane that trained during its tunnel waits for the carrier's idle
+        done_past_q[plane] <= tunnel_valid[plane] && tunnel_done_i[plane] && !plane_up_i[plane] &&
             plane_up_i[1-plane] && !rx_freeze[1-plane] && !link_down_i[1-plane] && !peer_lost_i &&
             !(pdown_rx_valid_i[plane] && !pdown_rx_i[plane].tunnel &&
               pdown_rx_i[plane].plane != 1'(plane));
@@ -192,7 +225,18 @@ module thc_route_formal
         assert (quiet_hold_q[stream] <= 5'(2 * DrainLimit + 3));
       end
 
+      // a stale report never forces a plane down
+      for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+        if (force_down[plane]) begin
+          assert (fresh_q[plane]);
+        end
+      end
+
       cover_failover : cover (done_past_q[0] && stream_plane == 2'b11);
+      // plane 0 trains before its tunnel request and takes stream 0 back
+      cover_train_end :
+      cover (freeze_past_q[0] && !rx_freeze[0] && !tunnel_past_q[0] && hold_past_q[0] &&
+             !stream_hold[0] && stream_plane == 2'b10);
       cover_restore :
       cover (hold_past_q[0] && !stream_hold[0] && stream_plane == 2'b10 && epoch == 4'd3);
       cover_outage : cover (tunnel_valid[1] && stream_plane == 2'b00 && stream_hold == 2'b11);

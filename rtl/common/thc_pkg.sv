@@ -60,6 +60,7 @@ package thc_pkg;
   localparam int unsigned ReplayDepth = 256;
   localparam int unsigned MaxOutstanding = 255;
   localparam int unsigned EpochW = 4;
+  localparam int unsigned OutageW = 8;
   localparam int unsigned LaneCodeW = 6;
   localparam int unsigned LaneIdxW = 5;
   localparam int unsigned LineAddrW = 40;
@@ -77,6 +78,7 @@ package thc_pkg;
   typedef logic [NumLanes-1:0] lane_vec_t;
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [EpochW-1:0] epoch_t;
+  typedef logic [OutageW-1:0] outage_t;
   typedef logic [LineAddrW-1:0] line_addr_t;
   typedef logic [DataBits-1:0] line_data_t;
   typedef logic [CrcBits-1:0] crc_t;
@@ -206,7 +208,8 @@ package thc_pkg;
 
   // plane-down report, or tunnel header when tunnel is set
   typedef struct packed {
-    logic [BodyW-18-1:0] rsvd;
+    logic [BodyW-26-1:0] rsvd;
+    outage_t             outage;       // outage count of the plane, zero in a header
     seq_t                tunnel_last;  // last tunneled sequence number
     logic                tunnel;       // tunneled flits of the plane follow
     seq_t                last_good;

@@ -354,13 +354,16 @@ module thc_llr_rx #(
     end
   end
 
-  // A tunneled flit arrives only while the wire delivers nothing, so the
-  // registered tunnel valid selects the slots, off the delivery decision.
+  // A plane that trains while the peer's tunnel of it is still arriving
+  // can meet a tunneled flit and a wire delivery in one cycle. The wire flit
+  // wins, and the tunneled one is dropped, because it is either the same
+  // flit or one that the wire delivers later. The select is decided from
+  // registers through one 8-bit compare.
   always_ff @(posedge clk_i) begin
-    if (tunnel_rx_valid_i) begin
-      dlv_slots_q <= tunnel_rx_slots_i;
-    end else if (deliver) begin
+    if (deliver) begin
       dlv_slots_q <= r2_slots_q;
+    end else if (tunnel_rx_valid_i) begin
+      dlv_slots_q <= tunnel_rx_slots_i;
     end
   end
 
@@ -409,7 +412,8 @@ module thc_llr_rx #(
               rst_ni)
   `THC_ASSERT(llr_rx_one_nak, nak_send_o |-> !nak_armed_q, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_dlv_known, dlv_valid_o |-> !$isunknown(dlv_slots_o), clk_i, rst_ni)
-  `THC_ASSERT(llr_rx_tunnel_excl, !(deliver && tunnel_rx_valid_i), clk_i, rst_ni)
+  // a wire delivery beside a tunneled flit passes the wire flit's slots
+  `THC_ASSERT(llr_rx_wire_first, $past(deliver) |-> dlv_slots_o == $past(r2_slots_q), clk_i, rst_ni)
   `THC_ASSERT(llr_rx_frozen_count, freeze_i && !tunnel_rx_valid_i && !start_i |=> $stable
                                    (last_good_o), clk_i, rst_ni)
   `THC_ASSERT(llr_rx_sink_not_local, sink_valid_o |-> !dlv_valid_o, clk_i, rst_ni)

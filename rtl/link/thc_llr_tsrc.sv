@@ -19,6 +19,7 @@ module thc_llr_tsrc #(
     input  logic [ SeqW-1:0] tunnel_from_i,
     input  logic [ SeqW-1:0] next_seq_i,
     input  logic             ram_free_i,
+    output logic             busy_o,
     output logic             ram_read_o,
     output logic [AddrW-1:0] ram_addr_o,
     input  logic [SlotW-1:0] ram_rdata_i,
@@ -74,13 +75,15 @@ module thc_llr_tsrc #(
   entry_t            fifo_out;
 
   // Route holds tunnel_valid_i until done_o. A drop before done_o abandons
-  // the tunnel and empties the prefetch. The request is taken only once the
-  // link has stopped, so that no flit is numbered after the last sequence
-  // number is fixed.
+  // the tunnel and empties the prefetch. The plane's own transmitter takes
+  // no flit and replays none while the request stands (busy_o), also once
+  // the plane has trained again, so that no flit is numbered after the last
+  // sequence number is fixed and the RAM is free.
+  assign busy_o = tunnel_valid_i;
   assign start = tunnel_valid_i && !active_q && !finished_q && ram_free_i;
 
-  // Reads are issued only while the plane's own transmitter is stopped,
-  // and only with room in the prefetch for every word on its way.
+  // Reads are issued only when the transmitter leaves the RAM alone, and
+  // only with room in the prefetch for every word on its way.
   assign committed = (CntW + 2)'(fifo_count) + (CntW + 2)'(inflight_q) + (CntW + 2)'(header_q);
   assign read = active_q && tunnel_valid_i && ram_free_i && (ptr_q != end_q)
                 && (committed < (CntW + 2)'(FifoDepth));

@@ -158,10 +158,13 @@ module thc_llr_tx #(
     end
   end
 
+  // The own tunnel holds the transmitter, set ahead of the uses below.
+  logic tunnel_busy;
+
   assign park_full = tunnel_valid_i && (tunnel_from_i != acked_q);
   assign park              = park_i && ran_q && !run_i && !start_i && tx_valid_i
                              && (ready_q ? !tunnel_valid_i : park_full);
-  assign take_ready = ready_q && run_i && up_i && advance;
+  assign take_ready = ready_q && run_i && up_i && advance && !tunnel_busy;
   assign tx_ready_o = (take_ready || park) && !tunnel_in_hold_i;
   assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i;
   assign accept = (tx_valid_i && tx_ready_o) || (tunnel_in_valid_i && tunnel_in_ready_o);
@@ -187,9 +190,11 @@ module thc_llr_tx #(
   seq_t resume_ptr;
   logic resume_replay;
 
-  assign replaying     = replay_q && run_i;
+  // While the plane's own tunnel is sent the link runs with idle flits only,
+  // so a replay waits and the ack timer stands still.
+  assign replaying     = replay_q && run_i && !tunnel_busy;
   assign timer_hit     = !idle_now && (timer_q >= cfg_ack_timeout_i);
-  assign trigger       = run_i && (nak_i || timer_hit) && !idle_now;
+  assign trigger       = run_i && (nak_i || timer_hit) && !idle_now && !tunnel_busy;
   assign limit_hit     = trigger && (fail_q >= cfg_replay_limit_i);
   assign start         = trigger && !limit_hit;
 
@@ -229,7 +234,7 @@ module thc_llr_tx #(
     if (timer_q != '1) begin
       timer_d = timer_q + 1'b1;
     end
-    if (ack_take || start || idle_now || !run_i || start_i) begin
+    if (ack_take || start || idle_now || !run_i || start_i || tunnel_busy) begin
       timer_d = '0;
     end
   end
@@ -286,8 +291,10 @@ module thc_llr_tx #(
   logic [AddrW-1:0] tunnel_addr;
 
   // A read is issued only when stage 1 moves, so the read data waits in the
-  // RAM output across a hold. The tunnel source reads only while the link is
-  // stopped, when the transmitter neither writes nor replays.
+  // RAM output across a hold. The tunnel source reads only while the
+  // transmitter neither writes nor replays, and not while stage 1 holds a
+  // replay word.
+  logic             ram_free;
   assign ram_req = accept || (replaying && advance) || tunnel_read;
   assign ram_addr = tunnel_read ? tunnel_addr
                   : (accept ? next_seq_q[AddrW-1:0] : replay_ptr_q[AddrW-1:0]);
@@ -319,7 +326,8 @@ module thc_llr_tx #(
       .tunnel_valid_i(tunnel_valid_i && !park),
       .tunnel_from_i (tunnel_from_i),
       .next_seq_i    (next_seq_q),
-      .ram_free_i    (!run_i),
+      .ram_free_i    (ram_free),
+      .busy_o        (tunnel_busy),
       .ram_read_o    (tunnel_read),
       .ram_addr_o    (tunnel_addr),
       .ram_rdata_i   (ram_rdata),
@@ -361,6 +369,10 @@ module thc_llr_tx #(
       s1_slots_q <= new_slots;
     end
   end
+
+  // A replay word in stage 1 keeps the RAM for one more cycle. Waiting on
+  // s1_ram_q alone keeps the lane pacing select off this path.
+  assign ram_free = (!run_i || tunnel_busy) && !s1_ram_q;
 
   // ===========================================================================
   // Stage 2: slot select

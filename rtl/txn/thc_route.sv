@@ -77,8 +77,11 @@ module thc_route
 
   plane_state_e [NumPlanes-1:0] state_q, state_a, state_d;
   logic [NumPlanes-1:0] seen_low_q, seen_low_d;
+  logic [NumPlanes-1:0] up_q;
+  outage_t [NumPlanes-1:0] outage_q, outage_d;
   logic [NumPlanes-1:0] untunneled_q, untunneled_a, untunneled_d;
   logic [NumPlanes-1:0] freeze_wait_q, freeze_wait_d;
+  logic [NumPlanes-1:0] ack_wait_q, ack_wait_a, ack_wait_d;
   logic [NumPlanes-1:0] peer_g_valid_q, peer_g_valid_a, peer_g_valid_d;
   seq_t [NumPlanes-1:0] peer_g_q, peer_g_d;
   seq_t [NumPlanes-1:0] own_g_q, own_g_d;
@@ -103,6 +106,8 @@ module thc_route
   logic [NumPlanes-1:0] leave_up;
   logic [NumPlanes-1:0] stay_up;
   logic [NumPlanes-1:0] up_ready;
+  logic [NumPlanes-1:0] trained;
+  logic [NumPlanes-1:0] train_end;
   logic [NumPlanes-1:0] force_d;
   logic link_err_d;
   err_info_t link_err_info_d;
@@ -128,14 +133,19 @@ module thc_route
   // ===========================================================================
 
   // A report names the plane that went down and arrives on the other one.
-  // Tunnel headers belong to the link and are dropped here.
+  // Tunnel headers belong to the link and are dropped here, and so is a
+  // report whose outage count is not the plane's current one, because the
+  // plane has trained since it was made.
   always_comb begin
     for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
       report_hit[plane] = pdown_rx_valid_i[1-plane] && !pdown_rx_i[1-plane].tunnel &&
-          pdown_rx_i[1-plane].plane == 1'(plane);
+          pdown_rx_i[1-plane].plane == 1'(plane) &&
+          pdown_rx_i[1-plane].outage == outage_q[plane];
       report_g[plane] = pdown_rx_i[1-plane].last_good;
       lost_now[plane] = state_q[plane] == PL_UP && (link_down_i[plane] || !plane_up_i[plane]);
-      up_ready[plane] = state_q[plane] == PL_DOWN && plane_up_i[plane] && seen_low_q[plane];
+      trained[plane] = plane_up_i[plane] && seen_low_q[plane];
+      up_ready[plane] = state_q[plane] == PL_DOWN && trained[plane];
+      train_end[plane] = trained[plane] && state_q[plane] inside {PL_FREEZE, PL_REPORT, PL_WAIT};
     end
     // A report for a plane still up here takes it down, carried by the plane
     // the report came on. Without that carrier the report is dropped.
@@ -164,6 +174,7 @@ module thc_route
 
   always_comb begin
     state_a         = state_q;
+    ack_wait_a      = ack_wait_q;
     untunneled_a    = untunneled_q;
     freeze_wait_d   = freeze_wait_q;
     peer_g_valid_a  = peer_g_valid_q;
@@ -223,6 +234,20 @@ module thc_route
           for (int unsigned stream = 0; stream < NumStreams; stream++) begin
             pend_a[stream][plane] = 1'b0;
           end
+        end else if (train_end[plane]) begin
+          // The plane trained before its tunnel was requested. Its resume
+          // replays every flit after the peer's last good number, so the
+          // report is dropped, no tunnel follows and the held streams go
+          // back to the plane at once.
+          state_a[plane]        = PL_UP;
+          untunneled_a[plane]   = 1'b0;
+          peer_g_valid_a[plane] = 1'b0;
+          for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+            if (pend_q[stream][plane]) begin
+              map_a[stream]         = 1'(plane);
+              pend_a[stream][plane] = 1'b0;
+            end
+          end
         end else begin
           if (report_hit[plane] && !peer_g_valid_q[plane]) begin
             peer_g_valid_a[plane] = 1'b1;
@@ -254,8 +279,14 @@ module thc_route
                 tunnel_from_d[plane] = peer_g_q[plane];
               end
             end
+            // A plane that trained during its tunnel keeps the request, and
+            // with it its own transmitter idle, until the carrier has every
+            // tunneled flit acknowledged. New flits of the plane could
+            // otherwise wrap onto the numbers of copies still on the carrier.
             PL_TUNNEL: begin
-              if (tunnel_done_i[plane]) begin
+              if (tunnel_done_i[plane] && trained[plane]) begin
+                ack_wait_a[plane] = 1'b1;
+              end else if (tunnel_done_i[plane] || (ack_wait_q[plane] && llr_idle_i[1-plane])) begin
                 state_a[plane]        = PL_DOWN;
                 untunneled_a[plane]   = 1'b0;
                 peer_g_valid_a[plane] = 1'b0;
@@ -374,6 +405,15 @@ module thc_route
     end
     for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
       seen_low_d[plane] = (state_d[plane] != PL_UP) && (seen_low_q[plane] || !plane_up_i[plane]);
+      ack_wait_d[plane] = ack_wait_a[plane] && state_d[plane] == PL_TUNNEL;
+    end
+
+    // outage count, one step per link-up, cleared with the peer
+    for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+      outage_d[plane] = outage_q[plane] + outage_t'(plane_up_i[plane] && !up_q[plane]);
+    end
+    if (peer_lost_i) begin
+      outage_d = '0;
     end
     none_up_d = state_d[0] != PL_UP && state_d[1] != PL_UP;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -387,8 +427,11 @@ module thc_route
     if (!rst_ni) begin
       state_q        <= '{default: PL_DOWN};
       seen_low_q     <= '1;
+      up_q           <= '0;
+      outage_q       <= '0;
       untunneled_q   <= '0;
       freeze_wait_q  <= '0;
+      ack_wait_q     <= '0;
       peer_g_valid_q <= '0;
       peer_g_q       <= '0;
       own_g_q        <= '0;
@@ -404,8 +447,11 @@ module thc_route
     end else begin
       state_q        <= state_d;
       seen_low_q     <= seen_low_d;
+      up_q           <= plane_up_i;
+      outage_q       <= outage_d;
       untunneled_q   <= untunneled_d;
       freeze_wait_q  <= freeze_wait_d;
+      ack_wait_q     <= ack_wait_d;
       peer_g_valid_q <= peer_g_valid_d;
       peer_g_q       <= peer_g_d;
       own_g_q        <= own_g_d;
@@ -454,11 +500,15 @@ module thc_route
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
         int unsigned other;
         other = NumPlanes - 1 - plane;
-        freeze_q[plane] <= state_d[plane] != PL_UP;
+        // A tunnel that goes on after its plane trained leaves the
+        // receiver open to the resumed link.
+        freeze_q[plane] <= state_d[plane] != PL_UP &&
+            !(state_d[plane] == PL_TUNNEL && trained[plane]);
         tunnel_q[plane] <= state_d[plane] == PL_TUNNEL;
         report_q[other] <= state_d[plane] == PL_REPORT;
         report_body_q[other] <= '{
             rsvd: '0,
+            outage: outage_q[plane],
             tunnel_last: '0,
             tunnel: 1'b0,
             last_good: own_g_d[plane],
@@ -561,6 +611,8 @@ module thc_route
                       pend_q[stream][plane]
                   ) |-> $past(
                       tunnel_done_i[plane] && state_q[plane] == PL_TUNNEL
+                  ) || $past(
+                      train_end[plane] || (ack_wait_q[plane] && llr_idle_i[1-plane])
                   ) || hold_q[stream],
                   clk_i, rst_ni)
     end
@@ -575,7 +627,18 @@ module thc_route
                 rst_ni)
     `THC_ASSERT(route_tunnel_on_up_plane,
                 tunnel_valid_o[plane] |-> state_q[1-plane] inside {PL_UP, PL_DOWN}, clk_i, rst_ni)
-    `THC_ASSERT(route_tunnel_frozen, tunnel_valid_o[plane] |-> rx_freeze_o[plane], clk_i, rst_ni)
+    `THC_ASSERT(route_tunnel_frozen,
+                tunnel_valid_o[plane] |-> rx_freeze_o[plane] || $past(plane_up_i[plane]), clk_i,
+                rst_ni)
+    // a handoff that has not requested its tunnel ends when its plane trains
+    `THC_ASSERT(route_train_ends_handoff,
+                train_end[plane] && stay_up[1-plane] && !peer_lost_i |=> state_q[plane] == PL_UP,
+                clk_i, rst_ni)
+    // a report from before the plane last trained takes nothing down
+    `THC_ASSERT(route_stale_report_dropped,
+                pdown_rx_valid_i[1-plane] && pdown_rx_i[1-plane].outage != outage_q[plane] |=>
+                !force_down_o[plane],
+                clk_i, rst_ni)
   end
 
   `THC_ASSERT(route_drain_bounded, drain_cnt_q <= DrainW'(DrainLimit), clk_i, rst_ni)

@@ -89,7 +89,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
-| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
+| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 14 to 21 s (323,874 states, with rules R8 and R10 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +10.7 ps with an ideal clock, +7.3 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -109.7 ps with an ideal clock, +4.3 ps by the layout estimate (+4.5 ps ideal before the handoff merge) | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,913 transactions in 21,508 cycles | `make test-mesh-long` (random:11) |
@@ -108,13 +108,12 @@ Each line gives an open item and its reason. The listed bench runs still run
 and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 `dv/mesh/known_failures`).
 
-- Failover: a plane-down report that was already numbered on its carrier
-  when the carrier went down is delivered after the carrier resumes, and the
-  peer then takes the named plane down again if it has retrained by then.
-  Reports still held by pack are dropped in that case. A flit that pack built
-  for a plane with a full replay buffer is not parked when the peer's last
-  good number equals the last acknowledged one, and goes out after that
-  plane relinks. Neither case is reached by a bench run.
+- Failover: a flit that pack built for a plane with a full replay buffer is
+  not parked when the peer's last good number equals the last acknowledged
+  one, and goes out after that plane relinks, so its messages can reach the
+  peer after later messages of their stream that the other plane carried.
+  No bench run reaches this case. A plane-down report held for 256 or more
+  link-ups of its plane would match the outage count again.
 - Mesh plane_kill:2 (`make test-mesh`) reads INT_STATUS.RECOVERY_DONE 500
   cycles after the restore links, before the older-epoch entries have closed
   under its load (they close about 1,000 cycles later).
@@ -122,13 +121,12 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   the case it checks is not reached. peer_lost and both prelink runs of
   `make test-top-failover` fail, as they did before the failover changes,
   and are not yet diagnosed.
-- The failover protocol model fails (`make model-thc_msg_failover`,
-  deadlock). With the handoff as built, a plane that trains before its
-  tunnel header is sent leaves route in its handoff while the tunnel source
-  waits for that plane's link to stop, so both streams stay held for good
-  (test FT-6 of the protocol models document, section 4.1). Reports carry
-  no outage count and a handoff does not end at training (rules R8 and R10
-  of that document are not built).
+- A plane that trains after its tunnel has ended can number 256 new flits
+  while tunneled copies of its flits are still unacknowledged on the other
+  plane, and a late copy then matches a new flit by number (test FT-3 of
+  the protocol models document, rule R9, which is open). A plane that
+  trains during its tunnel waits until the other plane has acknowledged
+  the tunnel, which closes that case for it only.
 - Target 1 on both planes is 45.6% to 46.1%, and the even mix 50.9% on one
   plane and 25.3% to 25.5% on both. The die-side intake caps the
   transaction rate at about the same level on one plane and on two: up to
