@@ -91,7 +91,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts), 13 minutes a run (decoder 709 s, encoder 34 s, covers 22 s) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
-| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
+| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 14 to 21 s (323,874 states, with rules R8 and R10 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +72.2 ps with an ideal clock, +12.8 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | +39.8 ps with an ideal clock, +1.9 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) |
@@ -117,42 +117,23 @@ Each line gives an open item and its reason. The listed bench runs still run
 and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 `dv/mesh/known_failures`).
 
-- Failover: a plane-down report that was already numbered on its carrier
-  when the carrier went down is delivered after the carrier resumes, and the
-  peer then takes the named plane down again if it has retrained by then.
-  Reports still held by pack are dropped in that case. A flit that pack built
-  for a plane with a full replay buffer is not parked when the peer's last
-  good number equals the last acknowledged one, and goes out after that
-  plane relinks. Neither case is reached by a bench run.
-- ft6_early_retrain (FT-6) fails. Plane 1 is held in replays while both
-  plane-down reports cross it, and plane 0 retrains first. Once the reports
-  arrive neither side sends a tunnel header, both keep both streams on
-  plane 1 with RECOVERING set, and a remote RD_UNIQUE on each stream from
-  each socket never completes. The handoff does not end at training (rule
-  R10 of the protocol models document is not built). In this run the other
-  side detects the loss on training blocks, not on the held report.
-- ft1_held_report (FT-1) fails. Side A's report, numbered on plane 1 and
-  held there until plane 0 has retrained and side B's plane-0 flits are
-  acknowledged, reaches B afterwards. B does not take plane 0 down again,
-  but it sends no tunnel header, keeps stream 0 on plane 1 and stops
-  sending on both planes, so about 2,900 transactions stay open. Reports
-  carry no outage count and a handoff does not end at training (rules R8
-  and R10 are not built). This run reaches the numbered-report case of the
-  first failover item above.
+- Failover: a flit that pack built for a plane with a full replay buffer is
+  not parked when the peer's last good number equals the last acknowledged
+  one, and goes out after that plane relinks, so its messages can reach the
+  peer after later messages of their stream that the other plane carried.
+  No bench run reaches this case. A plane-down report held for 256 or more
+  link-ups of its plane would match the outage count again.
+- A plane that trains after its tunnel has ended can number 256 new flits
+  while tunneled copies of its flits are still unacknowledged on the other
+  plane, and a late copy then matches a new flit by number (test FT-3 of
+  the protocol models document, rule R9, which is open). A plane that
+  trains during its tunnel waits until the other plane has acknowledged
+  the tunnel, which closes that case for it only.
 - FT-3 and FT-5 of the protocol models document are not built at the top
   level.
 - After an outage that dropped a started tunnel, two planes that train in
-  the same cycle leave route waiting for a tunnel of plane 1, which the
-  link does not send while plane 1 is up, so both streams stay held.
-  Without a dropped tunnel, both planes resume their own flits. No bench
-  run reaches the stalled case.
-- The failover protocol model fails (`make model-thc_msg_failover`,
-  deadlock). With the handoff as built, a plane that trains before its
-  tunnel header is sent leaves route in its handoff while the tunnel source
-  waits for that plane's link to stop, so both streams stay held for good
-  (test FT-6 of the protocol models document, section 4.1). Reports carry
-  no outage count and a handoff does not end at training (rules R8 and R10
-  of that document are not built).
+  the same cycle resume through that tunnel, sent on the running plane while
+  its own transmitter yields. No bench run reaches this case.
 - Target 1 on both planes is 47.2%, and the even mix 51.0% on one
   plane and 25.4% on both. The die-side intake caps the
   transaction rate at about the same level on one plane and on two: up to
