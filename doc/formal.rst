@@ -25,6 +25,9 @@ Link delivery exactly once  3-bit sequence, 4-flit replay       Unbounded       
 and in order                buffer
 Credits conserved           4-entry receive pools, both         Unbounded            ``make formal-credit``
                             streams and all five classes
+Every accepted request      8-entry out_trk (4 entries do not   Not proved           ``make formal-once``
+completed once, within a    elaborate), one watched die tag     (undecided)
+bound after recovery
 Mutant m24 equal to the     Whole thc_top, other units boxed    Equivalence          ``make formal-equiv``
 design
 ==========================  ==================================  ===================  =====================
@@ -182,10 +185,146 @@ The line of m26 (the epoch strobe of thc_route) no longer exists, because
 route was rewritten without that output. The mutant runner reports the row as
 ``line gone`` and the table keeps it with that status.
 
-4 Not proved
-============
+4 Exactly-once completion
+=========================
 
-The requirements name a proof that every accepted transaction completes once
-within a stated bound after recovery, at 4 tracker entries. It is not built.
-The tracker sizes are set only by the full and reduced builds (512 and 64
-outbound entries), so a 4-entry tracker needs a build of its own first.
+4.1 Harness
+-----------
+
+The proof takes thc_out_trk, the tracker that owns a local request from the
+die port to its completion, between an abstract die and an abstract peer.
+The link proofs deliver each stream exactly once and in order, so the peer's
+answers reach out_trk as the peer sent them, and the peer rules below are
+what the link and the peer's own trackers must give. Every input is free
+within those rules. The die sends reads, upgrades and writebacks over two request lanes, on 3-bit
+tags and on addresses that reach both streams. The epoch may change in any
+cycle, which covers every failover and restore, because out_trk re-issues
+nothing and only counts entries by epoch. A peer loss may come in any cycle
+in which new requests are refused and no walk runs.
+
+The checker (``thc_once_check``) is bound into out_trk and follows one die
+tag, chosen freely and held. The die's other tags need not be unique,
+because out_trk never compares tags. The checker also keeps, per entry, the
+link message owed an answer, the grant that waits for its line and the epoch
+of the allocation. The rules of the neighbours are assumed by the proof and
+asserted in simulation, where the real die and peer must keep them. They are
+listed in the table below.
+
+=========================  ====================================================
+Rule                       Meaning
+=========================  ====================================================
+Die tags                   A request never carries the watched tag while that
+                           tag is open
+Die lines                  WB_DATA names an entry granted and not yet sent
+Peer answers               An answer names an entry whose link message was
+                           sent and not yet answered, with a message type that
+                           fits it (COMP_DATA or ERR_RSP for a read, also COMP
+                           for an upgrade, COMP or ERR_RSP for a writeback)
+Peer loss                  Messages taken by pack while requests are refused
+                           are never answered, and a loss clears every owed
+                           answer (pack and link retry are cleared, Thurso-CCB
+                           interface specification, section 5.9)
+=========================  ====================================================
+
+4.2 Properties
+--------------
+
+The properties are listed in the table below. The same properties run as
+concurrent assertions wherever the bind file is compiled, with every die tag
+kept.
+
+=======================  ======================================================
+Property                 Statement
+=======================  ======================================================
+complete_open            A completion (COMP, COMP_DATA or ERR) names an open
+                         request
+complete_once            No two completions for one tag in a cycle
+complete_fits            The completion is one the request can end with
+complete_after_line      A granted writeback completes only after its WB_DATA
+                         was taken, and COMP only then
+grant_open, grant_free   WB_GRANT goes to an open writeback that has none, and
+                         names an entry with no grant outstanding
+send_once, line_once     No entry is sent to the link while it is owed an
+                         answer
+no_unknown_id,           A legal die and peer never raise err_unknown_id_o
+no_bad_msg               or err_bad_msg_o
+old_counted,             With the epoch steady for two cycles, old_count_o is
+recovery_done_empty      at least the number of open entries of older epochs,
+                         so old_open_o (which RECOVERY_DONE waits for) is low
+                         only when none is left
+old_count_exact          With no entry freed in this cycle or the last, the
+                         two are equal
+wait_bounded             No request stays open longer than B fair cycles
+=======================  ======================================================
+
+A cycle is fair when the die takes the head of both die queues, pack takes
+the heads of its request and writeback queues, the peer offers an answer on
+every stream owing one for R cycles or more, and the die offers WB_DATA
+while a grant is W cycles old or more. The waits count fair cycles and
+start again after an unfair one, so the bound holds from any state at the
+start of a fair run, which covers the end of a failover or a peer-loss
+cleanup. The bound stated for the proof is
+
+B = R + W + 4 * min(T, E + 4) + 16
+
+for T die tags, E entries and the 4-entry request queue. The proof uses
+R = W = 4, T = 8 and E = 8, so B = 56. Simulation uses R = W = 1024.
+
+4.3 Invariants
+--------------
+
+No invariant is written by hand. The engine is abc pdr, which looks for its
+own, and the run does not find enough of them to close (section 4.5).
+
+4.4 Abstraction
+---------------
+
+The tracker size is the package constant OutTrkEntries, and out_trk has no
+parameter for it. The proof therefore compiles a copy of the package under
+build/ with that one constant set to 8. Four entries leave a single row per
+bank half, and the free-row queue and the bank index do not elaborate at that
+size, so 8 is the smallest size that builds.
+
+The die's COMP_ACK port is held idle, because an acknowledgement only passes
+through out_trk to the peer and completes nothing here. Lines are zero, and
+the line bits drop out of the model once its registers are split by bit.
+The die uses 2-bit addresses, which reach both streams, and the plane of
+each request is free. Following one watched tag loses nothing, because the
+tag is free and out_trk treats every tag alike. The peer answers carry state
+I and k = 0, which out_trk passes to the die without reading them.
+
+4.5 Result
+----------
+
+The results of ``make formal-once`` and ``make formal-once-cover`` are given
+in the table below.
+
+==============================  ==============================================
+Item                            Value
+==============================  ==============================================
+Kind                            abc pdr, unbounded if it closes
+Result                          Undecided, stopped by the 22-minute time-out
+                                after frame 13 with 1 of 53 assertions
+                                proved and no counterexample, so the target
+                                fails
+Run time, shared machine        22 minutes (the time-out)
+Cover of a read answered        Reached at step 10
+across an epoch change
+Cover of an ERR completion      Reached at step 11
+after a peer loss
+==============================  ==============================================
+
+The model holds about 1,660 state bits after the line data drops out, most
+of them in the die response queue (16 entries filled from six lanes), the
+link queues and the entry payload copies. Neither the completion properties
+nor the epoch counts close. Both need invariants that tie the checker's
+records to the payload RAMs, queues and per-epoch counters of out_trk. A
+closing proof needs those invariants written as assertions for k-induction,
+as the credit proof has them, or a smaller out_trk, which the package
+constant does not allow below 8 entries.
+
+The concurrent assertions are compiled into the top-level bench from
+``formal/once/once_sim.f``, where the real link and peer must keep the rules
+that the proof assumes. They pass in the runs of ``make test-top-quick`` and
+in the t2_kill_p0, restore and recovery_timeout runs of
+``make test-top-failover``.

@@ -1,0 +1,40 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: timeout 1320
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
+prep -flatten -top thc_once_formal
+memory_map
+opt -fast
+# Line data shares its registers with the header fields, so the registers
+# are split by bit and the unused data bits drop out.
+splitcells
+opt -fast
+opt_clean
+
+[files]
+common/thc_assert.svh ../../rtl/common/thc_assert.svh
+thc_pkg.sv ../../build/once/src/thc_pkg.sv
+../../rtl/common/thc_ram_1r1w.sv
+../../rtl/txn/thc_txn_pkg.sv
+../../rtl/txn/thc_fab_port_queue.sv
+../../rtl/txn/thc_fab_port_lines.sv
+../../rtl/txn/thc_out_trk_pkg.sv
+../../rtl/txn/thc_out_trk_free.sv
+../../rtl/txn/thc_out_trk_open.sv
+../../rtl/txn/thc_out_trk_bank.sv
+../../rtl/txn/thc_out_trk.sv
+thc_once_check.sv
+thc_once_bind.sv
+thc_once_formal.sv

@@ -1,0 +1,2 @@
+${THC_ROOT}/formal/once/thc_once_check.sv
+${THC_ROOT}/formal/once/thc_once_bind.sv

@@ -89,6 +89,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
+| Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved: abc pdr undecided at its 22-minute time-out (1 of 53 assertions proved, no counterexample); covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model fails (deadlock, test FT-6) | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +10.7 ps with an ideal clock, +7.3 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -109.7 ps with an ideal clock, +4.3 ps by the layout estimate (+4.5 ps ideal before the handoff merge) | `make synth SYN_F=rtl/thc_reduced.f` |
@@ -154,9 +155,13 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   of that socket's open writeback of the same line. The specification
   forbids the die to send it (section 3.7); the bridge does not check the
   rule, and no test sends such a read.
-- The exactly-once completion proof (every accepted transaction completes
-  once, within a stated bound after recovery) is not built. Completion
-  exactly once across failover is checked only in simulation by the
+- The exactly-once completion proof (`make formal-once`, Proofs and
+  equivalence, section 4) does not close: abc pdr is stopped by its
+  22-minute time-out with 1 of 53 assertions proved, so the target fails.
+  Four out_trk entries do not elaborate (one row per bank half), so it runs
+  at 8 entries through a copy of the package. Its properties pass as
+  concurrent assertions in the top-level runs named there, and completion
+  exactly once across failover is otherwise checked in simulation by the
   reference models of `make test-top-failover` and `make test-mesh`.
 - The snoop timer does not expire a fixed time after the send: with
   SNP_TIMEOUT at 253, retries went out 254 to 307 cycles after the first
