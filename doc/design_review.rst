@@ -152,8 +152,13 @@ The findings are listed below.
        (``make test-top-failover``): both planes drop briefly in either
        order, once with the survivor dying before its plane-down report is
        delivered, and the reference model sees every transaction complete
-       once, in order. dv/llr tb_handoff (``make test-llr``) runs the same
-       outages at the link level.
+       once, in order. The prelink runs of the same target issue requests
+       while both planes are down and bring both planes back in one cycle,
+       and the requests complete once. ft6_early_retrain and ft1_held_report
+       cover a plane that trains during its handoff and a stale plane-down
+       report (outage count, Thurso-CCB protocol models, rules R8 and R10).
+       dv/llr tb_handoff (``make test-llr``) runs the same outages at the
+       link level.
    * - R2-3
      - A lane that flips ones in every flit fails all of them. No flit is
        delivered, the replay-compare has no clean copy, and the plane goes

@@ -551,6 +551,11 @@ FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Plane 0 retur
                                                                                                                 streams stayed held.
 =====  ==========================================================  ===========================================  ===========================================
 
+FT-1, FT-2, FT-4 and FT-6 run in the top-level testbench (``make
+test-top-failover``, runs ft1_held_report, ft2_nested_copy, ft4_snoop_retry
+and ft6_early_retrain) and end with the expected results above. FT-3 and
+FT-5 are not built there.
+
 FT-6 was found by ``thc_msg_failover`` with the handoff as built before
 R10, and its expected result is the one that rule R10 gives. The other
 counterexamples were found with numbers modulo 3 over two buffered flits,

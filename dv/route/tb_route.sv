@@ -258,10 +258,8 @@ module tb_route;
             tunnel_at[p] = cycle;
             tunnel_count[p]++;
           end
-          // The tunnel makes no progress while its carrier is down, nor
-          // while its own plane is up, because the link reads the replay
-          // buffer for a tunnel only while that plane's transmitter is stopped.
-          if (!up_q[1-p] || up_q[p]) tunnel_at[p] = tunnel_at[p] + 1;
+          // the tunnel makes no progress while its carrier is down
+          if (!up_q[1-p]) tunnel_at[p] = tunnel_at[p] + 1;
           if (auto_tunnel[p] && cycle - tunnel_at[p] == TunnelTime) begin
             tunnel_done[p] <= 1'b1;
             done_at[p] = cycle + 1;

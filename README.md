@@ -51,7 +51,7 @@ installs the packages it needs first). Other targets:
 | `make lint` | Verilator -Wall and slang on the full and reduced builds, with and without the RAM macros |
 | `make test` | every unit and top-level bench on fixed seeds |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs (product code, link delivery, plane handoff, route, credits) and the eqy proofs of mutants m24 and m25 |
+| `make formal` | the SymbiYosys proofs (product code, link delivery, plane handoff, route, credits, exactly-once completion) and the eqy proofs of mutants m24 and m25 |
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci` |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
@@ -80,7 +80,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) |
-| Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-6 and FT-1 fail (the handoff never ends, see known issues); FT-3 and FT-5 not built | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report) |
+| Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 and FT-5 not built | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report) |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 31 (RD_SHARED), 32 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
