@@ -273,8 +273,37 @@ R = W = 4, T = 8 and E = 8, so B = 56. Simulation uses R = W = 1024.
 4.3 Invariants
 --------------
 
-No invariant is written by hand. The engine is abc pdr, which looks for its
-own, and the run does not find enough of them to close (section 4.5).
+No invariant is written by hand. Each proof task runs abc pdr, which looks
+for its own, and no task finds enough of them to close (section 4.5). A
+k-induction proof, as for the credits, needs the invariants in the table
+below written as assertions. They follow from the design and are neither
+written nor checked.
+
+====================================  ==========================================
+Invariant                             Needed by
+====================================  ==========================================
+The counter of every epoch equals     Epoch task. The allocation of the last
+the open entries of that epoch,       cycle is counted in neither, because the
+plus the frees in the result stage    bank state and the counters both take it a
+of each bank                          cycle late.
+The epoch in both payload copies of   Epoch task, because the result stage frees
+every open entry, and in the read     by the epoch it reads back
+register of an entry being freed,
+equals the epoch of its allocation
+The free-row queue and fresh count    Every task, because a row handed out twice
+of each parity hold the free rows,    would count and complete twice
+each once
+An entry is owed an answer exactly    Link task
+when its state waits for one and
+its message has left the link
+queue, and the link queues name no
+owed entry
+The watched tag sits in at most one   Tag and wait tasks
+place among the open entries, the
+result stages and the die queues,
+and only while the checker has it
+open
+====================================  ==========================================
 
 4.4 Abstraction
 ---------------
@@ -293,35 +322,70 @@ each request is free. Following one watched tag loses nothing, because the
 tag is free and out_trk treats every tag alike. The peer answers carry state
 I and k = 0, which out_trk passes to the die without reading them.
 
+The properties are proved in four tasks, listed in the table below. A task
+asserts one group of properties and leaves out the state that the group
+does not read. The link and epoch groups read no die tag, so their tasks
+drop the two die tag rules. Dropping a rule of the neighbours only adds
+behaviour, so a property proved without it also holds with it, and the tag
+bits of the die queues, the payload RAMs and the grant records then fall out
+of the model. The tag and wait tasks keep the tag rules and assume the
+groups that another task proves. The link task assumes no property, so no
+proof rests on a circle. The epoch group is assumed nowhere, because its
+counters would then enter every task. The covers are removed from the prove
+tasks.
+
+=======  ====================================  ===============  ==========
+Task     Asserted                              Also assumed     State bits
+=======  ====================================  ===============  ==========
+link     die_op_known, grant_free,             None, die tag    693
+         die_data_op, send_once, line_once,    rules dropped
+         no_unknown_id, no_bad_msg
+epoch    old_counted, recovery_done_empty,     None, die tag    792
+         old_count_exact                       rules dropped
+tags     complete_open, complete_once,         Link group       1,369
+         complete_fits, complete_after_line,
+         complete_wb_sent, grant_open
+wait     wait_bounded                          Link and tag     1,411
+                                               groups
+=======  ====================================  ===============  ==========
+
+The state bits are the latches of the model that the engine reads. A
+single model with every property holds about 1,660.
+
 4.5 Result
 ----------
 
 The results of ``make formal-once`` and ``make formal-once-cover`` are given
-in the table below.
+in the table below. Each prove task has a 330-second time-out and the
+tasks run one after the other, so a run stays inside 25 minutes.
 
 ==============================  ==============================================
 Item                            Value
 ==============================  ==============================================
-Kind                            abc pdr, unbounded if it closes
-Result                          Undecided, stopped by the 22-minute time-out
-                                after frame 13 with 1 of 53 assertions
-                                proved and no counterexample, so the target
-                                fails
-Run time, shared machine        22 minutes (the time-out)
-Cover of a read answered        Reached at step 10
+Kind                            abc pdr in four tasks, unbounded if all close
+link task                       Undecided at its time-out, deepest frame 12,
+                                1 of 20 assertions proved, no counterexample
+epoch task                      Undecided at its time-out, deepest frame 7,
+                                0 of 3 assertions proved, no counterexample
+tags task                       Undecided at its time-out, deepest frame 9,
+                                2 of 29 assertions proved, no counterexample
+wait task                       Undecided at its time-out, deepest frame 32,
+                                0 of 1 assertion proved, no counterexample
+Result                          Not proved, so the target fails
+Run time, shared machine        22 minutes, four time-outs
+Cover of a read answered        Reached at step 8
 across an epoch change
 Cover of an ERR completion      Reached at step 11
 after a peer loss
 ==============================  ==============================================
 
-The model holds about 1,660 state bits after the line data drops out, most
-of them in the die response queue (16 entries filled from six lanes), the
-link queues and the entry payload copies. Neither the completion properties
-nor the epoch counts close. Both need invariants that tie the checker's
-records to the payload RAMs, queues and per-epoch counters of out_trk. A
-closing proof needs those invariants written as assertions for k-induction,
-as the credit proof has them, or a smaller out_trk, which the package
-constant does not allow below 8 entries.
+Splitting the properties halves the model of the link and epoch groups, but
+no task closes. The engine deepens its frames without finding the
+invariants of section 4.3. The epoch task stays at frames 6 and 7 while
+its clause set grows past 6,000, which is the mark of a counting invariant.
+A closing proof needs those invariants written as assertions for
+k-induction, as the credit proof has them, or a smaller out_trk, which the
+package constant does not allow below 8 entries.
 
 The concurrent assertions are compiled into the top-level bench from
 ``formal/once/once_sim.f``, where the real link and peer must keep the rules

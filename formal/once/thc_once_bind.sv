@@ -22,11 +22,17 @@
 `ifndef THC_ONCE_CHECK_ONCE
 `define THC_ONCE_CHECK_ONCE 1
 `endif
+`ifndef THC_ONCE_CHECK_LINK
+`define THC_ONCE_CHECK_LINK 1
+`endif
 `ifndef THC_ONCE_CHECK_EPOCH
 `define THC_ONCE_CHECK_EPOCH 1
 `endif
 `ifndef THC_ONCE_CHECK_WAIT
 `define THC_ONCE_CHECK_WAIT 1
+`endif
+`ifndef THC_ONCE_ASSUME_REST
+`define THC_ONCE_ASSUME_REST 0
 `endif
 
 bind thc_out_trk thc_once_check #(
@@ -35,8 +41,10 @@ bind thc_out_trk thc_once_check #(
     .WbBound   (`THC_ONCE_WB_BOUND),
     .WatchOne  (`THC_ONCE_WATCH_ONE),
     .CheckOnce (`THC_ONCE_CHECK_ONCE),
+    .CheckLink (`THC_ONCE_CHECK_LINK),
     .CheckEpoch(`THC_ONCE_CHECK_EPOCH),
-    .CheckWait (`THC_ONCE_CHECK_WAIT)
+    .CheckWait (`THC_ONCE_CHECK_WAIT),
+    .AssumeRest(`THC_ONCE_ASSUME_REST)
 ) u_once_check (
     .clk_i(clk_i),
     .rst_ni(rst_ni),

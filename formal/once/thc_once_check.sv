@@ -26,8 +26,10 @@ module thc_once_check
     parameter int unsigned WbBound = 1024,
     parameter bit WatchOne = 1'b0,
     parameter bit CheckOnce = 1'b1,
+    parameter bit CheckLink = 1'b1,
     parameter bit CheckEpoch = 1'b1,
     parameter bit CheckWait = 1'b1,
+    parameter bit AssumeRest = 1'b0,
     // tags of the die are limited to TagW bits, so at most Tags are open
     localparam int unsigned Tags = 2 ** TagW,
     localparam int unsigned Kept = WatchOne ? 1 : Tags,
@@ -474,9 +476,14 @@ module thc_once_check
   // Assumed of the die, the link and the peer
   // ---------------------------------------------------------------------------
 
+  // The link and epoch groups never read a tag, so a proof of them alone
+  // leaves the die tags free. Dropping the tag rules only adds behaviour, and
+  // the tag bits of the die queues then fall out of the model.
+  localparam bit TagRules = CheckOnce || CheckWait;
+
   for (genvar lane = 0; lane < ReqLanes; lane++) begin : g_req
     always_comb begin
-      if (rst_ni && req_valid_i[lane]) begin
+      if (TagRules && rst_ni && req_valid_i[lane]) begin
         die_tag_free :
         assume (in_range(
             req_i[lane].tag
@@ -500,7 +507,9 @@ module thc_once_check
 
   always_comb begin
     if (rst_ni) begin
-      die_tags_apart : assume (!accept_twice);
+      if (TagRules) begin
+        die_tags_apart : assume (!accept_twice);
+      end
       die_lines_apart : assume (!line_twice);
     end
   end
@@ -536,49 +545,110 @@ module thc_once_check
   // Proved of out_trk
   // ---------------------------------------------------------------------------
 
+  // Each property is evaluated once here. A proof task asserts its own group
+  // and, with AssumeRest, assumes the tag and link groups where another task
+  // proves them. The link group is proved without that help, so no proof
+  // rests on a circle. The epoch group is never assumed, because it would
+  // pull the epoch counters into every task.
+  logic [RspLanes+DatLanes-1:0] ok_open;
+  logic [RspLanes+DatLanes-1:0] ok_fits;
+  logic [RspLanes+DatLanes-1:0] ok_after_line;
+  logic [RspLanes+DatLanes-1:0] ok_wb_sent;
+  logic [RspLanes-1:0] ok_op_known;
+  logic [RspLanes-1:0] ok_grant_free;
+  logic [RspLanes-1:0] ok_grant_open;
+  logic [DatLanes-1:0] ok_data_op;
+  logic [NumStreams-1:0][TxLanes-1:0] ok_send;
+  logic [NumStreams-1:0][TxLanes-1:0] ok_line;
+  logic ok_once;
+  logic ok_known_id;
+  logic ok_good_msg;
+  logic ok_counted;
+  logic ok_recovery;
+  logic ok_exact;
+  logic ok_wait;
+  logic tags_hold;
+  logic link_hold;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < RspLanes + DatLanes; lane++) begin
+      ok_open[lane] = !done_kept[lane] || tag_open_q[done_slot[lane]];
+      ok_fits[lane] = !done_kept[lane] ||
+          completion_fits(tag_kind_q[done_slot[lane]], done_op[lane]);
+      ok_after_line[lane] = !done_kept[lane] || tag_kind_q[done_slot[lane]] != KIND_WB
+          || !tag_granted_q[done_slot[lane]] || tag_line_q[done_slot[lane]];
+      ok_wb_sent[lane] = !done_kept[lane]
+          || !(tag_kind_q[done_slot[lane]] == KIND_WB && done_op[lane] == FOP_COMP)
+          || tag_line_q[done_slot[lane]];
+    end
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      ok_op_known[lane] = !rsp_take[lane] ||
+          (rsp_i[lane].op != FOP_COMP_DATA && (is_completion(rsp_i[lane].op) || rsp_grant[lane]));
+      ok_grant_free[lane] = !rsp_grant[lane] || !grant_q[index_t'(rsp_i[lane].ack_id)];
+      ok_grant_open[lane] = !(rsp_grant[lane] && tracked_of(rsp_i[lane].tag, watch_i)) ||
+          (tag_open_q[slot(rsp_i[lane].tag)] && tag_kind_q[slot(rsp_i[lane].tag)] == KIND_WB &&
+           !tag_granted_q[slot(rsp_i[lane].tag)]);
+    end
+    for (int unsigned lane = 0; lane < DatLanes; lane++) begin
+      ok_data_op[lane] = !dat_take[lane] || dat_i[lane].op == FOP_COMP_DATA;
+    end
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned lane = 0; lane < TxLanes; lane++) begin
+        ok_send[stream][lane] = !(sent[stream][lane] && !reject_i)
+            || !owed_q[index_t'(send_i[stream][lane].body.id_a)];
+        ok_line[stream][lane] = !(line_sent[stream][lane] && !reject_i)
+            || !owed_q[index_t'(line_i[stream][lane].body.id_a)];
+      end
+    end
+    ok_once = !done_twice;
+    ok_known_id = !err_unknown_id_i;
+    ok_good_msg = !err_bad_msg_i;
+    ok_counted = !epoch_steady || old_model <= old_count_i;
+    ok_recovery = !epoch_steady || old_open_i || old_model == '0;
+    ok_exact = !count_exact || old_model == old_count_i;
+    ok_wait = !wait_over;
+    tags_hold = &{ok_open, ok_fits, ok_after_line, ok_wb_sent, ok_grant_open, ok_once};
+    link_hold = &{ok_op_known, ok_grant_free, ok_data_op, ok_send, ok_line, ok_known_id, ok_good_msg};
+  end
+
+  always_comb begin
+    if (AssumeRest && rst_ni) begin
+      if (!CheckOnce) begin
+        tags_given : assume (tags_hold);
+      end
+      if (!CheckLink) begin
+        link_given : assume (link_hold);
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < RspLanes + DatLanes; lane++) begin : g_done
     always_ff @(posedge clk_i) begin
-      if (CheckOnce && rst_ni && done_kept[lane]) begin
-        complete_open : assert (tag_open_q[done_slot[lane]]);
-        complete_fits : assert (completion_fits(tag_kind_q[done_slot[lane]], done_op[lane]));
-        complete_after_line :
-        assert (tag_kind_q[done_slot[lane]] != KIND_WB
-                                      || !tag_granted_q[done_slot[lane]] || tag_line_q[done_slot[lane]]);
-        complete_wb_sent :
-        assert (!(tag_kind_q[done_slot[lane]] == KIND_WB && done_op[lane] == FOP_COMP)
-                                   || tag_line_q[done_slot[lane]]);
+      if (CheckOnce && rst_ni) begin
+        complete_open : assert (ok_open[lane]);
+        complete_fits : assert (ok_fits[lane]);
+        complete_after_line : assert (ok_after_line[lane]);
+        complete_wb_sent : assert (ok_wb_sent[lane]);
       end
     end
   end
 
   for (genvar lane = 0; lane < RspLanes; lane++) begin : g_rsp
     always_ff @(posedge clk_i) begin
-      if (CheckOnce && rst_ni && rsp_take[lane]) begin
-        die_op_known :
-        assert (rsp_i[lane].op != FOP_COMP_DATA && (is_completion(
-            rsp_i[lane].op
-        ) || rsp_grant[lane]));
+      if (CheckLink && rst_ni) begin
+        die_op_known : assert (ok_op_known[lane]);
+        grant_free : assert (ok_grant_free[lane]);
       end
-      if (CheckOnce && rst_ni && rsp_grant[lane]) begin
-        grant_free : assert (!grant_q[index_t'(rsp_i[lane].ack_id)]);
-      end
-      if (CheckOnce && rst_ni && rsp_grant[lane] && tracked_of(rsp_i[lane].tag, watch_i)) begin
-        grant_open :
-        assert (tag_open_q[slot(
-            rsp_i[lane].tag
-        )] && tag_kind_q[slot(
-            rsp_i[lane].tag
-        )] == KIND_WB && !tag_granted_q[slot(
-            rsp_i[lane].tag
-        )]);
+      if (CheckOnce && rst_ni) begin
+        grant_open : assert (ok_grant_open[lane]);
       end
     end
   end
 
   for (genvar lane = 0; lane < DatLanes; lane++) begin : g_dat
     always_ff @(posedge clk_i) begin
-      if (CheckOnce && rst_ni && dat_take[lane]) begin
-        die_data_op : assert (dat_i[lane].op == FOP_COMP_DATA);
+      if (CheckLink && rst_ni) begin
+        die_data_op : assert (ok_data_op[lane]);
       end
     end
   end
@@ -586,11 +656,9 @@ module thc_once_check
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_send
     for (genvar lane = 0; lane < TxLanes; lane++) begin : g_lane
       always_ff @(posedge clk_i) begin
-        if (CheckOnce && rst_ni && sent[stream][lane] && !reject_i) begin
-          send_once : assert (!owed_q[index_t'(send_i[stream][lane].body.id_a)]);
-        end
-        if (CheckOnce && rst_ni && line_sent[stream][lane] && !reject_i) begin
-          line_once : assert (!owed_q[index_t'(line_i[stream][lane].body.id_a)]);
+        if (CheckLink && rst_ni) begin
+          send_once : assert (ok_send[stream][lane]);
+          line_once : assert (ok_line[stream][lane]);
         end
       end
     end
@@ -599,19 +667,19 @@ module thc_once_check
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       if (CheckOnce) begin
-        complete_once : assert (!done_twice);
-        no_unknown_id : assert (!err_unknown_id_i);
-        no_bad_msg : assert (!err_bad_msg_i);
+        complete_once : assert (ok_once);
       end
-      if (CheckEpoch && epoch_steady) begin
-        old_counted : assert (old_model <= old_count_i);
-        recovery_done_empty : assert (old_open_i || old_model == '0);
+      if (CheckLink) begin
+        no_unknown_id : assert (ok_known_id);
+        no_bad_msg : assert (ok_good_msg);
       end
-      if (CheckEpoch && count_exact) begin
-        old_count_exact : assert (old_model == old_count_i);
+      if (CheckEpoch) begin
+        old_counted : assert (ok_counted);
+        recovery_done_empty : assert (ok_recovery);
+        old_count_exact : assert (ok_exact);
       end
       if (CheckWait) begin
-        wait_bounded : assert (!wait_over);
+        wait_bounded : assert (ok_wait);
       end
     end
   end

@@ -91,7 +91,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts), 13 minutes a run (decoder 709 s, encoder 34 s, covers 22 s) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
-| Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved: abc pdr undecided at its 22-minute time-out (1 of 53 assertions proved, no counterexample); covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
+| Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved: the properties run as four abc pdr tasks with 330-second time-outs, 22 minutes a run, and all four end undecided with no counterexample (link 1 of 20 assertions proved, epoch 0 of 3, tags 2 of 29, wait 0 of 1); covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 14 to 21 s (323,874 states, with rules R8 and R10 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +72.2 ps with an ideal clock, +12.8 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | +39.8 ps with an ideal clock, +1.9 ps by the layout estimate | `make synth SYN_F=rtl/thc_reduced.f` |
@@ -161,8 +161,9 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   forbids the die to send it (section 3.7); the bridge does not check the
   rule, and no test sends such a read.
 - The exactly-once completion proof (`make formal-once`, Proofs and
-  equivalence, section 4) does not close: abc pdr is stopped by its
-  22-minute time-out with 1 of 53 assertions proved, so the target fails.
+  equivalence, section 4) does not close: its four abc pdr tasks all reach
+  their time-outs undecided, so the target fails. Closing it needs the
+  invariants listed in that section written for k-induction.
   Four out_trk entries do not elaborate (one row per bank half), so it runs
   at 8 entries through a copy of the package. Its properties pass as
   concurrent assertions in the top-level runs named there, and completion
