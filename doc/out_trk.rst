@@ -33,9 +33,8 @@ and every read of them is guarded by a reset valid or count.
 2.1 Die-to-bridge channels
 --------------------------
 
-The credit and opcode checks work on the lanes at the port, and a lane is
-written into its channel's buffer in the cycle it arrives, so a message is
-offered to its tracker in the next cycle. Each channel has a buffer with one
+Each lane is registered at the port, and the credit and opcode checks work
+on the registered lanes. Each channel has a buffer with one
 slot per credit. The request and snoop buffers are flops. The response
 buffer (32 slots) and the data buffer (16 lines) are thc_ram_1r1w banks, one
 per lane, with slot s in bank s modulo the lane count, so the pushes or

@@ -52,6 +52,8 @@ module thc_fab_port_rx
   logic  [    CrdW-1:0]            crd_q;
   logic  [    CrdW-1:0]            crd_d;
 
+  logic  [   Lanes-1:0]            in_valid_q;
+  logic  [   Lanes-1:0][Width-1:0] in_msg_q;
   logic  [   Lanes-1:0]            credited;
   logic  [   Lanes-1:0]            bad;
   slot_t [   Lanes-1:0]            push_slot;
@@ -70,13 +72,25 @@ module thc_fab_port_rx
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
+  // Port register
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= '0;
+    end else begin
+      in_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_msg_q <= msg_i;
+  end
+
+  // ===========================================================================
   // Credit check and opcode check
   // ===========================================================================
 
-  // The lanes are checked and buffered in the cycle they arrive, with no port
-  // register, to keep a cycle off the zero-load latency. The die's logic is
-  // budgeted a fifth of the period, which leaves room for these few levels.
-  //
   // A lane past the credits the die holds, or after a gap, is dropped without
   // a credit back. A bad opcode is buffered with a drop mark, so the taken
   // lanes always start at lane 0 and the buffer writes need no lane count.
@@ -87,27 +101,19 @@ module thc_fab_port_rx
     take_count = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic [OpW-1:0] op;
-      op              = msg_i[lane][Width-1-:OpW];
-      prefix          = prefix && valid_i[lane];
+      op              = in_msg_q[lane][Width-1-:OpW];
+      prefix          = prefix && in_valid_q[lane];
       credited[lane]  = prefix && (CntW'(lane) < held_q);
       bad[lane]       = credited[lane] && !AllowedOps[op];
-      push_slot[lane] = '{drop: !AllowedOps[op], second: SecondOps[op], msg: msg_i[lane]};
+      push_slot[lane] = '{drop: !AllowedOps[op], second: SecondOps[op], msg: in_msg_q[lane]};
       if (credited[lane]) begin
         take_count = take_count + 1'b1;
       end
     end
   end
 
-  // errors registered, off the die's input paths
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_bad_op_o  <= 1'b0;
-      err_crd_ovf_o <= 1'b0;
-    end else begin
-      err_bad_op_o  <= (bad != '0);
-      err_crd_ovf_o <= (valid_i & ~credited) != '0;
-    end
-  end
+  assign err_bad_op_o  = (bad != '0);
+  assign err_crd_ovf_o = (in_valid_q & ~credited) != '0;
 
   // ===========================================================================
   // Buffer, one slot per credit

@@ -73,7 +73,7 @@ named. The targets are those of the Thurso-CCB requirements.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 94.5% and 93.0% (the two directions) | `make test-top` (target1) |
+| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 91.3% and 91.5% (the two directions) | `make test-top` (target1) |
 | Data slots busy, both planes | at least 90% each | 47.2% | `make test-top` (target1_both) |
 | Data slots busy, even read, writeback and snoop mix | at least 90% | 51.0% on one plane, 25.4% on both | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 300 and 320 cycles (plane 0), 311 and 310 (plane 1), 348 and 447 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way); the same in the t2_long runs |
@@ -81,7 +81,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) |
 | Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 and FT-5 not built | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report) |
-| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 31 (RD_SHARED), 32 (COMP_DATA) | `make test-top` (latency) |
+| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 32 (RD_SHARED), 33 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
 | Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
@@ -135,6 +135,12 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 - After an outage that dropped a started tunnel, two planes that train in
   the same cycle resume through that tunnel, sent on the running plane while
   its own transmitter yields. No bench run reaches this case.
+- Zero-load latency is 32 cycles for a request and 33 for completion data,
+  one over the 32-cycle budget (`make test-top`, latency). Bypasses of the
+  empty RAM buffers of fab_port and out_trk and of unpack's receive queues
+  took it from 34 and 39. Taking out fab_port's port register as well gave
+  31 and 32, but the one-plane target 1 run then fell to 89.4%, for a
+  reason not found, so the register was kept (Transaction layer, section 7).
 - Target 1 on both planes is 47.2%, and the even mix 51.0% on one
   plane and 25.4% on both. The die-side intake caps the
   transaction rate at about the same level on one plane and on two: up to
