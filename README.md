@@ -43,8 +43,8 @@ their wiring in thc_top).
 
 ## Use
 
-`make lint test elab` is the test command and what CI runs (`.ci/run`
-installs the packages it needs first). Other targets:
+`make lint test elab` is the test command. CI (`.ci/run`) installs the
+packages it needs, runs it and then `make mutants`. Other targets:
 
 | Target | What it runs |
 |---|---|
@@ -221,8 +221,10 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   and m25 by `make formal-equiv-lane` (eqy, undefined values set to zero on
   both sides alike), and m17 is waived. m28 is killed by the prelink run
   (`make test-top-prelink`), and the top-level modules run in the CI
-  mutant run. The lane unit joined it
-  too: m15 and m21 are killed by the spare and isolation bounds of the
-  lane testbench.
-- Coverage, the formal target and the remaining mutants are not yet in CI;
-  place and route has not been run.
+  mutant run. The lane unit joined it too: m15 and m21 are killed by the
+  spare and isolation bounds of the lane testbench. m31 mutates the line of
+  route that took over m20's work (the plane a received plane-down report
+  names) and is killed by `make test-route`. Every unit's mutants now run in
+  CI, with m17 the one waived.
+- Coverage and the formal target are not in CI, and place and route has not
+  been run.
