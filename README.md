@@ -74,8 +74,8 @@ named. The targets are those of the Thurso-CCB requirements.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 91.3% and 91.5% (the two directions) | `make test-top` (target1) |
-| Data slots busy, both planes | at least 90% each | 47.2% | `make test-top` (target1_both) |
-| Data slots busy, even read, writeback and snoop mix | at least 90% | 51.0% on one plane, 25.4% on both | `make test-top` (even_mix, even_mix_both) |
+| Data slots busy, both planes | at least 90% each | 46.2% to 47.1% | `make test-top` (target1_both) |
+| Data slots busy, even read, writeback and snoop mix | at least 90% | 51.0% and 51.1% on one plane, 25.3% to 25.6% on both | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 300 and 320 cycles (plane 0), 311 and 310 (plane 1), 348 and 447 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way); the same in the t2_long runs |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
@@ -141,8 +141,8 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   took it from 34 and 39. Taking out fab_port's port register as well gave
   31 and 32, but the one-plane target 1 run then fell to 89.4%, for a
   reason not found, so the register was kept (Transaction layer, section 7).
-- Target 1 on both planes is 47.2%, and the even mix 51.0% on one
-  plane and 25.4% on both. The die-side intake caps the
+- Target 1 on both planes is 46.2% to 47.1%, and the even mix 51.0% on one
+  plane and 25.3% to 25.6% on both. The die-side intake caps the
   transaction rate at about the same level on one plane and on two: up to
   about 100 (target 1) and 215 (even mix) die responses wait at each die's
   d2b port for credits, because in_trk takes at most two die answers a
