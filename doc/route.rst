@@ -209,14 +209,14 @@ plane that did not come back first returns to PL_UP when its tunnel is
 done, and its home stream then comes back by a restore.
 
 If both planes come back in one cycle and a tunnel would be due, neither
-plane tunnels, because the link reads a plane's replay buffer for a tunnel
-only while that plane's own transmitter is stopped. Both planes go to
-PL_UP, each resumes its own flits, and both streams are released. Each
-stream goes to the plane it was last released on, where its
-unacknowledged flits wait. This rule is not used after the outage dropped a
-started tunnel, because the carrier's resume repeats only the part of that
-tunnel it had sent. Plane 0 is then taken as first and plane 1 as the plane
-to tunnel, and that tunnel stalls while plane 1 is up.
+plane tunnels, because a tunnel of a running plane holds that plane's own
+transmitter idle until the tunnel ends. Both planes go to PL_UP, each
+resumes its own flits, and both streams are released. Each stream goes to
+the plane it was last released on, where its unacknowledged flits wait.
+This rule is not used after the outage dropped a started tunnel, because
+the carrier's resume repeats only the part of that tunnel it had sent.
+Plane 0 is then taken as first and plane 1 as the plane to tunnel, and
+plane 1's transmitter yields to its tunnel until it is done.
 
 ``peer_lost_i`` abandons every handoff, clears the untunneled marks and all
 holds except the one for no plane in PL_UP, and ends a recovery without

@@ -317,10 +317,10 @@ module thc_route
           end
         end
       end else if (both_back) begin
-        // The tunnel source reads only while its plane is stopped, so two
-        // planes back in one cycle each resume their own flits. A stream
-        // goes to the plane it last sent on, behind its own unacknowledged
-        // flits.
+        // Two planes back in one cycle each resume their own flits, rather
+        // than one tunneling the other's, which would hold the second
+        // plane's transmitter idle until the tunnel ends. A stream goes to
+        // the plane it last sent on, behind its own unacknowledged flits.
         for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
           state_a[plane] = PL_UP;
         end
