@@ -841,6 +841,24 @@ module tb_mesh;
       if (kill_reason == "" && reasons[side] != "") kill_reason = reasons[side];
   endtask
 
+  // errors a plane kill and its restore may log
+  localparam logic [31:0] FailoverErrs = 32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE |
+      32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT |
+      32'h1 << ERR_STALE_EPOCH;
+
+  // Revive plane 0 of the killed pair, check the restore, let traffic run
+  // and close the test with the errors allowed.
+  task automatic restore_plane0(input logic [31:0] allowed);
+    link_command(KillA, KillB, 0, BpRevive);
+    $display("plane 0 revived at cycle %0d", cycle);
+    wait_link(2'b11, LinkBound);
+    await_recovery(2'b10, cycle, '{-1, -1}, "after the restore");
+    check_map(2'b10, 2, 1'b1, "after the restore");
+    repeat (traffic_cycles / 4) @(posedge clk);
+    deferred_reason = kill_reason;
+    close_test(allowed);
+  endtask
+
   task automatic test_plane_kill();
     longint kill_window;
     int unsigned stuck;
@@ -923,15 +941,7 @@ module tb_mesh;
       finish_test("the other pairs carried no traffic while the plane was down");
     check_map(2'b11, 1, 1'b1, "after the kill");
 
-    link_command(KillA, KillB, 0, BpRevive);
-    $display("plane 0 revived at cycle %0d", cycle);
-    wait_link(2'b11, LinkBound);
-    await_recovery(2'b10, cycle, '{-1, -1}, "after the restore");
-    check_map(2'b10, 2, 1'b1, "after the restore");
-    repeat (traffic_cycles / 4) @(posedge clk);
-    deferred_reason = kill_reason;
-    close_test(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
-               32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH);
+    restore_plane0(FailoverErrs);
   endtask
 
   // ===========================================================================
@@ -968,6 +978,16 @@ module tb_mesh;
 
   function automatic void fo_disarm();
     fo_armed = 1'b0;
+  endfunction
+
+  // disarm, and fail on a training of plane 1 seen while armed
+  function automatic void fo_judge_drop(input string during);
+    fo_disarm();
+    for (int side = 0; side < 2; side++) begin
+      if (fo_drop_at[side] >= 0 && kill_reason == "")
+        kill_reason = $sformatf("plane 1 of socket %0d went down at cycle %0d %s",
+                                side ? KillB : KillA, fo_drop_at[side], during);
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -1198,23 +1218,9 @@ module tb_mesh;
     // plane 0 stays down until the lane is on the spare
     wait fork;
     judge_spare(0, KillA, KillB, 1, lane, fault_start);
-    fo_armed = 1'b0;
-    for (int side = 0; side < 2; side++) begin
-      if (fo_drop_at[side] >= 0 && kill_reason == "")
-        kill_reason = $sformatf("plane 1 of socket %0d went down at cycle %0d under the lane fault",
-                                side ? KillB : KillA, fo_drop_at[side]);
-    end
+    fo_judge_drop("under the lane fault");
 
-    link_command(KillA, KillB, 0, BpRevive);
-    $display("plane 0 revived at cycle %0d", cycle);
-    wait_link(2'b11, LinkBound);
-    await_recovery(2'b10, cycle, '{-1, -1}, "after the restore");
-    check_map(2'b10, 2, 1'b1, "after the restore");
-    repeat (traffic_cycles / 4) @(posedge clk);
-    deferred_reason = kill_reason;
-    close_test(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
-               32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH |
-               32'h1 << ERR_LANE_FAULT);
+    restore_plane0(FailoverErrs | 32'h1 << ERR_LANE_FAULT);
   endtask
 
   // first training seen on a watched plane, either direction
@@ -1304,23 +1310,9 @@ module tb_mesh;
       judge_spare(f, src[f], dst[f], pl[f], lane[f], fault_start);
       judge_drop(src[f], dst[f], pl[f]);
     end
-    fo_armed = 1'b0;
-    for (int side = 0; side < 2; side++) begin
-      if (fo_drop_at[side] >= 0 && kill_reason == "")
-        kill_reason = $sformatf("plane 1 of socket %0d went down at cycle %0d while it carried both streams",
-                                side ? KillB : KillA, fo_drop_at[side]);
-    end
+    fo_judge_drop("while it carried both streams");
 
-    link_command(KillA, KillB, 0, BpRevive);
-    $display("plane 0 revived at cycle %0d", cycle);
-    wait_link(2'b11, LinkBound);
-    await_recovery(2'b10, cycle, '{-1, -1}, "after the restore");
-    check_map(2'b10, 2, 1'b1, "after the restore");
-    repeat (traffic_cycles / 4) @(posedge clk);
-    deferred_reason = kill_reason;
-    close_test(32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT |
-               32'h1 << ERR_TRAIN | 32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH |
-               32'h1 << ERR_LANE_FAULT);
+    restore_plane0(FailoverErrs | 32'h1 << ERR_LANE_FAULT);
   endtask
 
   // Faults of both kinds on three links at once, each on its own plane and
