@@ -28,7 +28,16 @@ Credits conserved           4-entry receive pools, both         Unbounded       
 Every accepted request      8-entry out_trk (4 entries do not   Not proved           ``make formal-once``
 completed once, within a    elaborate), one watched die tag     (undecided)
 bound after recovery
+Cross-plane handoff keeps   Two link-retry cores per side,      Bounded, 25 cycles   ``make formal-handoff``
+each plane's order, every   3-bit sequence, 4-flit replay
+flit delivered once         buffer
+A stream returns to a       thc_route with free inputs,         Unbounded            ``make formal-route``
+plane only after its        drain limit 6
+tunnel, holds end within
+a bound
 Mutant m24 equal to the     Whole thc_top, other units boxed    Equivalence          ``make formal-equiv``
+design
+Mutant m25 equal to the     thc_lane_ctl                        Equivalence          ``make formal-equiv-lane``
 design
 ==========================  ==================================  ===================  =====================
 
