@@ -292,14 +292,23 @@ a failing case.
        plane 1's count and is delivered in place of the real flit, which is
        then dropped as a repeat.
      - Data corruption
-     - None settled. Dropping a copy whose plane has trained since it was
-       made fixes this case, but the model then delivered a snoop retry
-       ahead of its original (case FT-5).
-       Two directions are open (Thurso-CCB protocol models, section 4.1).
-     - Directed cases FT-3 and FT-5 for dv/top are written down and not yet
-       built. Model thc_msg_failover matches copies by number alone, and
-       the explored part of its run, cut to one plane failure, holds no
-       case of FT-3.
+     - Fixed by the copy wait (rule R9, Thurso-CCB interface
+       specification, section 5.6). A plane whose link runs while tunneled
+       copies of its flits are unacknowledged on the other plane sends no
+       sequenced flit of its own until that plane's ack covers them or its
+       link goes down. Copies stay matched by number, because dropping a
+       copy whose plane had trained delivered a snoop retry ahead of its
+       original (case FT-5). Open: when the other plane goes down during
+       the wait and later resumes on its own link, the match is safe only
+       while the waiting plane numbers fewer than 256 - k new flits (k
+       copies left).
+     - Link bench (``make test-llr``): phase late_copy is FT-3 at the link
+       level and fails without the wait (stale copies delivered), phases
+       carrier_lost, carrier_lost_run and carrier_back take the carrier
+       down during the wait. ``make formal-handoff`` lets plane 0 train
+       after its tunnel ended, but its 25 cycles do not reach the wrap.
+       Directed cases FT-3 and FT-5 for dv/top are not built here. Model thc_msg_failover has the wait and passes
+       (``make model-thc_msg_failover``), without reaching a case of FT-3.
    * - M-6
      - Plane 0 fails and stream 0 moves to plane 1. Plane 0 retrains, and
        before stream 0's restore drain ends a snoop for a stream-0 line is

@@ -1220,15 +1220,46 @@ held, stays on q and returns home by a restore (section 5.7).
 
 If the side has already requested the tunnel of p, the tunnel is sent in
 full, from the header to tunnel_last. Plane p's link runs and its receiver
-delivers from the wire, but its transmitter sends idle flits only, with no
-new and no replayed sequenced flit and with its ack time-out stopped, until
-plane q has acknowledged every flit it sent, the tunneled ones included. No
-new traffic is taken on plane q in that time. The handoff of step 5 is
-then the first cycle in which plane q has no unacknowledged flit after the
-last tunneled flit was taken. The held streams are released on plane q in
-it, and stream p returns to plane p by a restore. The wait keeps the new sequence numbers of p from wrapping onto a
-tunneled copy that plane q has not yet delivered. A report for a plane
-whose tunnel is being sent is ignored.
+delivers from the wire, but its transmitter sends no sequenced flit until
+the tunnel has ended and the copy wait below is over. The side keeps the
+request, and takes no new traffic on plane q, until plane q has
+acknowledged every flit it sent, the tunneled ones included. The handoff
+of step 5 is then the first cycle in which plane q has no unacknowledged
+flit after the last tunneled flit was taken. The held streams are released
+on plane q in it, and stream p returns to plane p by a restore. A report
+for a plane whose tunnel is being sent is ignored.
+
+A tunnel item of p is open while plane q has sent it and q's ack does not
+yet cover q's sequence number of the last tunnel item (the tunnel header
+counts as an item). While an item of p is open on plane q and p's link runs,
+during the tunnel or after its end, p's transmitter sends idle flits only.
+It sends no new and no replayed sequenced flit, and its ack time-out stands
+still. The idle flits carry acks, NAKs and lane codes as usual, p's receiver
+delivers as usual, and plane q carries new traffic unless a tunnel request
+still holds it (previous paragraph). This copy wait ends in the first cycle
+after q's ack covers the last tunnel item, or when q's link goes down. It
+keeps the new sequence numbers of p from wrapping onto a copy that plane q
+has not yet delivered. Copies are still matched by number alone, so a copy
+that q delivers reaches the stream ahead of every later flit of q.
+
+If plane q goes down during a copy wait, the wait ends and p resumes its
+own flits. The k items of p still open on q then reach the receiver in one
+of two ways.
+
+* Plane q is tunneled over p (step 3 for plane q, or section 5.8). The
+  items travel in q's tunnel behind p's own replay on p. The receiver
+  counts them on q and drops them, as nested copies after a tunnel header
+  or as the rest of a tunnel whose header it has already taken (section
+  5.8). Every flit of p that the receive count of p does not cover is
+  still in p's replay buffer, so nothing is lost or repeated.
+* Plane q trains before its tunnel is requested, or comes back first after
+  an outage of both planes, and replays the items on its own link. The
+  receiver takes each copy only if its number is p's next expected one,
+  and p's count has then reached the copy's number before any later flit
+  of q arrives, so order holds. The match by number is safe only while p
+  has numbered fewer than 256 - k new flits since q's link went down. The
+  streams that rode q are held in that time, so p sends only its replay
+  and link messages, but this specification does not bound their number.
 
 The tunnel header is sent alone in its flit, in header slot 0, with the other
 slots zero, and a receiver looks for it only in header slot 0. Neither the
@@ -1270,7 +1301,10 @@ receive count of each plane advances for its flits delivered directly or
 tunneled, so no flit is lost or delivered twice. If the other plane links
 again before that tunnel ends, the tunnel is finished and acknowledged as
 section 5.6 states for a requested tunnel, also when both planes link in
-the same cycle.
+the same cycle. The copy wait of section 5.6 applies to a plane that links
+while items of its own tunnel are open on the other plane, whichever plane
+came back first. Items sent on a link that has since gone down are not
+open.
 
 A tunnel that the outage interrupted continues where it stopped when its
 carrying plane comes back first. That plane's resume replays the tunnel

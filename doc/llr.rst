@@ -455,6 +455,25 @@ reset.
    until the survivor is idle, and pack's new plane-0 flits, offered from 20
    cycles after the resume, follow. The phase fails if a tunnel item leaves
    while the survivor is stopped.
+9. Test FT-3 of the protocol models (late_copy). Plane 0 dies with about
+   150 of side A's flits unacknowledged, and side A's plane-1 flits are
+   dropped from then on, so the copies side A tunnels stay open under
+   go-back-N (replay limit 255 for this phase). Plane 0 trains and resumes
+   after its tunnel has ended, and pack offers plane-0 flits from then on.
+   Side A stops offering at a count that puts side B's next expected
+   plane-0 number inside the tunneled range, 256 or more flits after the
+   resume, if the transmitter numbers them. The drop then ends, and 300
+   more plane-0 flits follow the copies.
+10. As phase 9, and plane 1 dies during the wait (carrier_lost). The wait
+    ends, plane 0 resumes, and plane 1's flits, the copies among them, are
+    tunneled over plane 0. Plane 1 then resumes and carries new traffic.
+11. As phase 10, with the drop on plane 1 started only after 20 tunnel
+    items, so side B holds the header and part of the copies and the rest
+    of the run arrives in plane 1's tunnel (carrier_lost_run). The phase
+    fails unless side B forwarded some but not all of the copies.
+12. As phase 11 up to the wait, and plane 1 goes down and resumes 60 cycles
+    later without a tunnel (carrier_back), replaying the rest of the copies
+    on its own link while plane 0 resumes in parallel.
 
 The checks are listed below.
 
@@ -467,6 +486,11 @@ The checks are listed below.
   the bench saw the plane number.
 * Once the header is taken, the source offers an item in every cycle in
   which the survivor could take one, up to the last flit.
+* In phases 9 to 12, no sequenced flit leaves a plane 0 while plane 1 runs
+  and the peer has not yet taken in order the plane-1 flit that carried the
+  last tunnel item, counted by the bench from the flits it saw each plane
+  number. On a copy of the design without the copy wait, phase 9 delivers
+  80 stale copies at side B, and phases 9 to 12 fail this check.
 * The proof's checker (thc_handoff_check) runs as concurrent assertions: the
   tag of each delivery on a plane is the count of that plane's deliveries so
   far, and no tunnel header is ever delivered.
@@ -474,34 +498,39 @@ The checks are listed below.
 The handoff proof (``make formal-handoff``, formal/handoff) connects two
 sides of two thc_llr_core instances with SeqW 3, ReplayDepth 4,
 MaxOutstanding 4 and 15-bit slots, the least that holds a tunnel header at
-these sizes, over four channels that can drop any flit or replace it with any
-value flagged as uncorrectable. The lanes take a flit in every cycle, since
-holds multiplied the run time and the retry proof covers them. Side A offers
-pack flits on both planes,
-stamped with a per-plane count in the top three slot bits. Side B offers none
-and acknowledges. Both planes link empty. Plane 0 can die in any cycle, and
-plane 1 stays up. Side B's plane 0 receiver is frozen from the death, and a
-stand-in for route raises side A's tunnel request in any later cycle with
-side B's last good number of plane 0 at that cycle, and holds it until
-done. While the request stands, plane 0 can train again in any cycle on
-both sides. It then resumes, its receivers open, and the stand-in holds
-the request after done until side A's plane 1 is idle, as route does. thc_handoff_check asserts on side B, for each plane,
-that every delivery carries the count of that plane's deliveries before it,
-that no delivery runs ahead of the source, that at most MaxOutstanding flits
-are taken and not delivered, and that no tunnel header is delivered. The CRC
-compare and the LFSR are cut points as in the retry proof. Covers reach a
-tunnel of two flits or more with its last delivery, plane 1 traffic after a
-tunnel, a tunnel of no flits, and a plane-0 delivery after a tunnel during
-which plane 0 trained again.
+these sizes, over four channels that can drop any flit or replace it with
+any value flagged as uncorrectable. The lanes take a flit in every cycle,
+since holds multiplied the run time and the retry proof covers them. Side A
+offers pack flits on both planes, stamped with a per-plane count in the top
+three slot bits. Side B offers none and acknowledges. Both planes link
+empty. Plane 0 can die in any cycle, and plane 1 stays up. Side B's plane 0
+receiver is frozen from the death, and a stand-in for route raises side A's
+tunnel request in any later cycle with side B's last good number of plane 0
+at that cycle, and holds it until done. From the request on, plane 0 can
+train again in any cycle on both sides, during the tunnel or after it. It
+then resumes, its receivers open. The stand-in drops the request at done in
+every case, so only the copy wait (section 10.2), whose flags are joined
+crosswise on each side, keeps plane 0's flits behind the copies.
+thc_handoff_check asserts on side B, for each plane, that every delivery
+carries the count of that plane's deliveries before it, that no delivery
+runs ahead of the source, that at most MaxOutstanding flits are taken and
+not delivered, and that no tunnel header is delivered. The CRC compare and
+the LFSR are cut points as in the retry proof. Covers reach a tunnel of two
+flits or more with its last delivery, plane 1 traffic after a tunnel, a
+tunnel of no flits, a plane-0 delivery after a tunnel during which plane 0
+trained again, and a plane-0 delivery after plane 0 trained behind an ended
+tunnel whose copies were still open.
 
 The proof is bounded to 25 cycles from reset (abc bmc3), which reaches a
 tunnel of a few flits with errors on both planes. Unbounded runs (abc pdr,
 the prove task of the same file) were stopped undecided after 10 to 25
 minutes, with and without lane holds and with the plane 0 checks alone, so
-the prove task is not part of the target. The proof covers the failover of one plane. The
-outage of both planes, lane holds and a tunnel that starts below the
-receiver's next expected number are not in it; the bench covers the first
-two.
+the prove task is not part of the target. The bounded proof also passes on a
+copy of the design without the copy wait, so 25 cycles do not reach the wrap
+of test FT-3, which the bench covers (phase 9). The proof covers the
+failover of one plane. The outage of both planes, lane holds and a tunnel
+that starts below the receiver's next expected number are not in it; the
+bench covers the first two.
 
 The results are listed in the table below.
 
@@ -513,9 +542,9 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      255 in phase 2 of every seed. Seeds
                      4 to 8 of tb_handoff also pass
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 44 min
-formal-handoff       No failure within 25 cycles, all 4     abc bmc3, 3 min
+formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
-synth (thc_llr)      Slack +227 ps ideal clock, +4.8 ps     Slow corner,
+synth (thc_llr)      Slack +222.5 ps ideal clock, +16.4 ps  Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
@@ -525,10 +554,11 @@ SYN_F="rtl/common/common.f rtl/link/thc_llr.f"``, with the replay RAM on four
 through the pacing select of the stage 2 slots (section 3) into the first
 CRC stage. The margin is small because ``up_i`` is timed as a port with an
 input delay of 417 ps, while in the plane it comes from a register of
-thc_train. The tunnel ports are timed as ports in the same way, and no path
-from them is among the 200 worst endpoints. The figure moves between runs of the same design by tens of picoseconds
-(+29.8 ps by the layout estimate in another run with the tunnel source on
-a running link).
+thc_train. The tunnel ports, ``tunnel_out_open_i`` among them, are timed as
+ports in the same way, and no path from them is among the 200 worst
+endpoints. The figure moves between runs by tens of picoseconds (+4.8 ps
+and +29.8 ps by the layout estimate in runs before the copy wait was
+added).
 
 10 Plane handoff
 ================
@@ -553,11 +583,11 @@ none, so the tunnel source has the RAM, and its read selects the address.
 The source does not read while stage 1 holds a replay word, which it can
 keep in the RAM output across a lane hold. The request is normally raised
 while the plane is down, but the plane can train again before the tunnel
-ends (Thurso- CCB interface specification, section 5.6). Its link then runs
+ends (Thurso-CCB interface specification, section 5.6). Its link then runs
 with idle flits only and its ack time-out stands still, the tunnel goes on
 to its end, and the resume replay and new flits follow once route drops the
-request, which it holds until the carrier has acknowledged the tunnel. The
-same path serves the return of both planes in one cycle, in which route
+request and the carrier has acknowledged every tunnel item (section 10.2).
+The same path serves the return of both planes in one cycle, in which route
 requests the tunnel of plane 1 while plane 1 already runs (Route: stream
 map, failover, restore, section 7).
 
@@ -585,6 +615,20 @@ the hold with the tunnel request, so pack is held also in the cycles before
 the first item arrives, and the header and tunneled flits go ahead of all new
 traffic. A tunnel started while the survivor replays waits for the replay to
 end.
+
+The survivor keeps the sequence number of the last tunnel item it took and
+raises ``tunnel_in_open_o`` from the cycle after the take until the cycle
+after its ack covers that number. The flag is cleared when the survivor's
+link stops and is not set again by a resume, because the items of a link
+that went down are carried as nested copies or replayed on the survivor's
+own resume (interface specification, section 5.6). The other plane takes
+the flag as ``tunnel_out_open_i`` and holds its own transmitter as during
+its tunnel: no flit from pack, no replay and the ack timer at zero, while
+idle flits still carry acks and NAKs. This is the copy wait of the
+specification. A plane carries tunnel items only while the other plane is
+down or yields to its own tunnel, and a stopped link clears its flag, so
+the two flags of a side are never high together, which an assertion
+checks.
 
 A flit that pack built for a plane just before the plane went down stays
 in pack's flit register, where neither the tunnel nor the resume would carry
@@ -679,6 +723,8 @@ tunnel_in_hold_i     in     logic         Route ``tunnel_valid_o`` of the other 
 tunnel_in_valid_i    in     logic         Other plane ``tunnel_out_valid_o``
 tunnel_in_slots_i    in     slots_t       Other plane ``tunnel_out_slots_o``
 tunnel_in_ready_o    out    logic         Other plane ``tunnel_out_ready_i``
+tunnel_in_open_o     out    logic         Other plane ``tunnel_out_open_i``
+tunnel_out_open_i    in     logic         Other plane ``tunnel_in_open_o``
 sink_o               out    tunnel_flit_t Other plane ``tunnel_rx_i``
 tunnel_rx_i          in     tunnel_flit_t Other plane ``sink_o``
 ==================== ====== ============= ====================================================

@@ -157,7 +157,7 @@ Model                 States      Rules fired  Time    Outcome
 ``thc_msg_plane``     4,789,190   26,925,204   136 s   No error, liveness proved, all covers reached
 ``thc_msg_retry``     2,050,706   8,776,356    68 s    No error, liveness proved, all covers reached
 ``thc_msg_wb``        2,526,824   10,692,952   71 s    No error, liveness proved, all covers reached
-``thc_msg_failover``  323,874     1,134,744    14 s    No error, no deadlock, all covers reached
+``thc_msg_failover``  312,356     1,090,194    21 s    No error, no deadlock, all covers reached
 ====================  ==========  ===========  ======  =============================================
 
 The times were taken with 8 threads on a machine shared with other work,
@@ -165,9 +165,10 @@ in one ``make model`` run at a load average of about 6 to 15.
 ``thc_msg_wb`` took 232 s in an earlier run at a load average above 40, so
 it and ``thc_msg_plane`` must be cut further if a run exceeds 300 s. The
 ``thc_msg_failover`` figure is from a ``make model-thc_msg_failover`` run
-at a load average of about 30, after rules R8 and R10 were added and the
-read of line 1 was cut (section 2.6). An earlier run of the same model at a
-load average of about 45 took 21 s.
+at a load average of about 25, after the copy wait of rule R9 was added.
+Before it, with rules R8 and R10
+and the read of line 1 cut (section 2.6), the model explored 323,874
+states in 14 s.
 
 The latest-value-at-rest property cannot fail before the no-lost-dirty-data
 property does, because a state with nothing open holds no message, retained
@@ -293,6 +294,10 @@ pending reports and its tunnels. The handoff runs as follows:
   released. A requested tunnel goes on while the plane runs, with the
   plane's receiver open. Its transmitter sends nothing of its own until the
   carrier has no unacknowledged flit, and the handoff ends then.
+* A plane whose copies the other plane took on its current link sends
+  nothing of its own, its tunnel carriage and reports included, while one
+  of those copies is in the other plane's replay buffer (the copy wait of
+  rule R9). The wait ends when the other plane's link goes down.
 * A stream moves back to its own plane when both planes are in PL_UP, the
   stream is not held and the plane carrying it has no unacknowledged flit.
   The drain hold of route only waits for that idle, so the move is one step.
@@ -473,10 +478,13 @@ R8     Each plane has an 8-bit outage count, advanced on both sides when the pla
        links and cleared with the peer. A plane-down report carries the count of its   took the retrained plane down again and started a tunnel at a flit already
        plane, and a side drops a report whose count is not its current one.            freed from the replay buffer. Test FT-1. The model keeps the count as a
                                                                                        stale mark that never wraps.
-R9     A tunneled flit is never tunneled again. A tunneled copy must never match a     Counterexamples in ``thc_msg_failover``: a copy tunneled back onto its own
-       later use of its number on its own plane. Dropping a copy whose plane has       plane met that plane's count (FT-2), and a copy left on the survivor after
-       trained since it was made fixes FT-3 but breaks order (FT-5), so this second    its plane trained matched a later use of its number (FT-3). The outage
-       part is open, and the model matches copies by number alone.                     count check then failed as FT-5. Tests FT-2, FT-3 and FT-5.
+R9     A tunneled flit is never tunneled again. While a tunneled copy of a flit of     Counterexamples in ``thc_msg_failover``: a copy tunneled back onto its own
+       plane p, or p's tunnel header, is unacknowledged on the other plane q, p's      plane met that plane's count (FT-2), and a copy left on the survivor after
+       running link sends no sequenced flit of its own, new or replayed, and its ack   its plane trained matched a later use of its number (FT-3). Dropping a copy
+       time-out stands still, during the tunnel and after its end. The wait ends       whose plane had trained since it was made fixed FT-3 and broke order (FT-5),
+       when q's ack covers the last tunneled item or when q's link goes down.          so copies stay matched by number and p waits instead. Tests FT-2, FT-3 and
+       Copies are matched by number alone.                                             FT-5. Link bench phases late_copy, carrier_lost, carrier_lost_run and
+                                                                                       carrier_back.
 R10    When plane p trains before its side has requested p's tunnel, the handoff       Counterexample FT-6 in ``thc_msg_failover`` with the handoff as built: a
        ends. An unsent report is dropped, no tunnel follows, and the streams held for  tunnel that waited for p's link to stop stalled once p trained, and both
        the handoff move to p and are released at once. A tunnel already requested is   streams stayed held. Model decisions for the rest. Stopping a requested
@@ -496,8 +504,8 @@ One more counterexample (a response queue overflow) came from the message
 model's own bound on retries and was fixed in the model.
 
 The handoff as built (Route: stream map, failover, restore, sections 4 to
-7, and Link-level retry, section 10) follows R8, R10, R11 and the first
-part of R9, and ``thc_msg_failover`` models it so (section 2.6).
+7, and Link-level retry, section 10) follows R8 to R11, and
+``thc_msg_failover`` models it so (section 2.6).
 
 4.1 Directed tests from the failover model
 ------------------------------------------
@@ -506,9 +514,9 @@ The counterexamples of ``thc_msg_failover`` with the handoff as the
 interface specification states it (sections 5.6 and 5.8) are written as
 directed tests for the top-level testbench below. Each gives the result
 expected with rules R8 to R11 and the result the specification's text
-leads to. The specification states R8 and R10 (section 5.6), so for FT-1
-and FT-6 the last column gives what the benches show and what was seen
-before these rules.
+leads to. The specification states R8 to R10 (section 5.6), so for FT-1,
+FT-3, FT-5 and FT-6 the last column gives what the benches show and what
+was seen before these rules.
 
 =====  ==========================================================  ===========================================  ===========================================
 Test   Stimulus                                                    Expected                                     Seen under the specification's text
@@ -525,21 +533,28 @@ FT-2   Kill plane 0 so that side B tunnels its undelivered         Each plane-0 
        acknowledges them, and retrain plane 0 first, so that the                                                the flits carrying it have advanced by 256,
        plane-0 flit that carries a nested copy (section 5.8) is                                                 so it is delivered a second time.
        numbered 255 after the original.
-FT-3   During a handoff of plane 1 onto plane 0, keep plane 0 in   Each plane-1 flit is delivered once.         The stale copy matches plane 1's count
-       go-back-N replays so that a tunneled copy stays                                                          after 256 more plane-1 flits and is
-       undelivered, retrain plane 1 so the original is delivered                                                delivered as the current flit of that
-       directly, then run 256 plane-1 flits (credit returns                                                     number. The real flit of that number is
-       count) before plane 0 recovers.                                                                          then dropped as a repeat.
+FT-3   During a handoff of plane 1 onto plane 0, keep plane 0 in   Each plane-1 flit is delivered once.         With the copy wait of R9, plane 1 sends
+       go-back-N replays so that a tunneled copy stays             Plane 1 sends no sequenced flit after its    nothing sequenced until the copies are
+       undelivered, retrain plane 1 so the original is delivered   training until plane 0 has acknowledged      acknowledged, and every flit is delivered
+       directly, then run 256 plane-1 flits (credit returns        every tunneled copy.                         once (link bench phase late_copy, with the
+       count) before plane 0 recovers.                                                                          planes swapped). Without it: the stale copy
+                                                                                                                matches plane 1's count after 256 more
+                                                                                                                plane-1 flits and is delivered as the
+                                                                                                                current flit of that number, and the real
+                                                                                                                flit is then dropped as a repeat.
 FT-4   Kill plane 0 and let stream 0 move to plane 1. Retrain      The retry reaches side B after the           Plane 1's handoff holds only stream 1.
        plane 0, and hold plane 1's acknowledgement with replays    original snoop, and the snoop completes      Stream 0 moves to plane 0 at once, and its
        so that stream 0 is not yet restored. Send a snoop on       once.                                        retry is delivered before the original,
        stream 0, which goes on plane 1, kill plane 1 before it                                                  which still waits on plane 1.
        is delivered, and let the snoop time out.
-FT-5   Kill plane 1, let its handoff finish, then send a snoop     The original snoop reaches side B before     With the outage-count check of R9 the copy
-       on stream 0 and kill plane 0 before it is delivered.        its retry.                                   on plane 1 is dropped, because plane 0 has
-       Retrain plane 1 first so that side A tunnels the snoop                                                   trained, and the retry on plane 1 overtakes
-       onto it and releases stream 0 there, retrain plane 0                                                     the original, which plane 0's link retry
-       before the copy is delivered, and let the snoop time out.                                                sends later.
+FT-5   Kill plane 1, let its handoff finish, then send a snoop     The original snoop reaches side B before     With the copy wait of R9, plane 0 sends
+       on stream 0 and kill plane 0 before it is delivered.        its retry.                                   nothing sequenced until plane 1 has the
+       Retrain plane 1 first so that side A tunnels the snoop                                                   copy acknowledged, so the copy is delivered
+       onto it and releases stream 0 there, retrain plane 0                                                     ahead of the retry behind it on plane 1.
+       before the copy is delivered, and let the snoop time out.                                                Not run in a bench. With a drop of the copy
+                                                                                                                by outage count instead, the retry on plane
+                                                                                                                1 overtook the original, which plane 0's
+                                                                                                                link retry sent later.
 FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Plane 0 returns to PL_UP on each side and    No deadlock in ``thc_msg_failover`` with
        one side detects it and the other follows on its report.    both streams are released. A side that had   R10 (section 2.4). Unit benches: route
        Retrain plane 0 before either side's tunnel header is       requested its tunnel sends it in full,       moves stream 0 back at the training (``make
@@ -562,14 +577,22 @@ counterexamples were found with numbers modulo 3 over two buffered flits,
 so FT-2 and FT-3 appeared after three flits. The tests scale them to the
 design's 256 numbers and 255 unacknowledged flits.
 
-FT-3 and FT-5 have no settled fix. Two directions remain to be modeled.
-After plane p trains while copies of its flits are still unacknowledged on
-the other plane, p could send neither those flits nor new ones until the
-copies are acknowledged there, so its numbers cannot wrap onto them, and
-with the other plane down p would replay them itself (section 5.8 of the
-specification). Or the copies could be dropped by outage count as now, with
-every stream that has flits behind them held until p's replay has
-delivered the originals.
+The copy wait of R9 (interface specification, section 5.6) closes FT-3, and
+by the argument in the FT-5 row it keeps the order of FT-5, which no bench
+runs. A plane that links while copies of its flits are unacknowledged on
+the other plane sends nothing sequenced until they are, so its numbers
+cannot wrap onto them, and the other plane keeps carrying new traffic. Of
+the two directions that were open, the other one (dropping copies by outage
+count and holding every stream behind them until the originals are
+delivered) was not taken. The link bench runs FT-3 at the link level
+(``make test-llr``, tb_handoff phase late_copy), which fails on a copy of
+the design without the wait. Its phases carrier_lost, carrier_lost_run and
+carrier_back take the other plane down during the wait, twice tunneled over
+the waiting plane and once resuming on its own link, and every flit is
+delivered once. The specification leaves one case open. When the other
+plane goes down during the wait and later resumes on its own link, its
+copies are matched by number again, which is safe only while the waiting
+plane numbers fewer than 256 - k new flits in between (k copies left open).
 
 5 What the models leave out
 ===========================
@@ -590,6 +613,7 @@ The message models leave out the following:
 ``thc_msg_failover`` also leaves out the following:
 
 * Credit returns and other link messages, which can use any plane and advance its sequence numbers without a stream message. FT-3 depends on them in the design.
+* A case of FT-3. The model has the copy wait of rule R9, but without credit returns and with one buffered flit per plane it does not reach a copy that would meet a later use of its number, so it checks only that the wait adds no deadlock and breaks no stream order.
 * NAK, ack time-out and replay timing. Delivery is reduced to the next expected flit of the sender's buffer.
 * The tunnel header as a flit of its own. Each tunneled flit carries its plane and number.
 * The map epoch.

@@ -138,7 +138,12 @@ high (Link-level retry, section 10.1). On ``tunnel_done_i`` route keeps the
 request, which also keeps new traffic off the carrier, until the first
 cycle with ``llr_idle_i`` of the carrier, so that every tunneled flit is
 acknowledged before the plane numbers new flits. The plane then passes
-through PL_DOWN to PL_UP, and its stream comes home by a restore.
+through PL_DOWN to PL_UP, and its stream comes home by a restore. A plane
+that trains after its tunnel has ended needs nothing from route, because
+the link holds its transmitter until the carrier has acknowledged the
+tunnel (copy wait, Link-level retry, section 10.2). The hold above is kept
+for the plane that trains during its tunnel, although the copy wait alone
+would cover it, and it keeps new traffic off the carrier until the idle.
 
 Each plane has an 8-bit outage count, which steps at every rise of
 ``plane_up_i`` and is cleared by ``peer_lost_i`` and reset. It is sent in

@@ -168,6 +168,7 @@ var
   hold       : array [Side] of array [Line] of boolean;
   tunnel     : array [Side] of array [Plane] of Tunnel;
   report     : array [Side] of array [Plane] of Report;
+  copyWait   : array [Side] of array [Plane] of boolean;
   sentParity : array [Dir] of array [Line] of boolean;
   seenParity : array [Dir] of array [Line] of boolean;
   fails      : 0..FailLimit;
@@ -515,6 +516,36 @@ begin
   end;
 end;
 
+-- Copies of plane p's flits taken by the other plane on its current link
+-- hold p's own flits until that plane has them acknowledged (R9).
+function CopiesOpen(x : Side; p : Plane) : boolean;
+begin
+  if !copyWait[x][p] then
+    return false;
+  end;
+  for i : BufSlot do
+    if i < replay[BIdx(TxDir(x), 1 - p)].count then
+      if replay[BIdx(TxDir(x), 1 - p)].slot[i].tunneled
+         & replay[BIdx(TxDir(x), 1 - p)].slot[i].from = p then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- a wait with no copy left ends, so that it is no state of its own
+procedure SettleWaits();
+begin
+  for x : Side do
+    for p : Plane do
+      if !CopiesOpen(x, p) then
+        copyWait[x][p] := false;
+      end;
+    end;
+  end;
+end;
+
 -- Route freezes a plane's receiver out of PL_UP, except during a tunnel
 -- that goes on after the plane trained.
 function Frozen(x : Side; p : Plane) : boolean;
@@ -546,6 +577,7 @@ ruleset x : Side; p : Plane do
       fails := fails + 1;
     end;
     up[x][p] := false;
+    copyWait[x][1 - p] := false;
     if route[x][p] = ROUTE_UP then
       TakeDown(x, p);
     end;
@@ -553,6 +585,7 @@ ruleset x : Side; p : Plane do
 
   rule "report sent"
     up[x][p] & route[x][p] = ROUTE_UP & report[x][1 - p].pending & !tunnel[x][p].active
+    & !CopiesOpen(x, p)
     & replay[BIdx(TxDir(x), p)].count < BufDepth
   ==>
   var f : Flit;
@@ -573,7 +606,7 @@ ruleset x : Side; p : Plane do
   -- tunnel of no flits is the header alone.
   rule "tunneled flit sent"
     up[x][p] & route[x][p] = ROUTE_UP & !report[x][1 - p].pending
-    & tunnel[x][1 - p].active & !tunnel[x][1 - p].sent
+    & tunnel[x][1 - p].active & !tunnel[x][1 - p].sent & !CopiesOpen(x, p)
     & replay[BIdx(TxDir(x), p)].count < BufDepth
   ==>
   var d   : Dir;
@@ -596,6 +629,7 @@ ruleset x : Side; p : Plane do
         f.from     := src;
         f.fromSeq  := tunnel[x][src].next;
         Append(d, p, f);
+        copyWait[x][src] := true;
       end;
       tunnel[x][src].next := SeqAdd(tunnel[x][src].next, 1);
       tunnel[x][src].left := tunnel[x][src].left - 1;
@@ -631,6 +665,7 @@ ruleset x : Side; p : Plane do
 
   rule "flit delivered"
     up[Receiver(TxDir(x))][p] & !Frozen(Receiver(TxDir(x)), p) & !tunnel[x][p].active
+    & !CopiesOpen(x, p)
     & Delivered(TxDir(x), p) < replay[BIdx(TxDir(x), p)].count
   ==>
   var d : Dir;
@@ -647,6 +682,7 @@ ruleset x : Side; p : Plane do
   ==>
   begin
     AckOne(TxDir(x), p);
+    SettleWaits();
   end;
 
   -- Restore moves stream p home once its carrier is idle. The drain hold
@@ -669,6 +705,7 @@ ruleset x : Side; l : Line do
     & !hold[x][l] & txq[TIdx(TxDir(x), l)].count > 0
     & !report[x][1 - carrier[x][l]].pending
     & !tunnel[x][1 - carrier[x][l]].active & !tunnel[x][carrier[x][l]].active
+    & !CopiesOpen(x, carrier[x][l])
     & replay[BIdx(TxDir(x), carrier[x][l])].count < BufDepth
   ==>
   var d : Dir;
@@ -735,6 +772,7 @@ ruleset p : Plane do
         AckOne(dd, p);
       end;
     end;
+    SettleWaits();
 
     -- the first plane back after an outage takes both streams
     for x : Side do
@@ -1235,6 +1273,7 @@ begin
       route[x][p] := ROUTE_UP;
       tunnel[x][p].active  := false;
       report[x][p].pending := false;
+      copyWait[x][p]       := false;
     end;
     for l : Line do
       carrier[x][l] := l;

@@ -74,6 +74,8 @@ module tb_handoff;
   logic                tsrc_valid            [2][2];
   slots_t              tsrc_slots            [2][2];
   logic                tin_ready             [2][2];
+  logic                tunnel_open           [2][2];
+  logic                dlv_wire              [2][2];
   tunnel_flit_t        sink                  [2][2];
 
   for (genvar s = 0; s < 2; s++) begin : g_side
@@ -95,7 +97,7 @@ module tb_handoff;
           .rx_corrected_i    (1'b0),
           .rx_uncorrectable_i(rx_uncorr[s][p]),
           .dlv_valid_o       (dlv_valid[s][p]),
-          .dlv_wire_o        (),
+          .dlv_wire_o        (dlv_wire[s][p]),
           .dlv_slots_o       (dlv_slots[s][p]),
           .dlv_seq_o         (),
           .exp_seq_o         (),
@@ -129,6 +131,8 @@ module tb_handoff;
           .tunnel_in_valid_i (tsrc_valid[s][1-p]),
           .tunnel_in_slots_i (tsrc_slots[s][1-p]),
           .tunnel_in_ready_o (tin_ready[s][p]),
+          .tunnel_in_open_o  (tunnel_open[s][p]),
+          .tunnel_out_open_i (tunnel_open[s][1-p]),
           .sink_o            (sink[s][p]),
           .tunnel_rx_i       (sink[s][1-p])
       );
@@ -185,6 +189,14 @@ module tb_handoff;
   int unsigned tunnels_done[2][2];
   int unsigned replays_in_tunnel[2][2];
   int unsigned bubbles[2][2];
+  int unsigned wire_count[2][2];
+  int unsigned forwarded[2][2];
+  // side s's plane 0 sends no sequenced flit while plane 1 still runs and
+  // the peer has not taken carry_target[s] plane-1 flits in order
+  bit watch_copies[2];
+  int unsigned carry_target[2];
+  int unsigned early_flits[2];
+  int unsigned done_numbered[2][2];
 
   function automatic slots_t make_slots(int unsigned side, int unsigned plane);
     slots_t slots;
@@ -269,7 +281,14 @@ module tb_handoff;
           if (tunnel_valid[s][p] && cnt_replay[s][1-p]) begin
             replays_in_tunnel[s][p]++;
           end
+          if (dlv_wire[s][p]) begin
+            wire_count[s][p]++;
+          end
+          if (sink[s][p].valid) begin
+            forwarded[s][p]++;
+          end
           if (tunnel_done[s][p]) begin
+            done_numbered[s][p] = numbered[s][1-p];
             tunnels_done[s][p]++;
             if (tunnel_items[s][p] != tunnel_expect[s][p] + 1) begin
               $error("%s: side %0d tunnel of plane %0d took %0d items, expected header and %0d",
@@ -278,6 +297,21 @@ module tb_handoff;
             end
           end
         end
+      end
+    end
+  end
+
+  // copies of plane-0 flits still open on plane 1 hold plane 0's own flits
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (rst_n && watch_copies[s] && up[s][0] && up[s][1] && out_valid[s][0] && lane_ready[s][0]
+          && out_payload[s][0].ctrl.seqd && wire_count[1-s][1] < carry_target[s]) begin
+        if (early_flits[s] == 0) begin
+          $error("%s: side %0d plane 0 sent seq %0d with its copies open on plane 1 (%0d of %0d)",
+                 phase_name, s, out_payload[s][0].ctrl.seq, wire_count[1-s][1], carry_target[s]);
+          errors++;
+        end
+        early_flits[s]++;
       end
     end
   end
@@ -410,10 +444,17 @@ module tb_handoff;
         tunnels_done[s][p]      = 0;
         replays_in_tunnel[s][p] = 0;
         bubbles[s][p]           = 0;
+        wire_count[s][p]        = 0;
+        forwarded[s][p]         = 0;
         lane_stop[s][p]         = 1'b0;
         sent[s][p].delete();
         set_channel_errors(s, p, 0);
       end
+    end
+    for (int s = 0; s < 2; s++) begin
+      watch_copies[s] = 1'b0;
+      carry_target[s] = 0;
+      early_flits[s]  = 0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -482,6 +523,94 @@ module tb_handoff;
   task automatic wait_done(int unsigned plane);
     int unsigned waited = 0;
     while ((tunnels_done[0][plane] == 0 || tunnels_done[1][plane] == 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+
+  // Plane 0 dies with about 150 of side A's flits unacknowledged, and side
+  // A's plane-1 flits are dropped from then on, so the copies that side A
+  // tunnels stay open on plane 1 under go-back-N. With pass_items set, the
+  // drop starts only once that many tunnel items are taken, so side B has
+  // the header and a run of copies is cut. Plane 0 then trains and resumes
+  // after its tunnel has ended. The replay limit is raised so that plane 1
+  // stays up through the replays.
+  task automatic copies_held_setup(int unsigned pass_items);
+    int unsigned waited = 0;
+    replay_limit   = 8'd255;
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    repeat (800) @(posedge clk);
+    set_drop(0, 0, 100);
+    repeat (150) @(posedge clk);
+    if (pass_items == 0) begin
+      set_drop(0, 1, 100);
+    end
+    kill_plane(0, 8);
+    if (pass_items != 0) begin
+      while (tunnel_items[0][0] < pass_items && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      set_drop(0, 1, 100);
+    end
+    wait_done(0);
+    for (int s = 0; s < 2; s++) begin
+      carry_target[s] = done_numbered[s][0];
+      watch_copies[s] = 1'b1;
+      set_drop(s, 0, 0);
+      resume[s][0] <= 1'b1;
+    end
+    repeat (40) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      up[s][0]          <= 1'b1;
+      freeze[s][0]      <= 1'b0;
+      offering_on[s][0] <= 1'b1;
+    end
+  endtask
+
+  // plane 1 dies during the copy wait and is tunneled over plane 0
+  task automatic carrier_lost_tail(int unsigned pass_items);
+    int unsigned base;
+    repeat (300) @(posedge clk);
+    if (pass_items != 0 && (forwarded[1][1] == 0 || forwarded[1][1] >= tunnel_expect[0][0])) begin
+      $error("%s: side B forwarded %0d of %0d copies, wanted a cut run", phase_name,
+             forwarded[1][1], tunnel_expect[0][0]);
+      errors++;
+    end
+    base = numbered[0][0];
+    // the wait ends with plane 1's link
+    for (int s = 0; s < 2; s++) begin
+      watch_copies[s] = 1'b0;
+    end
+    kill_plane(1, 20);
+    repeat (200) @(posedge clk);
+    if (numbered[0][0] == base && tx_valid[0][0]) begin
+      $error("%s: side A plane 0 still holds its flits after plane 1 went down", phase_name);
+      errors++;
+    end
+    wait_done(1);
+    set_drop(0, 1, 0);
+    for (int s = 0; s < 2; s++) begin
+      resume[s][1] <= 1'b1;
+    end
+    repeat (20) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      freeze[s][1]      <= 1'b0;
+      up[s][1]          <= 1'b1;
+      offering_on[s][1] <= 1'b1;
+    end
+    repeat (1000) @(posedge clk);
+    drain(20000);
+    expect_done(1, 1, 0);
+    replay_limit = 8'd8;
+  endtask
+
+  task automatic wait_numbered(int unsigned side, int unsigned plane, int unsigned count,
+                               int unsigned limit);
+    int unsigned waited = 0;
+    while (numbered[side][plane] < count && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -727,6 +856,88 @@ module tb_handoff;
     set_errors(1, 0);
     drain(20000);
     expect_done(0, 50, 50);
+
+    // 9. test FT-3 of the protocol models: plane 0 trains after its tunnel
+    // has ended while its copies are still open on plane 1. Side A's plane
+    // 0 must send nothing sequenced until plane 1 has them acknowledged.
+    // Pack offers plane-0 flits all along, and side A stops offering at a
+    // count that puts side B's next expected plane-0 number inside the
+    // tunneled range once 256 or more flits have passed, so a late copy
+    // would meet that number. Then the copies go through and at least 300
+    // more plane-0 flits follow.
+    start_phase("late_copy");
+    copies_held_setup(0);
+    begin
+      int unsigned base;
+      int unsigned mid;
+      int unsigned waited;
+      base = numbered[0][0];
+      mid = (tunnel_from[0][0] + tunnel_expect[0][0] / 2) % 256;
+      waited = 0;
+      while (waited < 2500) begin
+        @(posedge clk);
+        waited++;
+        if (offering_on[0][0] && numbered[0][0] >= base + 256 && numbered[0][0] % 256 == mid) begin
+          offering_on[0][0] = 1'b0;
+        end
+      end
+      offering_on[0][0] = 1'b0;
+      repeat (600) @(posedge clk);
+      if (tunnel_open[0][1] !== 1'b1) begin
+        $error("%s: side A plane 1 shows no open copies while they are dropped", phase_name);
+        errors++;
+      end
+      set_drop(0, 1, 0);
+      repeat (1500) @(posedge clk);
+      offering_on[0][0] = 1'b1;
+      wait_numbered(0, 0, base + 300, 20000);
+      $display("%s: side A numbered %0d plane-0 flits after the resume, %0d of them early",
+               phase_name, numbered[0][0] - base, early_flits[0]);
+      if (numbered[0][0] < base + 300) begin
+        $error("%s: side A numbered only %0d plane-0 flits after the resume", phase_name,
+               numbered[0][0] - base);
+        errors++;
+      end
+    end
+    drain(20000);
+    expect_done(0, 100, 0);
+    replay_limit = 8'd8;
+
+    // 10. plane 1 dies while plane 0 waits for its copies: the wait ends
+    // at plane 1's link-down, plane 0 resumes, and plane 1's flits, the
+    // copies among them, are tunneled over plane 0. The copies are dropped
+    // as nested ones and every flit is delivered once.
+    start_phase("carrier_lost");
+    copies_held_setup(0);
+    carrier_lost_tail(0);
+
+    // 11. as 10, with side B holding the tunnel header and part of the
+    // copies, so the rest of the run arrives in plane 1's tunnel
+    start_phase("carrier_lost_run");
+    copies_held_setup(20);
+    carrier_lost_tail(20);
+
+    // 12. plane 1 dies while plane 0 waits and trains again before its own
+    // tunnel is requested, so it replays the copies itself while plane 0
+    // resumes in parallel. Every flit is delivered once.
+    start_phase("carrier_back");
+    copies_held_setup(20);
+    repeat (300) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      watch_copies[s] = 1'b0;
+      up[s][1]     <= 1'b0;
+      freeze[s][1] <= 1'b1;
+      resume[s][1] <= 1'b1;
+    end
+    repeat (60) @(posedge clk);
+    set_drop(0, 1, 0);
+    for (int s = 0; s < 2; s++) begin
+      up[s][1]     <= 1'b1;
+      freeze[s][1] <= 1'b0;
+    end
+    repeat (1500) @(posedge clk);
+    drain(20000);
+    replay_limit = 8'd8;
 
     if (errors == 0) begin
       $display("PASS test-handoff");

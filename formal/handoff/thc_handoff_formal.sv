@@ -36,18 +36,17 @@ module thc_handoff_formal #(
   // ===========================================================================
 
   // Both planes link empty after reset and run in full width, without lane
-  // holds, which the retry proof covers. Plane 0 can die in any cycle and
-  // stays down, while plane 1 stays up. The report of side B reaches side A
-  // any number of cycles later, with B's frozen last good number of plane 0,
-  // and A then tunnels plane 0 over plane 1 until done. Plane 0 may train
-  // again in any cycle while the tunnel is requested, and then resumes with
-  // its receivers open. Route then keeps the request until plane 1 has
-  // every tunneled flit acknowledged.
+  // holds, which the retry proof covers. Plane 0 can die in any cycle, while
+  // plane 1 stays up. The report of side B reaches side A any number of
+  // cycles later, with B's frozen last good number of plane 0, and A then
+  // tunnels plane 0 over plane 1 until done. Plane 0 may train again in any
+  // cycle from the request on, during the tunnel or after it, and then
+  // resumes with its receivers open. The request falls at done in either
+  // case, so only the link's own wait for plane 1's acknowledgement of the
+  // copies keeps plane 0's numbers off them.
   logic       up_q;
   logic       dead_q;
   logic       back_q;
-  logic       ack_wait_q;
-  logic       a1_idle;
   logic       report_q;
   logic       done_q;
   seq_t       from_q;
@@ -61,7 +60,6 @@ module thc_handoff_formal #(
       up_q       <= 1'b0;
       dead_q     <= 1'b0;
       back_q     <= 1'b0;
-      ack_wait_q <= 1'b0;
       report_q   <= 1'b0;
       done_q     <= 1'b0;
       from_q     <= '0;
@@ -74,13 +72,10 @@ module thc_handoff_formal #(
         report_q <= 1'b1;
         from_q   <= b0_last_good;
       end
-      if (tunnel_done && back_q) begin
-        ack_wait_q <= 1'b1;
-      end
-      if ((tunnel_done && !back_q) || (ack_wait_q && a1_idle)) begin
+      if (tunnel_done) begin
         done_q <= 1'b1;
       end
-      if (tunnel_valid && back_i) begin
+      if (report_q && back_i) begin
         back_q <= 1'b1;
       end
     end
@@ -126,6 +121,7 @@ module thc_handoff_formal #(
   logic [1:0][1:0][   SlotW-1:0] out_slots;
   logic [1:0][1:0]               in_ready;
   logic [1:0][1:0]               sink_valid;
+  logic [1:0][1:0]               copies_open;
   logic [1:0][1:0]               sink_header;
   logic [1:0][1:0]               sink_end;
   seq_t [1:0][1:0]               sink_seq;
@@ -203,6 +199,8 @@ module thc_handoff_formal #(
           .tunnel_in_valid_i (out_valid[s][1-p]),
           .tunnel_in_slots_i (out_slots[s][1-p]),
           .tunnel_in_ready_o (in_ready[s][p]),
+          .tunnel_in_open_o  (copies_open[s][p]),
+          .tunnel_out_open_i (copies_open[s][1-p]),
           .sink_valid_o      (sink_valid[s][p]),
           .sink_seq_o        (sink_seq[s][p]),
           .sink_header_o     (sink_header[s][p]),
@@ -220,7 +218,6 @@ module thc_handoff_formal #(
 
   assign a_ready      = tx_ready[0];
   assign tunnel_done  = done[0][0];
-  assign a1_idle      = idle[0][1];
   assign b0_last_good = last_good[1][0];
   assign b_dlv_valid  = dlv_valid[1];
   assign b_dlv_slots  = dlv_slots[1];
@@ -236,10 +233,14 @@ module thc_handoff_formal #(
   // a tunnel that carries flits delivers one of them, and plane 0 finishes
   logic [2:0] tunneled_q = '0;
   logic       back_early_q = 1'b0;
+  logic       back_open_q = 1'b0;
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       if (back_q && tunnel_valid && tunneled_q != '0) begin
         back_early_q <= 1'b1;
+      end
+      if (back_q && done_q && copies_open[0][1]) begin
+        back_open_q <= 1'b1;
       end
       if (sink_valid[1][1] && tunneled_q != 3'd7) begin
         tunneled_q <= tunneled_q + 1'b1;
@@ -248,6 +249,7 @@ module thc_handoff_formal #(
       cover_plane1_after : cover (done_q && tunneled_q != '0 && b_dlv_valid[1]);
       cover_empty_tunnel : cover (done_q && tunneled_q == '0 && dead_q);
       cover_back_in_tunnel : cover (back_early_q && done_q && b_dlv_valid[0]);
+      cover_back_copies_open : cover (back_open_q && !copies_open[0][1] && b_dlv_valid[0]);
     end
   end
 `endif

@@ -59,6 +59,8 @@ module thc_llr
     input  logic                         tunnel_in_valid_i = 1'b0,
     input  slots_t                       tunnel_in_slots_i = '0,
     output logic                         tunnel_in_ready_o,
+    output logic                         tunnel_in_open_o,
+    input  logic                         tunnel_out_open_i = 1'b0,
     output tunnel_flit_t                 sink_o,
     input  tunnel_flit_t                 tunnel_rx_i = '0
 );
@@ -123,6 +125,8 @@ module thc_llr
       .tunnel_in_valid_i (tunnel_in_valid_i),
       .tunnel_in_slots_i (tunnel_in_slots_i),
       .tunnel_in_ready_o (tunnel_in_ready_o),
+      .tunnel_in_open_o  (tunnel_in_open_o),
+      .tunnel_out_open_i (tunnel_out_open_i),
       .sink_valid_o      (sink_o.valid),
       .sink_seq_o        (sink_o.seq),
       .sink_header_o     (sink_o.header),

@@ -66,6 +66,8 @@ module thc_llr_core #(
     input  logic                                 tunnel_in_valid_i,
     input  logic                 [    SlotW-1:0] tunnel_in_slots_i,
     output logic                                 tunnel_in_ready_o,
+    output logic                                 tunnel_in_open_o,
+    input  logic                                 tunnel_out_open_i = 1'b0,
     output logic                                 sink_valid_o,
     output logic                 [     SeqW-1:0] sink_seq_o,
     output logic                                 sink_header_o,
@@ -193,7 +195,9 @@ module thc_llr_core #(
       .tunnel_in_hold_i  (tunnel_in_hold_i),
       .tunnel_in_valid_i (tunnel_in_valid_i),
       .tunnel_in_slots_i (tunnel_in_slots_i),
-      .tunnel_in_ready_o (tunnel_in_ready_o)
+      .tunnel_in_ready_o (tunnel_in_ready_o),
+      .tunnel_in_open_o  (tunnel_in_open_o),
+      .tunnel_out_open_i (tunnel_out_open_i)
   );
 
   thc_llr_rx #(

@@ -55,7 +55,9 @@ module thc_llr_tx #(
     input  logic                 tunnel_in_hold_i,
     input  logic                 tunnel_in_valid_i,
     input  logic [    SlotW-1:0] tunnel_in_slots_i,
-    output logic                 tunnel_in_ready_o
+    output logic                 tunnel_in_ready_o,
+    output logic                 tunnel_in_open_o,
+    input  logic                 tunnel_out_open_i
 );
 
   typedef logic [SeqW-1:0] seq_t;
@@ -161,10 +163,17 @@ module thc_llr_tx #(
   // The own tunnel holds the transmitter, set ahead of the uses below.
   logic tunnel_busy;
 
+  // Copies of this plane's flits that the other plane has taken and not yet
+  // had acknowledged hold the transmitter as the own tunnel does. New or
+  // replayed numbers could otherwise wrap onto a copy still to be delivered.
+  logic own_hold;
+
+  assign own_hold = tunnel_busy || tunnel_out_open_i;
+
   assign park_full = tunnel_valid_i && (tunnel_from_i != acked_q);
   assign park              = park_i && ran_q && !run_i && !start_i && tx_valid_i
                              && (ready_q ? !tunnel_valid_i : park_full);
-  assign take_ready = ready_q && run_i && up_i && advance && !tunnel_busy;
+  assign take_ready = ready_q && run_i && up_i && advance && !own_hold;
   assign tx_ready_o = (take_ready || park) && !tunnel_in_hold_i;
   assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i;
   assign accept = (tx_valid_i && tx_ready_o) || (tunnel_in_valid_i && tunnel_in_ready_o);
@@ -190,11 +199,12 @@ module thc_llr_tx #(
   seq_t resume_ptr;
   logic resume_replay;
 
-  // While the plane's own tunnel is sent the link runs with idle flits only,
-  // so a replay waits and the ack timer stands still.
-  assign replaying     = replay_q && run_i && !tunnel_busy;
+  // While the plane's own tunnel is sent, or its copies wait on the other
+  // plane, the link runs with idle flits only, so a replay waits and the ack
+  // timer stands still.
+  assign replaying     = replay_q && run_i && !own_hold;
   assign timer_hit     = !idle_now && (timer_q >= cfg_ack_timeout_i);
-  assign trigger       = run_i && (nak_i || timer_hit) && !idle_now && !tunnel_busy;
+  assign trigger       = run_i && (nak_i || timer_hit) && !idle_now && !own_hold;
   assign limit_hit     = trigger && (fail_q >= cfg_replay_limit_i);
   assign start         = trigger && !limit_hit;
 
@@ -234,7 +244,7 @@ module thc_llr_tx #(
     if (timer_q != '1) begin
       timer_d = timer_q + 1'b1;
     end
-    if (ack_take || start || idle_now || !run_i || start_i || tunnel_busy) begin
+    if (ack_take || start || idle_now || !run_i || start_i || own_hold) begin
       timer_d = '0;
     end
   end
@@ -279,6 +289,39 @@ module thc_llr_tx #(
       fail_q       <= fail_d;
     end
   end
+
+  // ===========================================================================
+  // Carried tunnel items
+  // ===========================================================================
+
+  // The last tunnel item taken is open until the ack passes its number. A
+  // stopped link clears it, because the other plane must then resume to
+  // carry this plane's own tunnel. The items left here are dropped there as
+  // nested copies, or matched by number again on this plane's resume.
+  seq_t carry_last_q;
+  seq_t carry_dist;
+  logic carry_take;
+  logic carry_open_q, carry_open_d;
+
+  assign carry_take = tunnel_in_valid_i && tunnel_in_ready_o;
+  assign carry_dist = carry_last_q - acked_q;
+  assign carry_open_d = run_i && !start_i
+                        && (carry_take || (carry_open_q && (carry_dist != '0)
+                                           && (carry_dist <= outstanding)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_last_q <= '0;
+      carry_open_q <= 1'b0;
+    end else begin
+      carry_open_q <= carry_open_d;
+      if (carry_take) begin
+        carry_last_q <= next_seq_q;
+      end
+    end
+  end
+
+  assign tunnel_in_open_o = carry_open_q;
 
   // ===========================================================================
   // Replay RAM
@@ -567,5 +610,10 @@ module thc_llr_tx #(
   `THC_ASSERT(llr_tx_tunnel_in_held, tunnel_in_valid_i |-> tunnel_in_hold_i, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_ram_excl, tunnel_read |-> !accept && !replaying, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_payload_known, tx_valid_o |-> !$isunknown(tx_payload_o), clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_no_seq_while_copies_open,
+              tunnel_out_open_i && run_i && advance |=> !s1_seqd_q, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_carry_open_unacked, carry_open_q && !$past(ack_take) |-> !idle_now, clk_i,
+              rst_ni)
+  `THC_ASSERT(llr_tx_no_mutual_hold, !(carry_open_q && tunnel_out_open_i), clk_i, rst_ni)
 
 endmodule

@@ -72,6 +72,8 @@ module thc_plane
     input  logic                        tunnel_in_valid_i,
     input  slots_t                      tunnel_in_slots_i,
     output logic                        tunnel_in_ready_o,
+    output logic                        tunnel_in_open_o,
+    input  logic                        tunnel_out_open_i,
     output tunnel_flit_t                sink_o,
     input  tunnel_flit_t                tunnel_rx_i
 );
@@ -238,6 +240,8 @@ module thc_plane
       .tunnel_in_valid_i (tunnel_in_valid_i),
       .tunnel_in_slots_i (tunnel_in_slots_i),
       .tunnel_in_ready_o (tunnel_in_ready_o),
+      .tunnel_in_open_o  (tunnel_in_open_o),
+      .tunnel_out_open_i (tunnel_out_open_i),
       .sink_o            (sink_o),
       .tunnel_rx_i       (tunnel_rx_i)
   );

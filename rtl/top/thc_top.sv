@@ -212,6 +212,7 @@ module thc_top
   logic         [NumPlanes-1:0] tunnel_out_valid;
   slots_t       [NumPlanes-1:0] tunnel_out_slots;
   logic         [NumPlanes-1:0] tunnel_in_ready;
+  logic         [NumPlanes-1:0] tunnel_in_open;
   tunnel_flit_t [NumPlanes-1:0] sink;
 
   for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
@@ -273,6 +274,8 @@ module thc_top
         .tunnel_in_valid_i (tunnel_out_valid[1-p]),
         .tunnel_in_slots_i (tunnel_out_slots[1-p]),
         .tunnel_in_ready_o (tunnel_in_ready[p]),
+        .tunnel_in_open_o  (tunnel_in_open[p]),
+        .tunnel_out_open_i (tunnel_in_open[1-p]),
         .sink_o            (sink[p]),
         .tunnel_rx_i       (sink[1-p])
     );

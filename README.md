@@ -92,7 +92,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved: the properties run as four abc pdr tasks with 330-second time-outs, 22 minutes a run, and all four end undecided with no counterexample (link 1 of 20 assertions proved, epoch 0 of 3, tags 2 of 29, wait 0 of 1); covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
-| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 14 to 21 s (323,874 states, with rules R8 and R10 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
+| Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 21 s (312,356 states, with rules R8 to R11 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +0.4 ps with an ideal clock, +19.4 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -99.0 ps with an ideal clock on 25 endpoints, +42.3 ps by the layout estimate (+39.8 ps ideal before the last merges) | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) |
@@ -123,12 +123,13 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   peer after later messages of their stream that the other plane carried.
   No bench run reaches this case. A plane-down report held for 256 or more
   link-ups of its plane would match the outage count again.
-- A plane that trains after its tunnel has ended can number 256 new flits
-  while tunneled copies of its flits are still unacknowledged on the other
-  plane, and a late copy then matches a new flit by number (test FT-3 of
-  the protocol models document, rule R9, which is open). A plane that
-  trains during its tunnel waits until the other plane has acknowledged
-  the tunnel, which closes that case for it only.
+- A plane that waits for the other plane to acknowledge tunneled copies
+  of its flits (rule R9 of the protocol models document) stops waiting when
+  that plane's link goes down. If that plane then resumes on its own link
+  and replays the copies, they are matched by number again, which is safe
+  only while the waiting plane has numbered fewer than 256 - k new flits
+  meanwhile (k copies left). The link bench phase carrier_back stays below
+  that count.
 - FT-3 and FT-5 of the protocol models document are not built at the top
   level.
 - After an outage that dropped a started tunnel, two planes that train in
