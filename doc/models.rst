@@ -554,7 +554,9 @@ FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Plane 0 retur
 FT-1, FT-2, FT-4 and FT-6 run in the top-level testbench (``make
 test-top-failover``, runs ft1_held_report, ft2_nested_copy, ft4_snoop_retry
 and ft6_early_retrain) and end with the expected results above. FT-3 and
-FT-5 are not built there.
+FT-5 also run there (runs ft3_stale_copy and ft5_retry_order) and are known
+failures, because FT-3 never reaches its case and in FT-5 the retries that
+arrive right behind the tunneled original leave no trace at side B.
 
 FT-6 was found by ``thc_msg_failover`` with the handoff as built before
 R10, and its expected result is the one that rule R10 gives. The other

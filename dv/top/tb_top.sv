@@ -1371,6 +1371,8 @@ module tb_top;
           "ft6_early_retrain": test_ft6_early_retrain();
           "ft4_snoop_retry":   test_ft4_snoop_retry();
           "ft2_nested_copy":   test_ft2_nested_copy();
+          "ft3_stale_copy":    test_ft3_stale_copy();
+          "ft5_retry_order":   test_ft5_retry_order();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

@@ -2101,3 +2101,588 @@
     ft_drain("FT-2");
     close_failover(FailoverErrors);
   endtask
+
+  // ===========================================================================
+  // FT-3: a tunneled copy outlives the retraining of its plane
+  // ===========================================================================
+
+  // FT-3 steering at the falling edge, so that a knob set from a flit on
+  // phy_tx acts on that same flit when the backplane samples it. Only socket
+  // 0's tunnel of plane 1 on plane 0 fails its CRC, so plane 0 keeps
+  // carrying acks while the copies stay undelivered.
+  bit          copy_hold;
+  bit          copy_seen;
+  longint      copy_header_at;
+  seq_t        copy_header_seq;
+  int unsigned copy_count;
+  seq_t        copy_last_good;
+  seq_t        copy_tunnel_last;
+  int          copy_position;
+  int unsigned copy_txns;
+
+  // socket 1's plane-1 receiver, mirrored from socket 0's plane-1 sends, and
+  // held at the number that has wrapped onto the first copy
+  bit          wrap_armed;
+  seq_t        wrap_next;
+  longint      wrap_numbers;
+  longint      wrap_sends;
+  bit          wrap_hit;
+  seq_t        wrap_target;
+  longint      wrap_hit_at;
+
+  initial begin
+    copy_hold = 1'b0;
+    wrap_armed = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    if (copy_hold) begin
+      bit spoil;
+      spoil = 1'b0;
+      if (phy_tx[0][0] != '0 && !is_training(phy_tx[0][0]) && is_sequenced(phy_tx[0][0])) begin
+        payload_t payload;
+        hdr_t     header;
+        int       position;
+        payload = flit_payload(phy_tx[0][0]);
+        header  = payload.slots.hdr[0];
+        if (!copy_seen && header.mtype == MSG_PLANE_DOWN && header.body.pdown.tunnel &&
+            header.body.pdown.plane == 1'b1) begin
+          copy_seen        = 1'b1;
+          copy_header_at   = cycle;
+          copy_header_seq  = payload.ctrl.seq;
+          copy_last_good   = header.body.pdown.last_good;
+          copy_tunnel_last = header.body.pdown.tunnel_last;
+          copy_count       = int'(8'(copy_tunnel_last - copy_last_good));
+          copy_position    = 0;
+          copy_txns        = 0;
+        end
+        if (copy_seen) begin
+          position = int'(8'(payload.ctrl.seq - copy_header_seq));
+          if (position <= copy_count) begin
+            spoil = 1'b1;
+            if (position > copy_position) begin
+              copy_position = position;
+              for (int slot = 0; slot < NumHdrSlots; slot++)
+                if (is_txn(payload.slots.hdr[slot])) copy_txns++;
+            end
+          end
+        end
+      end
+      u_bp_p0_ab.set_crc_spoil(spoil);
+    end
+
+    if (wrap_armed) begin
+      bit spoil;
+      spoil = 1'b0;
+      if (phy_tx[0][1] != '0 && !is_training(phy_tx[0][1]) && is_sequenced(phy_tx[0][1])) begin
+        seq_t seq;
+        seq = flit_payload(phy_tx[0][1]).ctrl.seq;
+        if (!wrap_hit) begin
+          wrap_sends++;
+          if (seq == wrap_target && wrap_numbers >= 256) begin
+            wrap_hit = 1'b1;
+            wrap_hit_at = cycle;
+          end else if (seq == wrap_next) begin
+            wrap_next++;
+            wrap_numbers++;
+          end
+        end
+        if (wrap_hit && seq == wrap_target) spoil = 1'b1;
+      end
+      u_bp_p1_ab.set_crc_spoil(spoil);
+    end
+  end
+
+  // How far socket 0's last plane-0 ack by a cycle has come from the flit
+  // before the tunnel header. Every flit before the header is acknowledged
+  // long before these are asked, so the distance never counts backwards.
+  function automatic int copy_ack_progress(longint by);
+    int ack;
+    ack = last_ack(0, 0, by);
+    return (ack < 0) ? 0 : int'(8'(8'(ack) - copy_header_seq + 8'd1));
+  endfunction
+
+  function automatic bit copies_unacked(longint by);
+    return copy_ack_progress(by) == 0;
+  endfunction
+
+  function automatic bit copies_acked(seq_t seq, longint by);
+    return copy_ack_progress(by) >= int'(8'(seq - copy_header_seq + 8'd1));
+  endfunction
+
+  task automatic receive_count(input int unsigned s, input int unsigned plane, output seq_t count);
+    logic [31:0] value;
+    reg_read(s, thc_top_off_plane_status(plane), value);
+    count = seq_t'(field(value, thc_top_plane_status_last_good_mask(),
+                         thc_top_plane_status_last_good_shift()));
+  endtask
+
+  // first cycle after a given one in which both sockets send flits again on
+  // a plane after training, or -1 each
+  task automatic wait_trained(input int unsigned plane, input longint after, input longint bound,
+                              output longint at [NumSockets]);
+    longint start;
+    start = cycle;
+    forever begin
+      for (int s = 0; s < NumSockets; s++) at[s] = first_after(train_end[s][plane], after);
+      if ((at[0] >= 0 && at[1] >= 0) || cycle - start > bound) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // cycles allowed for the 256 plane-1 numbers after the retraining, about
+  // three tries of the restore of stream 1
+  localparam longint Ft3WrapBound = 20_000;
+
+  // FT-3: plane 1 fails over onto plane 0, socket 0's tunnel stays
+  // undelivered, plane 1 retrains and carries 256 numbers, then plane 0
+  // recovers. Socket 0 is side A.
+  task automatic test_ft3_stale_copy();
+    longint killed;
+    longint sent_all;
+    longint revived;
+    longint retrained [NumSockets];
+    longint trained;
+    longint released;
+    longint acked;
+    longint start;
+    seq_t   count_direct;
+    seq_t   count_held;
+    seq_t   count_after;
+    seq_t   count_end;
+    seq_t   last_copy;
+    profile_random();
+    stall_limit = FailoverStall;
+    ref_model.check_order = 1'b1;
+    reset_all();
+    write_both(thc_top_off_replay_limit(), 32'd255);
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (FailoverWarmUp) @(posedge clk);
+
+    // plane 1 fails over, socket 0's tunnel on plane 0 fails its CRC
+    ft_arm();
+    failover_arm(1);
+    ack_logging = 1'b1;
+    clear_ack_log();
+    watch = 1'b0;
+    copy_seen = 1'b0;
+    copy_hold = 1'b1;
+    killed = cycle;
+    kill_plane(1, 1'b0);
+    start = cycle;
+    while ((!copy_seen || copy_position < copy_count) && cycle - start < ResumeWait) @(posedge clk);
+    sent_all = cycle;
+    $display("FT-3: plane 1 killed at %0d; socket 0 tunnel header on plane 0 at %0d (plane-0 seq %0d), plane-1 flits %0d to %0d (%0d copies, %0d transaction messages), all sent by %0d; socket 1 tunnel header at %0d",
+             killed, copy_header_at, copy_header_seq, seq_t'(copy_last_good + 1), copy_tunnel_last,
+             copy_count, copy_txns, sent_all, failover_tunnel_at[1]);
+    if (!copy_seen) begin
+      problem("FT-3 stimulus: socket 0 sent no tunnel header for plane 1");
+      report_state();
+      finish_test(problems[0]);
+    end
+    if (copy_count == 0 || copy_position < copy_count) begin
+      problem($sformatf("FT-3 stimulus: only %0d of %0d copies sent", copy_position, copy_count));
+      report_state();
+      finish_test(problems[0]);
+    end
+    if (copy_txns == 0)
+      problem("FT-3 stimulus: the copies hold no transaction message, so the reference model could not see one twice");
+
+    // plane 1 back after the handoff, the originals delivered on it directly
+    repeat (Settle) @(posedge clk);
+    wrap_next = seq_t'(copy_last_good + 1);
+    wrap_target = wrap_next;
+    wrap_numbers = 0;
+    wrap_sends = 0;
+    wrap_hit = 1'b0;
+    wrap_hit_at = -1;
+    wrap_armed = 1'b1;
+    revive_plane(1);
+    revived = cycle;
+    wait_trained(1, revived, LinkBound, retrained);
+    trained = (retrained[0] > retrained[1]) ? retrained[0] : retrained[1];
+    last_copy = seq_t'(copy_header_seq + copy_count);
+    $display("FT-3: plane 1 revived at %0d, first flits after training from socket 0 at %0d and socket 1 at %0d; socket 0's last plane-0 ack by then %0d, copies up to plane-0 seq %0d acknowledged: %0d",
+             revived, retrained[0], retrained[1], last_ack(0, 0, trained), last_copy,
+             copies_acked(last_copy, trained));
+    if (retrained[0] < 0 || retrained[1] < 0) begin
+      problem("FT-3: plane 1 did not retrain");
+      report_state();
+      finish_test(problems[0]);
+    end
+    if (!copies_unacked(trained))
+      problem("FT-3 stimulus: the copies were acknowledged on plane 0 before plane 1 retrained");
+
+    // 256 plane-1 numbers from the first original on
+    start = cycle;
+    while (wrap_numbers < copy_count && cycle - start < Ft3WrapBound) @(posedge clk);
+    repeat (2 * Delay + 16) @(posedge clk);
+    receive_count(1, 1, count_direct);
+    $display("FT-3: socket 0 sent %0d of the originals %0d to %0d on plane 1 by %0d; socket 1 plane-1 receive count %0d, copies acknowledged on plane 0: %0d",
+             (wrap_numbers < copy_count) ? wrap_numbers : copy_count, seq_t'(copy_last_good + 1),
+             copy_tunnel_last, cycle, count_direct, !copies_unacked(cycle));
+    if (int'(8'(count_direct - copy_last_good)) < copy_count)
+      problem("FT-3 stimulus: the originals were not delivered on plane 1");
+    while (!wrap_hit && cycle - start < Ft3WrapBound) @(posedge clk);
+    repeat (2 * Delay + 16) @(posedge clk);
+    receive_count(1, 1, count_held);
+    $display("FT-3: socket 0 sent %0d plane-1 flits with %0d numbers in order after the retraining (%0d needed); plane-1 seq %0d held from %0d; socket 1 plane-1 receive count %0d",
+             wrap_sends, wrap_numbers, 256, wrap_target, wrap_hit_at, count_held);
+    if (!wrap_hit) begin
+      logic [31:0] status [NumSockets];
+      for (int s = 0; s < NumSockets; s++) read_status(s, status[s]);
+      problem($sformatf("FT-3 stimulus: socket 0 sent %0d plane-1 numbers in order from %0d after the retraining, %0d short of the wrap onto the copies (STATUS %h %h)",
+                        wrap_numbers, seq_t'(copy_last_good + 1), 256 - wrap_numbers, status[0],
+                        status[1]));
+      report_state();
+    end else if (count_held != copy_last_good)
+      problem($sformatf("FT-3 stimulus: socket 1's plane-1 receive count is %0d, not %0d", count_held,
+                        copy_last_good));
+    if (!copies_unacked(cycle))
+      problem("FT-3 stimulus: the copies were acknowledged on plane 0 before their plane wrapped");
+
+    // Plane 0 recovers and delivers the copies' carriers. A stale copy shows
+    // as socket 1's plane-1 receive count moving while every plane-1 flit
+    // from socket 0 at the held number fails.
+    copy_hold = 1'b0;
+    u_bp_p0_ab.set_crc_spoil(1'b0);
+    released = cycle;
+    start = cycle;
+    acked = -1;
+    while (acked < 0 && cycle - start < ResumeWait) begin
+      @(posedge clk);
+      if (copies_acked(last_copy, cycle)) acked = cycle;
+    end
+    repeat (2 * Delay) @(posedge clk);
+    receive_count(1, 1, count_after);
+    $display("FT-3: plane 0 clean from %0d, copies acknowledged on plane 0 at %0d; socket 1 plane-1 receive count %0d with plane 1 still held at seq %0d",
+             released, acked, count_after, wrap_target);
+    if (acked < 0)
+      problem("FT-3 stimulus: the copies were not acknowledged on plane 0 after it recovered");
+    if (wrap_hit && count_after != count_held)
+      problem($sformatf("FT-3: socket 1 took %0d stale copies from plane 0 as plane-1 flits %0d to %0d, 256 numbers after their originals",
+                        int'(8'(count_after - count_held)), seq_t'(count_held + 1), count_after));
+
+    // plane 1 clean again
+    wrap_armed = 1'b0;
+    u_bp_p1_ab.set_crc_spoil(1'b0);
+    repeat (4 * Delay) @(posedge clk);
+    receive_count(1, 1, count_end);
+    $display("FT-3: plane 1 clean again, socket 1 plane-1 receive count %0d at %0d", count_end, cycle);
+    ack_logging = 1'b0;
+    watch = 1'b1;
+    close_failover(FailoverErrors);
+  endtask
+
+  // ===========================================================================
+  // FT-5: a snoop retry racing a tunneled original
+  // ===========================================================================
+
+  // snoops of one line at socket 1's die port
+  bit         die_snoop_armed;
+  line_addr_t die_snoop_line;
+  longint     die_snoop_at [$];
+
+  // flits holding a snoop of the line, as socket 0 sends them and as they
+  // reach socket 1's PHY, replays included
+  typedef struct {
+    longint at;
+    int     plane;
+    seq_t   seq;
+    epoch_t epoch;
+  } snoop_flit_t;
+
+  snoop_flit_t snoop_tx [$];
+  snoop_flit_t snoop_rx [$];
+
+  initial die_snoop_armed = 1'b0;
+
+  function automatic void snoop_flit_note(phy_word_t word, int unsigned plane, ref snoop_flit_t log[$]);
+    if (word == '0 || is_training(word) || !is_sequenced(word)) return;
+    for (int slot = 0; slot < NumHdrSlots; slot++) begin
+      hdr_t header;
+      header = header_at(word, slot);
+      if (header.mtype inside {MSG_SNP_SHARED, MSG_SNP_INV} && header.body.txn.addr == die_snoop_line) begin
+        snoop_flit_t entry;
+        entry.at = cycle;
+        entry.plane = plane;
+        entry.seq = flit_payload(word).ctrl.seq;
+        entry.epoch = header.body.txn.epoch;
+        log.push_back(entry);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (die_snoop_armed) begin
+      for (int lane = 0; lane < SnpLanes; lane++)
+        if (b2d_snp_valid[1][lane] && b2d_snp[1][lane].addr == die_snoop_line)
+          die_snoop_at.push_back(cycle);
+      for (int p = 0; p < NumPlanes; p++) begin
+        snoop_flit_note(phy_tx[0][p], p, snoop_tx);
+        snoop_flit_note(phy_rx[1][p], p, snoop_rx);
+      end
+    end
+  end
+
+  function automatic void print_snoop_flits(string what, snoop_flit_t log[$], longint after);
+    foreach (log[k])
+      if (log[k].at > after)
+        $display("FT-5: %s at %0d on plane %0d, seq %0d, epoch %0d", what, log[k].at, log[k].plane,
+                 log[k].seq, log[k].epoch);
+  endfunction
+
+  // snoop time-out of FT-5, past the outage and both trainings, so that the
+  // retry follows the retraining of plane 0
+  localparam int unsigned Ft5Timeout = 2_000;
+
+  // FT-5: a stream-0 snoop lost with plane 0 after plane 1 has failed over,
+  // tunneled onto plane 1 when plane 1 returns first, then timed out. Socket
+  // 0 is side A and its home sends the snoop.
+  task automatic test_ft5_retry_order();
+    longint killed;
+    longint lost;
+    longint sent;
+    longint copied;
+    longint retried;
+    longint released_p1;
+    longint released_p0;
+    longint answered;
+    longint start;
+    longint tunnel [NumSockets];
+    longint detected [NumSockets];
+    longint trained_p1 [NumSockets];
+    longint trained_p0 [NumSockets];
+    longint trained;
+    logic [31:0] status;
+    logic [31:0] value;
+    seq_t   count_p0;
+    epoch_t first;
+    epoch_t retry_epoch;
+    int     copy_index;
+    int     retry_index;
+    int unsigned n;
+    line_addr_t addr;
+    set_straight_all();
+    profile_light();
+    stall_limit = FailoverStall;
+    ref_model.check_order = 1'b1;
+    reset_all();
+    write_both(thc_top_off_replay_limit(), 32'd255);
+    reg_write(0, thc_top_off_snp_timeout(), 32'(Ft5Timeout));
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    n = 0;
+    while (stream_of(homes[0].lines[n]) != 1'b0) n++;
+    addr = homes[0].lines[n];
+    snooped_home = 0;
+    watch_line(addr);
+    snooped_armed = 1'b1;
+    die_snoop_line = addr;
+    die_snoop_at.delete();
+    snoop_tx.delete();
+    snoop_rx.delete();
+    die_snoop_armed = 1'b1;
+
+    // plane 1 fails over to plane 0
+    ft_arm();
+    failover_arm(1);
+    killed = cycle;
+    kill_plane(1, 1'b0);
+    start = cycle;
+    while ((failover_tunnel_at[0] < 0 || failover_tunnel_at[1] < 0) && cycle - start < ResumeWait)
+      @(posedge clk);
+    repeat (Settle) @(posedge clk);
+    read_status(0, status);
+    $display("FT-5: plane 1 killed at %0d, tunnel headers on plane 0 at %0d and %0d; socket 0 STATUS %h",
+             killed, failover_tunnel_at[0], failover_tunnel_at[1], status);
+    if (failover_tunnel_at[0] < 0 || failover_tunnel_at[1] < 0)
+      problem("FT-5 stimulus: plane 1 did not fail over");
+
+    // the snoop goes out on plane 0, which dies before delivering it
+    watch = 1'b0;
+    homes[0].local_write[n] = 1'b1;
+    homes[0].send_snoop(n, 1'b1);
+    start = cycle;
+    while (snooped_send_at[addr].size() == 0 && cycle - start < 1_500) @(posedge clk);
+    kill_plane(0, 1'b0);
+    lost = cycle;
+    sent = -1;
+    first = '0;
+    if (snooped_send_at[addr].size() > 0) begin
+      sent = snooped_send_at[addr][0];
+      first = snooped_send_ep[addr][0];
+    end
+    $display("FT-5: snoop of line %h issued at %0d, first sent at %0d (epoch %0d) on plane %0d, plane 0 killed at %0d",
+             addr, start, sent, first, (sent < 0) ? -1 : snooped_send_pl[addr][0], lost);
+    if (sent < 0) begin
+      problem("FT-5 stimulus: the snoop was not sent");
+      report_state();
+      finish_test(problems[0]);
+    end
+    if (snooped_send_pl[addr][0] != 0) problem("FT-5 stimulus: the snoop was not sent on plane 0");
+    wait_both(EvTrainStart, lost, ResumeWait, detected);
+    $display("FT-5: plane 0 taken down by socket 0 at %0d and socket 1 at %0d", detected[0],
+             detected[1]);
+
+    // Plane 1 returns first. Its flits from socket 0 fail their CRC, so the
+    // tunneled copy of the snoop stays undelivered.
+    failover_arm(0);
+    u_bp_p1_ab.set_crc_spoil(1'b1);
+    revive_plane(1);
+    wait_trained(1, lost, LinkBound, trained_p1);
+    start = cycle;
+    while ((failover_tunnel_at[0] < 0 || snooped_send_at[addr].size() < 2) &&
+           cycle - start < ResumeWait)
+      @(posedge clk);
+    copy_index = -1;
+    for (int k = 1; k < snooped_send_at[addr].size(); k++)
+      if (copy_index < 0 && snooped_send_pl[addr][k] == 1 && snooped_send_ep[addr][k] == first)
+        copy_index = k;
+    copied = (copy_index < 0) ? -1 : snooped_send_at[addr][copy_index];
+    $display("FT-5: plane 1 retrained, first flits from socket 0 at %0d and socket 1 at %0d; socket 0 tunnel header for plane 0 on plane 1 at %0d, copy of the snoop sent on plane 1 at %0d",
+             trained_p1[0], trained_p1[1], failover_tunnel_at[0], copied);
+    if (trained_p1[0] < 0 || trained_p1[1] < 0) begin
+      problem("FT-5: plane 1 did not retrain");
+      report_state();
+      finish_test(problems[0]);
+    end
+    if (failover_tunnel_at[0] < 0 || copied < 0)
+      problem("FT-5 stimulus: socket 0 did not tunnel the snoop onto plane 1");
+
+    // Plane 0 returns while the copy waits. Its flits from socket 0 fail
+    // too, so that plane 0's link retry sends the original only later.
+    u_bp_p0_ab.set_crc_spoil(1'b1);
+    revive_plane(0);
+    wait_trained(0, trained_p1[0] > trained_p1[1] ? trained_p1[0] : trained_p1[1], LinkBound,
+                 trained_p0);
+    trained = (trained_p0[0] > trained_p0[1]) ? trained_p0[0] : trained_p0[1];
+    $display("FT-5: plane 0 retrained, first flits from socket 0 at %0d and socket 1 at %0d",
+             trained_p0[0], trained_p0[1]);
+    if (trained_p0[0] < 0 || trained_p0[1] < 0) begin
+      problem("FT-5: plane 0 did not retrain");
+      report_state();
+      finish_test(problems[0]);
+    end
+    clear_interrupts();
+
+    // the time-out, and its retry on plane 1 behind the copy
+    start = cycle;
+    retry_index = -1;
+    while (retry_index < 0 && cycle - start < Ft5Timeout + RestoreGiveUp + 2 * 2_048) begin
+      @(posedge clk);
+      for (int k = 1; k < snooped_send_at[addr].size(); k++)
+        if (retry_index < 0 && snooped_send_ep[addr][k] != first) retry_index = k;
+    end
+    retried = (retry_index < 0) ? -1 : snooped_send_at[addr][retry_index];
+    retry_epoch = (retry_index < 0) ? '0 : snooped_send_ep[addr][retry_index];
+    reg_read(0, thc_top_off_int_status(), value);
+    $display("FT-5: retry sent at %0d (epoch %0d) on plane %0d, %0d cycles after the first send; socket 0 ERR_SNP_TIMEOUT %0d",
+             retried, retry_epoch, (retry_index < 0) ? -1 : snooped_send_pl[addr][retry_index],
+             retried - sent, value[ERR_SNP_TIMEOUT]);
+    if (retry_index < 0 || !value[ERR_SNP_TIMEOUT]) begin
+      problem("FT-5 stimulus: the snoop did not time out");
+      report_state();
+      finish_test(problems[0]);
+    end
+    if (snooped_send_pl[addr][retry_index] != 1)
+      problem("FT-5 stimulus: the retry was not sent on plane 1, so stream 0 was not released there");
+
+    // plane 1 clean: the copy and the retry reach socket 1
+    repeat (2 * Delay) @(posedge clk);
+    u_bp_p1_ab.set_crc_spoil(1'b0);
+    released_p1 = cycle;
+    start = cycle;
+    while (homes[0].busy[n] == HOME_WAIT_SNOOP && cycle - start < Ft5Timeout) @(posedge clk);
+    answered = (homes[0].busy[n] == HOME_WAIT_SNOOP) ? -1 : cycle;
+    repeat (4 * Delay) @(posedge clk);
+    receive_count(1, 0, count_p0);
+    $display("FT-5: plane 1 from socket 0 clean at %0d; home 0 answered at %0d; socket 1 plane-0 receive count %0d",
+             released_p1, answered, count_p0);
+
+    // plane 0 clean: its link retry delivers or drops the original
+    u_bp_p0_ab.set_crc_spoil(1'b0);
+    released_p0 = cycle;
+    start = cycle;
+    while (homes[0].busy[n] == HOME_WAIT_SNOOP && cycle - start < ResumeWait) @(posedge clk);
+    if (answered < 0 && homes[0].busy[n] != HOME_WAIT_SNOOP) answered = cycle;
+    repeat (ResumeWait / 4) @(posedge clk);
+    $display("FT-5: plane 0 from socket 0 clean at %0d, home 0 answered at %0d", released_p0,
+             answered);
+    $display("FT-5: sends of the snoop at %p on planes %p with epochs %p", snooped_send_at[addr],
+             snooped_send_pl[addr], snooped_send_ep[addr]);
+    $display("FT-5: socket 1 answers at %p with epochs %p; snoops of the line at socket 1's die at %p",
+             snooped_rsp_at[addr], snooped_rsp_ep[addr], die_snoop_at);
+    print_snoop_flits("sent by socket 0", snoop_tx, released_p1 - 1);
+    print_snoop_flits("at socket 1's PHY", snoop_rx, released_p1 + Delay + 1);
+
+    // what socket 1 saw, in order
+    if (homes[0].busy[n] == HOME_WAIT_SNOOP) problem("FT-5: the snoop was never answered");
+    if (die_snoop_at.size() == 0) problem("FT-5: the snoop never reached socket 1's die");
+    foreach (die_snoop_at[k])
+      if (answered >= 0 && die_snoop_at[k] > answered)
+        problem($sformatf("FT-5: socket 1's die got a snoop of line %h at %0d, after home 0 had its answer at %0d, so the original was taken after its retry",
+                          addr, die_snoop_at[k], answered));
+    for (int k = 1; k < snooped_rsp_ep[addr].size(); k++)
+      if (snooped_rsp_ep[addr][k] == first && snooped_rsp_ep[addr][k-1] != first)
+        problem($sformatf("FT-5: socket 1 answered with the original's epoch %0d at %0d, after an answer with epoch %0d",
+                          first, snooped_rsp_at[addr][k], snooped_rsp_ep[addr][k-1]));
+    // on the wire: the first clean arrival of each epoch at socket 1
+    begin
+      longint original_at;
+      longint retry_at;
+      longint next_at;
+      epoch_t retry_first;
+      bit     answered_retry;
+      original_at = -1;
+      retry_at = -1;
+      next_at = -1;
+      retry_first = '0;
+      foreach (snoop_rx[k]) begin
+        longint clean_from;
+        clean_from = ((snoop_rx[k].plane == 1) ? released_p1 : released_p0) + Delay + 1;
+        if (snoop_rx[k].at < clean_from) continue;
+        if (snoop_rx[k].epoch == first) begin
+          if (original_at < 0) original_at = snoop_rx[k].at;
+        end else if (retry_at < 0) begin
+          retry_at = snoop_rx[k].at;
+          retry_first = snoop_rx[k].epoch;
+        end else if (next_at < 0 && snoop_rx[k].at > retry_at) begin
+          next_at = snoop_rx[k].at;
+        end
+      end
+      $display("FT-5: first clean arrival at socket 1's PHY of the original at %0d, of the retry (epoch %0d) at %0d, of a later send at %0d",
+               original_at, retry_first, retry_at, next_at);
+      if (original_at < 0 || retry_at < 0)
+        problem("FT-5 stimulus: the original or its retry never reached socket 1's PHY clean");
+      else if (retry_at < original_at)
+        problem($sformatf("FT-5: the retry reached socket 1's PHY at %0d, before the original at %0d",
+                          retry_at, original_at));
+
+      // A retry taken after its original is suppressed into the active entry,
+      // whose answer then carries the retry's epoch, or snoops the die again.
+      answered_retry = 1'b0;
+      for (int k = 0; k < snooped_rsp_at[addr].size(); k++)
+        if (snooped_rsp_at[addr][k] > retry_at && (next_at < 0 || snooped_rsp_at[addr][k] < next_at) &&
+            snooped_rsp_ep[addr][k] != first)
+          answered_retry = 1'b1;
+      if (retry_at >= 0 && !answered_retry)
+        problem($sformatf("FT-5: socket 1 sent no answer with a retry's epoch between the retry's arrival at %0d and the next send's at %0d, so the retry was not taken after the original",
+                          retry_at, next_at));
+    end
+    for (int s = 0; s < NumSockets; s++) begin
+      logic [31:0] log_value;
+      logic [31:0] context_value;
+      reg_read(s, thc_top_off_err_log(), log_value);
+      reg_read(s, thc_top_off_err_ctx(), context_value);
+      $display("FT-5: socket %0d ERR_LOG %h ERR_CTX %h since plane 0 retrained", s, log_value,
+               context_value);
+    end
+    snooped_armed = 1'b0;
+    die_snoop_armed = 1'b0;
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    close_failover(FailoverErrors);
+  endtask
