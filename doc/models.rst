@@ -551,7 +551,7 @@ FT-5   Kill plane 1, let its handoff finish, then send a snoop     The original 
        on stream 0 and kill plane 0 before it is delivered.        its retry.                                   nothing sequenced until plane 1 has the
        Retrain plane 1 first so that side A tunnels the snoop                                                   copy acknowledged, so the copy is delivered
        onto it and releases stream 0 there, retrain plane 0                                                     ahead of the retry behind it on plane 1.
-       before the copy is delivered, and let the snoop time out.                                                Not run in a bench. With a drop of the copy
+       before the copy is delivered, and let the snoop time out.                                                The top-level run fails (below). With a drop of the copy
                                                                                                                 by outage count instead, the retry on plane
                                                                                                                 1 overtook the original, which plane 0's
                                                                                                                 link retry sent later.
@@ -569,7 +569,10 @@ FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Plane 0 retur
 FT-1, FT-2, FT-4 and FT-6 run in the top-level testbench (``make
 test-top-failover``, runs ft1_held_report, ft2_nested_copy, ft4_snoop_retry
 and ft6_early_retrain) and end with the expected results above. FT-3 and
-FT-5 are not built there.
+FT-5 also run there (runs ft3_stale_copy and ft5_retry_order) and are known
+failures. FT-3 never reaches its case, because the retrained plane numbers
+no new flit while the copies wait, and in FT-5 the retries that arrive
+right behind the tunneled original leave no trace at side B.
 
 FT-6 was found by ``thc_msg_failover`` with the handoff as built before
 R10, and its expected result is the one that rule R10 gives. The other
