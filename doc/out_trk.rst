@@ -182,6 +182,11 @@ since reset, and then from a queue of freed rows. Nothing has to be filled
 after reset. A freed row joins the queue one cycle after its entry is
 freed.
 
+OutTrkEntries must be a power of two and at least 4. At 4 entries, the
+tracker size named for the proofs, each bank half has one row. The row
+number then keeps one bit, which is always zero and is left out of the
+index.
+
 3.2 Allocation
 --------------
 
@@ -251,11 +256,11 @@ stream of its address with id_a = k.
 3.5 Queues and room
 -------------------
 
-Every output of out_trk comes from a queue in flops, except the die data
-queue, which is a pair of RAM banks like the fab_port data buffer. A stage
-issues only while its queue has room for every message already in flight
-behind it, so no stage needs a ready from its queue. The queues are listed
-below.
+Every output of out_trk comes from a queue in flops (thc_fab_port_queue),
+except the die data queue, which is a pair of RAM banks like the fab_port
+data buffer. A stage issues only while its queue has room for every message
+already in flight behind it, so no stage needs a ready from its queue. The
+queues are listed below.
 
 =====================  =====  ===========  ===================================
 Queue                  Depth  Lanes in     Issue rule
@@ -272,6 +277,11 @@ Link COMP_ACK          8      2 per        Taken while free lanes remain
 Link writeback data    16     1 per        One place per granted writeback
                               stream       (section 3.2)
 =====================  =====  ===========  ===================================
+
+A flop queue whose storage would pass 4,096 bits, the largest flop array
+that synthesis accepts, keeps it in slices of at most that size, split by
+bit and sharing one set of pointers. Only the link writeback queue is that
+large (16 lines of 620 bits), and it is stored in three slices.
 
 3.6 Peer lost
 -------------

@@ -25,17 +25,28 @@ module thc_fab_port_queue #(
     output logic [    CntW-1:0]            space_o
 );
 
-  localparam int unsigned PtrW = $clog2(Depth);
+  // A queue of one place still gets a one-bit pointer, masked to zero.
+  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam logic [PtrW-1:0] PtrMask = PtrW'(Depth - 1);
 
-  logic [  Width-1:0]           mem_q       [Depth];
-  logic [   PtrW-1:0]           wr_ptr_q;
-  logic [   PtrW-1:0]           rd_ptr_q;
-  logic [   CntW-1:0]           count_q;
-  logic [   CntW-1:0]           push_count;
-  logic [   CntW-1:0]           pop_count;
-  logic [2**PopW-1:0][PtrW-1:0] rd_ptr_next;
-  logic [2**PopW-1:0][CntW-1:0] count_next;
-  logic [InLanes-1:0][PtrW-1:0] lane_slot;
+  // Wide queues are stored as several arrays of at most 4,096 bits, the
+  // largest flop array that synthesis accepts. The last slice takes what is
+  // left of the width.
+  localparam int unsigned ArrayMaxBits = 4096;
+  localparam int unsigned ArraySlices = (Depth * Width + ArrayMaxBits - 1) / ArrayMaxBits;
+  localparam int unsigned SliceW = (Width + ArraySlices - 1) / ArraySlices;
+  localparam int unsigned Slices = (Width + SliceW - 1) / SliceW;
+
+  logic [   Width-1:0]           mem_q       [Depth];
+  logic [    PtrW-1:0]           wr_ptr_q;
+  logic [    PtrW-1:0]           rd_ptr_q;
+  logic [    CntW-1:0]           count_q;
+  logic [    CntW-1:0]           push_count;
+  logic [    CntW-1:0]           pop_count;
+  logic [ 2**PopW-1:0][PtrW-1:0] rd_ptr_next;
+  logic [ 2**PopW-1:0][CntW-1:0] count_next;
+  logic [ InLanes-1:0][PtrW-1:0] lane_slot;
+  logic [OutLanes-1:0][PtrW-1:0] head_slot;
 
   // ===========================================================================
   // Lane placement
@@ -47,17 +58,50 @@ module thc_fab_port_queue #(
   always_comb begin
     push_count = '0;
     for (int unsigned lane = 0; lane < InLanes; lane++) begin
-      lane_slot[lane] = Packed ? wr_ptr_q + PtrW'(lane) : wr_ptr_q + push_count[PtrW-1:0];
+      lane_slot[lane] = PtrMask & (Packed ? wr_ptr_q + PtrW'(lane) : wr_ptr_q + push_count[PtrW-1:0]);
       if (push_i[lane]) begin
         push_count = push_count + 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < InLanes; lane++) begin
-      if (push_i[lane]) begin
-        mem_q[lane_slot[lane]] <= push_data_i[lane];
+  always_comb begin
+    for (int unsigned lane = 0; lane < OutLanes; lane++) begin
+      head_slot[lane] = PtrMask & (rd_ptr_q + PtrW'(lane));
+    end
+  end
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  // A narrow queue is one array. The slices of a wide one are joined again
+  // into whole rows (mem_q), which the head window reads.
+  if (Slices == 1) begin : g_whole
+    always_ff @(posedge clk_i) begin
+      for (int unsigned lane = 0; lane < InLanes; lane++) begin
+        if (push_i[lane]) begin
+          mem_q[lane_slot[lane]] <= push_data_i[lane];
+        end
+      end
+    end
+  end else begin : g_sliced
+    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+      localparam int unsigned Low = slice * SliceW;
+      localparam int unsigned Bits = (slice == Slices - 1) ? Width - Low : SliceW;
+
+      logic [Bits-1:0] slice_q[Depth];
+
+      always_ff @(posedge clk_i) begin
+        for (int unsigned lane = 0; lane < InLanes; lane++) begin
+          if (push_i[lane]) begin
+            slice_q[lane_slot[lane]] <= push_data_i[lane][Low+:Bits];
+          end
+        end
+      end
+
+      for (genvar row = 0; row < Depth; row++) begin : g_row
+        assign mem_q[row][Low+:Bits] = slice_q[row];
       end
     end
   end
@@ -69,7 +113,7 @@ module thc_fab_port_queue #(
   always_comb begin
     for (int unsigned lane = 0; lane < OutLanes; lane++) begin
       head_valid_o[lane] = CntW'(lane) < count_q;
-      head_o[lane]       = mem_q[rd_ptr_q+PtrW'(lane)];
+      head_o[lane]       = mem_q[head_slot[lane]];
     end
   end
 
@@ -79,7 +123,7 @@ module thc_fab_port_queue #(
     pop_count           = '0;
     pop_count[PopW-1:0] = pop_i;
     for (int unsigned pop = 0; pop <= OutLanes; pop++) begin
-      rd_ptr_next[pop] = rd_ptr_q + PtrW'(pop);
+      rd_ptr_next[pop] = PtrMask & (rd_ptr_q + PtrW'(pop));
       count_next[pop]  = count_q + push_count - CntW'(pop);
     end
     for (int unsigned pop = OutLanes + 1; pop < 2 ** PopW; pop++) begin
@@ -105,14 +149,15 @@ module thc_fab_port_queue #(
       rd_ptr_q <= '0;
       count_q  <= '0;
     end else begin
-      wr_ptr_q <= wr_ptr_q + push_count[PtrW-1:0];
+      wr_ptr_q <= PtrMask & (wr_ptr_q + push_count[PtrW-1:0]);
       rd_ptr_q <= rd_ptr_next[pop_i];
       count_q  <= count_next[pop_i];
     end
   end
 
-  `THC_ASSERT_INIT(fab_queue_depth_pow2,
-                   (Depth & (Depth - 1)) == 0 && Depth >= OutLanes && Depth >= InLanes)
+  // A queue shallower than its push lanes relies on the overflow check.
+  `THC_ASSERT_INIT(fab_queue_depth_pow2, (Depth & (Depth - 1)) == 0 && Depth >= OutLanes)
+  `THC_ASSERT_INIT(fab_queue_slice_bits, Depth * SliceW <= ArrayMaxBits)
   `THC_ASSERT(fab_queue_no_overflow, flush_i || push_count <= space_o, clk_i, rst_ni)
   `THC_ASSERT(fab_queue_no_underflow, flush_i || pop_count <= count_q, clk_i, rst_ni)
   `THC_ASSERT(fab_queue_packed, !Packed || (push_i & (push_i + 1'b1)) == '0, clk_i, rst_ni)

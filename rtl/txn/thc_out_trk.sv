@@ -71,9 +71,6 @@ module thc_out_trk
   localparam int unsigned LinkReqCntW = $clog2(LinkReqDepth + 1);
   localparam int unsigned LinkAckCntW = $clog2(LinkAckDepth + 1);
   localparam int unsigned LinkWbCntW = $clog2(LinkWbDepth + 1);
-  localparam int unsigned ArrayMaxBits = 4096;
-  localparam int unsigned LinkWbSlices = (LinkWbDepth * TxnDatBits + ArrayMaxBits - 1) / ArrayMaxBits;
-  localparam int unsigned LinkWbSliceW = (TxnDatBits + LinkWbSlices - 1) / LinkWbSlices;
   localparam int unsigned GrantW = 2;
   localparam int unsigned DieRspCntW = $clog2(DieRspDepth + 1);
   localparam int unsigned DieDatCntW = $clog2(DieDatDepth + 1);
@@ -345,7 +342,7 @@ module thc_out_trk
       link_req_msg[lane].mtype      = mtype;
       link_req_msg[lane].body.addr  = entry.addr;
       link_req_msg[lane].body.state = entry.state;
-      link_req_msg[lane].body.id_a  = IdW'({stream, free_row[stream][parity], parity});
+      link_req_msg[lane].body.id_a  = IdW'({stream, bank_index(free_row[stream][parity], parity)});
       link_req_msg[lane].body.epoch = epoch_i;
     end
   end
@@ -361,19 +358,18 @@ module thc_out_trk
       end
     end
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      logic              stream;
+      logic              parity;
+      logic [OutIdW-1:0] grant_id;
+      stream = lane_stream[lane];
+      parity = lane_parity[lane];
+      grant_id = {stream, bank_index(free_row[stream][parity], parity)};
       die_rsp_push[2*NumStreams+lane] = lane_reject[lane] || lane_grant[lane];
       die_rsp_msg[2*NumStreams+lane] = '{
           op: lane_grant[lane] ? FOP_WB_GRANT : FOP_ERR,
           addr: req_head[lane].addr,
           tag: req_head[lane].tag,
-          ack_id:
-          lane_grant[lane]
-          ?
-          FabTagW
-          '(
-          {lane_stream[lane], free_row[lane_stream[lane]][lane_parity[lane]], lane_parity[lane]}
-          )
-          : '0,
+          ack_id: lane_grant[lane] ? FabTagW'(grant_id) : '0,
           state: ST_I
       };
     end
@@ -666,57 +662,23 @@ module thc_out_trk
         .space_o     (link_ack_space[stream])
     );
 
-    // The line queue is split into slices of at most ArrayMaxBits, the
-    // largest flop array that synthesis accepts. The slices share every
-    // control, so the first one gives the valid lanes and the counts.
-    logic [                  TxLanes-1:0][LinkWbSlices*LinkWbSliceW-1:0] wb_head_pad;
-    logic [LinkWbSlices*LinkWbSliceW-1:0]                                wb_push_pad;
-    logic [                  TxLanes-1:0]                                wb_line_valid;
-
-    assign wb_push_pad = (LinkWbSlices * LinkWbSliceW)'(bank_link_wb[stream]);
-
-    for (genvar slice = 0; slice < LinkWbSlices; slice++) begin : g_wb_slice
-      logic [   TxLanes-1:0][LinkWbSliceW-1:0] slice_head;
-      // the other slices repeat the first one's valid lanes and counts
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [   TxLanes-1:0]                   slice_valid;
-      logic [LinkWbCntW-1:0]                   slice_count;
-      logic [LinkWbCntW-1:0]                   slice_space;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      thc_fab_port_queue #(
-          .Depth   (LinkWbDepth),
-          .Width   (LinkWbSliceW),
-          .InLanes (1),
-          .OutLanes(TxLanes)
-      ) u_link_wb (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .flush_i     (lost_q),
-          .push_i      (bank_link_wb_valid[stream]),
-          .push_data_i (wb_push_pad[slice*LinkWbSliceW+:LinkWbSliceW]),
-          .head_valid_o(slice_valid),
-          .head_o      (slice_head),
-          .pop_i       (pack_wdat_ready_i[stream] ? count_lanes2(wb_line_valid) : '0),
-          .count_o     (slice_count),
-          .space_o     (slice_space)
-      );
-
-      for (genvar lane = 0; lane < TxLanes; lane++) begin : g_lane
-        assign wb_head_pad[lane][slice*LinkWbSliceW+:LinkWbSliceW] = slice_head[lane];
-      end
-
-      if (slice == 0) begin : g_first
-        assign wb_line_valid         = slice_valid;
-        assign link_wb_count[stream] = slice_count;
-        assign link_wb_space[stream] = slice_space;
-      end
-    end
-
-    for (genvar lane = 0; lane < TxLanes; lane++) begin : g_wb_head
-      assign pack_wdat_o[stream][lane] = txn_dat_t'(wb_head_pad[lane][TxnDatBits-1:0]);
-    end
-    assign pack_wdat_valid_o[stream] = wb_line_valid;
+    thc_fab_port_queue #(
+        .Depth   (LinkWbDepth),
+        .Width   ($bits(txn_dat_t)),
+        .InLanes (1),
+        .OutLanes(TxLanes)
+    ) u_link_wb (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (lost_q),
+        .push_i      (bank_link_wb_valid[stream]),
+        .push_data_i (bank_link_wb[stream]),
+        .head_valid_o(pack_wdat_valid_o[stream]),
+        .head_o      (pack_wdat_o[stream]),
+        .pop_i       (pack_wdat_ready_i[stream] ? count_lanes2(pack_wdat_valid_o[stream]) : '0),
+        .count_o     (link_wb_count[stream]),
+        .space_o     (link_wb_space[stream])
+    );
   end
 
   // ===========================================================================

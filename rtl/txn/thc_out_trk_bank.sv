@@ -146,7 +146,7 @@ module thc_out_trk_bank
     entry_state_e result;
     result = stored;
     for (int unsigned parity = 0; parity < 2; parity++) begin
-      if (alloc_q[parity] && entry == {alloc_row_q[parity], 1'(parity)}) begin
+      if (alloc_q[parity] && entry == bank_index(alloc_row_q[parity], 1'(parity))) begin
         result = alloc_state_q[parity];
       end
     end
@@ -321,7 +321,7 @@ module thc_out_trk_bank
     end else begin
       for (int unsigned parity = 0; parity < 2; parity++) begin
         if (alloc_q[parity]) begin
-          state_q[{alloc_row_q[parity], 1'(parity)}] <= alloc_state_q[parity];
+          state_q[bank_index(alloc_row_q[parity], 1'(parity))] <= alloc_state_q[parity];
         end
       end
       if (write_state) begin
@@ -367,8 +367,8 @@ module thc_out_trk_bank
     end
 
     always_ff @(posedge clk_i) begin
-      free_row[0] <= index[BankIdxW-1:1];
-      free_row[1] <= wb_index[BankIdxW-1:1];
+      free_row[0] <= index_row(index);
+      free_row[1] <= index_row(wb_index);
     end
 
     thc_out_trk_free u_free (
@@ -390,7 +390,7 @@ module thc_out_trk_bank
         .waddr_i(alloc_row_o[parity]),
         .wdata_i(alloc_entry_i[parity]),
         .re_i   ((walk_go || link_go) && index[0] == 1'(parity)),
-        .raddr_i(index[BankIdxW-1:1]),
+        .raddr_i(index_row(index)),
         .rdata_o(look_entry[parity])
     );
 
@@ -403,7 +403,7 @@ module thc_out_trk_bank
         .waddr_i(alloc_row_o[parity]),
         .wdata_i(alloc_entry_i[parity]),
         .re_i   (wb_go && wb_index[0] == 1'(parity)),
-        .raddr_i(wb_index[BankIdxW-1:1]),
+        .raddr_i(index_row(wb_index)),
         .rdata_o(wb_entry[parity])
     );
   end
@@ -510,18 +510,18 @@ module thc_out_trk_bank
   // ===========================================================================
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_check
-    `THC_ASSERT(bank_alloc_of_free,
-                alloc_i[parity] |-> state_q[{alloc_row_o[parity], 1'(parity)}] == ENT_FREE, clk_i,
-                rst_ni)
+    `THC_ASSERT(
+        bank_alloc_of_free,
+        alloc_i[parity] |-> state_q[bank_index(alloc_row_o[parity], 1'(parity))] == ENT_FREE, clk_i,
+        rst_ni)
   end
   `THC_ASSERT(bank_free_of_open, free |-> state != ENT_FREE, clk_i, rst_ni)
   `THC_ASSERT(bank_discard_of_open, wb_discard |-> wb_state != ENT_FREE, clk_i, rst_ni)
   `THC_ASSERT(bank_one_writer, !(write_state && (wb_forward || wb_discard) && index == wb_index),
               clk_i, rst_ni)
-  `THC_ASSERT(
-      bank_alloc_not_busy,
-      !((alloc_i[0] && write_state && index == {alloc_row_o[0], 1'b0}) || (alloc_i[1] && write_state && index == {alloc_row_o[1], 1'b1})),
-      clk_i, rst_ni)
+  `THC_ASSERT(bank_alloc_not_busy, !((alloc_i[0] && write_state && index == bank_index(
+              alloc_row_o[0], 1'b0)) || (alloc_i[1] && write_state && index == bank_index(
+              alloc_row_o[1], 1'b1))), clk_i, rst_ni)
   `THC_ASSERT(bank_lost_count, !(lost_q == '0 && wb_discard && wb_state == ENT_WB_LOST), clk_i,
               rst_ni)
   `THC_ASSERT_KNOWN(bank_control_known, {walk_valid_i, wb_valid_i, wb_room_i, alloc_i, die_room_i},

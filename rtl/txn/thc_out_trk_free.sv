@@ -60,6 +60,7 @@ module thc_out_trk_free
   end
 
   `THC_ASSERT(free_take_avail, take_i |-> avail_o, clk_i, rst_ni)
-  `THC_ASSERT(free_rows_bounded, count <= fresh_q, clk_i, rst_ni)
+  `THC_ASSERT(free_rows_bounded, (RowW + 1)'(count) <= fresh_q, clk_i, rst_ni)
+  `THC_ASSERT(free_row_exists, avail_o |-> 32'(row_o) < Rows, clk_i, rst_ni)
 
 endmodule

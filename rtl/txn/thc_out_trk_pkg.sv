@@ -16,7 +16,9 @@ package thc_out_trk_pkg;
   localparam int unsigned BankEntries = OutTrkEntries / NumStreams;
   localparam int unsigned BankIdxW = $clog2(BankEntries);
   localparam int unsigned Rows = BankEntries / 2;
-  localparam int unsigned RowW = $clog2(Rows);
+  // A bank half of one row (4 entries in all) still gets a one-bit row
+  // number, which is always zero.
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned OpenCntW = OutIdW + 1;
   localparam int unsigned NumEpochs = 2 ** EpochW;
 
@@ -89,5 +91,20 @@ package thc_out_trk_pkg;
     ACT_COMP_WB   = 3'd3,  // completion of a writeback
     ACT_ERR       = 3'd5
   } lookup_act_e;
+
+  // ===========================================================================
+  // Index and row
+  // ===========================================================================
+
+  // With one row per bank half the row number is wider than the index above
+  // the parity bit. Its extra bit is always zero and is dropped here.
+  function automatic logic [BankIdxW-1:0] bank_index(logic [RowW-1:0] row, logic parity);
+    return BankIdxW'({row, parity});
+  endfunction
+
+  // The index is widened first so that a one-bit index shifts to zero.
+  function automatic logic [RowW-1:0] index_row(logic [BankIdxW-1:0] index);
+    return RowW'({1'b0, index} >> 1);
+  endfunction
 
 endpackage
