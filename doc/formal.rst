@@ -273,11 +273,83 @@ R = W = 4, T = 8 and E = 8, so B = 56. Simulation uses R = W = 1024.
 4.3 Invariants
 --------------
 
-No invariant is written by hand. Each proof task runs abc pdr, which looks
-for its own, and no task finds enough of them to close (section 4.5). A
-k-induction proof, as for the credits, needs the invariants in the table
-below written as assertions. They follow from the design and are neither
-written nor checked.
+The properties alone are not inductive. A state that no run reaches, such as
+a row in the free-row queue while its entry is open, can hand an entry out
+twice and break a property many cycles later. The invariants in the table
+below close the link task by k-induction. They are asserted by the module
+``thc_once_inv_rows``, which is bound into out_trk and reads its queues,
+bank states and the checker's records. Its loops run over the package
+sizes, so they follow OutTrkEntries. Any task that compiles the module
+asserts the invariants as well.
+
+======================================  ================================  ===============
+Invariant                               Needed by                         In simulation
+======================================  ================================  ===============
+Every row of a bank half is in exactly  Every task, because a row handed  None
+one place: above the fresh count, in    out twice would count and
+the free-row queue, in the register     complete twice
+that carries a freed row to the queue,
+taken and waiting for its state write,
+or open
+Every bank state is one of the six      Every task                        None
+states, and a pending allocation
+writes a waiting state into a free
+entry
+An entry has at most one of its         send_once, line_once,             None
+request in a link request queue, its    no_unknown_id
+line in the result stage or a line
+queue, an answer in the bank's link
+register, or an answer owed by the
+peer, and its state fits that one
+Every message in the link queues and    send_once, line_once,             None
+the bank's link register names an       no_unknown_id, no_bad_msg
+entry of its own stream, and the link
+register holds COMP_DATA with data or
+COMP or ERR_RSP without
+A granted writeback has exactly one of  grant_free, no_unknown_id         None
+its grant in the die response queue,
+a grant held by the die, or its line
+in the input queue or the bank's line
+register, and no other entry has any
+The writeback places held equal the     line_once, because an overfull    None
+granted entries plus the line in the    line queue overwrites a line
+result stage, and the line queue
+leaves room for them
+The die response queue holds only       die_op_known                      None
+COMP, ERR and grants of entries, and
+has room for every result looked up
+The parts of the die data queue add up  die_data_op                       None
+and hold only COMP_DATA, and the queue
+has room for every result looked up
+From a peer loss to the end of the      no_unknown_id, send_once          None
+walk requests are refused, nothing is
+owed, and the walk finds the link
+queues and the link register empty
+Every queue that the module reads has   Every task                        None
+its write pointer at its read pointer
+plus its count, and no more entries
+than places
+err_unknown_id_o and err_bad_msg_o are  no_unknown_id, no_bad_msg         None
+low
+======================================  ================================  ===============
+
+An entry is not owed an answer whenever its state waits for one. A message
+that pack takes while requests are refused is never answered, and a peer
+loss clears the owed answers before the walk frees their entries. The
+invariant therefore allows a waiting entry with nothing in flight and
+nothing owed. The last invariant states the two link properties as state,
+because the checker samples the registered flags a cycle late.
+
+The harness registers peer_lost_i and reject_i for its own rules. In a
+proof the bind names those registers, and the module asserts that they are
+set whenever out_trk's copies are. A bench has no harness and names
+out_trk's own registers, so that check is empty there.
+
+The module has a concurrent form of every invariant, but the top-level
+bench does not compile it, so none of them runs in simulation.
+
+The proofs of the epoch, tag and wait groups need the further invariants in
+the table below, which are written with those tasks.
 
 ====================================  ==========================================
 Invariant                             Needed by
@@ -290,14 +362,6 @@ The epoch in both payload copies of   Epoch task, because the result stage frees
 every open entry, and in the read     by the epoch it reads back
 register of an entry being freed,
 equals the epoch of its allocation
-The free-row queue and fresh count    Every task, because a row handed out twice
-of each parity hold the free rows,    would count and complete twice
-each once
-An entry is owed an answer exactly    Link task
-when its state waits for one and
-its message has left the link
-queue, and the link queues name no
-owed entry
 The watched tag sits in at most one   Tag and wait tasks
 place among the open entries, the
 result stages and the die queues,
@@ -317,6 +381,9 @@ size, so 8 is the smallest size that builds.
 The die's COMP_ACK port is held idle, because an acknowledgement only passes
 through out_trk to the peer and completes nothing here. Lines are zero, and
 the line bits drop out of the model once its registers are split by bit.
+The link task is the exception. Its invariants read whole queue arrays of
+out_trk, which are then no longer taken as memories, so the line bits of
+those queues stay in its model.
 The die uses 2-bit addresses, which reach both streams, and the plane of
 each request is free. Following one watched tag loses nothing, because the
 tag is free and out_trk treats every tag alike. The peer answers carry state
@@ -337,9 +404,10 @@ tasks.
 =======  ====================================  ===============  ==========
 Task     Asserted                              Also assumed     State bits
 =======  ====================================  ===============  ==========
-link     die_op_known, grant_free,             None, die tag    693
+link     die_op_known, grant_free,             None, die tag    21,663
          die_data_op, send_once, line_once,    rules dropped
-         no_unknown_id, no_bad_msg
+         no_unknown_id, no_bad_msg, and the
+         invariants of section 4.3
 epoch    old_counted, recovery_done_empty,     None, die tag    792
          old_count_exact                       rules dropped
 tags     complete_open, complete_once,         Link group       1,369
@@ -349,22 +417,31 @@ wait     wait_bounded                          Link and tag     1,411
                                                groups
 =======  ====================================  ===============  ==========
 
-The state bits are the latches of the model that the engine reads. A
-single model with every property holds about 1,660.
+The state bits of the three abc pdr tasks are the latches of the model that
+the engine reads. A single model with every property holds about 1,660.
+For the link task they are the flop bits of the model after the task's
+script, which the SMT solver reads whole. The same model without the
+invariant module holds 1,333, and the difference is the line data of the
+queues that the invariants read.
 
 4.5 Result
 ----------
 
 The results of ``make formal-once`` and ``make formal-once-cover`` are given
-in the table below. Each prove task has a 330-second time-out and the
-tasks run one after the other, so a run stays inside 25 minutes.
+in the table below. The link task is k-induction of depth 1 under a
+1,200-second limit. The other three prove tasks are abc pdr with a
+330-second time-out each. The tasks run one after the other.
 
 ==============================  ==============================================
 Item                            Value
 ==============================  ==============================================
-Kind                            abc pdr in four tasks, unbounded if all close
-link task                       Undecided at its time-out, deepest frame 12,
-                                1 of 20 assertions proved, no counterexample
+Kind                            k-induction (smtbmc, bitwuzla) for the link
+                                task and abc pdr for the other three,
+                                unbounded if all close
+link task                       Proved by k-induction of depth 1, 20
+                                properties and 16 invariants. Base case
+                                under 5 s, induction step 100 to 190 s,
+                                2.5 to 4.5 minutes with elaboration.
 epoch task                      Undecided at its time-out, deepest frame 7,
                                 0 of 3 assertions proved, no counterexample
 tags task                       Undecided at its time-out, deepest frame 9,
@@ -372,20 +449,35 @@ tags task                       Undecided at its time-out, deepest frame 9,
 wait task                       Undecided at its time-out, deepest frame 32,
                                 0 of 1 assertion proved, no counterexample
 Result                          Not proved, so the target fails
-Run time, shared machine        22 minutes, four time-outs
+Run time, shared machine        22 minutes with four time-outs, before the
+                                link task closed
 Cover of a read answered        Reached at step 8
 across an epoch change
 Cover of an ERR completion      Reached at step 11
 after a peer loss
 ==============================  ==============================================
 
+The link row comes from four runs of the link task alone on the shared
+machine. Three ran ``sby -f once.sby link`` with the prefix that
+``make formal-once`` uses, and the last ran
+``make formal-once ONCE_TASKS=link ONCE_LIMITS=link:1200`` on the final
+invariant module and passed in 199 s. A bounded check of the same model from reset, 10 steps deep with
+smtbmc and bitwuzla, also passed on the final module in 651 s. The epoch, tags and
+wait rows, the run time and the covers are those of the last full run of
+``make formal-once``, before the link task was changed. Those three tasks
+do not compile the invariant module, and they were not run again.
+
+The invariants can fail. With a copy of the bank that also returns the row
+of a writeback marked lost to the free-row queue, a deliberate test bug,
+the induction step of the link task fails on the free-row invariant.
+
 Splitting the properties halves the model of the link and epoch groups, but
-no task closes. The engine deepens its frames without finding the
+abc pdr closes no task. The engine deepens its frames without finding the
 invariants of section 4.3. The epoch task stays at frames 6 and 7 while
 its clause set grows past 6,000, which is the mark of a counting invariant.
-A closing proof needs those invariants written as assertions for
-k-induction, as the credit proof has them, or a smaller out_trk, which the
-package constant does not allow below 8 entries.
+The link task closes once those invariants are written as assertions for
+k-induction, as the credit proof has them. The epoch, tag and wait tasks
+need theirs in the same way.
 
 The concurrent assertions are compiled into the top-level bench from
 ``formal/once/once_sim.f``, where the real link and peer must keep the rules

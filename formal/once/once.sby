@@ -1,23 +1,25 @@
 [tasks]
-link   prove_task
-epoch  prove_task
-tags   prove_task
-wait   prove_task
+link   prove_task induction
+epoch  prove_task pdr
+tags   prove_task pdr
+wait   prove_task pdr
 cover
 
 [options]
 prove_task: mode prove
-prove_task: timeout 330
+pdr: timeout 330
+induction: depth 1
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove_task: abc pdr
+pdr: abc pdr
+induction: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 # one property group per prove task, the cover task keeps them all
-link: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=1 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
+link: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=1 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_rows.sv thc_once_inv_rows_bind.sv thc_once_formal.sv --top thc_once_formal
 epoch: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=1 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 tags: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=1 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 wait: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=1 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
@@ -46,4 +48,6 @@ thc_pkg.sv ../../build/once/src/thc_pkg.sv
 ../../rtl/txn/thc_out_trk.sv
 thc_once_check.sv
 thc_once_bind.sv
+thc_once_inv_rows.sv
+thc_once_inv_rows_bind.sv
 thc_once_formal.sv
