@@ -19,8 +19,6 @@ module thc_once_inv_rows
     localparam int unsigned RowCntW = $clog2(Rows + 1),
     localparam int unsigned ReqPtrW = $clog2(LinkReqDepth),
     localparam int unsigned ReqCntW = $clog2(LinkReqDepth + 1),
-    localparam int unsigned LineSlices = (LinkWbDepth * TxnDatBits + 4095) / 4096,
-    localparam int unsigned LineSliceW = (TxnDatBits + LineSlices - 1) / LineSlices,
     localparam int unsigned LinePtrW = $clog2(LinkWbDepth),
     localparam int unsigned LineCntW = $clog2(LinkWbDepth + 1),
     localparam int unsigned DiePtrW = $clog2(DieRspDepth),
@@ -69,8 +67,8 @@ module thc_once_inv_rows
     input logic [NumStreams-1:0][LinePtrW-1:0] line_read_i,
     input logic [NumStreams-1:0][LinePtrW-1:0] line_write_i,
     input logic [NumStreams-1:0][LineCntW-1:0] line_count_i,
-    input logic [LineSliceW-1:0] link0_line_i[LinkWbDepth],
-    input logic [LineSliceW-1:0] link1_line_i[LinkWbDepth],
+    input logic [TxnDatBits-1:0] link0_line_i[LinkWbDepth],
+    input logic [TxnDatBits-1:0] link1_line_i[LinkWbDepth],
     input logic [NumStreams-1:0][LineCntW-1:0] line_pending_i,
     // bank link input and result stages
     input logic [NumStreams-1:0] link_valid_i,
@@ -558,7 +556,7 @@ module thc_once_inv_rows
   end
 `else
   // the bind names two banks, and the line message sits in the first slice
-  `THC_ASSERT_INIT(inv_shape, NumStreams == 2 && LineSliceW >= TxnMsgBits)
+  `THC_ASSERT_INIT(inv_shape, NumStreams == 2 && TxnDatBits >= TxnMsgBits)
   `THC_ASSERT(inv_rows_once, &rows_ok, clk_i, rst_ni)
   `THC_ASSERT(inv_rows_bounded, &rows_bounded, clk_i, rst_ni)
   `THC_ASSERT(inv_alloc_free, &alloc_ok, clk_i, rst_ni)

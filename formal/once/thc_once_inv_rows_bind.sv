@@ -84,16 +84,16 @@ bind thc_out_trk thc_once_inv_rows u_once_inv_rows (
     .link0_req_i(g_link[0].u_link_req.mem_q),
     .link1_req_i(g_link[1].u_link_req.mem_q),
     .line_read_i({
-      g_link[1].g_wb_slice[0].u_link_wb.rd_ptr_q, g_link[0].g_wb_slice[0].u_link_wb.rd_ptr_q
+      g_link[1].u_link_wb.rd_ptr_q, g_link[0].u_link_wb.rd_ptr_q
     }),
     .line_write_i({
-      g_link[1].g_wb_slice[0].u_link_wb.wr_ptr_q, g_link[0].g_wb_slice[0].u_link_wb.wr_ptr_q
+      g_link[1].u_link_wb.wr_ptr_q, g_link[0].u_link_wb.wr_ptr_q
     }),
     .line_count_i({
-      g_link[1].g_wb_slice[0].u_link_wb.count_q, g_link[0].g_wb_slice[0].u_link_wb.count_q
+      g_link[1].u_link_wb.count_q, g_link[0].u_link_wb.count_q
     }),
-    .link0_line_i(g_link[0].g_wb_slice[0].u_link_wb.mem_q),
-    .link1_line_i(g_link[1].g_wb_slice[0].u_link_wb.mem_q),
+    .link0_line_i(g_link[0].u_link_wb.mem_q),
+    .link1_line_i(g_link[1].u_link_wb.mem_q),
     .line_pending_i(wb_pending_q),
     .link_valid_i({g_bank[1].u_bank.link_valid_q, g_bank[0].u_bank.link_valid_q}),
     .link_data_i({g_bank[1].u_bank.link_dat_q, g_bank[0].u_bank.link_dat_q}),
