@@ -273,37 +273,57 @@ R = W = 4, T = 8 and E = 8, so B = 56. Simulation uses R = W = 1024.
 4.3 Invariants
 --------------
 
-No invariant is written by hand. Each proof task runs abc pdr, which looks
-for its own, and no task finds enough of them to close (section 4.5). A
-k-induction proof, as for the credits, needs the invariants in the table
-below written as assertions. They follow from the design and are neither
-written nor checked.
+A k-induction proof, as for the credits, needs the invariants in the table
+below written as assertions. Those of the epoch group are written in
+``thc_once_inv_epoch`` and proved by the counts task (section 4.5). An
+entry counts as live from the cycle after its allocation, while the bank
+still holds its state write, to the cycle its free sits in the result
+stage, so it keeps one place in every sum while it moves between the bank
+state, the free and the counters.
 
 ====================================  ==========================================
 Invariant                             Needed by
 ====================================  ==========================================
-The counter of every epoch equals     Epoch task. The allocation of the last
-the open entries of that epoch,       cycle is counted in neither, because the
-plus the frees in the result stage    bank state and the counters both take it a
-of each bank                          cycle late.
-The epoch in both payload copies of   Epoch task, because the result stage frees
-every open entry, and in the read     by the epoch it reads back
+The counter of every epoch, plus the  Epoch group. The counters take an
+allocations of the last cycle of      allocation a cycle after the bank does,
+that epoch, equals the live entries   and a free a cycle after the state is
+of that epoch                         cleared.
+The open count less the counter of    Epoch group, because old_count_o is formed
+an epoch equals the live entries of   this way. The engine does not derive the
+all other epochs, and the open count  sum over the other epochs from the single
+plus the allocations of the last      counts within its time.
+cycle equals all live entries
+The epoch in both payload copies of   Epoch group, because the result stage
+every live entry, and in the read     frees by the epoch it reads back
 register of an entry being freed,
 equals the epoch of its allocation
+An allocation waiting for its state   Epoch group
+write carries a waiting state and
+the epoch of added_q, and added_q
+counts exactly the waiting
+allocations
+A free in a bank's result stage and   Epoch group
+its push to the free-row queue name
+the same row
 The free-row queue and fresh count    Every task, because a row handed out twice
-of each parity hold the free rows,    would count and complete twice
-each once
+of each parity hold the free rows,    would count and complete twice. The
+each once, and the write pointer of   counts task proves only this part of
+the queue is its read pointer plus    the row invariants.
+its count
 An entry is owed an answer exactly    Link task
-when its state waits for one and
-its message has left the link
-queue, and the link queues name no
-owed entry
+when its state waits for one and its
+message has left the link queue, and
+the link queues name no owed entry
 The watched tag sits in at most one   Tag and wait tasks
 place among the open entries, the
 result stages and the die queues,
 and only while the checker has it
 open
 ====================================  ==========================================
+
+The epoch invariants run in the proof only. They name the array inside the
+RAM wrapper, which the macro build replaces, so their bind file is not
+compiled into the top-level bench.
 
 4.4 Abstraction
 ---------------
@@ -334,14 +354,32 @@ proof rests on a circle. The epoch group is assumed nowhere, because its
 counters would then enter every task. The covers are removed from the prove
 tasks.
 
+The epoch group is proved in two tasks. The counts task proves the epoch
+invariants of section 4.3 and the free-row part of the row invariants, and
+asserts no property. Its counts name one epoch, left free by the proof and
+held from the reset on, so they hold for every epoch. The counts of one
+epoch are inductive without those of the other epochs, because the counter
+of an epoch moves only with allocations and frees of that epoch. A proof of
+the counts of all sixteen epochs together with the properties was stopped
+undecided after 13 minutes with yices and after 6 minutes with bitwuzla. The
+epoch task then takes the epoch invariants, for every epoch, as given and
+proves old_counted, recovery_done_empty and old_count_exact. The counts task
+rests on no property and on nothing that the epoch task proves, so the two
+form no circle. Both run with the same neighbours and the same model of
+out_trk.
+
 =======  ====================================  ===============  ==========
 Task     Asserted                              Also assumed     State bits
 =======  ====================================  ===============  ==========
 link     die_op_known, grant_free,             None, die tag    693
          die_data_op, send_once, line_once,    rules dropped
          no_unknown_id, no_bad_msg
-epoch    old_counted, recovery_done_empty,     None, die tag    792
-         old_count_exact                       rules dropped
+counts   Epoch invariants for one free         None, die tag    14,146
+         epoch, free-row invariants            rules dropped
+epoch    old_counted, recovery_done_empty,     Epoch            1,787
+         old_count_exact                       invariants, die
+                                               tag rules
+                                               dropped
 tags     complete_open, complete_once,         Link group       1,369
          complete_fits, complete_after_line,
          complete_wb_sent, grant_open
@@ -350,29 +388,39 @@ wait     wait_bounded                          Link and tag     1,411
 =======  ====================================  ===============  ==========
 
 The state bits are the latches of the model that the engine reads. A
-single model with every property holds about 1,660.
+single model with every property holds about 1,660. The two epoch tasks
+are counted as flip-flop bits of the whole model that smtbmc reads, because
+smtbmc does not cut the model to the cone of its assertions. The row
+invariant file names whole link queues, which keeps their contents in the
+counts model.
 
 4.5 Result
 ----------
 
 The results of ``make formal-once`` and ``make formal-once-cover`` are given
-in the table below. Each prove task has a 330-second time-out and the
-tasks run one after the other, so a run stays inside 25 minutes.
+in the table below. Each abc pdr task has a 330-second time-out, the make
+target stops any task after 420 seconds, and the tasks run one after the
+other, so a run stays inside 25 minutes.
 
 ==============================  ==============================================
 Item                            Value
 ==============================  ==============================================
-Kind                            abc pdr in four tasks, unbounded if all close
+Kind                            abc pdr in three tasks and k-induction in
+                                two, unbounded if all close
 link task                       Undecided at its time-out, deepest frame 12,
                                 1 of 20 assertions proved, no counterexample
-epoch task                      Undecided at its time-out, deepest frame 7,
-                                0 of 3 assertions proved, no counterexample
+counts task                     Proved, k-induction of depth 2, smtbmc
+                                bitwuzla, base case 1 s, induction step
+                                121 s, 161 s with elaboration
+epoch task                      Proved, k-induction of depth 2, smtbmc
+                                yices, base case 1 s, induction step 54 s,
+                                70 s with elaboration
 tags task                       Undecided at its time-out, deepest frame 9,
                                 2 of 29 assertions proved, no counterexample
 wait task                       Undecided at its time-out, deepest frame 32,
                                 0 of 1 assertion proved, no counterexample
 Result                          Not proved, so the target fails
-Run time, shared machine        22 minutes, four time-outs
+Run time, shared machine        20 minutes, three time-outs
 Cover of a read answered        Reached at step 8
 across an epoch change
 Cover of an ERR completion      Reached at step 11
@@ -380,12 +428,23 @@ after a peer loss
 ==============================  ==============================================
 
 Splitting the properties halves the model of the link and epoch groups, but
-no task closes. The engine deepens its frames without finding the
-invariants of section 4.3. The epoch task stays at frames 6 and 7 while
-its clause set grows past 6,000, which is the mark of a counting invariant.
-A closing proof needs those invariants written as assertions for
-k-induction, as the credit proof has them, or a smaller out_trk, which the
-package constant does not allow below 8 entries.
+no abc pdr task closes. The engine deepens its frames without finding the
+invariants of section 4.3. A closing proof needs those invariants written
+as assertions for k-induction, as the credit proof has them, or a smaller
+out_trk, which the package constant does not allow below 8 entries.
+
+The epoch group is proved. Its figures above come from one run of
+``make formal-once`` on the shared machine, in which the counts and epoch
+tasks passed and the three abc pdr tasks timed out, so the target failed.
+A second run of the two epoch tasks alone, under heavier load, passed in
+230 and 73 seconds.
+With abc pdr the epoch task had stayed at frames 6 and 7 while its clause
+set grew past 6,000. With yices, the count of one fixed epoch alone proves
+in seconds, but the counts of the free epoch were stopped undecided after
+5 minutes, so the counts task runs bitwuzla. The epoch task was stopped
+undecided after 3 minutes while it had to form the count of the other
+epochs from the open count and one counter, and closes once that count is
+given as an invariant of its own.
 
 The concurrent assertions are compiled into the top-level bench from
 ``formal/once/once_sim.f``, where the real link and peer must keep the rules

@@ -1,6 +1,7 @@
 [tasks]
 link   prove_task
-epoch  prove_task
+counts induct_task
+epoch  induct_task
 tags   prove_task
 wait   prove_task
 cover
@@ -8,22 +9,32 @@ cover
 [options]
 prove_task: mode prove
 prove_task: timeout 330
+induct_task: mode prove
+induct_task: depth 2
 cover: mode cover
 cover: depth 40
 
 [engines]
 prove_task: abc pdr
+counts: smtbmc bitwuzla
+epoch: smtbmc yices
 cover: smtbmc yices
 
 [script]
-# one property group per prove task, the cover task keeps them all
+# one property group per prove task, the cover task keeps them all. The
+# epoch group is proved in two steps: counts proves the counter
+# invariants and epoch takes them as given.
 link: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=1 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
-epoch: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=1 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
+counts: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_rows.sv thc_once_inv_rows_bind.sv thc_once_inv_epoch.sv thc_once_inv_epoch_bind.sv thc_once_formal.sv --top thc_once_formal
+epoch: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=1 -DTHC_ONCE_EPOCH_GIVEN=1 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_epoch.sv thc_once_inv_epoch_bind.sv thc_once_formal.sv --top thc_once_formal
 tags: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=1 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 wait: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=1 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 cover: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 prep -flatten -top thc_once_formal
 prove_task: chformal -cover -remove
+induct_task: chformal -cover -remove
+# The epoch invariants need only the free-row part of the row invariants.
+counts: chformal -remove thc_once_formal/u_out_trk.u_once_inv_rows.inv_* thc_once_formal/u_out_trk.u_once_inv_rows.inv_rows_* %d thc_once_formal/u_out_trk.u_once_inv_rows.inv_alloc_free %d
 memory_map
 opt -fast
 # Line data shares its registers with the header fields, so the registers
@@ -46,4 +57,8 @@ thc_pkg.sv ../../build/once/src/thc_pkg.sv
 ../../rtl/txn/thc_out_trk.sv
 thc_once_check.sv
 thc_once_bind.sv
+thc_once_inv_rows.sv
+thc_once_inv_rows_bind.sv
+thc_once_inv_epoch.sv
+thc_once_inv_epoch_bind.sv
 thc_once_formal.sv

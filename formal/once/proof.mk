@@ -17,14 +17,16 @@ $(ONCE_PROOF_DIR)/src/thc_pkg.sv: $(THC_ROOT)/rtl/common/thc_pkg.sv $(THC_ROOT)/
 	@test $$(grep -c 'OutTrkEntries = $(ONCE_ENTRIES);' $@) -eq 2 || \
 	  { echo "FAIL formal-once (OutTrkEntries not found in the package)"; rm -f $@; exit 1; }
 
-# The properties are proved in four tasks, each cutting away the state it
-# does not need (Proofs and equivalence, section 4.4). Each task is abc pdr,
-# so only its PASS is a proof, and an unbounded one. The target passes only
-# when all four pass. A failed property, a time-out or an engine error fails
-# it. The tasks run one after the other inside the 25-minute run budget. The
-# cover task shows a read answered across a failover and a request completed
-# with ERR after a peer loss.
-ONCE_TASKS := link epoch tags wait
+# The properties are proved in five tasks, each cutting away the state it
+# does not need (Proofs and equivalence, section 4.4). The epoch group takes
+# two: counts proves its invariants and epoch proves the properties with
+# them as given. Both are k-induction, the others abc pdr, so only a PASS is
+# a proof, and an unbounded one. The target passes only when all five pass.
+# A failed property, a time-out or an engine error fails it. The tasks run
+# one after the other inside the 25-minute run budget. The cover task shows
+# a read answered across a failover and a request completed with ERR after a
+# peer loss.
+ONCE_TASKS := link counts epoch tags wait
 
 .PHONY: formal-once formal-once-cover
 formal-once: $(ONCE_PROOF_DIR)/src/thc_pkg.sv
@@ -37,7 +39,7 @@ formal-once: $(ONCE_PROOF_DIR)/src/thc_pkg.sv
 	  echo "$$status" | grep -q "^PASS" || failed=1; \
 	done; \
 	test $$failed -eq 0 || { echo "FAIL formal-once (a task has no proof)"; exit 1; }
-	@echo "PASS formal-once (unbounded, abc pdr, $(ONCE_ENTRIES) entries, tasks $(ONCE_TASKS))"
+	@echo "PASS formal-once (unbounded, $(ONCE_ENTRIES) entries, tasks $(ONCE_TASKS))"
 
 formal-once-cover: $(ONCE_PROOF_DIR)/src/thc_pkg.sv
 	@rm -rf $(ONCE_PROOF_DIR)/run_cover
