@@ -17,16 +17,18 @@ $(ONCE_PROOF_DIR)/src/thc_pkg.sv: $(THC_ROOT)/rtl/common/thc_pkg.sv $(THC_ROOT)/
 	@test $$(grep -c 'OutTrkEntries = $(ONCE_ENTRIES);' $@) -eq 2 || \
 	  { echo "FAIL formal-once (OutTrkEntries not found in the package)"; rm -f $@; exit 1; }
 
-# The properties are proved in four tasks, each cutting away the state it
+# The properties are proved in five tasks, each cutting away the state it
 # does not need (Proofs and equivalence, section 4.4). The link task is
-# k-induction, strengthened by the invariants of section 4.3, and the other
-# tasks are abc pdr. Only a PASS is a proof, and an unbounded one. The target
-# passes only when all four pass. A failed property, a time-out or an engine
-# error fails it. The tasks run one after the other, each under its own
-# limit in seconds. The cover task shows a read answered across a failover
-# and a request completed with ERR after a peer loss.
-ONCE_TASKS  := link epoch tags wait
-ONCE_LIMITS := link:1200 epoch:420 tags:420 wait:420
+# k-induction strengthened by the row invariants of section 4.3. The epoch
+# group takes two tasks: counts proves its invariants and epoch proves the
+# properties with them as given, both by k-induction. The tags and wait
+# tasks are abc pdr. Only a PASS is a proof, and an unbounded one. The
+# target passes only when all five pass. A failed property, a time-out or an
+# engine error fails it. The tasks run one after the other, each under its
+# own limit in seconds. The cover task shows a read answered across a
+# failover and a request completed with ERR after a peer loss.
+ONCE_TASKS  := link counts epoch tags wait
+ONCE_LIMITS := link:1200 counts:900 epoch:600 tags:420 wait:420
 
 .PHONY: formal-once formal-once-cover
 formal-once: $(ONCE_PROOF_DIR)/src/thc_pkg.sv
