@@ -273,11 +273,11 @@ R = W = 4, T = 8 and E = 8, so B = 56. Simulation uses R = W = 1024.
 4.3 Invariants
 --------------
 
-No invariant is written by hand. Each proof task runs abc pdr, which looks
-for its own, and no task finds enough of them to close (section 4.5). A
-k-induction proof, as for the credits, needs the invariants in the table
-below written as assertions. They follow from the design and are neither
-written nor checked.
+The invariants a k-induction proof needs are listed in the table below.
+They follow from the design. The tags task is such a proof, as for the
+credits. It asserts the invariants of the watched tag, written in
+``thc_once_inv_tags``, together with the row and owed-entry invariants of
+``thc_once_inv_rows``, and proves them all with its properties.
 
 ====================================  ==========================================
 Invariant                             Needed by
@@ -298,11 +298,36 @@ when its state waits for one and
 its message has left the link
 queue, and the link queues name no
 owed entry
-The watched tag sits in at most one   Tag and wait tasks
-place among the open entries, the
-result stages and the die queues,
-and only while the checker has it
-open
+The watched tag sits in exactly one   Tags task, written in
+place while the checker has it open   ``thc_once_inv_tags``. The wait task takes
+and in none otherwise. A place is a   these rows as given. Formal only, because
+request queue slot, an open entry     a bench keeps every tag and the counts
+(with the allocation not yet          would run per tag.
+written), a result stage or a
+completion in a die queue
+Every place of the watched tag        Tags task
+agrees with the checker's record of
+it. An entry's state gives the kind,
+a writeback entry waiting for its
+line has not sent it, a completion
+in a die queue is one the record
+allows, and a tag of another kind
+was never granted
+An entry waiting for its line has     Tags task, because the checker learns
+exactly one of a WB_GRANT in the die  the tag of a line from its grant
+response queue, a grant taken by the
+die, or its line in the input queue
+or the bank's line register. The
+grant and the grant record carry the
+entry's tag
+The request, line and die queues      Tags task
+keep their pointers and counts in
+step, the die queues have room for
+every result already looked up, the
+request queue holds only reads,
+upgrades and writebacks, and both
+payload copies of an open entry hold
+the same tag
 ====================================  ==========================================
 
 4.4 Abstraction
@@ -329,10 +354,17 @@ drop the two die tag rules. Dropping a rule of the neighbours only adds
 behaviour, so a property proved without it also holds with it, and the tag
 bits of the die queues, the payload RAMs and the grant records then fall out
 of the model. The tag and wait tasks keep the tag rules and assume the
-groups that another task proves. The link task assumes no property, so no
-proof rests on a circle. The epoch group is assumed nowhere, because its
-counters would then enter every task. The covers are removed from the prove
-tasks.
+groups that another task proves. The wait task also takes the invariants of
+the watched tag (section 4.3) as given, which the tags task proves without
+assuming wait_bounded. The link task assumes no property, so no proof rests
+on a circle. The epoch group is assumed nowhere, because its counters would
+then enter every task. The covers are removed from the prove tasks.
+
+The queues and RAMs come out of the front end as whole-array registers with
+bit-wise write multiplexers, which keep every line data bit alive. For the
+k-induction task these multiplexers are split to the bit, and the data bits
+then drop out, so the tags model holds 2,090 state bits instead of about
+22,500.
 
 =======  ====================================  ===============  ==========
 Task     Asserted                              Also assumed     State bits
@@ -342,50 +374,76 @@ link     die_op_known, grant_free,             None, die tag    693
          no_unknown_id, no_bad_msg
 epoch    old_counted, recovery_done_empty,     None, die tag    792
          old_count_exact                       rules dropped
-tags     complete_open, complete_once,         Link group       1,369
+tags     complete_open, complete_once,         Link group       2,090
          complete_fits, complete_after_line,
-         complete_wb_sent, grant_open
-wait     wait_bounded                          Link and tag     1,411
-                                               groups
+         complete_wb_sent, grant_open, the
+         invariants of section 4.3
+wait     wait_bounded                          Link and tag     1,734
+                                               groups, tag
+                                               invariants
 =======  ====================================  ===============  ==========
 
-The state bits are the latches of the model that the engine reads. A
-single model with every property holds about 1,660.
+The state bits of a pdr task are the latches of the model that the engine
+reads, and those of a k-induction task the register bits of its SMT model.
+A single pdr model with every property holds about 1,660.
 
 4.5 Result
 ----------
 
 The results of ``make formal-once`` and ``make formal-once-cover`` are given
-in the table below. Each prove task has a 330-second time-out and the
-tasks run one after the other, so a run stays inside 25 minutes.
+in the table below. The tasks run one after the other. The link and epoch
+tasks have a 330-second time-out, the tags and wait tasks 20 minutes.
 
 ==============================  ==============================================
 Item                            Value
 ==============================  ==============================================
-Kind                            abc pdr in four tasks, unbounded if all close
+Kind                            k-induction of depth 1 for the tags task,
+                                abc pdr for the others, unbounded where a
+                                task closes
 link task                       Undecided at its time-out, deepest frame 12,
                                 1 of 20 assertions proved, no counterexample
 epoch task                      Undecided at its time-out, deepest frame 7,
                                 0 of 3 assertions proved, no counterexample
-tags task                       Undecided at its time-out, deepest frame 9,
-                                2 of 29 assertions proved, no counterexample
-wait task                       Undecided at its time-out, deepest frame 32,
-                                0 of 1 assertion proved, no counterexample
+tags task                       Proved, 51 assertions, smtbmc with
+                                bitwuzla, 511 seconds
+                                (``make formal-once ONCE_TASKS=tags``)
+wait task                       Undecided at its time-out with the invariants
+                                of the watched tag given, deepest frame
+                                14, no counterexample (task run alone)
 Result                          Not proved, so the target fails
-Run time, shared machine        22 minutes, four time-outs
+Run time, shared machine        Not measured for the whole target since
+                                the tags task became k-induction
 Cover of a read answered        Reached at step 8
 across an epoch change
 Cover of an ERR completion      Reached at step 11
 after a peer loss
 ==============================  ==============================================
 
-Splitting the properties halves the model of the link and epoch groups, but
-no task closes. The engine deepens its frames without finding the
-invariants of section 4.3. The epoch task stays at frames 6 and 7 while
-its clause set grows past 6,000, which is the mark of a counting invariant.
-A closing proof needs those invariants written as assertions for
-k-induction, as the credit proof has them, or a smaller out_trk, which the
-package constant does not allow below 8 entries.
+Splitting the properties halves the model of the link and epoch groups.
+Under abc pdr the engine deepens its frames without finding the invariants
+of section 4.3. The epoch task stays at frames 6 and 7 while its clause set
+grows past 6,000, which is the mark of a counting invariant.
+
+The tags task closes once those invariants are written as assertions. Its
+earlier counterexamples to induction showed states that no run reaches,
+each now excluded by an invariant: a new entry written over an open one, a
+request queue slot with an opcode the die never sends, three lines in
+flight on the two lanes of the die data queue, and a tag record of no
+known kind.
+
+The wait task does not close. wait_bounded is bounded liveness written as a
+safety counter, and k-induction needs every open request's wait bounded by
+its progress: its place in the request queue, the owed and grant ages of
+the entries ahead of it and the fill of the die queues. Those invariants
+are not written. k-induction of depth 3 with the invariants of the watched
+tag given fails its step at once, from a state with the wait one below B
+and the tag's completion in the die data queue. abc pdr with the same
+invariants given, which is sound because the tags task does not assume
+wait_bounded, reaches frame 14 in 20 minutes with no counterexample.
+Whether B holds is open. The peer may answer any owed entry of a stream
+and the die may send the line of any granted entry, so other requests can
+pass the watched one for a number of cycles that B has to cover, and no
+run so far bounds that number.
 
 The concurrent assertions are compiled into the top-level bench from
 ``formal/once/once_sim.f``, where the real link and peer must keep the rules

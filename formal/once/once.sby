@@ -1,26 +1,31 @@
 [tasks]
-link   prove_task
-epoch  prove_task
-tags   prove_task
-wait   prove_task
+link   prove_task pdr_task
+epoch  prove_task pdr_task
+tags   prove_task induct_task
+wait   prove_task long_pdr_task
 cover
 
 [options]
 prove_task: mode prove
-prove_task: timeout 330
+pdr_task: timeout 330
+long_pdr_task: timeout 1200
+induct_task: depth 1
+induct_task: timeout 1200
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove_task: abc pdr
+pdr_task: abc pdr
+long_pdr_task: abc pdr
+induct_task: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 # one property group per prove task, the cover task keeps them all
 link: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=1 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 epoch: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=1 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
-tags: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=1 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
-wait: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=1 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
+tags: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=1 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_rows.sv thc_once_inv_rows_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_formal.sv --top thc_once_formal
+wait: read_slang -DFORMAL -DTHC_ONCE_TAGS_GIVEN=1 -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=1 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_formal.sv --top thc_once_formal
 cover: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 prep -flatten -top thc_once_formal
 prove_task: chformal -cover -remove
@@ -31,6 +36,18 @@ opt -fast
 splitcells
 opt -fast
 opt_clean
+# The induction reads every register bit, so the write muxes of the queues
+# are taken apart to the bit and the line data falls away with them.
+induct_task: bmuxmap
+induct_task: demuxmap
+induct_task: simplemap t:$bwmux
+induct_task: opt_clean
+induct_task: splitcells
+induct_task: opt_clean
+induct_task: splitcells
+induct_task: opt_clean
+induct_task: splitcells
+induct_task: opt_clean
 
 [files]
 common/thc_assert.svh ../../rtl/common/thc_assert.svh
@@ -46,4 +63,8 @@ thc_pkg.sv ../../build/once/src/thc_pkg.sv
 ../../rtl/txn/thc_out_trk.sv
 thc_once_check.sv
 thc_once_bind.sv
+thc_once_inv_rows.sv
+thc_once_inv_rows_bind.sv
+thc_once_inv_tags.sv
+thc_once_inv_tags_bind.sv
 thc_once_formal.sv

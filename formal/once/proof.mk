@@ -18,26 +18,32 @@ $(ONCE_PROOF_DIR)/src/thc_pkg.sv: $(THC_ROOT)/rtl/common/thc_pkg.sv $(THC_ROOT)/
 	  { echo "FAIL formal-once (OutTrkEntries not found in the package)"; rm -f $@; exit 1; }
 
 # The properties are proved in four tasks, each cutting away the state it
-# does not need (Proofs and equivalence, section 4.4). Each task is abc pdr,
-# so only its PASS is a proof, and an unbounded one. The target passes only
-# when all four pass. A failed property, a time-out or an engine error fails
-# it. The tasks run one after the other inside the 25-minute run budget. The
-# cover task shows a read answered across a failover and a request completed
-# with ERR after a peer loss.
+# does not need (Proofs and equivalence, section 4.4). Only a task's PASS is
+# a proof, and an unbounded one. The tags task is k-induction over the
+# invariants of section 4.3, the others abc pdr. The target passes only when
+# all four pass. A failed property, a time-out or an engine error fails it.
+# The tasks run one after the other, each under its own wall-clock limit.
+# The cover task shows a read answered across a failover and a request
+# completed with ERR after a peer loss.
 ONCE_TASKS := link epoch tags wait
+
+ONCE_LIMIT_link  := 420
+ONCE_LIMIT_epoch := 420
+ONCE_LIMIT_tags  := 1500
+ONCE_LIMIT_wait  := 1300
 
 .PHONY: formal-once formal-once-cover
 formal-once: $(ONCE_PROOF_DIR)/src/thc_pkg.sv
 	@rm -rf $(addprefix $(ONCE_PROOF_DIR)/run_,$(ONCE_TASKS))
-	-cd $(THC_ROOT)/formal/once && for task in $(ONCE_TASKS); do \
-	  timeout 420 sby -f --prefix $(ONCE_PROOF_DIR)/run once.sby $$task; done
+	-cd $(THC_ROOT)/formal/once && $(foreach task,$(ONCE_TASKS),\
+	  timeout $(ONCE_LIMIT_$(task)) sby -f --prefix $(ONCE_PROOF_DIR)/run once.sby $(task);)
 	@failed=0; for task in $(ONCE_TASKS); do \
 	  status=$$(cat $(ONCE_PROOF_DIR)/run_$$task/status 2>/dev/null || echo "no status"); \
 	  echo "formal-once $$task: $$status"; \
 	  echo "$$status" | grep -q "^PASS" || failed=1; \
 	done; \
 	test $$failed -eq 0 || { echo "FAIL formal-once (a task has no proof)"; exit 1; }
-	@echo "PASS formal-once (unbounded, abc pdr, $(ONCE_ENTRIES) entries, tasks $(ONCE_TASKS))"
+	@echo "PASS formal-once (unbounded, $(ONCE_ENTRIES) entries, tasks $(ONCE_TASKS))"
 
 formal-once-cover: $(ONCE_PROOF_DIR)/src/thc_pkg.sv
 	@rm -rf $(ONCE_PROOF_DIR)/run_cover

@@ -91,7 +91,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts), 13 minutes a run (decoder 709 s, encoder 34 s, covers 22 s) | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
-| Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved: the properties run as four abc pdr tasks with 330-second time-outs, 22 minutes a run, and all four end undecided with no counterexample (link 1 of 20 assertions proved, epoch 0 of 3, tags 2 of 29, wait 0 of 1); covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
+| Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved: the tags task (completion once, open and fitting, grants) is proved by k-induction of depth 1 in 511 s (`make formal-once ONCE_TASKS=tags`); the wait task (bound B) ends undecided after 20 minutes of abc pdr with the tag invariants given, no counterexample; link and epoch as four-task pdr runs left them (link 1 of 20 assertions proved, epoch 0 of 3, undecided); covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 14 to 21 s (323,874 states, with rules R8 and R10 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +0.4 ps with an ideal clock, +19.4 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -99.0 ps with an ideal clock on 25 endpoints, +42.3 ps by the layout estimate (+39.8 ps ideal before the last merges) | `make synth SYN_F=rtl/thc_reduced.f` |
@@ -166,9 +166,12 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   forbids the die to send it (section 3.7); the bridge does not check the
   rule, and no test sends such a read.
 - The exactly-once completion proof (`make formal-once`, Proofs and
-  equivalence, section 4) does not close: its four abc pdr tasks all reach
-  their time-outs undecided, so the target fails. Closing it needs the
-  invariants listed in that section written for k-induction.
+  equivalence, section 4) does not close, so the target fails. The tags
+  task is proved by k-induction and the link and epoch tasks end undecided
+  under abc pdr. The wait bound B (wait_bounded) ends
+  undecided: its k-induction needs invariants that bound each request's
+  wait by its progress, which are not written, and abc pdr finds neither a
+  proof nor a counterexample in 20 minutes. Whether B holds is open.
   Four out_trk entries do not elaborate (one row per bank half), so it runs
   at 8 entries through a copy of the package. Its properties pass as
   concurrent assertions in the top-level runs named there, and completion
