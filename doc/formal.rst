@@ -25,9 +25,9 @@ Link delivery exactly once  3-bit sequence, 4-flit replay       Unbounded       
 and in order                buffer
 Credits conserved           4-entry receive pools, both         Unbounded            ``make formal-credit``
                             streams and all five classes
-Every accepted request      8-entry out_trk (4 entries do not   Not proved           ``make formal-once``
-completed once, within a    elaborate), one watched die tag     (undecided)
-bound after recovery
+Every accepted request      8-entry out_trk, one watched die    Not proved (wait     ``make formal-once``
+completed once, within a    tag                                 bound undecided,
+bound after recovery                                            rest unbounded)
 Cross-plane handoff keeps   Two link-retry cores per side,      Bounded, 25 cycles   ``make formal-handoff``
 each plane's order, every   3-bit sequence, 4-flit replay
 flit delivered once         buffer
@@ -285,211 +285,218 @@ R = W = 4, T = 8 and E = 8, so B = 56. Simulation uses R = W = 1024.
 The properties alone are not inductive. A state that no run reaches, such as
 a row in the free-row queue while its entry is open, can hand an entry out
 twice and break a property many cycles later. The invariants in the table
-below close the link task by k-induction. They are asserted by the module
-``thc_once_inv_rows``, which is bound into out_trk and reads its queues,
-bank states and the checker's records. Its loops run over the package
-sizes, so they follow OutTrkEntries. Any task that compiles the module
-asserts the invariants as well.
+below close the link, counts, epoch and tags tasks by k-induction. They are
+written in three modules bound into out_trk (``thc_once_inv_rows``,
+``thc_once_inv_epoch`` and ``thc_once_inv_tags``), which read its queues,
+bank states and payload RAMs and the records of the checker. Their loops
+run over the package sizes. An entry counts as live from the cycle after
+its allocation, while the bank still holds its state write, to the cycle its
+free sits in the result stage, so it keeps one place in every sum while it
+moves between the bank state, the free and the counters.
 
-======================================  ================================  ===============
-Invariant                               Needed by                         In simulation
-======================================  ================================  ===============
-Every row of a bank half is in exactly  Every task, because a row handed  None
-one place: above the fresh count, in    out twice would count and
-the free-row queue, in the register     complete twice
-that carries a freed row to the queue,
-taken and waiting for its state write,
-or open
-Every bank state is one of the six      Every task                        None
-states, and a pending allocation
-writes a waiting state into a free
-entry
-An entry has at most one of its         send_once, line_once,             None
-request in a link request queue, its    no_unknown_id
-line in the result stage or a line
-queue, an answer in the bank's link
-register, or an answer owed by the
-peer, and its state fits that one
-Every message in the link queues and    send_once, line_once,             None
-the bank's link register names an       no_unknown_id, no_bad_msg
-entry of its own stream, and the link
-register holds COMP_DATA with data or
-COMP or ERR_RSP without
-A granted writeback has exactly one of  grant_free, no_unknown_id         None
-its grant in the die response queue,
-a grant held by the die, or its line
-in the input queue or the bank's line
-register, and no other entry has any
-The writeback places held equal the     line_once, because an overfull    None
-granted entries plus the line in the    line queue overwrites a line
-result stage, and the line queue
-leaves room for them
-The die response queue holds only       die_op_known                      None
-COMP, ERR and grants of entries, and
-has room for every result looked up
-The parts of the die data queue add up  die_data_op                       None
-and hold only COMP_DATA, and the queue
-has room for every result looked up
-From a peer loss to the end of the      no_unknown_id, send_once          None
-walk requests are refused, nothing is
-owed, and the walk finds the link
-queues and the link register empty
-Every queue that the module reads has   Every task                        None
-its write pointer at its read pointer
-plus its count, and no more entries
-than places
-err_unknown_id_o and err_bad_msg_o are  no_unknown_id, no_bad_msg         None
-low
-======================================  ================================  ===============
+============================================  ======================  ==============
+Invariant                                     Module, needed by       In simulation
+============================================  ======================  ==============
+Every row of a bank half is in exactly one    rows, every task        None
+place: above the fresh count, in the
+free-row queue, in the register that carries
+a freed row to the queue, taken and waiting
+for its state write, or open
+Every bank state is one of the six states,    rows, every task        None
+and a pending allocation writes a waiting
+state into a free entry
+An entry has at most one of its request in a  rows, link task         None
+link request queue, its line in the result
+stage or a line queue, an answer in the
+bank's link register, or an answer owed by
+the peer, and its state fits that one
+Every message in the link queues and the      rows, link task         None
+bank's link register names an entry of its
+own stream, and the link register holds
+COMP_DATA with data or COMP or ERR_RSP
+without
+A granted writeback has exactly one of its    rows, link task         None
+grant in the die response queue, a grant
+held by the die, or its line in the input
+queue or the bank's line register
+The writeback places held equal the granted   rows, link task         None
+entries plus the line in the result stage,
+and the line queue leaves room for them
+The die response and data queues hold only    rows, link task         None
+completions and grants of the right kind and
+have room for every result looked up
+From a peer loss to the end of the walk       rows, link task         None
+requests are refused, nothing is owed, and
+the walk finds the link queues and the link
+register empty
+Every queue read has its write pointer at     rows, every task        None
+its read pointer plus its count, and no more
+entries than places
+err_unknown_id_o and err_bad_msg_o are low    rows, link task         None
+The counter of every epoch, plus the          epoch, epoch group      None
+allocations of the last cycle of that epoch,
+equals the live entries of that epoch
+The open count less the counter of an epoch   epoch, epoch group      None
+equals the live entries of all other epochs,
+and the open count plus the allocations of
+the last cycle equals all live entries
+The epoch in both payload copies of every     epoch, epoch group      None
+live entry, and in the read register of an
+entry being freed, equals the epoch of its
+allocation
+An allocation waiting for its state write     epoch, epoch group      None
+carries a waiting state and the epoch of the
+pending count, which counts exactly the
+waiting allocations
+A free in a bank's result stage and its push  epoch, epoch group      None
+to the free-row queue name the same row
+The watched tag sits in exactly one place     tags, tags task (given  None
+while the checker has it open and in none     in the wait task)
+otherwise: a request queue slot, an open
+entry, a result stage or a completion in a
+die queue
+Every place of the watched tag agrees with    tags, tags task         None
+the checker's record of it (kind, grant,
+line sent, completions the record allows)
+An entry waiting for its line has exactly     tags, tags task         None
+one of a WB_GRANT in the die response queue,
+a grant taken by the die, or its line on its
+way, and the grant carries the entry's tag
+The request queue holds only reads, upgrades  tags, tags task         None
+and writebacks, and both payload copies of
+an open entry hold the same tag
+============================================  ======================  ==============
 
 An entry is not owed an answer whenever its state waits for one. A message
 that pack takes while requests are refused is never answered, and a peer
 loss clears the owed answers before the walk frees their entries. The
 invariant therefore allows a waiting entry with nothing in flight and
-nothing owed. The last invariant states the two link properties as state,
-because the checker samples the registered flags a cycle late.
+nothing owed.
 
-The harness registers peer_lost_i and reject_i for its own rules. In a
-proof the bind names those registers, and the module asserts that they are
-set whenever out_trk's copies are. A bench has no harness and names
-out_trk's own registers, so that check is empty there.
-
-The module has a concurrent form of every invariant, but the top-level
-bench does not compile it, so none of them runs in simulation.
-
-The proofs of the epoch, tag and wait groups need the further invariants in
-the table below, which are written with those tasks.
-
-====================================  ==========================================
-Invariant                             Needed by
-====================================  ==========================================
-The counter of every epoch equals     Epoch task. The allocation of the last
-the open entries of that epoch,       cycle is counted in neither, because the
-plus the frees in the result stage    bank state and the counters both take it a
-of each bank                          cycle late.
-The epoch in both payload copies of   Epoch task, because the result stage frees
-every open entry, and in the read     by the epoch it reads back
-register of an entry being freed,
-equals the epoch of its allocation
-The watched tag sits in at most one   Tag and wait tasks
-place among the open entries, the
-result stages and the die queues,
-and only while the checker has it
-open
-====================================  ==========================================
+No invariant runs in simulation. The epoch invariants name the array inside
+the RAM wrapper, which the macro build replaces, the tag invariants follow
+one watched tag where a bench keeps every tag, and the row invariants have a
+concurrent form that the top-level bench does not compile.
 
 4.4 Abstraction
 ---------------
 
 The tracker size is the package constant OutTrkEntries, and out_trk has no
 parameter for it. The proof therefore compiles a copy of the package under
-build/ with that one constant set to 8. Four entries leave a single row per
-bank half, and the free-row queue and the bank index do not elaborate at that
-size, so 8 is the smallest size that builds.
+build/ with that one constant set to 8. out_trk also elaborates at 4 entries
+(one row per bank half), and the cover task reaches both covers there, but
+the invariants were written and proved at 8, and no prove task was run at 4.
 
 The die's COMP_ACK port is held idle, because an acknowledgement only passes
-through out_trk to the peer and completes nothing here. Lines are zero, and
-the line bits drop out of the model once its registers are split by bit.
-The link task is the exception. Its invariants read whole queue arrays of
-out_trk, which are then no longer taken as memories, so the line bits of
-those queues stay in its model.
-The die uses 2-bit addresses, which reach both streams, and the plane of
-each request is free. Following one watched tag loses nothing, because the
-tag is free and out_trk treats every tag alike. The peer answers carry state
-I and k = 0, which out_trk passes to the die without reading them.
+through out_trk to the peer and completes nothing here. Lines are zero. The
+die uses 2-bit addresses, which reach both streams, and the plane of each
+request is free. Following one watched tag loses nothing, because the tag is
+free and out_trk treats every tag alike. The peer answers carry state I and
+k = 0, which out_trk passes to the die without reading them.
 
-The properties are proved in four tasks, listed in the table below. A task
+The properties are proved in five tasks, listed in the table below. A task
 asserts one group of properties and leaves out the state that the group
 does not read. The link and epoch groups read no die tag, so their tasks
 drop the two die tag rules. Dropping a rule of the neighbours only adds
-behaviour, so a property proved without it also holds with it, and the tag
-bits of the die queues, the payload RAMs and the grant records then fall out
-of the model. The tag and wait tasks keep the tag rules and assume the
-groups that another task proves. The link task assumes no property, so no
-proof rests on a circle. The epoch group is assumed nowhere, because its
-counters would then enter every task. The covers are removed from the prove
-tasks.
+behaviour, so a property proved without it also holds with it. The tags and
+wait tasks keep the tag rules and assume the link group, which the link task
+proves without assuming anything. The wait task also takes the tag
+invariants as given, which the tags task proves without assuming
+wait_bounded. No proof therefore rests on a circle. The covers are removed
+from the prove tasks.
 
-=======  ====================================  ===============  ==========
-Task     Asserted                              Also assumed     State bits
-=======  ====================================  ===============  ==========
-link     die_op_known, grant_free,             None, die tag    21,663
+The epoch group is proved in two tasks. The counts task proves the epoch
+invariants and the free-row part of the row invariants for one epoch, left
+free by the proof and held from the reset on, so they hold for every epoch.
+The counts of one epoch are inductive without those of the other epochs,
+because the counter of an epoch moves only with allocations and frees of
+that epoch. The epoch task then takes the epoch invariants for every epoch
+as given and proves old_counted, recovery_done_empty and old_count_exact. A
+proof of all sixteen epochs together with the properties was stopped
+undecided after 13 minutes.
+
+=======  ====================================  ==================  ==========
+Task     Asserted                              Also assumed        State bits
+=======  ====================================  ==================  ==========
+link     die_op_known, grant_free,             None, die tag       21,663
          die_data_op, send_once, line_once,    rules dropped
-         no_unknown_id, no_bad_msg, and the
-         invariants of section 4.3
-epoch    old_counted, recovery_done_empty,     None, die tag    792
-         old_count_exact                       rules dropped
-tags     complete_open, complete_once,         Link group       1,369
+         no_unknown_id, no_bad_msg, row
+         invariants
+counts   Epoch invariants for one free epoch,  None, die tag       14,146
+         free-row invariants                   rules dropped
+epoch    old_counted, recovery_done_empty,     Epoch invariants,   1,787
+         old_count_exact                       die tag rules
+                                               dropped
+tags     complete_open, complete_once,         Link group          2,090
          complete_fits, complete_after_line,
-         complete_wb_sent, grant_open
-wait     wait_bounded                          Link and tag     1,411
-                                               groups
-=======  ====================================  ===============  ==========
+         complete_wb_sent, grant_open, row
+         and tag invariants
+wait     wait_bounded                          Link group, tag     1,734
+                                               invariants
+=======  ====================================  ==================  ==========
 
-The state bits of the three abc pdr tasks are the latches of the model that
-the engine reads. A single model with every property holds about 1,660.
-For the link task they are the flop bits of the model after the task's
-script, which the SMT solver reads whole. The same model without the
-invariant module holds 1,333, and the difference is the line data of the
-queues that the invariants read.
+The state bits of a k-induction task are the register bits of its SMT model,
+which smtbmc reads whole, and those of the wait task the latches that abc
+reads. The row invariants read whole queue arrays, which are then no longer
+taken as memories, so the line data stays in the link and counts models.
+For the tags task the write multiplexers of the queues are split to the bit,
+and the data bits then drop out (2,090 state bits instead of about 22,500).
 
 4.5 Result
 ----------
 
 The results of ``make formal-once`` and ``make formal-once-cover`` are given
-in the table below. The link task is k-induction of depth 1 under a
-1,200-second limit. The other three prove tasks are abc pdr with a
-330-second time-out each. The tasks run one after the other.
+in the table below. The tasks run one after the other, each under its own
+limit in the make target (link 1,200 s, counts 900 s, epoch 600 s, tags
+1,500 s, wait 1,300 s, with abc pdr stopped at 1,200 s).
 
 ==============================  ==============================================
 Item                            Value
 ==============================  ==============================================
-Kind                            k-induction (smtbmc, bitwuzla) for the link
-                                task and abc pdr for the other three,
-                                unbounded if all close
-link task                       Proved by k-induction of depth 1, 20
-                                properties and 16 invariants. Base case
-                                under 5 s, induction step 100 to 190 s,
-                                2.5 to 4.5 minutes with elaboration.
-epoch task                      Undecided at its time-out, deepest frame 7,
-                                0 of 3 assertions proved, no counterexample
-tags task                       Undecided at its time-out, deepest frame 9,
-                                2 of 29 assertions proved, no counterexample
-wait task                       Undecided at its time-out, deepest frame 32,
-                                0 of 1 assertion proved, no counterexample
+Kind                            k-induction (smtbmc) for link, counts, epoch
+                                and tags, abc pdr for wait
+link task                       Proved, k-induction of depth 1, bitwuzla
+counts task                     Proved, k-induction of depth 2, bitwuzla
+epoch task                      Proved, k-induction of depth 2, yices
+tags task                       Proved, k-induction of depth 1, bitwuzla,
+                                51 assertions
+wait task                       Undecided at its time-out with the tag
+                                invariants given, no counterexample
 Result                          Not proved, so the target fails
-Run time, shared machine        22 minutes with four time-outs, before the
-                                link task closed
 Cover of a read answered        Reached at step 8
 across an epoch change
 Cover of an ERR completion      Reached at step 11
 after a peer loss
 ==============================  ==============================================
 
-The link row comes from four runs of the link task alone on the shared
-machine. Three ran ``sby -f once.sby link`` with the prefix that
-``make formal-once`` uses, and the last ran
-``make formal-once ONCE_TASKS=link ONCE_LIMITS=link:1200`` on the final
-invariant module and passed in 199 s. A bounded check of the same model from reset, 10 steps deep with
-smtbmc and bitwuzla, also passed on the final module in 651 s. The epoch, tags and
-wait rows, the run time and the covers are those of the last full run of
-``make formal-once``, before the link task was changed. Those three tasks
-do not compile the invariant module, and they were not run again.
+ONCE_RUN_FIGURES
 
 The invariants can fail. With a copy of the bank that also returns the row
-of a writeback marked lost to the free-row queue, a deliberate test bug,
-the induction step of the link task fails on the free-row invariant.
+of a writeback marked lost to the free-row queue, a deliberate test bug, the
+induction step of the link task fails on the free-row invariant. With
+old_count_exact strengthened in a copy, the epoch task fails its step. The
+earlier counterexamples to induction of the tags task showed states that no
+run reaches, each now excluded by an invariant: a new entry written over an
+open one, a request queue slot with an opcode the die never sends, three
+lines in flight on the two lanes of the die data queue, and a tag record of
+no known kind. No invariant failed its base case.
 
-Splitting the properties halves the model of the link and epoch groups, but
-abc pdr closes no task. The engine deepens its frames without finding the
-invariants of section 4.3. The epoch task stays at frames 6 and 7 while
-its clause set grows past 6,000, which is the mark of a counting invariant.
-The link task closes once those invariants are written as assertions for
-k-induction, as the credit proof has them. The epoch, tag and wait tasks
-need theirs in the same way.
+The wait task does not close. wait_bounded is bounded liveness written as a
+safety counter, and k-induction needs every open request's wait bounded by
+its progress: its place in the request queue, the owed and grant ages of
+the entries ahead of it and the fill of the die queues. Those invariants are
+not written. k-induction of depth 3 with the tag invariants given fails its
+step at once, from a state with the wait one below B and the tag's
+completion in the die data queue. abc pdr with the same invariants given
+reached frame 14 in 20 minutes with no counterexample. Whether B holds is
+open. The peer may answer any owed entry of a stream and the die may send
+the line of any granted entry, so other requests can pass the watched one
+for a number of cycles that B has to cover, and no run so far bounds that
+number. Before the invariants were written, abc pdr runs of 23 minutes on
+every task closed none of them (link 1 of 20 assertions, epoch none of 3,
+tags 2 of 29, wait none).
 
-The concurrent assertions are compiled into the top-level bench from
-``formal/once/once_sim.f``, where the real link and peer must keep the rules
-that the proof assumes. They pass in the runs of ``make test-top-quick`` and
-in the t2_kill_p0, restore and recovery_timeout runs of
-``make test-top-failover``.
+The concurrent assertions of the checker are compiled into the top-level
+bench from ``formal/once/once_sim.f``, where the real link and peer must
+keep the rules that the proof assumes. They pass in the runs of
+``make test-top-quick`` and ``make test-top-failover``.

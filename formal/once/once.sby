@@ -2,17 +2,18 @@
 link   induct_task
 counts induct_task
 epoch  induct_task
-tags   pdr_task
+tags   induct_task
 wait   pdr_task
 cover
 
 [options]
 pdr_task: mode prove
-pdr_task: timeout 330
+pdr_task: timeout 1200
 induct_task: mode prove
 link: depth 1
 counts: depth 2
 epoch: depth 2
+tags: depth 1
 cover: mode cover
 cover: depth 40
 
@@ -21,17 +22,18 @@ pdr_task: abc pdr
 link: smtbmc bitwuzla
 counts: smtbmc bitwuzla
 epoch: smtbmc yices
+tags: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-# one property group per prove task, the cover task keeps them all. The
-# epoch group is proved in two steps: counts proves the counter
-# invariants and epoch takes them as given.
+# One property group per prove task, the cover task keeps them all. The
+# epoch group is proved in two steps: counts proves the counter invariants
+# and epoch takes them as given.
 link: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=1 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_rows.sv thc_once_inv_rows_bind.sv thc_once_formal.sv --top thc_once_formal
 counts: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_rows.sv thc_once_inv_rows_bind.sv thc_once_inv_epoch.sv thc_once_inv_epoch_bind.sv thc_once_formal.sv --top thc_once_formal
 epoch: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=1 -DTHC_ONCE_EPOCH_GIVEN=1 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=0 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_epoch.sv thc_once_inv_epoch_bind.sv thc_once_formal.sv --top thc_once_formal
-tags: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=1 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
-wait: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=1 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
+tags: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=1 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_rows.sv thc_once_inv_rows_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_formal.sv --top thc_once_formal
+wait: read_slang -DFORMAL -DTHC_ONCE_TAGS_GIVEN=1 -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=1 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_formal.sv --top thc_once_formal
 cover: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_PEER_BOUND=4 -DTHC_ONCE_WB_BOUND=4 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 prep -flatten -top thc_once_formal
 pdr_task: chformal -cover -remove
@@ -45,6 +47,18 @@ opt -fast
 splitcells
 opt -fast
 opt_clean
+# The induction reads every register bit, so the write muxes of the queues
+# are taken apart to the bit and the line data falls away with them.
+tags: bmuxmap
+tags: demuxmap
+tags: simplemap t:$bwmux
+tags: opt_clean
+tags: splitcells
+tags: opt_clean
+tags: splitcells
+tags: opt_clean
+tags: splitcells
+tags: opt_clean
 
 [files]
 common/thc_assert.svh ../../rtl/common/thc_assert.svh
@@ -64,4 +78,6 @@ thc_once_inv_rows.sv
 thc_once_inv_rows_bind.sv
 thc_once_inv_epoch.sv
 thc_once_inv_epoch_bind.sv
+thc_once_inv_tags.sv
+thc_once_inv_tags_bind.sv
 thc_once_formal.sv
