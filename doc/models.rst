@@ -568,11 +568,17 @@ FT-6   With no flit outstanding on plane 0, kill plane 0 so that   Plane 0 retur
 
 FT-1, FT-2, FT-4 and FT-6 run in the top-level testbench (``make
 test-top-failover``, runs ft1_held_report, ft2_nested_copy, ft4_snoop_retry
-and ft6_early_retrain) and end with the expected results above. FT-3 and
-FT-5 also run there (runs ft3_stale_copy and ft5_retry_order) and are known
-failures. FT-3 never reaches its case, because the retrained plane numbers
-no new flit while the copies wait, and in FT-5 the retries that arrive
-right behind the tunneled original leave no trace at side B.
+and ft6_early_retrain) and end with the expected results above. FT-3 runs
+there as well (run ft3_stale_copy) and passes. Because the copy wait of R9
+keeps plane 1 from numbering 256 flits while the copies are open, the run
+checks the wait instead: side A sends idle flits only on plane 1 until plane
+0's ack covers the copies, and side B then delivers every plane-1 flit once.
+Run ft3b_carrier_down kills plane 0 during that wait and is a known failure.
+The wait ends and the copies go as nested copies in plane 0's tunnel, but
+a plane-0 flit built while plane 0's replay buffer was full is sent only
+after plane 0 retrains, behind later messages of its stream. FT-5 also runs
+there (run ft5_retry_order) and is a known failure, because the retries that
+arrive right behind the tunneled original leave no trace at side B.
 
 FT-6 was found by ``thc_msg_failover`` with the handoff as built before
 R10, and its expected result is the one that rule R10 gives. The other

@@ -64,6 +64,7 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:ft4_snoop_retry:50 \
                      full:ft2_nested_copy:51 \
                      full:ft3_stale_copy:52 \
+                     full:ft3b_carrier_down:54 \
                      full:ft5_retry_order:53
 
 # the prelink runs alone (a request before the first link-up, then a short

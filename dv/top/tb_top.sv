@@ -1372,6 +1372,7 @@ module tb_top;
           "ft4_snoop_retry":   test_ft4_snoop_retry();
           "ft2_nested_copy":   test_ft2_nested_copy();
           "ft3_stale_copy":    test_ft3_stale_copy();
+          "ft3b_carrier_down": test_ft3b_carrier_down();
           "ft5_retry_order":   test_ft5_retry_order();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase

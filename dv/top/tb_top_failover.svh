@@ -2120,20 +2120,7 @@
   int          copy_position;
   int unsigned copy_txns;
 
-  // socket 1's plane-1 receiver, mirrored from socket 0's plane-1 sends, and
-  // held at the number that has wrapped onto the first copy
-  bit          wrap_armed;
-  seq_t        wrap_next;
-  longint      wrap_numbers;
-  longint      wrap_sends;
-  bit          wrap_hit;
-  seq_t        wrap_target;
-  longint      wrap_hit_at;
-
-  initial begin
-    copy_hold = 1'b0;
-    wrap_armed = 1'b0;
-  end
+  initial copy_hold = 1'b0;
 
   always @(negedge clk) begin
     if (copy_hold) begin
@@ -2169,27 +2156,6 @@
         end
       end
       u_bp_p0_ab.set_crc_spoil(spoil);
-    end
-
-    if (wrap_armed) begin
-      bit spoil;
-      spoil = 1'b0;
-      if (phy_tx[0][1] != '0 && !is_training(phy_tx[0][1]) && is_sequenced(phy_tx[0][1])) begin
-        seq_t seq;
-        seq = flit_payload(phy_tx[0][1]).ctrl.seq;
-        if (!wrap_hit) begin
-          wrap_sends++;
-          if (seq == wrap_target && wrap_numbers >= 256) begin
-            wrap_hit = 1'b1;
-            wrap_hit_at = cycle;
-          end else if (seq == wrap_next) begin
-            wrap_next++;
-            wrap_numbers++;
-          end
-        end
-        if (wrap_hit && seq == wrap_target) spoil = 1'b1;
-      end
-      u_bp_p1_ab.set_crc_spoil(spoil);
     end
   end
 
@@ -2230,36 +2196,223 @@
     end
   endtask
 
-  // cycles allowed for the 256 plane-1 numbers after the retraining, about
-  // three tries of the restore of stream 1
-  localparam longint Ft3WrapBound = 20_000;
+  // Plane numbers that socket 0 gives, counted from reset on the word that
+  // each backplane model takes from it. A flit is sequenced when the seqd
+  // bit of its control field (payload bit 16) is set. Under the straight
+  // lane map of these runs that bit is row 1 of lane 0, and a training
+  // block is told by its marker. Only the number after the highest one
+  // given is new. A tunnel header of a plane, carried on the other plane,
+  // also gives that plane's numbers up to its tunnel_last.
+  typedef struct {
+    longint at;
+    seq_t   seq;
+    bit     fresh;
+  } number_event_t;
 
-  // FT-3: plane 1 fails over onto plane 0, socket 0's tunnel stays
-  // undelivered, plane 1 retrains and carries 256 numbers, then plane 0
-  // recovers. Socket 0 is side A.
-  task automatic test_ft3_stale_copy();
-    longint killed;
-    longint sent_all;
-    longint revived;
-    longint retrained [NumSockets];
-    longint trained;
-    longint released;
-    longint acked;
+  bit            number_armed;
+  seq_t          number_high  [NumPlanes];
+  longint        number_total [NumPlanes];
+
+  // socket 0's sequenced plane-1 flits once armed, and the first nested
+  // tunnel header of plane 1 among them
+  bit            plane1_log_on;
+  number_event_t plane1_log [$];
+  longint        nested_at;
+
+  // socket 0's first tunnel header of plane 0 on plane 1 once armed
+  longint        tunnel0_at;
+  seq_t          tunnel0_last_good;
+  seq_t          tunnel0_last;
+
+  initial begin
+    number_armed = 1'b0;
+    plane1_log_on = 1'b0;
+  end
+
+  function automatic void number_arm();
+    for (int p = 0; p < NumPlanes; p++) begin
+      number_high[p]  = 8'hFF;
+      number_total[p] = 0;
+    end
+    number_armed = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (number_armed) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        phy_word_t word;
+        payload_t  payload;
+        hdr_t      header;
+        bit        fresh;
+        word = phy_tx[0][p];
+        if (word == '0 || is_training(word) || !is_sequenced(word)) continue;
+        payload = flit_payload(word);
+        header  = payload.slots.hdr[0];
+        fresh   = payload.ctrl.seq == seq_t'(number_high[p] + 1);
+        if (fresh) begin
+          number_high[p] = payload.ctrl.seq;
+          number_total[p]++;
+        end
+        if (header.mtype == MSG_PLANE_DOWN && header.body.pdown.tunnel &&
+            header.body.pdown.plane != 1'(p)) begin
+          int unsigned other;
+          int unsigned ahead;
+          other = 1 - p;
+          ahead = int'(8'(header.body.pdown.tunnel_last - number_high[other]));
+          if (ahead > 0 && ahead < 128) begin
+            number_high[other] = header.body.pdown.tunnel_last;
+            number_total[other] += ahead;
+          end
+        end
+        if (p == 1 && plane1_log_on) begin
+          number_event_t entry;
+          entry.at    = cycle;
+          entry.seq   = payload.ctrl.seq;
+          entry.fresh = fresh;
+          plane1_log.push_back(entry);
+          if (header.mtype == MSG_PLANE_DOWN && header.body.pdown.tunnel &&
+              header.body.pdown.plane == 1'b1 && nested_at < 0)
+            nested_at = cycle;
+          if (header.mtype == MSG_PLANE_DOWN && header.body.pdown.tunnel &&
+              header.body.pdown.plane == 1'b0 && tunnel0_at < 0) begin
+            tunnel0_at        = cycle;
+            tunnel0_last_good = header.body.pdown.last_good;
+            tunnel0_last      = header.body.pdown.tunnel_last;
+          end
+        end
+      end
+    end
+  end
+
+  // sequenced plane-1 flits of socket 0 from one cycle to another, both
+  // included, and the first of them
+  function automatic int unsigned plane1_sent(longint from, longint to,
+                                              output number_event_t first);
+    int unsigned n;
+    n = 0;
+    first.at = -1;
+    foreach (plane1_log[k]) begin
+      if (plane1_log[k].at < from || plane1_log[k].at > to) continue;
+      if (n == 0) first = plane1_log[k];
+      n++;
+    end
+    return n;
+  endfunction
+
+  // Socket 1's receive count of each plane, polled over its APB port while
+  // the tests run, on the scale of number_total. A count moving back, or
+  // past the numbers socket 0 has given, fails. Nothing else may use socket
+  // 1's APB port while the poll runs.
+  bit     count_on;
+  bit     count_running;
+  seq_t   count_last    [NumPlanes];
+  longint count_total   [NumPlanes];
+  longint count_samples;
+  int     count_faults;
+
+  initial begin
+    count_on = 1'b0;
+    count_running = 1'b0;
+  end
+
+  function automatic void count_fault(string text);
+    if (count_faults < 4) problem(text);
+    count_faults++;
+  endfunction
+
+  task automatic count_start();
+    for (int p = 0; p < NumPlanes; p++) begin
+      receive_count(1, p, count_last[p]);
+      count_total[p] = number_total[p] - longint'(8'(number_high[p] - count_last[p]));
+    end
+    count_samples = 0;
+    count_faults = 0;
+    count_on = 1'b1;
+    count_running = 1'b1;
+    fork
+      begin
+        while (count_on) begin
+          for (int p = 0; p < NumPlanes; p++) begin
+            seq_t        value;
+            int unsigned step;
+            receive_count(1, p, value);
+            step = int'(8'(value - count_last[p]));
+            if (step >= 128) begin
+              count_fault($sformatf("socket 1's plane-%0d receive count went back from %0d to %0d",
+                                    p, count_last[p], value));
+            end else begin
+              count_total[p] += step;
+              if (count_total[p] > number_total[p])
+                count_fault($sformatf("socket 1's plane-%0d receive count %0d is past socket 0's last plane-%0d number %0d",
+                                      p, value, p, number_high[p]));
+            end
+            count_last[p] = value;
+            count_samples++;
+          end
+        end
+        count_running = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic count_stop();
+    count_on = 1'b0;
+    wait (!count_running);
+  endtask
+
+  // Every number given is delivered once when the counts meet socket 0's
+  // totals, after the last flits have had time to cross.
+  task automatic count_close(input string name);
     longint start;
-    seq_t   count_direct;
-    seq_t   count_held;
-    seq_t   count_after;
-    seq_t   count_end;
-    seq_t   last_copy;
+    start = cycle;
+    while ((count_total[0] != number_total[0] || count_total[1] != number_total[1]) &&
+           cycle - start < Settle)
+      @(posedge clk);
+    count_stop();
+    for (int p = 0; p < NumPlanes; p++) begin
+      $display("%s: plane %0d: socket 0 gave %0d numbers since reset, last %0d; socket 1 delivered up to %0d of them, receive count %0d (%0d samples in all)",
+               name, p, number_total[p], number_high[p], count_total[p], count_last[p],
+               count_samples);
+      if (count_total[p] != number_total[p])
+        problem($sformatf("%s: socket 1 delivered %0d plane-%0d flits since reset, socket 0 numbered %0d",
+                          name, count_total[p], p, number_total[p]));
+    end
+  endtask
+
+  // cycles the copies are held open with plane 1 running, two and one
+  // restore rounds of 2,048 cycles, and the traffic kept after the wait
+  localparam longint Ft3Hold  = 4_096;
+  localparam longint Ft3bHold = 2_048;
+  localparam longint Ft3After = 2_000;
+
+  // times shared by FT-3 and FT-3b
+  longint ft3_killed;
+  longint ft3_revived;
+  longint ft3_trained;
+  longint ft3_both_trained;
+
+  // Plane 1 fails over onto plane 0 under traffic, socket 0's tunnel of it
+  // fails its CRC on plane 0, and plane 1 retrains while the copies are
+  // open. Socket 0 is side A.
+  task automatic ft3_reach_wait(input string name);
+    longint sent_all;
+    longint start;
+    longint retrained [NumSockets];
+    logic [31:0] map;
     profile_random();
     stall_limit = FailoverStall;
     ref_model.check_order = 1'b1;
     reset_all();
+    number_arm();
     write_both(thc_top_off_replay_limit(), 32'd255);
     wait_link(2'b11, LinkBound);
     watch = 1'b1;
     traffic(1'b1);
     repeat (FailoverWarmUp) @(posedge clk);
+    reg_read(0, thc_top_off_lane_map(1), map);
+    if ((map & 32'(thc_top_lane_map_tx_mask())) != 0)
+      problem($sformatf("%s: socket 0's plane-1 transmit map is not straight (LANE_MAP %h), so seqd is not read from lane 0",
+                        name, map));
 
     // plane 1 fails over, socket 0's tunnel on plane 0 fails its CRC
     ft_arm();
@@ -2269,110 +2422,251 @@
     watch = 1'b0;
     copy_seen = 1'b0;
     copy_hold = 1'b1;
-    killed = cycle;
+    plane1_log.delete();
+    nested_at = -1;
+    tunnel0_at = -1;
+    count_start();
+    ft3_killed = cycle;
     kill_plane(1, 1'b0);
     start = cycle;
     while ((!copy_seen || copy_position < copy_count) && cycle - start < ResumeWait) @(posedge clk);
     sent_all = cycle;
-    $display("FT-3: plane 1 killed at %0d; socket 0 tunnel header on plane 0 at %0d (plane-0 seq %0d), plane-1 flits %0d to %0d (%0d copies, %0d transaction messages), all sent by %0d; socket 1 tunnel header at %0d",
-             killed, copy_header_at, copy_header_seq, seq_t'(copy_last_good + 1), copy_tunnel_last,
-             copy_count, copy_txns, sent_all, failover_tunnel_at[1]);
+    $display("%s: plane 1 killed at %0d; socket 0 tunnel header on plane 0 at %0d (plane-0 seq %0d), plane-1 flits %0d to %0d (%0d copies, %0d transaction messages), all sent by %0d; socket 1 tunnel header at %0d",
+             name, ft3_killed, copy_header_at, copy_header_seq, seq_t'(copy_last_good + 1),
+             copy_tunnel_last, copy_count, copy_txns, sent_all, failover_tunnel_at[1]);
     if (!copy_seen) begin
-      problem("FT-3 stimulus: socket 0 sent no tunnel header for plane 1");
+      problem($sformatf("%s stimulus: socket 0 sent no tunnel header for plane 1", name));
       report_state();
       finish_test(problems[0]);
     end
     if (copy_count == 0 || copy_position < copy_count) begin
-      problem($sformatf("FT-3 stimulus: only %0d of %0d copies sent", copy_position, copy_count));
+      problem($sformatf("%s stimulus: only %0d of %0d copies sent", name, copy_position, copy_count));
       report_state();
       finish_test(problems[0]);
     end
     if (copy_txns == 0)
-      problem("FT-3 stimulus: the copies hold no transaction message, so the reference model could not see one twice");
+      problem($sformatf("%s stimulus: the copies hold no transaction message, so the reference model could not see one twice",
+                        name));
 
-    // plane 1 back after the handoff, the originals delivered on it directly
+    // plane 1 back after the handoff, with the copies still open
     repeat (Settle) @(posedge clk);
-    wrap_next = seq_t'(copy_last_good + 1);
-    wrap_target = wrap_next;
-    wrap_numbers = 0;
-    wrap_sends = 0;
-    wrap_hit = 1'b0;
-    wrap_hit_at = -1;
-    wrap_armed = 1'b1;
+    plane1_log_on = 1'b1;
     revive_plane(1);
-    revived = cycle;
-    wait_trained(1, revived, LinkBound, retrained);
-    trained = (retrained[0] > retrained[1]) ? retrained[0] : retrained[1];
-    last_copy = seq_t'(copy_header_seq + copy_count);
-    $display("FT-3: plane 1 revived at %0d, first flits after training from socket 0 at %0d and socket 1 at %0d; socket 0's last plane-0 ack by then %0d, copies up to plane-0 seq %0d acknowledged: %0d",
-             revived, retrained[0], retrained[1], last_ack(0, 0, trained), last_copy,
-             copies_acked(last_copy, trained));
+    ft3_revived = cycle;
+    wait_trained(1, ft3_revived, LinkBound, retrained);
+    ft3_trained = retrained[0];
+    ft3_both_trained = (retrained[0] > retrained[1]) ? retrained[0] : retrained[1];
+    $display("%s: plane 1 revived at %0d, first flits after training from socket 0 at %0d and socket 1 at %0d; socket 0's last plane-0 ack by then %0d, copies acknowledged: %0d; socket 1 plane-1 receive count %0d, socket 0's last plane-1 number %0d, so %0d plane-1 flits are owed on plane 1",
+             name, ft3_revived, retrained[0], retrained[1], last_ack(0, 0, ft3_both_trained),
+             !copies_unacked(ft3_both_trained), count_last[1], number_high[1],
+             int'(8'(number_high[1] - count_last[1])));
     if (retrained[0] < 0 || retrained[1] < 0) begin
-      problem("FT-3: plane 1 did not retrain");
+      problem($sformatf("%s: plane 1 did not retrain", name));
       report_state();
       finish_test(problems[0]);
     end
-    if (!copies_unacked(trained))
-      problem("FT-3 stimulus: the copies were acknowledged on plane 0 before plane 1 retrained");
+    if (!copies_unacked(ft3_both_trained))
+      problem($sformatf("%s: case not reached, the copies were acknowledged on plane 0 before plane 1 retrained",
+                        name));
+  endtask
 
-    // 256 plane-1 numbers from the first original on
-    start = cycle;
-    while (wrap_numbers < copy_count && cycle - start < Ft3WrapBound) @(posedge clk);
-    repeat (2 * Delay + 16) @(posedge clk);
-    receive_count(1, 1, count_direct);
-    $display("FT-3: socket 0 sent %0d of the originals %0d to %0d on plane 1 by %0d; socket 1 plane-1 receive count %0d, copies acknowledged on plane 0: %0d",
-             (wrap_numbers < copy_count) ? wrap_numbers : copy_count, seq_t'(copy_last_good + 1),
-             copy_tunnel_last, cycle, count_direct, !copies_unacked(cycle));
-    if (int'(8'(count_direct - copy_last_good)) < copy_count)
-      problem("FT-3 stimulus: the originals were not delivered on plane 1");
-    while (!wrap_hit && cycle - start < Ft3WrapBound) @(posedge clk);
-    repeat (2 * Delay + 16) @(posedge clk);
-    receive_count(1, 1, count_held);
-    $display("FT-3: socket 0 sent %0d plane-1 flits with %0d numbers in order after the retraining (%0d needed); plane-1 seq %0d held from %0d; socket 1 plane-1 receive count %0d",
-             wrap_sends, wrap_numbers, 256, wrap_target, wrap_hit_at, count_held);
-    if (!wrap_hit) begin
-      logic [31:0] status [NumSockets];
-      for (int s = 0; s < NumSockets; s++) read_status(s, status[s]);
-      problem($sformatf("FT-3 stimulus: socket 0 sent %0d plane-1 numbers in order from %0d after the retraining, %0d short of the wrap onto the copies (STATUS %h %h)",
-                        wrap_numbers, seq_t'(copy_last_good + 1), 256 - wrap_numbers, status[0],
-                        status[1]));
-      report_state();
-    end else if (count_held != copy_last_good)
-      problem($sformatf("FT-3 stimulus: socket 1's plane-1 receive count is %0d, not %0d", count_held,
-                        copy_last_good));
-    if (!copies_unacked(cycle))
-      problem("FT-3 stimulus: the copies were acknowledged on plane 0 before their plane wrapped");
+  // The copies are still open on plane 0 at the end of the hold, plane 0
+  // stayed up and socket 1 took none of the copied flits yet.
+  task automatic ft3_check_hold(input string name, input longint held);
+    for (int s = 0; s < NumSockets; s++) begin
+      longint again;
+      again = first_after(train_start[s][0], ft3_killed);
+      if (again >= 0)
+        problem($sformatf("%s: case not reached, socket %0d took plane 0 down at %0d during the hold",
+                          name, s, again));
+      again = first_after(train_start[s][1], ft3_both_trained);
+      if (again >= 0)
+        problem($sformatf("%s: socket %0d took plane 1 down again at %0d during the copy wait", name,
+                          s, again));
+    end
+    if (!copies_unacked(held))
+      problem($sformatf("%s: case not reached, the copies were acknowledged on plane 0 during the hold",
+                        name));
+    if (count_last[1] != copy_last_good)
+      problem($sformatf("%s: socket 1's plane-1 receive count moved to %0d during the copy wait, from %0d",
+                        name, count_last[1], copy_last_good));
+  endtask
 
-    // Plane 0 recovers and delivers the copies' carriers. A stale copy shows
-    // as socket 1's plane-1 receive count moving while every plane-1 flit
-    // from socket 0 at the held number fails.
+  // FT-3: socket 0's copies stay open on plane 0 for a while after plane 1
+  // retrains, then plane 0 recovers
+  task automatic test_ft3_stale_copy();
+    longint held;
+    longint released;
+    longint acked;
+    longint caught_up;
+    longint start;
+    longint numbers_at_wait;
+    seq_t   last_copy;
+    number_event_t first;
+    number_event_t after_wait;
+    int unsigned during;
+    int unsigned resent;
+    ft3_reach_wait("FT-3");
+
+    // copy wait: plane 1 runs and sends idle flits only
+    while (cycle - ft3_both_trained < Ft3Hold) @(posedge clk);
+    held = cycle;
+    ft3_check_hold("FT-3", held);
+
+    // plane 0 recovers and delivers the copies
     copy_hold = 1'b0;
     u_bp_p0_ab.set_crc_spoil(1'b0);
     released = cycle;
-    start = cycle;
+    last_copy = seq_t'(copy_header_seq + copy_count);
     acked = -1;
-    while (acked < 0 && cycle - start < ResumeWait) begin
+    while (acked < 0 && cycle - released < ResumeWait) begin
       @(posedge clk);
       if (copies_acked(last_copy, cycle)) acked = cycle;
     end
-    repeat (2 * Delay) @(posedge clk);
-    receive_count(1, 1, count_after);
-    $display("FT-3: plane 0 clean from %0d, copies acknowledged on plane 0 at %0d; socket 1 plane-1 receive count %0d with plane 1 still held at seq %0d",
-             released, acked, count_after, wrap_target);
-    if (acked < 0)
-      problem("FT-3 stimulus: the copies were not acknowledged on plane 0 after it recovered");
-    if (wrap_hit && count_after != count_held)
-      problem($sformatf("FT-3: socket 1 took %0d stale copies from plane 0 as plane-1 flits %0d to %0d, 256 numbers after their originals",
-                        int'(8'(count_after - count_held)), seq_t'(count_held + 1), count_after));
-
-    // plane 1 clean again
-    wrap_armed = 1'b0;
-    u_bp_p1_ab.set_crc_spoil(1'b0);
-    repeat (4 * Delay) @(posedge clk);
-    receive_count(1, 1, count_end);
-    $display("FT-3: plane 1 clean again, socket 1 plane-1 receive count %0d at %0d", count_end, cycle);
-    ack_logging = 1'b0;
+    if (acked < 0) begin
+      problem("FT-3: the copies were not acknowledged on plane 0 after it recovered");
+      report_state();
+      finish_test(problems[0]);
+    end
     watch = 1'b1;
+    numbers_at_wait = number_total[1];
+    during = plane1_sent(ft3_revived, acked, first);
+    $display("FT-3: plane 0 clean from %0d, the ack covering the last copy (plane-0 seq %0d) reached socket 0 at %0d; copy wait %0d cycles from socket 0's first plane-1 flit after training; %0d copies and the tunnel header open on plane 0 until then",
+             released, last_copy, acked, acked - ft3_trained, copy_count);
+    if (during != 0)
+      problem($sformatf("FT-3: socket 0 sent %0d sequenced plane-1 flits while its copies were open on plane 0, the first at %0d with seq %0d",
+                        during, first.at, first.seq));
+
+    // the copies, then new plane-1 numbers
+    start = cycle;
+    caught_up = -1;
+    while (caught_up < 0 && cycle - start < ResumeWait) begin
+      @(posedge clk);
+      if (int'(8'(count_last[1] - copy_last_good)) >= copy_count) caught_up = cycle;
+    end
+    if (caught_up < 0)
+      problem($sformatf("FT-3: socket 1's plane-1 receive count stayed at %0d after the copies were acknowledged, not %0d",
+                        count_last[1], copy_tunnel_last));
+    repeat (Ft3After) @(posedge clk);
+    resent = 0;
+    after_wait.at = -1;
+    foreach (plane1_log[k]) begin
+      if (plane1_log[k].at <= acked) continue;
+      if (after_wait.at < 0) after_wait = plane1_log[k];
+      if (!plane1_log[k].fresh) resent++;
+    end
+    $display("FT-3: socket 1's plane-1 receive count reached %0d at %0d; after the wait socket 0 sent its first sequenced plane-1 flit at %0d (seq %0d), then %0d new plane-1 numbers and %0d flits again in %0d cycles",
+             copy_tunnel_last, caught_up, after_wait.at, after_wait.seq,
+             number_total[1] - numbers_at_wait, resent, Ft3After);
+    if (number_total[1] == numbers_at_wait)
+      problem("FT-3: socket 0 numbered no new plane-1 flit after the copy wait");
+
+    plane1_log_on = 1'b0;
+    ft_drain("FT-3");
+    count_close("FT-3");
+    ack_logging = 1'b0;
+    close_failover(FailoverErrors);
+  endtask
+
+  // FT-3b: as FT-3 until the copy wait, then plane 0, which carries the
+  // copies, dies during the wait and retrains later
+  task automatic test_ft3b_carrier_down();
+    longint held;
+    longint killed;
+    longint down [NumSockets];
+    longint resumed;
+    longint caught_up;
+    longint tunnel_done;
+    longint revived;
+    longint retrained [NumSockets];
+    longint start;
+    longint numbers_at_wait;
+    number_event_t first;
+    int unsigned during;
+    ft3_reach_wait("FT-3b");
+    while (cycle - ft3_both_trained < Ft3bHold) @(posedge clk);
+    held = cycle;
+    ft3_check_hold("FT-3b", held);
+
+    // plane 0 dies with the copies open on it
+    copy_hold = 1'b0;
+    u_bp_p0_ab.set_crc_spoil(1'b0);
+    failover_arm(0);
+    numbers_at_wait = number_total[1];
+    killed = cycle;
+    kill_plane(0, 1'b0);
+    start = cycle;
+    resumed = -1;
+    forever begin
+      for (int s = 0; s < NumSockets; s++) down[s] = first_after(train_start[s][0], killed);
+      if (resumed < 0) begin
+        foreach (plane1_log[k])
+          if (plane1_log[k].at > killed) begin
+            resumed = plane1_log[k].at;
+            break;
+          end
+      end
+      if ((down[0] >= 0 && down[1] >= 0 && resumed >= 0) || cycle - start > ResumeWait) break;
+      @(posedge clk);
+    end
+    $display("FT-3b: plane 0 killed at %0d with %0d copies and the tunnel header open on it; taken down by socket 0 at %0d and socket 1 at %0d; copy wait %0d cycles from socket 0's first plane-1 flit after training to its plane-0 link-down; first sequenced plane-1 flit after it at %0d",
+             killed, copy_count, down[0], down[1], down[0] - ft3_trained, resumed);
+    if (down[0] < 0 || down[1] < 0) begin
+      problem("FT-3b: plane 0 was not taken down on both sides after its kill");
+      report_state();
+      finish_test(problems[0]);
+    end
+    if (!copies_unacked(down[0]))
+      problem("FT-3b: case not reached, the copies were acknowledged on plane 0 before it went down");
+    during = plane1_sent(ft3_revived, down[0] - 1, first);
+    if (during != 0)
+      problem($sformatf("FT-3b: socket 0 sent %0d sequenced plane-1 flits while its copies were open on plane 0, the first at %0d with seq %0d",
+                        during, first.at, first.seq));
+    if (resumed < 0) problem("FT-3b: socket 0 sent no sequenced plane-1 flit after plane 0 went down");
+    watch = 1'b1;
+
+    // plane 1's own flits on plane 1, and plane 0 tunneled behind them
+    start = cycle;
+    caught_up = -1;
+    tunnel_done = -1;
+    while ((caught_up < 0 || tunnel_done < 0) && cycle - start < ResumeWait) begin
+      @(posedge clk);
+      if (caught_up < 0 && int'(8'(count_last[1] - copy_last_good)) >= copy_count)
+        caught_up = cycle;
+      if (tunnel_done < 0 && tunnel0_at >= 0 &&
+          int'(8'(count_last[0] - tunnel0_last_good)) >= int'(8'(tunnel0_last - tunnel0_last_good)))
+        tunnel_done = cycle;
+    end
+    $display("FT-3b: socket 1's plane-1 receive count reached %0d at %0d; socket 0 tunnel header of plane 0 on plane 1 at %0d (last_good %0d, tunnel_last %0d), nested tunnel header of plane 1 in it at %0d; socket 1's plane-0 receive count %0d at %0d",
+             copy_tunnel_last, caught_up, tunnel0_at, tunnel0_last_good, tunnel0_last, nested_at,
+             count_last[0], cycle);
+    if (caught_up < 0)
+      problem($sformatf("FT-3b: socket 1's plane-1 receive count stayed at %0d, not %0d", count_last[1],
+                        copy_tunnel_last));
+    if (tunnel0_at < 0) problem("FT-3b: socket 0 sent no tunnel of plane 0 on plane 1");
+    else if (tunnel_done < 0)
+      problem($sformatf("FT-3b: socket 1's plane-0 receive count stayed at %0d in the tunnel up to %0d",
+                        count_last[0], tunnel0_last));
+    if (nested_at >= 0)
+      $display("FT-3b: the open copies went in plane 0's tunnel on plane 1 as nested copies");
+    else $display("FT-3b: no nested tunnel header seen, the open copies stay with plane 0's own link");
+
+    // plane 0 back, traffic on both planes
+    repeat (Settle) @(posedge clk);
+    revive_plane(0);
+    revived = cycle;
+    wait_trained(0, revived, LinkBound, retrained);
+    $display("FT-3b: plane 0 revived at %0d, first flits after training from socket 0 at %0d and socket 1 at %0d; socket 1's plane-0 receive count %0d",
+             revived, retrained[0], retrained[1], count_last[0]);
+    if (retrained[0] < 0 || retrained[1] < 0) problem("FT-3b: plane 0 did not retrain");
+    repeat (Ft3After) @(posedge clk);
+    $display("FT-3b: socket 0 numbered %0d new plane-1 flits from the kill of plane 0 to %0d",
+             number_total[1] - numbers_at_wait, cycle);
+
+    plane1_log_on = 1'b0;
+    ft_drain("FT-3b");
+    count_close("FT-3b");
+    ack_logging = 1'b0;
     close_failover(FailoverErrors);
   endtask
 
