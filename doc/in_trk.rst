@@ -373,9 +373,14 @@ stages:
 3. An active ID is due when the time since its issue is at least
    ``cfg_timeout_i``, or when it is marked expired, unless its retry count
    in the sweep record has reached 15. An ID allocated in the cycle of the
-   timer stage is skipped.
+   timer stage is skipped. The generation and epoch of the row are
+   registered for stage 4.
 4. The retry is sent if the ID is still active, no answer for it is accepted
-   in this cycle, and the stream's snoop queue has room. The ID takes its
+   in this cycle, and the stream's snoop queue has room. The held answer is
+   compared with the registered generation and epoch of the due ID instead
+   of the tables, so the check is not on the path into the ID's own epoch
+   and expired bits. Only an allocation can write the due row in stage 3,
+   and that ID is then not due, so the copy is exact. The ID takes its
    own epoch plus one (modulo 16) and a new issue time, and the retry is
    queued in the next cycle with the same ID, generation and new epoch.
    Without room, the ID is marked expired and is retried at a later visit.

@@ -176,6 +176,9 @@ module thc_snp_retry
   logic       [                NumBanks-1:0]                 due_q;
   logic       [                 SnpRowW-1:0]                 due_row_q;
   sweep_rec_t [                NumBanks-1:0]                 due_rec_q;
+  logic       [                NumBanks-1:0]                 due_gen_q;
+  epoch_t     [                NumBanks-1:0]                 due_epoch_q;
+  logic       [                NumBanks-1:0]                 answered;
   logic       [                NumBanks-1:0]                 fire;
   logic       [                NumBanks-1:0]                 late;
   logic       [                NumBanks-1:0]                 fire_q;
@@ -492,17 +495,28 @@ module thc_snp_retry
   end
 
   // retry stage
+  // A held answer is matched with the due row's registered generation and
+  // epoch, not through ans_accept, to keep the lookup by the answer's row
+  // off the path into the per-row epoch and expired bits.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      logic answered;
-      logic live;
-      answered = 1'b0;
+      answered[bank] = 1'b0;
       for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (ans_accept[lane] && ans_bank[lane] == 1'(bank) && ans_row[lane] == due_row_q) begin
-          answered = 1'b1;
+        if (held_q[lane] && !cleanup_q &&
+            held_msg_q[lane].body.id_a == IdW'({due_row_q, 1'(bank)}) &&
+            held_msg_q[lane].body.gen == due_gen_q[bank] &&
+            held_msg_q[lane].body.epoch == due_epoch_q[bank] &&
+            held_msg_q[lane].mtype == ((lane == 0) ? MSG_SNP_DATA : MSG_SNP_RSP)) begin
+          answered[bank] = 1'b1;
         end
       end
-      live       = due_q[bank] && active_q[bank][due_row_q] && !answered && !cleanup_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      logic live;
+      live       = due_q[bank] && active_q[bank][due_row_q] && !answered[bank] && !cleanup_q;
       fire[bank] = live && snp_room[due_rec_q[bank].stream];
       late[bank] = live && !snp_room[due_rec_q[bank].stream];
     end
@@ -526,14 +540,21 @@ module thc_snp_retry
     end
   end
 
+  // The generation and epoch of the row are read at the due stage, so the
+  // retry stage compares a held answer with registers. Only an allocation
+  // can write that row in the due cycle, and it clears due for the row.
   always_ff @(posedge clk_i) begin
     due_row_q <= sweep_row_q;
     due_rec_q <= check_rec_q;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      due_gen_q[bank]   <= gen_q[bank][sweep_row_q];
+      due_epoch_q[bank] <= epoch_q[bank][sweep_row_q];
+    end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       fire_msg_q[bank]            <= '0;
       fire_msg_q[bank].mtype      <= due_rec_q[bank].inv ? MSG_SNP_INV : MSG_SNP_SHARED;
       fire_msg_q[bank].body.id_a  <= IdW'({due_row_q, 1'(bank)});
-      fire_msg_q[bank].body.gen   <= gen_q[bank][due_row_q];
+      fire_msg_q[bank].body.gen   <= due_gen_q[bank];
       fire_msg_q[bank].body.epoch <= next_epoch[bank];
       fire_msg_q[bank].body.addr  <= due_rec_q[bank].addr;
       fire_stream_q[bank]         <= due_rec_q[bank].stream;
@@ -544,7 +565,7 @@ module thc_snp_retry
   // own, so an answer to an earlier send can no longer match.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      next_epoch[bank] = epoch_q[bank][due_row_q] + 1'b1;
+      next_epoch[bank] = due_epoch_q[bank] + 1'b1;
       spent[bank]      = due_rec_q[bank].retries == EpochW'(MaxRetries);
     end
   end
@@ -957,6 +978,21 @@ module thc_snp_retry
               !(bank_alloc[0] && fire[0]) && !(bank_alloc[1] && fire[1]), clk_i, rst_ni)
   `THC_ASSERT(snp_retry_retry_bound, (fire & spent) == '0, clk_i, rst_ni)
   `THC_ASSERT(snp_retry_answer_banks, &ans_accept |-> ans_bank[0] != ans_bank[1], clk_i, rst_ni)
+
+  // due row registers and the retry stage answer match
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check
+    logic accepted;
+    assign accepted = (ans_accept[0] && ans_bank[0] == 1'(bank) && ans_row[0] == due_row_q) ||
+                      (ans_accept[1] && ans_bank[1] == 1'(bank) && ans_row[1] == due_row_q);
+
+    `THC_ASSERT(snp_retry_due_regs,
+                due_q[bank] |-> due_gen_q[bank] == gen_q[bank][due_row_q] &&
+                due_epoch_q[bank] == epoch_q[bank][due_row_q],
+                clk_i, rst_ni)
+    `THC_ASSERT(snp_retry_due_answered,
+                due_q[bank] && active_q[bank][due_row_q] |-> answered[bank] == accepted, clk_i,
+                rst_ni)
+  end
   `THC_ASSERT_KNOWN(snp_retry_valid_known, {snp_valid_i, unpack_rsp_valid_i, unpack_rdat_valid_i,
                                             peer_lost_i, reject_i}, clk_i, rst_ni)
 

@@ -93,8 +93,8 @@ named. The targets are those of the Thurso-CCB requirements.
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved: the properties run as four abc pdr tasks with 330-second time-outs, 22 minutes a run, and all four end undecided with no counterexample (link 1 of 20 assertions proved, epoch 0 of 3, tags 2 of 29, wait 0 of 1); covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 21 s (312,356 states, with rules R8 to R11 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +0.4 ps with an ideal clock, +19.4 ps by the layout estimate | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | -99.0 ps with an ideal clock on 25 endpoints, +42.3 ps by the layout estimate (+39.8 ps ideal before the last merges) | `make synth SYN_F=rtl/thc_reduced.f` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +15.9 ps with an ideal clock, +48.4 ps by the layout estimate | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | -26.8 ps with an ideal clock on 2 endpoints, +0.7 ps by the layout estimate (-99.0 ps ideal and +42.3 ps by the estimate in the run before) | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) |
@@ -201,21 +201,23 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   not shown a returned credit (Proofs and equivalence, section 2.5).
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
-- Synthesis of the final design meets 480 MHz at full size by 0.4 ps with
-  an ideal clock (`make synth`, worst from out_trk's writeback intake into
-  its entry state) and +19.4 ps by the layout estimate. The reduced build
-  (`make synth SYN_F=rtl/thc_reduced.f`) misses by 99.0 ps with an ideal
-  clock on 25 endpoints: csr's peer-lost time register through a long
-  compare into the error log's information field, which did not change,
-  and out_trk's peer-lost walk into its entry state (-34.2 ps). Its layout
-  estimate is +42.3 ps. Before the last merges the same build measured
-  +39.8 ps, after in_trk's die request queue and request intake were
-  shortened (a one-hot queue write pointer with the pushes ordered into
-  slots, and a registered die request room), which had missed by 109.7 ps.
-  Paths whose logic did not change move by tens to about a hundred
-  picoseconds from run to run, because synthesis trades speed for area
-  differently in each run, so these are listed with the best figure after
-  three rounds of pipelining.
+- Synthesis of the final design meets 480 MHz at full size by 15.9 ps with
+  an ideal clock (`make synth`, worst from the lane decoder's row syndrome
+  into its double-error flag) and +48.4 ps by the layout estimate. The run
+  before had missed by 141.6 ps in snp_retry, from the held peer answer
+  through its ID lookup into the retry stage's per-ID epoch and expired
+  bits. The retry stage now checks the held answer against registered
+  copies of the due ID's generation and epoch, and no snp_retry endpoint is
+  within 160 ps of the clock. The reduced build
+  (`make synth SYN_F=rtl/thc_reduced.f`) misses by 26.8 ps with an ideal
+  clock on 2 endpoints, from peer's down count into the top bits of
+  route's timer, and its layout estimate is +0.7 ps. In the run before, it
+  missed by 99.0 ps on 25 endpoints (csr's peer-lost time register into
+  the error log's information field, now +46.2 ps, and out_trk's peer-lost
+  walk), with +42.3 ps by the layout estimate. Paths whose logic did not
+  change move by tens to about a hundred picoseconds from run to run,
+  because synthesis trades speed for area differently in each run. Each
+  figure here is from one run.
 - Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies):
   the lines of m20 and m26 are gone (plane-down logging and the epoch
   output moved into route), m24 is proved equivalent by `make formal-equiv`
