@@ -474,6 +474,11 @@ reset.
 12. As phase 11 up to the wait, and plane 1 goes down and resumes 60 cycles
     later without a tunnel (carrier_back), replaying the rest of the copies
     on its own link while plane 0 resumes in parallel.
+13. Test FT-5 of the protocol models (copy_then_flit). Plane 0 dies at full
+    load, and side A's plane-1 flits fail their CRC from the tunnel header
+    until 20 new plane-1 flits have followed the copies. The replay then
+    sends the last copy and the next plane-1 flit back to back. The phase
+    fails unless side B delivers a plane-1 flit in the cycle after a copy.
 
 The checks are listed below.
 
@@ -491,6 +496,11 @@ The checks are listed below.
   last tunnel item, counted by the bench from the flits it saw each plane
   number. On a copy of the design without the copy wait, phase 9 delivers
   80 stale copies at side B, and phases 9 to 12 fail this check.
+* A side never delivers a tunneled copy in the cycle of a delivery on the
+  other plane, because top-level unpack would then meet two flits of one
+  stream in one cycle. On a copy of the design that passes the copy on a
+  cycle after the carrier takes it, phases 1, 5, 6, 9 and 13 of seed 1 fail
+  this check.
 * The proof's checker (thc_handoff_check) runs as concurrent assertions: the
   tag of each delivery on a plane is the count of that plane's deliveries so
   far, and no tunnel header is ever delivered.
@@ -544,7 +554,7 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 44 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
-synth (thc_llr)      Slack +222.5 ps ideal clock, +16.4 ps  Slow corner,
+synth (thc_llr)      Slack +158.9 ps ideal clock, +18.2 ps  Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
@@ -556,9 +566,12 @@ CRC stage. The margin is small because ``up_i`` is timed as a port with an
 input delay of 417 ps, while in the plane it comes from a register of
 thc_train. The tunnel ports, ``tunnel_out_open_i`` among them, are timed as
 ports in the same way, and no path from them is among the 200 worst
-endpoints. The figure moves between runs by tens of picoseconds (+4.8 ps
-and +29.8 ps by the layout estimate in runs before the copy wait was
-added).
+endpoints. That also holds for ``sink_o.valid``, which leaves the
+receiver's decision stage through the sequence compare, for ``dlv_slots_o``
+and for ``tunnel_rx_i``. The path from one plane's compare through the other
+plane's tunnel take is timed here only as these two port halves. The figure
+moves between runs by tens of picoseconds
+(+4.8 ps, +16.4 ps and +29.8 ps by the layout estimate in earlier runs).
 
 10 Plane handoff
 ================
@@ -655,8 +668,16 @@ stream, and passes each of them on ``sink_o`` with its number on the other
 plane, counting from last_good + 1. The header and these flits advance this
 plane's own receive count and ack like any in-order flit, and pulse
 ``dlv_wire_o``, but not ``dlv_valid_o``. ``sink_o.last`` marks the last
-tunneled flit, or comes alone with a header of no flits. ``sink_o.slots`` is
-the delivery register, valid with ``sink_o.valid``.
+tunneled flit, or comes alone with a header of no flits.
+
+``sink_o`` is driven from the third stage, in the cycle of the decision, and
+``sink_o.slots`` is ``dlv_slots_o``, which carries the forwarded flit in that
+cycle. The tunneled plane therefore delivers a copy in the same cycle as a
+wire delivery of that flit would have been, t+3 for a flit on
+``rx_valid_i`` in cycle t, and a cycle ahead of the next flit of the
+carrying plane. Unpack takes one flit of a stream per cycle, so a copy sent
+a cycle later would meet the flit that followed it on the wire, which after
+a failover is in the same stream.
 
 The receiver of the tunneled plane takes a flit from ``tunnel_rx_i`` only if
 its number is the next expected one. It then delivers it on ``dlv_valid_o``,

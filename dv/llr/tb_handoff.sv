@@ -316,6 +316,32 @@ module tb_handoff;
     end
   end
 
+  // A copy of plane p and a flit of plane q that followed it on q's wire
+  // belong to one stream, so top-level unpack must never see both in one
+  // cycle. Adjacent pairs are counted to show that a phase reached the case.
+  int unsigned copy_then_wire[2];
+  logic        copy_prev     [2][2];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (!rst_n) begin
+          copy_prev[s][p] <= 1'b0;
+        end else begin
+          copy_prev[s][p] <= dlv_valid[s][p] && !dlv_wire[s][p];
+          if (dlv_valid[s][p] && !dlv_wire[s][p] && dlv_valid[s][1-p]) begin
+            $error("%s: side %0d delivered a copy of plane %0d in the cycle of a plane-%0d flit",
+                   phase_name, s, p, 1 - p);
+            errors++;
+          end
+          if (copy_prev[s][p] && dlv_valid[s][1-p]) begin
+            copy_then_wire[s]++;
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Route stand-in
   // ===========================================================================
@@ -452,9 +478,10 @@ module tb_handoff;
       end
     end
     for (int s = 0; s < 2; s++) begin
-      watch_copies[s] = 1'b0;
-      carry_target[s] = 0;
-      early_flits[s]  = 0;
+      watch_copies[s]   = 1'b0;
+      carry_target[s]   = 0;
+      early_flits[s]    = 0;
+      copy_then_wire[s] = 0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -938,6 +965,39 @@ module tb_handoff;
     repeat (1500) @(posedge clk);
     drain(20000);
     replay_limit = 8'd8;
+
+    // 13. test FT-5 of the protocol models: side A's plane-1 flits fail
+    // their CRC from the tunnel header until new plane-1 flits follow the
+    // copies, so the replay sends the last copy and the next plane-1 flit
+    // back to back. Side B must deliver the copy a cycle ahead of that flit.
+    start_phase("copy_then_flit");
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    load_pct[0][1] = 100;
+    load_pct[1][1] = 100;
+    repeat (800) @(posedge clk);
+    kill_plane(0, 10);
+    begin
+      int unsigned waited;
+      int unsigned base;
+      waited = 0;
+      while (tunnel_items[0][0] == 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      set_flip(0, 1, 100);
+      wait_done(0);
+      base = numbered[0][1];
+      wait_numbered(0, 1, base + 20, 2000);
+      set_flip(0, 1, 0);
+    end
+    repeat (2000) @(posedge clk);
+    drain(20000);
+    expect_done(0, 1, 0);
+    if (copy_then_wire[1] == 0) begin
+      $error("%s: side B delivered no plane-1 flit right behind a copy", phase_name);
+      errors++;
+    end
 
     if (errors == 0) begin
       $display("PASS test-handoff");

@@ -186,6 +186,7 @@ module thc_llr_rx #(
   logic bad;
   logic deliver;
   logic in_tunnel;
+  logic in_tunnel_q;
   logic forward;
   logic header;
   logic tunnel_take;
@@ -210,7 +211,7 @@ module thc_llr_rx #(
   // Tunnel sink. A tunnel header in the in-order stream announces that the
   // next sink_left flits belong to the other plane, numbered from sink_seq.
   // Header and flits are withheld from this plane's delivery.
-  assign in_tunnel     = (sink_left_q != '0);
+  assign in_tunnel     = in_tunnel_q;
   assign forward       = deliver && in_tunnel;
   assign header        = deliver && !in_tunnel && r2_header_q;
   assign local_direct  = deliver && !in_tunnel && !r2_header_q;
@@ -268,6 +269,7 @@ module thc_llr_rx #(
       nak_armed_q <= 1'b1;
       undec_q     <= '0;
       sink_left_q <= '0;
+      in_tunnel_q <= 1'b0;
       sink_seq_q  <= '0;
     end else if (clear) begin
       exp_q       <= '0;
@@ -275,6 +277,7 @@ module thc_llr_rx #(
       nak_armed_q <= 1'b1;
       undec_q     <= '0;
       sink_left_q <= '0;
+      in_tunnel_q <= 1'b0;
       sink_seq_q  <= '0;
     end else if (start_i) begin
       nak_armed_q <= 1'b1;
@@ -282,6 +285,7 @@ module thc_llr_rx #(
     end else begin
       undec_q     <= undec_d;
       sink_left_q <= sink_left_d;
+      in_tunnel_q <= (sink_left_d != '0);
       sink_seq_q  <= sink_seq_d;
       if (count_up) begin
         exp_q       <= exp_q + SeqOne;
@@ -310,12 +314,8 @@ module thc_llr_rx #(
   logic                 nak_send_q;
   logic                 undec_limit_q;
   logic                 corrected_q;
-  logic                 sink_valid_q;
   logic                 wire_valid_q;
-  seq_t                 sink_seq_out_q;
-  logic                 sink_header_q;
-  seq_t                 sink_count_q;
-  logic                 sink_end_q;
+  logic                 sink_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,21 +329,16 @@ module thc_llr_rx #(
       nak_send_q    <= 1'b0;
       undec_limit_q <= 1'b0;
       corrected_q   <= 1'b0;
-      sink_valid_q  <= 1'b0;
-      sink_end_q    <= 1'b0;
       wire_valid_q  <= 1'b0;
     end else begin
-      wire_valid_q <= deliver && !start_i;
-      dlv_valid_q <= (local_direct || local_tunnel) && !start_i;
-      sink_valid_q <= forward && !start_i;
-      sink_end_q    <= ((forward && sink_left_q == SeqOne) || (header && r2_count_q == '0))
-                       && !start_i;
-      lc_valid_q <= good && !start_i;
-      ack_valid_q <= good && !start_i;
-      nak_rcvd_q <= good && !start_i && r2_ctrl_q.nak;
-      nak_send_q <= nak_send && !start_i;
+      wire_valid_q  <= deliver && !start_i;
+      dlv_valid_q   <= (local_direct || local_tunnel) && !start_i;
+      lc_valid_q    <= good && !start_i;
+      ack_valid_q   <= good && !start_i;
+      nak_rcvd_q    <= good && !start_i && r2_ctrl_q.nak;
+      nak_send_q    <= nak_send && !start_i;
       undec_limit_q <= undec_hit && !start_i;
-      corrected_q <= good && r2_corr_q && !start_i;
+      corrected_q   <= good && r2_corr_q && !start_i;
       if (count_up) begin
         dlv_seq_q <= count_seq;
       end
@@ -358,7 +353,7 @@ module thc_llr_rx #(
   // can meet a tunneled flit and a wire delivery in one cycle. The wire flit
   // wins, and the tunneled one is dropped, because it is either the same
   // flit or one that the wire delivers later. The select is decided from
-  // registers through one 8-bit compare.
+  // registers through the 8-bit compares of both planes.
   always_ff @(posedge clk_i) begin
     if (deliver) begin
       dlv_slots_q <= r2_slots_q;
@@ -367,18 +362,22 @@ module thc_llr_rx #(
     end
   end
 
-  // the forwarded flit's slots are those of dlv_slots_o
-  always_ff @(posedge clk_i) begin
-    if (forward) begin
-      sink_seq_out_q <= sink_seq_q;
-      sink_header_q  <= r2_header_q;
-      sink_count_q   <= r2_count_q;
-    end
-  end
+  // A forwarded flit leaves from the decision stage, its slots on
+  // dlv_slots_o in the same cycle, so the other plane delivers the copy a
+  // cycle before this plane can deliver the flit that followed it. A copy
+  // taken a cycle later would meet that flit in the same stream. The output
+  // holds no delivery of this plane while the tunnel count is open, so the
+  // slot select comes straight from a register.
+  assign sink_last       = (forward && sink_left_q == SeqOne) || (header && r2_count_q == '0);
+  assign dlv_slots_o     = in_tunnel_q ? r2_slots_q : dlv_slots_q;
+  assign sink_valid_o    = forward && !start_i;
+  assign sink_seq_o      = sink_seq_q;
+  assign sink_header_o   = r2_header_q;
+  assign sink_count_o    = r2_count_q;
+  assign sink_end_o      = sink_last && !start_i;
 
   assign dlv_valid_o     = dlv_valid_q;
   assign dlv_wire_o      = wire_valid_q;
-  assign dlv_slots_o     = dlv_slots_q;
   assign dlv_seq_o       = dlv_seq_q;
   assign exp_seq_o       = exp_q;
   assign last_good_o     = last_good_q;
@@ -392,11 +391,6 @@ module thc_llr_rx #(
   assign cnt_rx_flit_o   = dlv_valid_q;
   assign cnt_nak_o       = nak_send_q;
   assign cnt_corrected_o = corrected_q;
-  assign sink_valid_o    = sink_valid_q;
-  assign sink_seq_o      = sink_seq_out_q;
-  assign sink_header_o   = sink_header_q;
-  assign sink_count_o    = sink_count_q;
-  assign sink_end_o      = sink_end_q;
 
   // ===========================================================================
   // Assertions
@@ -413,9 +407,10 @@ module thc_llr_rx #(
   `THC_ASSERT(llr_rx_one_nak, nak_send_o |-> !nak_armed_q, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_dlv_known, dlv_valid_o |-> !$isunknown(dlv_slots_o), clk_i, rst_ni)
   // a wire delivery beside a tunneled flit passes the wire flit's slots
-  `THC_ASSERT(llr_rx_wire_first, $past(deliver) |-> dlv_slots_o == $past(r2_slots_q), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_wire_first, $past(deliver) |-> dlv_slots_q == $past(r2_slots_q), clk_i, rst_ni)
   `THC_ASSERT(llr_rx_frozen_count, freeze_i && !tunnel_rx_valid_i && !start_i |=> $stable
                                    (last_good_o), clk_i, rst_ni)
-  `THC_ASSERT(llr_rx_sink_not_local, sink_valid_o |-> !dlv_valid_o, clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_sink_not_local, in_tunnel_q |-> !dlv_valid_o, clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_tunnel_flag, in_tunnel_q == (sink_left_q != '0), clk_i, rst_ni)
 
 endmodule

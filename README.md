@@ -80,7 +80,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) |
-| Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 and FT-5 fail, because FT-3 never reaches its case (socket 0 numbers no new plane-1 flit after the 141 originals while their copies wait on plane 0) and in FT-5 the two retries that reach socket 1 one cycle behind the tunneled original leave no trace there (its answer carries the original's epoch) while it logs ERR_BAD_OPCODE | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft5_retry_order) |
+| Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-5 passes (socket 1 answers the retries with epoch 5 and logs no error); FT-3 fails, because it never reaches its case (socket 0 numbers no new plane-1 flit after the 141 originals while their copies wait on plane 0) | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft5_retry_order) |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 32 (RD_SHARED), 33 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
@@ -130,12 +130,10 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   only while the waiting plane has numbered fewer than 256 - k new flits
   meanwhile (k copies left). The link bench phase carrier_back stays below
   that count.
-- FT-3 and FT-5 of the protocol models document fail at the top level
-  (`make test-top-failover`, ft3_stale_copy and ft5_retry_order). FT-3
-  does not reach its case, because socket 0 sends no new plane-1 flit while
-  its tunnel copies wait on plane 0. In FT-5 the snoop retries that reach
-  socket 1 right behind the tunneled original leave no trace and socket 1
-  logs ERR_BAD_OPCODE, so the snoop completes only after a later retry.
+- FT-3 of the protocol models document fails at the top level
+  (`make test-top-failover`, ft3_stale_copy). It does not reach its case,
+  because socket 0 sends no new plane-1 flit while its tunnel copies wait
+  on plane 0.
 - After an outage that dropped a started tunnel, two planes that train in
   the same cycle resume through that tunnel, sent on the running plane while
   its own transmitter yields. No bench run reaches this case.
