@@ -551,7 +551,7 @@ FT-5   Kill plane 1, let its handoff finish, then send a snoop     The original 
        on stream 0 and kill plane 0 before it is delivered.        its retry.                                   nothing sequenced until plane 1 has the
        Retrain plane 1 first so that side A tunnels the snoop                                                   copy acknowledged, so the copy is delivered
        onto it and releases stream 0 there, retrain plane 0                                                     ahead of the retry behind it on plane 1.
-       before the copy is delivered, and let the snoop time out.                                                The top-level run fails (below). With a drop of the copy
+       before the copy is delivered, and let the snoop time out.                                                The top-level run passes. With a drop of the copy
                                                                                                                 by outage count instead, the retry on plane
                                                                                                                 1 overtook the original, which plane 0's
                                                                                                                 link retry sent later.
@@ -577,8 +577,11 @@ Run ft3b_carrier_down kills plane 0 during that wait and is a known failure.
 The wait ends and the copies go as nested copies in plane 0's tunnel, but
 a plane-0 flit built while plane 0's replay buffer was full is sent only
 after plane 0 retrains, behind later messages of its stream. FT-5 also runs
-there (run ft5_retry_order) and is a known failure, because the retries that
-arrive right behind the tunneled original leave no trace at side B.
+there (run ft5_retry_order) and passes: side B takes the original and then
+the retries, and answers with the epoch of the last retry. It first failed,
+because the receiver delivered the copy one cycle late, into the cycle of
+the next flit of the carrying plane, and unpack dropped that flit's part as
+a clash.
 
 FT-6 was found by ``thc_msg_failover`` with the handoff as built before
 R10, and its expected result is the one that rule R10 gives. The other
@@ -587,8 +590,7 @@ so FT-2 and FT-3 appeared after three flits. The tests scale them to the
 design's 256 numbers and 255 unacknowledged flits.
 
 The copy wait of R9 (interface specification, section 5.6) closes FT-3, and
-by the argument in the FT-5 row it keeps the order of FT-5, which no bench
-runs. A plane that links while copies of its flits are unacknowledged on
+keeps the order of FT-5, which ft5_retry_order shows. A plane that links while copies of its flits are unacknowledged on
 the other plane sends nothing sequenced until they are, so its numbers
 cannot wrap onto them, and the other plane keeps carrying new traffic. Of
 the two directions that were open, the other one (dropping copies by outage
