@@ -413,6 +413,8 @@ module tb_intrk;
   int data_accepted;
   int snp_acks;
   int stale_counted;
+  int stale_errs;
+  err_info_t stale_info;
   int retries_seen;
   int timeout_checks;
   int err_results;
@@ -1183,6 +1185,10 @@ module tb_intrk;
       dup_seen++;
       dup_info = it_err_dup_info;
     end
+    if (sr_err_stale) begin
+      stale_errs++;
+      stale_info = sr_err_stale_info;
+    end
     if (it_err_unknown) begin
       unknown_seen++;
       $display("note %0d: unknown ID flagged, type %0d, context %h", cycle,
@@ -1586,12 +1592,23 @@ module tb_intrk;
   task automatic loop_expect_stale(loop_msg_t entry, int hs, string what);
     int stale_before;
     int done_before;
+    int errs_before;
     stale_before = stale_counted;
     done_before  = home_done;
+    errs_before  = stale_errs;
     loop_to_home(entry);
     repeat (20) @(posedge clk);
     #2;
     if (stale_counted != stale_before + 1) fail($sformatf("%s not counted as stale", what));
+    // ERR_STALE_EPOCH names the dropped answer
+    if (stale_errs == errs_before) begin
+      fail($sformatf("%s raised no ERR_STALE_EPOCH", what));
+    end else if (stale_info.ctx[7:0] != entry.msg.body.id_a[7:0] ||
+                 stale_info.mtype != entry.msg.mtype) begin
+      fail($sformatf("%s logged as type %0d ID %0d, sent as type %0d ID %0d", what,
+                     stale_info.mtype, stale_info.ctx[7:0], entry.msg.mtype,
+                     entry.msg.body.id_a[7:0]));
+    end
     if (home_done != done_before || (hs >= 0 && !hsnp.exists(hs))) begin
       fail($sformatf("%s reached the home", what));
     end
