@@ -913,7 +913,7 @@ and advances by one, modulo 16, at each change of the map. A flit builder on a
 plane fills its header slots in the order link management, credit returns,
 responses, snoops and requests, and places at most one data message. Each
 plane sends one flit per cycle in full width. A plane sends idle flits when
-it has nothing to send and when 255 flits are unacknowledged.
+it has nothing to send and when 254 or more flits are unacknowledged.
 
 Requests and snoops taken from the die while no plane is up wait in the
 trackers until a plane comes up, or until the peer is lost (section 5.9).
@@ -924,7 +924,9 @@ trackers until a plane comes up, or until the peer is lost (section 5.9).
 Each plane runs go-back-N link retry in each direction with 8-bit sequence
 numbers. The transmitter gives each new sequenced flit the next sequence
 number, starting from 0 after a link from empty, keeps its slots in a
-256-flit replay buffer, and has at most 255 flits unacknowledged. The ack
+256-flit replay buffer, and has at most 255 flits unacknowledged. It takes
+a new flit only while fewer than 254 flits are unacknowledged, which leaves
+room for the flit of section 5.6. The ack
 field is 0xFF until the first flit is delivered. Each flit, idle or
 sequenced, carries the cumulative ack, the NAK flag and a lane code.
 
@@ -1188,8 +1190,9 @@ the handoff is target 2 of section 8.
 
 A flit that was built for plane p but had not yet been given a plane-p
 sequence number when plane p went down is numbered as the next plane-p flit
-and sent with the others, in the tunnel or at the resume of plane p. Its
-messages therefore keep their place in their streams.
+and sent with the others, in the tunnel or at the resume of plane p. The
+window of section 5.2 always leaves room for it. Its messages therefore keep
+their place in their streams.
 
 Each side keeps an 8-bit outage count per plane. The count is zero after
 reset and after a peer lost (section 5.9), and advances by one, modulo 256,

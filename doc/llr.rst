@@ -151,7 +151,7 @@ receiver's last good sequence number in cycle c go into the flit that leaves
 in cycle c+1, so the ack is never older than one cycle in full width.
 
 ``tx_ready_o`` is high when the plane is up and running, no replay is in
-progress or about to start, fewer than MaxOutstanding flits are
+progress or about to start, fewer than MaxOutstanding - 1 flits are
 unacknowledged and ``tx_ready_i`` is high. Apart from ``tx_ready_i``, which
 thc_lane drives from its own registers, it comes from a register and does
 not depend on ``tx_valid_i``. Since a new flit is written and a replayed flit is read in
@@ -357,7 +357,7 @@ the phases below.
 
 1. Random traffic with 2% drops, 2% uncorrectable and 2% corrupted flits per
    direction for 30,000 cycles, then a drain.
-2. A 200-cycle channel at full load, so the 255-flit window fills.
+2. A 200-cycle channel at full load, so the window fills with 254 flits.
 3. Reset of one unit in mid-traffic, with an offer in the first cycle after
    reset.
 4. An undecodable run, a run of replays that deliver nothing and a loss of
@@ -433,7 +433,7 @@ reset.
 1. Plane 0 dies in mid-traffic with 2% of each error on both planes, while
    the lanes hold each transmitter in 30% of the cycles.
 2. Plane 1 dies with a full window: the flits from side A on plane 1 are
-   dropped for 600 cycles at full load, so side A tunnels 255 flits that side
+   dropped for 600 cycles at full load, so side A tunnels 254 flits that side
    B never saw, while side B's acks keep arriving.
 3. Plane 0 dies after all its flits were delivered, a tunnel of no flits.
 4. Plane 0 dies with about a hundred flits unacknowledged, and the survivor's
@@ -538,8 +538,8 @@ The results are listed in the table below.
 Make target          Result                                 Conditions
 ==================== ====================================== ==================
 test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
-                     3 pass. Tunnels of 0 to 255 flits,
-                     255 in phase 2 of every seed. Seeds
+                     3 pass. Tunnels of 0 to 254 flits,
+                     254 in phase 2 of every seed. Seeds
                      4 to 8 of tb_handoff also pass
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 44 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
@@ -637,12 +637,14 @@ its replay RAM as its next sequenced flit (it parks it), when ``park_i`` is
 high and the link has run before. The flit then travels in the tunnel or at
 the resume, behind every earlier flit of the plane. A plane parks only until
 route requests its tunnel, because the tunnel source fixes its last number
-at the start. With 255 flits unacknowledged the flit waits for the tunnel
-request and is parked in its first cycle, and the source starts one cycle
-later. It is not parked when the peer's last good number equals the last
-acknowledged one, because 256 flits do not fit the tunnel count.
-It is then sent on the plane after its resume. thc_plane ties ``park_i``
-high, and the unit benches leave it low. A link that starts empty discards a
+at the start. New flits and tunnel items are taken only while fewer than
+MaxOutstanding - 1 flits (254) are unacknowledged, so the park always finds
+room in the replay RAM and the tunnel count of at most 255 flits always
+holds the parked flit. A link-down that cuts a replay short delays the park
+by one cycle, until the replay flag clears. A resume with the parked flit
+still unacknowledged leaves 255 flits outstanding, and the window stays
+closed until acks bring the count below 254. thc_plane ties ``park_i`` high,
+and the unit benches leave it low. A link that starts empty discards a
 parked flit with the rest of the buffer, as after a peer lost.
 
 10.3 Tunnel sink and freeze

@@ -636,7 +636,8 @@ module tb_handoff;
     expect_done(0, 0, 0);
     hold_pct = 0;
 
-    // 2. a full window: plane 1 dies with 255 flits unacknowledged
+    // 2. a full window: plane 1 dies with 254 flits unacknowledged, the most
+    // new flits the window takes
     start_phase("full_window");
     load_pct[0][1] = 100;
     load_pct[1][1] = 100;
@@ -648,9 +649,9 @@ module tb_handoff;
     kill_plane(1, 20);
     wait_done(1);
     drain(20000);
-    expect_done(1, 255, 0);
-    if (tunnel_expect[0][1] != 255) begin
-      $error("%s: expected a tunnel of 255 flits, got %0d", phase_name, tunnel_expect[0][1]);
+    expect_done(1, 254, 0);
+    if (tunnel_expect[0][1] != 254) begin
+      $error("%s: expected a tunnel of 254 flits, got %0d", phase_name, tunnel_expect[0][1]);
       errors++;
     end
 

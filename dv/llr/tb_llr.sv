@@ -676,7 +676,7 @@ module tb_llr;
     if (delivered_ab < 4 * 256 || delivered_ba < 4 * 256)
       fail("random traffic: too few flits for sequence wrap");
 
-    // long channel: the 255-flit window fills
+    // long channel: the 254-flit window fills
     set_latency(200);
     ack_timeout = 16'd1500;
     set_errors(1, 1, 1);

@@ -64,6 +64,7 @@ module thc_llr_tx #(
 
   localparam seq_t SeqOne = seq_t'(1);
   localparam seq_t MaxOut = seq_t'(MaxOutstanding);
+  localparam seq_t MaxNew = seq_t'(MaxOutstanding - 1);
   // idle fill, x^32+x^22+x^2+x+1 as a left-shifting Galois LFSR
   localparam logic [31:0] LfsrSeed = 32'h0000_0001;
   localparam logic [31:0] LfsrTaps = 32'h0040_0007;
@@ -113,6 +114,7 @@ module thc_llr_tx #(
   logic idle_now;
   logic accept;
   logic ready_q, ready_d;
+  logic replay_q, replay_d;
 
   assign outstanding = next_seq_q - acked_q - SeqOne;
   assign ack_dist    = ack_seq_i - acked_q;
@@ -143,12 +145,11 @@ module thc_llr_tx #(
 
   // A flit that pack built for this plane before it went down is parked in
   // the replay buffer as the next sequenced flit, so that the resume or the
-  // tunnel carries it in order. With the window full it waits for the tunnel
-  // request, and is parked in its first cycle unless the peer's last good
-  // number equals the last acknowledged one, where 256 flits would not fit
-  // the tunnel count. The tunnel source starts only after the park.
+  // tunnel carries it in order. New flits stop one short of MaxOutstanding,
+  // so the park always has room and the tunnel count always holds it.
   logic             park;
-  logic             park_full;
+  logic             room_q;
+  logic             room_d;
   logic             ran_q;
 
   // only a link that has run keeps its buffer across the next start
@@ -170,9 +171,8 @@ module thc_llr_tx #(
 
   assign own_hold = tunnel_busy || tunnel_out_open_i;
 
-  assign park_full = tunnel_valid_i && (tunnel_from_i != acked_q);
-  assign park              = park_i && ran_q && !run_i && !start_i && tx_valid_i
-                             && (ready_q ? !tunnel_valid_i : park_full);
+  assign park = park_i && ran_q && !run_i && !start_i && tx_valid_i && room_q && !replay_q
+                && !tunnel_valid_i;
   assign take_ready = ready_q && run_i && up_i && advance && !own_hold;
   assign tx_ready_o = (take_ready || park) && !tunnel_in_hold_i;
   assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i;
@@ -187,7 +187,6 @@ module thc_llr_tx #(
   // Replay decisions use the registered window only, to keep the ack compare
   // off the control path. A replay started beside an ack may resend flits that
   // ack just covered, which the receiver drops as duplicates.
-  logic replay_q, replay_d;
   logic replaying;
   seq_t replay_ptr_q, replay_ptr_d;
   logic [TimerW-1:0] timer_q, timer_d;
@@ -249,25 +248,34 @@ module thc_llr_tx #(
     end
   end
 
-  // window full when next_seq_d reaches acked_d + MaxOutstanding + 1, with
-  // both sums formed before the ack and accept selects
-  localparam seq_t FullOffset = seq_t'(MaxOutstanding + 1);
+  // New flits stop at MaxOutstanding - 1 unacknowledged and a park may add
+  // the last one. The sums against acked_d are formed before the ack and
+  // accept selects. A resume can leave a parked flit outstanding, so both
+  // counts close the window.
+  localparam seq_t FullOffset = seq_t'(MaxOutstanding);
+  localparam seq_t LastOffset = seq_t'(MaxOutstanding + 1);
 
   seq_t full_seq_d;
-  logic full_d;
+  seq_t last_seq_d;
+  logic at_last_d;
 
   always_comb begin
     full_seq_d = acked_q + FullOffset;
+    last_seq_d = acked_q + LastOffset;
     if (ack_take) begin
       full_seq_d = ack_seq_i + FullOffset;
+      last_seq_d = ack_seq_i + LastOffset;
     end else if (peer_take) begin
       full_seq_d = peer_last_good_i + FullOffset;
+      last_seq_d = peer_last_good_i + LastOffset;
     end
     if (clear) begin
       full_seq_d = '1 + FullOffset;
+      last_seq_d = '1 + LastOffset;
     end
-    full_d  = (next_seq_d == full_seq_d);
-    ready_d = !replay_d && !full_d;
+    at_last_d = (next_seq_d == last_seq_d);
+    room_d    = !at_last_d;
+    ready_d   = !replay_d && !at_last_d && (next_seq_d != full_seq_d);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,6 +283,7 @@ module thc_llr_tx #(
       next_seq_q   <= '0;
       acked_q      <= '1;
       ready_q      <= 1'b0;
+      room_q       <= 1'b1;
       replay_q     <= 1'b0;
       replay_ptr_q <= '0;
       timer_q      <= '0;
@@ -283,6 +292,7 @@ module thc_llr_tx #(
       next_seq_q   <= next_seq_d;
       acked_q      <= acked_d;
       ready_q      <= ready_d;
+      room_q       <= room_d;
       replay_q     <= replay_d;
       replay_ptr_q <= replay_ptr_d;
       timer_q      <= timer_d;
@@ -366,7 +376,7 @@ module thc_llr_tx #(
   ) u_tsrc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .tunnel_valid_i(tunnel_valid_i && !park),
+      .tunnel_valid_i(tunnel_valid_i),
       .tunnel_from_i (tunnel_from_i),
       .next_seq_i    (next_seq_q),
       .ram_free_i    (ram_free),
@@ -598,15 +608,14 @@ module thc_llr_tx #(
   `THC_ASSERT_INIT(llr_tx_window_fits, MaxOutstanding <= ReplayDepth)
   `THC_ASSERT_INIT(llr_tx_window_seq, MaxOutstanding < (1 << SeqW))
   `THC_ASSERT(llr_tx_no_accept_in_replay, !(accept && replay_q), clk_i, rst_ni)
-  `THC_ASSERT(llr_tx_no_accept_when_full, accept && run_i |-> (outstanding != MaxOut), clk_i,
-              rst_ni)
+  `THC_ASSERT_INIT(llr_tx_window_new, MaxOutstanding >= 2)
+  `THC_ASSERT(llr_tx_no_accept_when_full, accept && run_i |-> (outstanding < MaxNew), clk_i, rst_ni)
   if (MaxOutstanding < (1 << SeqW) - 1) begin : g_window_check
     `THC_ASSERT(llr_tx_window, outstanding <= MaxOut, clk_i, rst_ni)
   end
   `THC_ASSERT(llr_tx_crc_aligned, s3_valid_q |-> crc_valid, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_tx_ready_known, tx_ready_o, clk_i, rst_ni)
-  `THC_ASSERT(llr_tx_park_before_tunnel, park && tunnel_valid_i |-> !$past(tunnel_valid_i), clk_i,
-              rst_ni)
+  `THC_ASSERT(llr_tx_park_fits, park |-> (outstanding < MaxOut), clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_in_held, tunnel_in_valid_i |-> tunnel_in_hold_i, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_ram_excl, tunnel_read |-> !accept && !replaying, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_payload_known, tx_valid_o |-> !$isunknown(tx_payload_o), clk_i, rst_ni)

@@ -80,7 +80,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) |
-| Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 passes, checked by the copy wait of rule R9 (specification section 5.6): with 132 copies and the tunnel header left open on plane 0 and 132 plane-1 flits owed when plane 1 retrained, socket 0 sent idle flits only on plane 1 for the 4,804 cycles until plane 0's ack covered the copies, then socket 1 delivered the copies and 400 new plane-1 numbers in 2,000 cycles, every plane-1 number once; FT-3b (plane 0 killed in that wait, 2,127 cycles in) fails: the wait ended at plane 0's link-down and the copies went as nested copies in plane 0's tunnel, but a plane-0 flit built while plane 0's replay buffer was full went out only after plane 0 retrained, behind later stream-1 requests (known issues); FT-5 fails, because the two retries that reach socket 1 one cycle behind the tunneled original leave no trace there (its answer carries the original's epoch) while it logs ERR_BAD_OPCODE | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft3b_carrier_down, ft5_retry_order) |
+| Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 passes, checked by the copy wait of rule R9 (specification section 5.6): with 132 copies and the tunnel header left open on plane 0 and 132 plane-1 flits owed when plane 1 retrained, socket 0 sent idle flits only on plane 1 for the 4,804 cycles until plane 0's ack covered the copies, then socket 1 delivered the copies and 400 new plane-1 numbers in 2,000 cycles, every plane-1 number once; FT-3b (plane 0 killed in that wait, 2,127 cycles in) passes: the wait ended at plane 0's link-down, the copies went as nested copies in plane 0's tunnel, and the plane-0 flit that pack had built with 254 plane-0 flits unacknowledged was parked, so that tunnel carried 255 flits (last_good 56, tunnel_last 55) and socket 1 delivered every plane-0 and plane-1 number in order; FT-5 fails, because the two retries that reach socket 1 one cycle behind the tunneled original leave no trace there (its answer carries the original's epoch) while it logs ERR_BAD_OPCODE | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft3b_carrier_down, ft5_retry_order) |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 32 (RD_SHARED), 33 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
@@ -117,13 +117,8 @@ Each line gives an open item and its reason. The listed bench runs still run
 and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
 `dv/mesh/known_failures`).
 
-- Failover: a flit that pack built for a plane with a full replay buffer is
-  not parked when the peer's last good number equals the last acknowledged
-  one, and goes out after that plane relinks, so its messages can reach the
-  peer after later messages of their stream that the other plane carried.
-  The run ft3b_carrier_down reaches this case (FT-3b below). A plane-down
-  report held for 256 or more link-ups of its plane would match the outage
-  count again.
+- Failover: a plane-down report held for 256 or more link-ups of its plane
+  would match the outage count again.
 - A plane that waits for the other plane to acknowledge tunneled copies
   of its flits (rule R9 of the protocol models document) stops waiting when
   that plane's link goes down. If that plane then resumes on its own link
@@ -131,15 +126,6 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   only while the waiting plane has numbered fewer than 256 - k new flits
   meanwhile (k copies left). The link bench phase carrier_back stays below
   that count.
-- FT-3b, a variant of FT-3 of the protocol models document, fails at the
-  top level (`make test-top-failover`, ft3b_carrier_down). Plane 0 dies
-  while socket 0's plane 1 waits for its tunnel copies on plane 0. The wait
-  ends at plane 0's link-down and the copies go as nested copies in plane
-  0's tunnel, with no flit delivered twice, but a plane-0 flit that pack
-  built while plane 0's replay buffer was full is left out of that tunnel
-  (first item above) and goes out after plane 0 retrains. Its two stream-1
-  requests reach die 1 after later stream-1 requests that plane 1 carried,
-  and the run then hangs.
 - FT-5 of the protocol models document fails at the top level
   (`make test-top-failover`, ft5_retry_order). In FT-5 the snoop retries
   that reach socket 1 right behind the tunneled original leave no trace and
