@@ -573,10 +573,12 @@ there as well (run ft3_stale_copy) and passes. Because the copy wait of R9
 keeps plane 1 from numbering 256 flits while the copies are open, the run
 checks the wait instead: side A sends idle flits only on plane 1 until plane
 0's ack covers the copies, and side B then delivers every plane-1 flit once.
-Run ft3b_carrier_down kills plane 0 during that wait and is a known failure.
-The wait ends and the copies go as nested copies in plane 0's tunnel, but
-a plane-0 flit built while plane 0's replay buffer was full is sent only
-after plane 0 retrains, behind later messages of its stream. FT-5 also runs
+Run ft3b_carrier_down kills plane 0 during that wait and passes. The wait
+ends, the copies go as nested copies in plane 0's tunnel, and the plane-0
+flit that pack built with the replay buffer nearly full is parked and
+travels in that tunnel. Before the window of new flits was cut to 254, that
+flit was sent only after plane 0 retrained, behind later messages of its
+stream. FT-5 also runs
 there (run ft5_retry_order) and passes: side B takes the original and then
 the retries, and answers with the epoch of the last retry. It first failed,
 because the receiver delivered the copy one cycle late, into the cycle of
