@@ -469,7 +469,10 @@ Cover of an ERR completion      Reached at step 11
 after a peer loss
 ==============================  ==============================================
 
-ONCE_RUN_FIGURES
+The figures come from one run of ``make formal-once`` on the shared machine,
+which took 43 minutes and failed on the wait task alone: link 219 s,
+counts 142 s, epoch 39 s, tags 539 s, each a PASS, and wait stopped by its
+1,200-second limit with no counterexample.
 
 The invariants can fail. With a copy of the bank that also returns the row
 of a writeback marked lost to the free-row queue, a deliberate test bug, the

@@ -93,7 +93,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved as a whole: completion exactly once, open and fitting, grants, link sends and the older-epoch count behind RECOVERY_DONE are proved unbounded by k-induction (tasks link, counts, epoch and tags, 1 to 9 minutes each); the wait bound B ends undecided after 20 minutes of abc pdr with the tag invariants given, no counterexample, so the target fails; covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 21 s (312,356 states, with rules R8 to R11 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +15.9 ps with an ideal clock, +48.4 ps by the layout estimate | `make synth` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +15.9 ps with an ideal clock, +9.1 ps by the layout estimate | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -26.8 ps with an ideal clock on 2 endpoints, +0.7 ps by the layout estimate (-99.0 ps ideal and +42.3 ps by the estimate in the run before) | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) |
@@ -107,7 +107,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Mesh, plane 0 between sockets 0 and 1 killed, then a ones-only fault at 1% of flits on a lane of plane 1 from socket 0 to 1 once plane 1 carries both streams, plane 0 restored once the lane is on the spare | as above | passed; resume 283 and 289 cycles, spared after 3,125 cycles | `make test-mesh-long` (kill_fault_ones:43) |
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) |
-| Link units alone, same corner and clock | no negative slack | thc_llr +209 ps, thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
+| Link units alone, same corner and clock | no negative slack | thc_llr +158.9 ps (+18.2 ps by the layout estimate), thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 26 killed, 2 proved equivalent (m24, m25), 2 lines gone (m20, m26), 1 waived (m17), of 31, in about 12 minutes with the unmutated runs | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 
@@ -212,7 +212,8 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   parity identity joining them is checked in simulation only.
 - Synthesis of the final design meets 480 MHz at full size by 15.9 ps with
   an ideal clock (`make synth`, worst from the lane decoder's row syndrome
-  into its double-error flag) and +48.4 ps by the layout estimate. The run
+  into its double-error flag) and +9.1 ps by the layout estimate (from
+  fab_port's response buffer into out_trk's COMP_ACK input queue). The run
   before had missed by 141.6 ps in snp_retry, from the held peer answer
   through its ID lookup into the retry stage's per-ID epoch and expired
   bits. The retry stage now checks the held answer against registered
