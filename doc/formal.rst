@@ -495,7 +495,16 @@ reached frame 14 in 20 minutes with no counterexample. Whether B holds is
 open. The peer may answer any owed entry of a stream and the die may send
 the line of any granted entry, so other requests can pass the watched one
 for a number of cycles that B has to cover, and no run so far bounds that
-number. Before the invariants were written, abc pdr runs of 23 minutes on
+number. The fairness of section 4.2 counts a cycle as fair when the peer
+offers any answer on a stream that owes an old one, so a peer that keeps
+answering other entries while the die keeps sending on other tags may hold
+the watched entry open without limit, and wait_bounded may be false as
+stated. This is argued, not run: a bounded check (abc bmc3) found no
+counterexample of 60 steps or fewer, where one needs about 58 at least,
+and a cover of an entry owed 15 fair cycles reached no trace within 19
+steps. A fairness that serves old entries first, with B = 68, was also
+tried. abc pdr reached frame 19 in 20 minutes without a decision, so that
+change was not taken into the checker. Before the invariants were written, abc pdr runs of 23 minutes on
 every task closed none of them (link 1 of 20 assertions, epoch none of 3,
 tags 2 of 29, wait none).
 
