@@ -237,7 +237,8 @@ and are reported as XFAIL (`dv/link/known_failures`, `dv/top/known_failures`,
   mutant run. The lane unit joined it too: m15 and m21 are killed by the
   spare and isolation bounds of the lane testbench. m31 mutates the line of
   route that took over m20's work (the plane a received plane-down report
-  names) and is killed by `make test-route`. Every unit's mutants now run in
-  CI, with m17 the one waived.
+  names) and is killed by `make test-route`. m19's line in snp_retry's
+  retry stage changed with its timing fix, and m32 mutates the new line in
+  its place. Every unit's mutants now run in CI, with m17 the one waived.
 - Coverage and the formal target are not in CI, and place and route has not
   been run.
