@@ -1605,9 +1605,14 @@ module tb_intrk;
       fail($sformatf("%s raised no ERR_STALE_EPOCH", what));
     end else if (stale_info.ctx[7:0] != entry.msg.body.id_a[7:0] ||
                  stale_info.mtype != entry.msg.mtype) begin
-      fail($sformatf("%s logged as type %0d ID %0d, sent as type %0d ID %0d", what,
-                     stale_info.mtype, stale_info.ctx[7:0], entry.msg.mtype,
-                     entry.msg.body.id_a[7:0]));
+      fail($sformatf(
+           "%s logged as type %0d ID %0d, sent as type %0d ID %0d",
+           what,
+           stale_info.mtype,
+           stale_info.ctx[7:0],
+           entry.msg.mtype,
+           entry.msg.body.id_a[7:0]
+           ));
     end
     if (home_done != done_before || (hs >= 0 && !hsnp.exists(hs))) begin
       fail($sformatf("%s reached the home", what));

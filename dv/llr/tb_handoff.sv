@@ -320,7 +320,7 @@ module tb_handoff;
   // belong to one stream, so top-level unpack must never see both in one
   // cycle. Adjacent pairs are counted to show that a phase reached the case.
   int unsigned copy_then_wire[2];
-  logic        copy_prev     [2][2];
+  logic        copy_prev     [2] [2];
 
   always @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin

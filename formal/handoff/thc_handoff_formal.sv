@@ -57,12 +57,12 @@ module thc_handoff_formal #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      up_q       <= 1'b0;
-      dead_q     <= 1'b0;
-      back_q     <= 1'b0;
-      report_q   <= 1'b0;
-      done_q     <= 1'b0;
-      from_q     <= '0;
+      up_q     <= 1'b0;
+      dead_q   <= 1'b0;
+      back_q   <= 1'b0;
+      report_q <= 1'b0;
+      done_q   <= 1'b0;
+      from_q   <= '0;
     end else begin
       up_q <= 1'b1;
       if (up_q && kill_i) begin

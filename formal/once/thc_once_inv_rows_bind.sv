@@ -83,15 +83,9 @@ bind thc_out_trk thc_once_inv_rows u_once_inv_rows (
     .req_count_i({g_link[1].u_link_req.count_q, g_link[0].u_link_req.count_q}),
     .link0_req_i(g_link[0].u_link_req.mem_q),
     .link1_req_i(g_link[1].u_link_req.mem_q),
-    .line_read_i({
-      g_link[1].u_link_wb.rd_ptr_q, g_link[0].u_link_wb.rd_ptr_q
-    }),
-    .line_write_i({
-      g_link[1].u_link_wb.wr_ptr_q, g_link[0].u_link_wb.wr_ptr_q
-    }),
-    .line_count_i({
-      g_link[1].u_link_wb.count_q, g_link[0].u_link_wb.count_q
-    }),
+    .line_read_i({g_link[1].u_link_wb.rd_ptr_q, g_link[0].u_link_wb.rd_ptr_q}),
+    .line_write_i({g_link[1].u_link_wb.wr_ptr_q, g_link[0].u_link_wb.wr_ptr_q}),
+    .line_count_i({g_link[1].u_link_wb.count_q, g_link[0].u_link_wb.count_q}),
     .link0_line_i(g_link[0].u_link_wb.mem_q),
     .link1_line_i(g_link[1].u_link_wb.mem_q),
     .line_pending_i(wb_pending_q),
