@@ -551,7 +551,7 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      3 pass. Tunnels of 0 to 254 flits,
                      254 in phase 2 of every seed. Seeds
                      4 to 8 of tb_handoff also pass
-formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 44 min
+formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
 synth (thc_llr)      Slack +158.9 ps ideal clock, +18.2 ps  Slow corner,
