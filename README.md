@@ -108,7 +108,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +158.9 ps (+18.2 ps by the layout estimate), thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 26 killed, 2 proved equivalent (m24, m25), 2 lines gone (m20, m26), 1 waived (m17), of 31, in about 12 minutes with the unmutated runs | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 26 killed, 2 proved equivalent (m24, m25), 3 lines gone (m19, m20, m26), 1 waived (m17), of 32, in about 12 minutes with the unmutated runs | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 
 ## Known issues
