@@ -93,7 +93,7 @@ named. The targets are those of the Thurso-CCB requirements.
 | Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, depth 4); a run takes 18 to 23 minutes | `make formal-credit` |
 | Every accepted transaction completes once, within a stated bound after recovery (8-entry out_trk, one watched tag) | proved | not proved as a whole: completion exactly once, open and fitting, grants, link sends and the older-epoch count behind RECOVERY_DONE are proved unbounded by k-induction (tasks link, counts, epoch and tags, 1 to 9 minutes each); the wait bound B ends undecided after 20 minutes of abc pdr with the tag invariants given, no counterexample, so the target fails; covers of a read answered across an epoch change and of an ERR after a peer loss reached | `make formal-once` |
 | Protocol models | pass | four models pass in 10 to 136 s each, and the failover model passes in 21 s (312,356 states, with rules R8 to R11 and the read of line 1 cut) | `make model` (failover model: `make model-thc_msg_failover`) |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +15.9 ps with an ideal clock, +9.1 ps by the layout estimate | `make synth` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +15.9 ps with an ideal clock, +9.1 ps by the layout estimate, run before the link transmitter's 254-flit window change, not run again after it | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -26.8 ps with an ideal clock on 2 endpoints, +0.7 ps by the layout estimate (-99.0 ps ideal and +42.3 ps by the estimate in the run before) | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) |
