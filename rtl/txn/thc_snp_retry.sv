@@ -375,18 +375,29 @@ module thc_snp_retry
     unpack_rsp_ready_o[rsp_pick][0] = ans_take[1];
   end
 
+  // Lane 0 holds data answers and lane 1 the others. An answer fits an ID
+  // whose generation and epoch it carries.
+  function automatic logic answer_fits(txn_msg_t msg, int unsigned lane, logic gen, epoch_t epoch);
+    return msg.body.gen == gen && msg.body.epoch == epoch &&
+        msg.mtype == ((lane == 0) ? MSG_SNP_DATA : MSG_SNP_RSP);
+  endfunction
+
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
       logic [SnpIdW-1:0] sid;
+      logic              fits;
       logic              match;
       sid = held_msg_q[lane].body.id_a[SnpIdW-1:0];
       ans_bank[lane] = sid[0];
       ans_row[lane] = sid[SnpIdW-1:1];
+      fits = answer_fits(
+        held_msg_q[lane],
+        lane,
+        gen_q[ans_bank[lane]][ans_row[lane]],
+        epoch_q[ans_bank[lane]][ans_row[lane]]
+      );
       match = held_msg_q[lane].body.id_a[IdW-1:SnpIdW] == '0 &&
-              active_q[ans_bank[lane]][ans_row[lane]] &&
-              gen_q[ans_bank[lane]][ans_row[lane]] == held_msg_q[lane].body.gen &&
-              epoch_q[ans_bank[lane]][ans_row[lane]] == held_msg_q[lane].body.epoch &&
-              held_msg_q[lane].mtype == ((lane == 0) ? MSG_SNP_DATA : MSG_SNP_RSP);
+              active_q[ans_bank[lane]][ans_row[lane]] && fits;
       // an answer held when the walk starts is dropped, the walk closes its ID
       ans_accept[lane] = held_q[lane] && match && !cleanup_q;
       ans_stale[lane] = held_q[lane] && !match && !cleanup_q;
@@ -502,11 +513,10 @@ module thc_snp_retry
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       answered[bank] = 1'b0;
       for (int unsigned lane = 0; lane < 2; lane++) begin
-        if (held_q[lane] && !cleanup_q &&
-            held_msg_q[lane].body.id_a == IdW'({due_row_q, 1'(bank)}) &&
-            held_msg_q[lane].body.gen == due_gen_q[bank] &&
-            held_msg_q[lane].body.epoch == due_epoch_q[bank] &&
-            held_msg_q[lane].mtype == ((lane == 0) ? MSG_SNP_DATA : MSG_SNP_RSP)) begin
+        logic fits;
+        fits = answer_fits(held_msg_q[lane], lane, due_gen_q[bank], due_epoch_q[bank]);
+        if (held_q[lane] && !cleanup_q && fits &&
+            held_msg_q[lane].body.id_a == IdW'({due_row_q, 1'(bank)})) begin
           answered[bank] = 1'b1;
         end
       end
