@@ -20,6 +20,11 @@ TOP_RUNS ?= full:smoke:1 \
             full:even_mix:6 \
             full:even_mix_both:6 \
             full:reset_mid_traffic:7 \
+            full:reset_alone:61 \
+            full:reset_first_access:61 \
+            full:reset_peer_mid:62 \
+            full:retrain_alone:63 \
+            full:retrain_mid:64 \
             full:dr1_wb_burst:8 \
             full:dr2_snp_id_reuse:9 \
             reduced:smoke:11 \

@@ -538,6 +538,17 @@ module tb_top;
     end
   end
 
+  // no wait state once out of reset, in the runs that arm the check
+  bit apb_wait_check = 1'b0;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NumSockets; s++) begin
+      if (apb_wait_check && rst_n[s] && since_rise[s] > 4 && psel[s] && penable[s] &&
+          pready[s] !== 1'b1)
+        ref_model.error($sformatf("APB %0d: wait state %0d cycles after reset", s, since_rise[s]));
+    end
+  end
+
   // ===========================================================================
   // APB
   // ===========================================================================
@@ -1316,6 +1327,7 @@ module tb_top;
   endtask
 
 `include "tb_top_failover.svh"
+`include "tb_top_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1374,6 +1386,15 @@ module tb_top;
           "ft3_stale_copy":    test_ft3_stale_copy();
           "ft3b_carrier_down": test_ft3b_carrier_down();
           "ft5_retry_order":   test_ft5_retry_order();
+          "reset_alone":       test_reset_alone(1'b0);
+          "reset_first_access": test_reset_alone(1'b1);
+          "reset_peer_mid":    test_reset_peer_mid();
+          "retrain_alone":     test_retrain(1'b0);
+          "retrain_mid":       test_retrain(1'b1);
+          "hold_stream1":      test_hold_stream1();
+          "kill_slow_detect":  test_kill_slow_detect();
+          "retry_meets_answer": test_retry_meets_answer();
+          "peer_lost_wb_queue": test_peer_lost_wb_queue();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

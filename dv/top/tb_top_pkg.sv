@@ -135,8 +135,10 @@ package tb_top_pkg;
     bit          retry_pending [line_addr_t];
     longint unsigned retries_seen;
 
-    // peer-lost cleanup may answer on the peer's behalf
+    // peer-lost cleanup may answer on the peer's behalf; in strict mode only
+    // with the ERR and COMP_ACK that section 5.9 names
     bit          cleanup_allowed [NumSockets];
+    bit          cleanup_strict;
 
     // Requests other than WB reach the home in the order the cache sent them,
     // per stream. Checked only where a test asks for it.
@@ -158,6 +160,7 @@ package tb_top_pkg;
       first_error = "";
       in_flight = 0;
       foreach (cleanup_allowed[s]) cleanup_allowed[s] = 1'b0;
+      cleanup_strict = 1'b0;
       check_order = 1'b0;
       foreach (order_sent[s, t]) begin
         order_sent[s][t] = 0;
@@ -329,7 +332,7 @@ package tb_top_pkg;
 
       // After a peer reset the surviving bridge answers for the lost side and
       // still delivers what the peer sent before it went down.
-      if (cleanup_allowed[dst]) begin
+      if (cleanup_allowed[dst] && (!cleanup_strict || item.hdr.op inside {FOP_ERR, FOP_COMP_ACK})) begin
         cleanup_accepted++;
         progress();
         return;
@@ -382,6 +385,25 @@ package tb_top_pkg;
           if (keys[k][LineAddrW] == socket || flight[keys[k]][n].src == socket) begin
             if (!flight[keys[k]][n].optional) in_flight--;
             flight[keys[k]].delete(n);
+          end
+        end
+        if (flight[keys[k]].size() == 0) flight.delete(keys[k]);
+      end
+    endfunction
+
+    // A socket is reset: nothing reaches it any more, and what it sent may
+    // still be delivered by the peer's bridge or dropped by its cleanup.
+    function void reset_socket(int unsigned socket);
+      logic [LineAddrW:0] keys[$];
+      foreach (flight[key]) keys.push_back(key);
+      foreach (keys[k]) begin
+        for (int n = flight[keys[k]].size() - 1; n >= 0; n--) begin
+          if (keys[k][LineAddrW] == socket) begin
+            if (!flight[keys[k]][n].optional) in_flight--;
+            flight[keys[k]].delete(n);
+          end else if (flight[keys[k]][n].src == socket && !flight[keys[k]][n].optional) begin
+            flight[keys[k]][n].optional = 1'b1;
+            in_flight--;
           end
         end
         if (flight[keys[k]].size() == 0) flight.delete(keys[k]);
@@ -586,6 +608,12 @@ package tb_top_pkg;
     int          only_stream = -1;
     int unsigned open_count;
 
+    // per stream: open requests allowed, no new writebacks
+    int unsigned stream_cap    [2] = '{CacheTags, CacheTags};
+    bit          stream_no_wb  [2] = '{1'b0, 1'b0};
+    int unsigned open_stream   [2];
+    int unsigned issued_stream [2];
+
     // counts
     longint unsigned issued [4];
     longint unsigned done   [4];
@@ -644,6 +672,7 @@ package tb_top_pkg;
         tag_line[t] = -1;
       end
       open_count = 0;
+      open_stream = '{0, 0};
     endfunction
 
     function void set_state(int unsigned n, moesi_e next);
@@ -667,6 +696,8 @@ package tb_top_pkg;
       pending[n] = op;
       tag_of[n] = t;
       open_count++;
+      open_stream[stream_of(lines[n])]++;
+      issued_stream[stream_of(lines[n])]++;
       sent_state = (op == FOP_WB) ? state[n] : ST_I;
       item = make_msg(op, lines[n], t, '0, sent_state, '0);
       port.push(item);
@@ -685,6 +716,7 @@ package tb_top_pkg;
       int unsigned open_before;
       if (busy[n]) return 1'b0;
       if (only_stream >= 0 && stream_of(lines[n]) != only_stream[0]) return 1'b0;
+      if (open_stream[stream_of(lines[n])] >= stream_cap[stream_of(lines[n])]) return 1'b0;
       open_before = open_count;
       if (state[n] != ST_I) ref_model.check_value($sformatf("cache %0d load", socket), lines[n],
                                                     data[n]);
@@ -696,10 +728,10 @@ package tb_top_pkg;
         end
         ST_E, ST_M: begin
           store(n);
-          if ($urandom_range(99) < wb_pct) issue(n, FOP_WB);
+          if (!stream_no_wb[stream_of(lines[n])] && $urandom_range(99) < wb_pct) issue(n, FOP_WB);
         end
         ST_O: begin
-          if ($urandom_range(99) < wb_pct) issue(n, FOP_WB);
+          if (!stream_no_wb[stream_of(lines[n])] && $urandom_range(99) < wb_pct) issue(n, FOP_WB);
           else if ($urandom_range(99) < upgrade_pct) issue(n, FOP_UPGRADE);
         end
         default: ;
@@ -736,6 +768,7 @@ package tb_top_pkg;
       tag_line[t] = -1;
       free_tags.push_back(t);
       open_count--;
+      open_stream[stream_of(lines[n])]--;
       done[int'(tag_op[t])]++;
       wait_sum[int'(tag_op[t])] += port.now - tag_time[t];
       ref_model.completions++;
