@@ -22,7 +22,8 @@ MESH_RUNS ?= full:lane_faults:3:+fault_ppm=100000 \
              full:reset_socket:4 \
              full:corrupt:5 \
              full:fault_kill_ones:21 \
-             full:kill_fault_trans:24
+             full:kill_fault_trans:24 \
+             full:peer_lost_wb_queue:6
 
 MESH_LONG_ARGS ?= +traffic=20000 +stall=20000 +drain=40000
 MESH_LONG_RUNS ?= full:lane_faults:14 \

@@ -27,6 +27,9 @@ module tb_mesh;
   import "DPI-C" function int thc_mesh_int_recovery_done_mask();
   import "DPI-C" function int thc_mesh_off_recovery_timeout();
   import "DPI-C" function int thc_mesh_recovery_timeout_mask();
+  import "DPI-C" function int thc_top_off_peer_lost_time();
+  import "DPI-C" function int thc_top_status_peer_state_mask();
+  import "DPI-C" function int thc_top_status_peer_state_shift();
 
   // ===========================================================================
   // Settings
@@ -1558,6 +1561,175 @@ module tb_mesh;
   endtask
 
   // ===========================================================================
+  // Peer lost with writebacks in the home side's receive queues
+  // ===========================================================================
+
+  localparam int unsigned QueueLines = 96;
+  localparam longint      ShortLost  = 10_000;
+
+  bit         wbq_armed;
+  bit         wbq_seen [line_addr_t];
+
+  initial wbq_armed = 1'b0;
+
+  // lines of MSG_WB_DATA that socket 0 sends toward socket 1
+  always @(posedge clk) begin
+    if (wbq_armed) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        phy_word_t word;
+        word = phy_tx[0][slot_of(0, 1)][p];
+        if (word == '0 || is_training(word) || !is_sequenced(word)) continue;
+        for (int slot = 0; slot < NumHdrSlots; slot++) begin
+          hdr_t header;
+          header = header_at(word, slot);
+          if (header.mtype == MSG_WB_DATA) wbq_seen[header.body.txn.addr] = 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned peer_state(logic [31:0] status);
+    return int'((status & 32'(thc_top_status_peer_state_mask())) >>
+                thc_top_status_peer_state_shift());
+  endfunction
+
+  // Socket 0 writes back QueueLines dirty lines homed on socket 1, whose home
+  // holds every req WB, so the write-data buffers of bridge 1-0 fill and the
+  // rest of the WB_DATA wait in its receive queues. Both planes between the
+  // two sockets then die and each side declares the other lost. The home is
+  // released once bridge 1-0 runs its cleanup, and its memory must then hold
+  // every value written. Socket 2 links both and carries traffic throughout.
+  task automatic test_peer_lost_wb_queue();
+    logic [31:0] status [2];
+    line_data_t written [QueueLines];
+    int unsigned picked [$];
+    int unsigned k01;
+    int unsigned k10;
+    int unsigned held;
+    int unsigned lost;
+    longint start;
+    longint killed;
+    string reason;
+    k01 = slot_of(0, 1);
+    k10 = slot_of(1, 0);
+    profile_random();
+    reset_all();
+    reg_write(0, k01, thc_top_off_peer_lost_time(), 32'(ShortLost));
+    reg_write(1, k10, thc_top_off_peer_lost_time(), 32'(ShortLost));
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (traffic_cycles / 4) @(posedge clk);
+    traffic(1'b0);
+    start = cycle;
+    while (open_total() != 0 && cycle - start < drain_limit) @(posedge clk);
+
+    // dirty lines of socket 0 homed on socket 1, none open
+    for (int n = k01 * LineCount; picked.size() < QueueLines; n++)
+      if (!caches[0].busy[n] && caches[0].state[n] == ST_I) picked.push_back(n);
+    foreach (picked[i]) caches[0].issue(picked[i], FOP_RD_UNIQUE);
+    start = cycle;
+    while (open_total() != 0 && cycle - start < drain_limit) @(posedge clk);
+    foreach (picked[i]) begin
+      caches[0].store(picked[i]);
+      written[i] = caches[0].data[picked[i]];
+      homes[1].hold_line[caches[0].lines[picked[i]]] = 1'b1;
+    end
+    wbq_seen.delete();
+    wbq_armed = 1'b1;
+    watch = 1'b0;
+    foreach (picked[i]) caches[0].issue(picked[i], FOP_WB);
+    start = cycle;
+    while (wbq_seen.size() < QueueLines && cycle - start < 10_000) @(posedge clk);
+    repeat (1_000) @(posedge clk);
+    wbq_armed = 1'b0;
+    held = homes[1].held_requests.size();
+    $display("%0d WB_DATA from socket 0 on the wire to socket 1, %0d req WB held at home 1, so %0d WB_DATA wait in the receive queues of bridge 1-0",
+             wbq_seen.size(), held, wbq_seen.size() - held);
+    reason = "";
+    if (wbq_seen.size() != QueueLines) reason = "stimulus: not every WB_DATA crossed the link";
+    else if (held >= wbq_seen.size()) reason = "stimulus: no WB_DATA left waiting in the receive queues";
+
+    killed = cycle;
+    link_command(0, 1, 0, BpKill);
+    link_command(0, 1, 1, BpKill);
+    ref_model.cleanup_allowed[0][1] = 1'b1;
+    ref_model.cleanup_allowed[1][0] = 1'b1;
+    $display("both planes between sockets 0 and 1 killed at %0d, peer-lost time %0d", killed,
+             ShortLost);
+
+    // the home answers once bridge 1-0 runs its cleanup
+    start = cycle;
+    do begin
+      repeat (100) @(posedge clk);
+      reg_read(1, k10, thc_top_off_status(), status[1]);
+    end while ((status[1] & 32'(thc_top_status_cleanup_mask())) == 0 &&
+               peer_state(status[1]) != 3 && cycle - start < 4 * ShortLost);
+    $display("bridge 1-0 status %h at %0d, home 1 released", status[1], cycle);
+    if (reason == "" && (status[1] & 32'(thc_top_status_cleanup_mask())) == 0 &&
+        peer_state(status[1]) != 3)
+      reason = "bridge 1-0 never declared the peer lost";
+    homes[1].release_held();
+    start = cycle;
+    forever begin
+      reg_read(0, k01, thc_top_off_status(), status[0]);
+      reg_read(1, k10, thc_top_off_status(), status[1]);
+      if (peer_state(status[0]) == 3 && peer_state(status[1]) == 3 &&
+          ((status[0] | status[1]) & 32'(thc_top_status_cleanup_mask())) == 0) break;
+      if (cycle - start > 4 * ShortLost) begin
+        if (reason == "") reason = "cleanup not finished on bridges 0-1 and 1-0";
+        break;
+      end
+      repeat (100) @(posedge clk);
+    end
+    start = cycle;
+    while (caches[0].open_count + homes[1].open_count() != 0 && cycle - start < drain_limit)
+      @(posedge clk);
+
+    lost = 0;
+    foreach (picked[i]) begin
+      int unsigned m;
+      m = picked[i] % LineCount;
+      if (homes[1].memory[m] != written[i]) begin
+        if (lost < 4)
+          $display("line %h: home 1 memory %h.., written %h..", homes[1].lines[m],
+                   homes[1].memory[m][63:0], written[i][63:0]);
+        lost++;
+      end
+    end
+    $display("after the peer loss: %0d of %0d written lines hold their value at home 1, %0d lost; requests of socket 0 ended with ERR: %0d",
+             QueueLines - lost, QueueLines, lost, caches[0].errs);
+    if (reason == "" && lost != 0)
+      reason = $sformatf("%0d of %0d lines written back before the peer loss lost at the home",
+                         lost, QueueLines);
+    if (reason == "" && caches[0].open_count != 0)
+      reason = "writebacks still open at socket 0 after the cleanup";
+
+    // sockets 0 and 1 start again empty toward each other
+    ref_model.drop_sent(0, 1, cycle + 1);
+    ref_model.drop_sent(1, 0, cycle + 1);
+    caches[0].drop_peer_lines(k01);
+    caches[1].drop_peer_lines(k10);
+    homes[0].forget_peer(k01);
+    homes[1].forget_peer(k10);
+    foreach (homes[1].lines[m])
+      if (ref_model.value[homes[1].lines[m]] != homes[1].memory[m]) ref_model.forget(homes[1].lines[m]);
+    foreach (homes[0].lines[m])
+      if (ref_model.value[homes[0].lines[m]] != homes[0].memory[m]) ref_model.forget(homes[0].lines[m]);
+    link_command(0, 1, 0, BpRevive);
+    link_command(0, 1, 1, BpRevive);
+    wait_link(2'b11, LinkBound);
+    ref_model.cleanup_allowed[0][1] = 1'b0;
+    ref_model.cleanup_allowed[1][0] = 1'b0;
+    if (reason != "") deferred_reason = reason;
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (traffic_cycles / 3) @(posedge clk);
+    close_test(32'h1 << ERR_PEER_LOST | 32'h1 << ERR_LINK_DOWN | 32'h1 << ERR_UNDECODABLE |
+               32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_TRAIN);
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -1584,6 +1756,7 @@ module tb_mesh;
           "kill_fault_ones":  test_fault_failover(FaultOnes, 1'b1);
           "kill_fault_trans": test_fault_failover(FaultTransition, 1'b1);
           "kill_among_faults": test_kill_among_faults();
+          "peer_lost_wb_queue": test_peer_lost_wb_queue();
           default:       finish_test($sformatf("no test named %s", test_name));
         endcase
       end

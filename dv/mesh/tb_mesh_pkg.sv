@@ -1000,6 +1000,11 @@ package tb_mesh_pkg;
     int unsigned open_snoops;
     int unsigned max_snoops    = 512;
 
+    // requests for these lines wait until release_held
+    bit          hold_line [line_addr_t];
+    fab_dat_t    held_requests [$];
+    int unsigned held_slots    [$];
+
     // counts
     longint unsigned requests;
     longint unsigned stale_wbs;
@@ -1054,6 +1059,9 @@ package tb_mesh_pkg;
       deferred_slot.delete();
       arrivals.delete();
       arrival_slot.delete();
+      hold_line.delete();
+      held_requests.delete();
+      held_slots.delete();
       free_handles.delete();
       for (int h = 0; h < HomeHandles; h++) begin
         free_handles.push_back(h);
@@ -1071,7 +1079,7 @@ package tb_mesh_pkg;
       int unsigned count = 0;
       foreach (busy[n]) if (busy[n] != HOME_IDLE) count++;
       foreach (deferred[n]) count += deferred[n].size();
-      return count + arrivals.size();
+      return count + arrivals.size() + held_requests.size();
     endfunction
 
     function int unsigned peer(int unsigned slot);
@@ -1122,8 +1130,18 @@ package tb_mesh_pkg;
       arrival_slot.push_back(slot);
     endfunction
 
+    function void release_held();
+      hold_line.delete();
+      while (held_requests.size() > 0) serve(held_slots.pop_front(), held_requests.pop_front());
+    endfunction
+
     function void serve(int unsigned slot, fab_dat_t item);
       int unsigned n;
+      if (hold_line.exists(item.hdr.addr)) begin
+        held_requests.push_back(item);
+        held_slots.push_back(slot);
+        return;
+      end
       n = index_of[item.hdr.addr];
       if (busy[n] == HOME_IDLE && !(deferred.exists(n) && deferred[n].size() > 0)) begin
         start(n, slot, item);
