@@ -343,32 +343,32 @@
 
   // Plane 0 dies under target-1 traffic. From the kill until each socket
   // sends its first new stream-0 message on plane 1, every window of
-  // HoldWindow cycles must see stream-1 requests taken at both dies and
-  // stream-1 completions at both caches. Writebacks of stream 0 stop at the
-  // kill, because a writeback waiting for room holds the request channel of
-  // both streams (section 3.5). Each cache keeps fewer requests open than
-  // out_trk has entries, so that held stream-0 reads cannot fill it.
-  // UNDEC_LIMIT at its largest value lengthens the time to the plane-down,
-  // so the hold spans at least two windows.
-  task automatic test_hold_stream1();
+  // HoldWindow cycles, and the last part of the hold if it is at least half a
+  // window, must see stream-1 requests taken at both dies and stream-1
+  // completions at both caches. Writebacks of stream 0 stop at the kill,
+  // because a writeback waiting for room holds the request channel of both
+  // streams (section 3.5). Each cache keeps fewer requests open than out_trk
+  // has entries, so that held stream-0 reads cannot fill it. A larger
+  // UNDEC_LIMIT lengthens the time to the plane-down and so the hold.
+  task automatic test_hold_stream1(input int unsigned undec_limit);
     longint killed;
-    longint detected;
     longint last_taken [NumSockets][2];
     longint last_done  [NumSockets][2];
+    longint last_credit [NumSockets];
     longint base_taken [NumSockets];
     longint base_done  [NumSockets];
     longint sum_taken  [NumSockets];
     longint sum_done   [NumSockets];
+    longint sum_cycles [NumSockets];
+    longint opened     [NumSockets];
     int     windows    [NumSockets];
     int     min_taken  [NumSockets];
     int     min_done   [NumSockets];
     longint held_taken [NumSockets];
-    longint last_credit [NumSockets];
-    bit     open_hold;
-    int     window;
+    bit     closed     [NumSockets];
     reset_full_traffic();
     for (int s = 0; s < NumSockets; s++) caches[s].max_open = HoldOpen;
-    write_both(thc_top_off_undec_limit(), 32'd255);
+    write_both(thc_top_off_undec_limit(), 32'(undec_limit));
     run_full_traffic();
     for (int s = 0; s < NumSockets; s++) begin
       hold_taken[s] = '{0, 0};
@@ -393,28 +393,33 @@
       held_taken[s] = hold_taken[s][0];
       sum_taken[s] = 0;
       sum_done[s] = 0;
+      sum_cycles[s] = 0;
       windows[s] = 0;
       min_taken[s] = -1;
       min_done[s] = -1;
+      closed[s] = 1'b0;
     end
     failover_arm(0);
     killed = cycle;
     kill_plane(0, 1'b0);
-    $display("plane 0 killed at %0d; open stream-0 requests %0d and %0d, cap %0d and %0d",
-             killed, caches[0].open_stream[0], caches[1].open_stream[0], caches[0].stream_cap[0],
-             caches[1].stream_cap[0]);
+    $display("plane 0 killed at %0d with UNDEC_LIMIT %0d; open stream-0 requests %0d and %0d, cap %0d and %0d",
+             killed, undec_limit, caches[0].open_stream[0], caches[1].open_stream[0],
+             caches[0].stream_cap[0], caches[1].stream_cap[0]);
 
-    window = 0;
-    open_hold = 1'b1;
-    while (open_hold && cycle - killed < ResumeWait) begin
-      repeat (HoldWindow) @(posedge clk);
-      window++;
-      open_hold = 1'b0;
+    for (int s = 0; s < NumSockets; s++) opened[s] = cycle;
+    while ((!closed[0] || !closed[1]) && cycle - killed < ResumeWait) begin
+      @(posedge clk);
       for (int s = 0; s < NumSockets; s++) begin
         longint taken;
-        longint done;
         longint taken0;
+        longint done;
         longint credits;
+        longint length;
+        bit     ends;
+        if (closed[s]) continue;
+        ends = failover_resume_at[s] >= 0;
+        length = cycle - opened[s];
+        if (length < HoldWindow && !ends) continue;
         taken = hold_taken[s][1] - last_taken[s][1];
         taken0 = hold_taken[s][0] - last_taken[s][0];
         done = hold_done[s][1] - last_done[s][1];
@@ -422,31 +427,34 @@
         last_taken[s] = hold_taken[s];
         last_done[s] = hold_done[s];
         last_credit[s] = hold_credit[s];
-        if (failover_resume_at[s] >= 0 && failover_resume_at[s] < cycle) continue;
-        open_hold = 1'b1;
+        opened[s] = cycle;
+        if (ends) closed[s] = 1'b1;
+        $display("hold, socket %0d, cycles %0d to %0d: stream-1 requests taken %0d, completions %0d; stream-0 requests taken %0d; request credits returned %0d%s",
+                 s, cycle - length, cycle, taken, done, taken0, credits,
+                 length < HoldWindow / 2 ? ", too short to judge" : "");
+        if (length < HoldWindow / 2) continue;
         windows[s]++;
         sum_taken[s] += taken;
         sum_done[s] += done;
+        sum_cycles[s] += length;
         if (min_taken[s] < 0 || taken < min_taken[s]) min_taken[s] = int'(taken);
         if (min_done[s] < 0 || done < min_done[s]) min_done[s] = int'(done);
-        $display("hold window %0d, socket %0d: stream-1 requests taken %0d, completions %0d; stream-0 requests taken %0d; request credits returned %0d",
-                 window, s, taken, done, taken0, credits);
         if (taken == 0)
-          problem($sformatf("socket %0d took no stream-1 request in window %0d of the stream-0 hold (cycles %0d to %0d)",
-                            s, window, cycle - HoldWindow, cycle));
+          problem($sformatf("socket %0d took no stream-1 request in cycles %0d to %0d of the stream-0 hold",
+                            s, cycle - length, cycle));
         if (done == 0)
-          problem($sformatf("socket %0d completed no stream-1 request in window %0d of the stream-0 hold (cycles %0d to %0d)",
-                            s, window, cycle - HoldWindow, cycle));
+          problem($sformatf("socket %0d completed no stream-1 request in cycles %0d to %0d of the stream-0 hold",
+                            s, cycle - length, cycle));
       end
     end
     for (int s = 0; s < NumSockets; s++) begin
-      $display("socket %0d: stream 0 held from the kill at %0d to its first new message on plane 1 at %0d; %0d windows, stream-1 requests taken %0d a window (min %0d), completions %0d a window (min %0d); stream-0 requests taken in the hold %0d",
+      $display("socket %0d: stream 0 held from the kill at %0d to its first new message on plane 1 at %0d; %0d windows judged, stream-1 requests taken %0d per %0d cycles (least %0d in a window), completions %0d per %0d cycles (least %0d); stream-0 requests taken in the hold %0d",
                s, killed, failover_resume_at[s], windows[s],
-               windows[s] == 0 ? 0 : sum_taken[s] / windows[s], min_taken[s],
-               windows[s] == 0 ? 0 : sum_done[s] / windows[s], min_done[s],
-               hold_taken[s][0] - held_taken[s]);
+               sum_cycles[s] == 0 ? 0 : sum_taken[s] * HoldWindow / sum_cycles[s], HoldWindow,
+               min_taken[s], sum_cycles[s] == 0 ? 0 : sum_done[s] * HoldWindow / sum_cycles[s],
+               HoldWindow, min_done[s], hold_taken[s][0] - held_taken[s]);
       if (failover_resume_at[s] < 0) problem($sformatf("socket %0d: stream 0 did not resume on plane 1", s));
-      if (windows[s] < 2) problem($sformatf("socket %0d: the hold lasted %0d windows, case not reached", s, windows[s]));
+      if (windows[s] < 2) problem($sformatf("socket %0d: %0d windows of the hold judged, case not reached", s, windows[s]));
     end
     hold_armed = 1'b0;
     for (int s = 0; s < NumSockets; s++) begin
@@ -457,8 +465,9 @@
     close_failover(FailoverErrors);
   endtask
 
-  // Target 2 with UNDEC_LIMIT at its largest value, so that plane 0 goes
-  // down only after its window of unacknowledged flits has filled.
+  // Target 2 with a large UNDEC_LIMIT (255 unless +undec_limit gives it),
+  // so that plane 0 goes down only after its window of unacknowledged flits
+  // has filled.
   task automatic test_kill_slow_detect();
     longint killed;
     longint detected;
