@@ -72,7 +72,10 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:ft3b_carrier_down:54 \
                      full:ft5_retry_order:53 \
                      full:peer_lost_wb_queue:68 \
-                     full:retry_meets_answer:66
+                     full:retry_meets_answer:66 \
+                     full:kill_slow_detect:67 \
+                     full:hold_stream1:65 \
+                     full:hold_stream1_slow:65
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

@@ -342,15 +342,16 @@
   end
 
   // Plane 0 dies under target-1 traffic. From the kill until each socket
-  // sends its first new stream-0 message on plane 1, every window of
-  // HoldWindow cycles, and the last part of the hold if it is at least half a
-  // window, must see stream-1 requests taken at both dies and stream-1
-  // completions at both caches. Writebacks of stream 0 stop at the kill,
-  // because a writeback waiting for room holds the request channel of both
-  // streams (section 3.5). Each cache keeps fewer requests open than out_trk
-  // has entries, so that held stream-0 reads cannot fill it. A larger
-  // UNDEC_LIMIT lengthens the time to the plane-down and so the hold.
-  task automatic test_hold_stream1(input int unsigned undec_limit);
+  // sends its tunnel header on plane 1, every window of HoldWindow cycles,
+  // and the last part if it is at least half a window, must see stream-1
+  // requests taken at both dies and stream-1 completions at both caches.
+  // The tunnel itself is only reported, because plane 1 takes no new
+  // traffic while it is sent (section 5.6). Writebacks of stream 0 stop at
+  // the kill, because a writeback waiting for room holds the request channel
+  // of both streams (section 3.5). Each cache keeps fewer requests open than
+  // out_trk has entries, so that held stream-0 reads cannot fill it. A
+  // larger UNDEC_LIMIT lengthens the time to the plane-down and so the hold.
+  task automatic test_hold_stream1(input int unsigned undec_limit, input int unsigned need);
     longint killed;
     longint last_taken [NumSockets][2];
     longint last_done  [NumSockets][2];
@@ -366,6 +367,7 @@
     int     min_done   [NumSockets];
     longint held_taken [NumSockets];
     bit     closed     [NumSockets];
+    bit     tunnel     [NumSockets];
     reset_full_traffic();
     for (int s = 0; s < NumSockets; s++) caches[s].max_open = HoldOpen;
     write_both(thc_top_off_undec_limit(), 32'(undec_limit));
@@ -398,6 +400,7 @@
       min_taken[s] = -1;
       min_done[s] = -1;
       closed[s] = 1'b0;
+      tunnel[s] = 1'b0;
     end
     failover_arm(0);
     killed = cycle;
@@ -417,7 +420,7 @@
         longint length;
         bit     ends;
         if (closed[s]) continue;
-        ends = failover_resume_at[s] >= 0;
+        ends = tunnel[s] ? failover_resume_at[s] >= 0 : failover_tunnel_at[s] >= 0;
         length = cycle - opened[s];
         if (length < HoldWindow && !ends) continue;
         taken = hold_taken[s][1] - last_taken[s][1];
@@ -428,10 +431,15 @@
         last_done[s] = hold_done[s];
         last_credit[s] = hold_credit[s];
         opened[s] = cycle;
-        if (ends) closed[s] = 1'b1;
         $display("hold, socket %0d, cycles %0d to %0d: stream-1 requests taken %0d, completions %0d; stream-0 requests taken %0d; request credits returned %0d%s",
                  s, cycle - length, cycle, taken, done, taken0, credits,
+                 tunnel[s] ? ", tunnel, not judged" :
                  length < HoldWindow / 2 ? ", too short to judge" : "");
+        if (tunnel[s]) begin
+          if (ends) closed[s] = 1'b1;
+          continue;
+        end
+        if (ends) tunnel[s] = 1'b1;
         if (length < HoldWindow / 2) continue;
         windows[s]++;
         sum_taken[s] += taken;
@@ -448,13 +456,13 @@
       end
     end
     for (int s = 0; s < NumSockets; s++) begin
-      $display("socket %0d: stream 0 held from the kill at %0d to its first new message on plane 1 at %0d; %0d windows judged, stream-1 requests taken %0d per %0d cycles (least %0d in a window), completions %0d per %0d cycles (least %0d); stream-0 requests taken in the hold %0d",
-               s, killed, failover_resume_at[s], windows[s],
+      $display("socket %0d: stream 0 held from the kill at %0d to its first new message on plane 1 at %0d, tunnel header at %0d; %0d windows judged, stream-1 requests taken %0d per %0d cycles (least %0d in a window), completions %0d per %0d cycles (least %0d); stream-0 requests taken in the hold %0d",
+               s, killed, failover_resume_at[s], failover_tunnel_at[s], windows[s],
                sum_cycles[s] == 0 ? 0 : sum_taken[s] * HoldWindow / sum_cycles[s], HoldWindow,
                min_taken[s], sum_cycles[s] == 0 ? 0 : sum_done[s] * HoldWindow / sum_cycles[s],
                HoldWindow, min_done[s], hold_taken[s][0] - held_taken[s]);
       if (failover_resume_at[s] < 0) problem($sformatf("socket %0d: stream 0 did not resume on plane 1", s));
-      if (windows[s] < 2) problem($sformatf("socket %0d: %0d windows of the hold judged, case not reached", s, windows[s]));
+      if (windows[s] < need) problem($sformatf("socket %0d: %0d windows of the hold judged, case not reached", s, windows[s]));
     end
     hold_armed = 1'b0;
     for (int s = 0; s < NumSockets; s++) begin
