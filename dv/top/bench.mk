@@ -25,6 +25,7 @@ TOP_RUNS ?= full:smoke:1 \
             full:reset_peer_mid:62 \
             full:retrain_alone:63 \
             full:retrain_mid:64 \
+            full:plane_disable_mid:69 \
             full:dr1_wb_burst:8 \
             full:dr2_snp_id_reuse:9 \
             reduced:smoke:11 \

@@ -1391,6 +1391,7 @@ module tb_top;
           "reset_peer_mid":    test_reset_peer_mid();
           "retrain_alone":     test_retrain(1'b0);
           "retrain_mid":       test_retrain(1'b1);
+          "plane_disable_mid": test_plane_disable();
           "hold_stream1":      test_hold_stream1(64, 1);
           "hold_stream1_slow": test_hold_stream1(255, 2);
           "kill_slow_detect":  test_kill_slow_detect();

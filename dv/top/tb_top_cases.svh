@@ -312,6 +312,40 @@
     close_failover('0);
   endtask
 
+  // PLANE_EN of plane 0 cleared on socket 0 under full traffic, held off
+  // for a while, and set again. The plane stays down while disabled, plane 1
+  // carries both streams, and after the enable stream 0 comes home. The
+  // disabling side logs nothing, the peer only the plane's loss.
+  task automatic test_plane_disable();
+    logic [31:0] status;
+    longint down_at;
+    longint home_at;
+    start_full_traffic();
+    apb_wait_check = 1'b1;
+    clear_interrupts();
+    reg_write(0, thc_top_off_ctrl(), 32'h2);
+    poll_down(0, 0, cycle + ResumeWait, down_at);
+    $display("plane 0 disabled on socket 0, down in its STATUS at %0d", down_at);
+    if (down_at < 0) problem("plane 0 not shown down after PLANE_EN was cleared");
+    repeat (3 * Settle) @(posedge clk);
+    for (int s = 0; s < NumSockets; s++) begin
+      read_status(s, status);
+      $display("socket %0d with plane 0 disabled on socket 0: STATUS %h", s, status);
+      if (status[0]) problem($sformatf("socket %0d shows plane 0 up while socket 0 keeps it disabled", s));
+      if (!status[1]) problem($sformatf("socket %0d shows plane 1 down", s));
+    end
+    if (phy_tx[0][0] != '0) problem("socket 0 drives plane 0 while it is disabled");
+    reg_write(0, thc_top_off_ctrl(), 32'h3);
+    wait_link(2'b11, LinkBound);
+    wait_map_home(4 * ResumeWait, home_at);
+    if (home_at < 0) problem("stream 0 not back on plane 0 after the enable");
+    check_socket_errors(0, '0, "plane disabled here");
+    check_socket_errors(1, 32'h1 << ERR_LINK_DOWN | ResetErrors, "peer of the disabling side");
+    clear_interrupts();
+    repeat (5_000) @(posedge clk);
+    close_failover('0);
+  endtask
+
   // ===========================================================================
   // Stream 1 at full rate while stream 0 is held for its failover
   // ===========================================================================
