@@ -1384,7 +1384,9 @@ Output                   Value in reset
 After reset the block holds no credits on the b2d channels and hands out
 its d2b credits as in section 3.2. It sends training blocks on both enabled
 planes with state_kept clear. The first APB access after reset completes
-in the first cycle after the block leaves reset. The first die message can
+in the first cycle after the block leaves reset (``pready_o`` is high from
+the third rising edge of ``clk_i`` after ``rst_ni`` rises, for an access
+already waiting). The first die message can
 be sent in the cycle after the first credit for it appears.
 
 A reset of one bridge alone drops its transactions. Transactions open on

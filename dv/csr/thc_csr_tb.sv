@@ -398,7 +398,7 @@ module thc_csr_tb;
       #0.1;
       low_cycles++;
     end
-    if (low_cycles != 2) fail($sformatf("pready low for %0d cycles after reset", low_cycles));
+    if (low_cycles != 1) fail($sformatf("pready low for %0d cycles after reset", low_cycles));
     if (prdata !== 32'(thc_reg_reset(0))) fail($sformatf("first read after reset %08h", prdata));
     @(posedge clk);
     #0.1;

@@ -114,20 +114,6 @@ module thc_csr
   localparam logic [31:0] IntMask = 32'h0007_3FFE;
 
   // ===========================================================================
-  // Ready after reset
-  // ===========================================================================
-
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  // ===========================================================================
   // Access decode
   // ===========================================================================
 
@@ -143,7 +129,7 @@ module thc_csr
 
   // Read data and the error flag are registered once per transfer, in its
   // first selected cycle after reset, and pready follows one cycle later.
-  assign sample    = psel_i && ready_q && !sampled_q;
+  assign sample    = psel_i && !sampled_q;
   assign access    = psel_i && penable_i && pready_o;
   assign wr_access = access && pwrite_i;
   assign addr      = paddr_i;
