@@ -46,7 +46,11 @@ thc_in_trk_free          Free list with a two-entry prefetch
 thc_in_trk_queue         Multi-lane queue in flops
 thc_in_trk_b2d           Output queue toward fab_port
 thc_in_trk_count         Pipelined count of old entries
-thc_snp_retry            Snoop IDs, issue-time sweep, answers, SNP_ACK
+thc_snp_retry            Snoop IDs, home records, counts and errors
+thc_snp_retry_intake     Die snoop queues, ID allocation per stream
+thc_snp_retry_answer     Answers of the peer, ID match
+thc_snp_retry_sweep      Issue times, timer sweep, retries
+thc_snp_retry_out        Queues toward pack and the homes
 thc_snp_retry_keep       Retained lines and their free lists
 =======================  ==================================================
 
@@ -63,7 +67,7 @@ Write-data buffers                 64 lines    64 lines       1R1W
 Snoop table (by peer snoop ID)     256         32             1R1W
 Snoop entries (n)                  64          8              Flops
 Retained lines (r)                 64          8              1R1W
-Local snoop IDs (s)                256         32             Flops, 1R1W
+Local snoop IDs (s), both streams  256         32             Flops, 1R1W
 =================================  ==========  =============  ==============
 
 2 in_trk
@@ -332,14 +336,21 @@ while it is not zero.
 3.1 Snoop IDs
 -------------
 
-Die snoops are buffered in an input queue of four. The two oldest are looked
-at each cycle. Lane 0 allocates an ID in bank 0 when that bank has a free ID
-and is not rewritten by a retry in this cycle, otherwise in bank 1, and
-lane 1 takes the other bank. The generation bit of an ID is 0 at its first
-allocation after reset and toggles at each later one. The ID records
-``epoch_i``, the home tag and line in a home record RAM, and the issue time,
-line, kind and stream in a sweep RAM. The snoop goes to the snoop queue of
-the stream of its line (the XOR of the address bits).
+The IDs of a stream are those whose top bit names it (Thurso-CCB interface
+specification, section 3.5). Each stream's IDs form an even bank and an odd
+bank, and an ID is {stream, row, bank}, so the full build has four banks of
+64 rows and the reduced build four banks of 8.
+
+Die snoops are sorted by the stream of their line (the XOR of the address
+bits) into an input queue of four per stream. Each stream allocates an ID
+for the snoop at the head of its queue every cycle, in its even bank when
+that bank has a free ID and is not rewritten by a retry in this cycle, and
+otherwise in its odd bank. Both streams can allocate in the same cycle. The
+die lanes are ready while both queues have room for them. The generation bit
+of an ID is 0 at its first allocation after reset and toggles at each later
+one. The ID records ``epoch_i``, the home tag and line in a home record RAM,
+and the issue time, line, kind and stream in a sweep RAM. The snoop goes to
+the snoop queue of its stream one cycle after the allocation.
 
 While ``reject_i`` is high, or during the cleanup, a die snoop is not
 allocated and is answered at once with rsp ERR (tag hs, state I).
@@ -421,8 +432,8 @@ acknowledges the data answer.
 -------------
 
 One cycle after a pulse on ``peer_lost_i``, the link queues are flushed and
-a walk starts that visits one row of both banks a cycle, in cycles in which the die response
-queue has room. Each active ID is freed and its home gets rsp ERR (tag hs,
+a walk starts that visits one row of all four banks a cycle, in cycles in
+which the die response queue has room. Each active ID is freed and its home gets rsp ERR (tag hs,
 state I). ``cleanup_o`` is high until the walk is done. Answers from the
 peer are not taken during the walk.
 
@@ -549,6 +560,10 @@ Lines held             Every retained line is held by an unacknowledged data
                        SNP_ACK.
 Expiry race            The peer's answer is checked in the expiry cycle of its
                        ID. It is delivered and no retry is sent.
+Snoop rate             Home snoops of the two streams alternate on the die
+                       lanes, half the IDs of each stream in all. Each stream
+                       takes one ID a cycle. In every case the top ID bit of a
+                       snoop names the stream it leaves on.
 Retry loop             snp_retry's snoops, answers and SNP_ACK pass through
                        in_trk in an order set by the case. A clean first
                        answer held until the retry has left is dropped as
@@ -570,7 +585,7 @@ Table collisions       A cache answer and a retry of its snoop reach in_trk
                        with its own epoch and every answer carries the
                        cache's line.
 Backpressure           Random traffic with ready at 35% and the local snoop
-                       queues taken at 10%. At least one retry must wait as
+                       queues taken at 5%. At least one retry must wait as
                        expired for a full snoop queue.
 Full section           With the homes holding their answers, exactly
                        InReqEntries requests reach the homes, and no more

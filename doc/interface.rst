@@ -357,11 +357,11 @@ waiting writeback never holds up a COMP_DATA or SNP_DATA (section 3.7).
 socket B.
 
 1. H sends snp SNP_SHARED or SNP_INV (tag hs) to bridge A.
-2. Bridge A allocates a free snoop ID s, in no specified order, with its
-   generation bit g. The bit is 0 at the first allocation of s after reset
-   and toggles at each later one. Bridge A records its current epoch e and
-   starts the snoop timer. It sends the snoop with
-   id_a = s, gen = g, epoch = e.
+2. Bridge A allocates a free snoop ID s of the line's stream (below), in no
+   specified order, with its generation bit g. The bit is 0 at the first
+   allocation of s after reset and toggles at each later one. Bridge A
+   records its current epoch e and starts the snoop timer. It sends the
+   snoop with id_a = s, gen = g, epoch = e.
 3. Bridge B looks up s in its snoop table (section 3.7 gives the outcomes
    for a repeated ID). For a new snoop it allocates snoop entry n and sends
    snp (tag n) to its caches.
@@ -375,6 +375,15 @@ socket B.
    (tag hs, final state) to H and frees s.
 7. For a SNP_DATA only, bridge A then sends SNP_ACK with id_a = s, gen = g.
    Bridge B frees the retained line.
+
+**Snoop IDs.** The top bit of a snoop ID (bit SnpIdW-1, bit 7 of id_a in
+the full build and bit 4 in the reduced build) names the stream of the
+snoop, so stream s uses the IDs s * SnpIds/2 to (s + 1) * SnpIds/2 - 1 (128
+IDs per stream in the full build, 16 in the reduced build). An ID therefore
+never moves to the other stream, and every message of one snoop (the snoop,
+its retries, its response and SNP_ACK) travels in the stream that the ID
+names. The snoop table of bridge B is split by stream on this bit, and a
+snoop whose top ID bit does not name the stream it arrives in is dropped.
 
 **Snoop retry.** If the snoop timer of s expires before a response is
 accepted, bridge A sends the snoop again with the same s and g and with the

@@ -420,6 +420,7 @@ module tb_intrk;
   int err_results;
   int retry_counted;
   int late_seen;  // retries held back by a full snoop queue
+  int both_alloc;  // cycles in which both streams took a snoop ID
   int data_episodes[logic [32:0]];
 
   // ===========================================================================
@@ -854,7 +855,7 @@ module tb_intrk;
   pending_t pending     [$];
   bit       err_allowed;
 
-  task automatic issue_home_snoop(int forced_inv = -1);
+  task automatic issue_home_snoop(int forced_inv = -1, int forced_stream = -1);
     hsnp_t    entry;
     fab_msg_t msg;
     do begin
@@ -862,7 +863,7 @@ module tb_intrk;
     end while (hsnp.exists(
         hs_next
     ));
-    entry.addr = fresh_addr($urandom_range(1));
+    entry.addr = fresh_addr(forced_stream < 0 ? $urandom_range(1) : forced_stream);
     entry.inv = forced_inv < 0 ? chance(50) : forced_inv[0];
     entry.done = 0;
     entry.sid = -1;
@@ -900,6 +901,8 @@ module tb_intrk;
     end
     hs = addr_hs[msg.body.addr];
     if (stream != (^msg.body.addr)) fail($sformatf("snoop ID %0d on the wrong stream", sid));
+    if (sid[SnpIdW-1] != stream)
+      fail($sformatf("snoop ID %0d outside the IDs of stream %0d", sid, stream));
     if ((msg.mtype == MSG_SNP_INV) != hsnp[hs].inv) fail($sformatf("snoop ID %0d kind", sid));
     if (rsnp.exists(sid) && rsnp[sid].hs == hs && rsnp[sid].gen == msg.body.gen) begin
       // retry
@@ -1178,7 +1181,11 @@ module tb_intrk;
       retry_counted += sr_retry_count[plane];
     end
 
-    if (u_snp_retry.late != '0) late_seen++;
+    // A late retry whose stream had room yielded to the stream's other bank.
+    for (int bank = 0; bank < thc_snp_retry_pkg::SnpBanks; bank++) begin
+      if (u_snp_retry.late[bank] && !u_snp_retry.snp_room[bank/2]) late_seen++;
+    end
+    if (u_snp_retry.bank_alloc[1:0] != '0 && u_snp_retry.bank_alloc[3:2] != '0) both_alloc++;
 
     // errors
     if (it_err_dup) begin
@@ -1197,9 +1204,10 @@ module tb_intrk;
 
     // the expiry race
     if (race_mode && race_sid >= 0) begin
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (u_snp_retry.due_q[bank] && {u_snp_retry.due_row_q, 1'(bank)} == SnpIdW'(race_sid) &&
-            u_snp_retry.ans_accept != '0 && !u_snp_retry.fire[bank]) begin
+      for (int bank = 0; bank < thc_snp_retry_pkg::SnpBanks; bank++) begin
+        if (u_snp_retry.due_q[bank] && thc_snp_retry_pkg::snp_id(
+                2'(bank), u_snp_retry.due_row_q
+            ) == SnpIdW'(race_sid) && u_snp_retry.ans_accept != '0 && !u_snp_retry.fire[bank]) begin
           race_hit = 1;
         end
       end
@@ -1333,9 +1341,11 @@ module tb_intrk;
 
     // the expiry race: answer in the cycle the retry is due
     if (race_mode && race_sid >= 0) begin
-      for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int bank = 0; bank < thc_snp_retry_pkg::SnpBanks; bank++) begin
         // answers are checked one cycle after they are taken
-        if (u_snp_retry.due[bank] && {u_snp_retry.sweep_row_q, 1'(bank)} == SnpIdW'(race_sid)) begin
+        if (u_snp_retry.u_sweep.due[bank] && thc_snp_retry_pkg::snp_id(
+                2'(bank), u_snp_retry.u_sweep.sweep_row_q
+            ) == SnpIdW'(race_sid)) begin
           $display("note %0d: retry of ID %0d due, answer offered", cycle, race_sid);
           for (int index = 0; index < pending.size(); index++) begin
             if (pending[index].msg.body.id_a == msg_id_t'(race_sid)) begin
@@ -2126,6 +2136,35 @@ module tb_intrk;
     quiesce();
 
     // -------------------------------------------------------------------------
+    phase = "snoop rate";
+    begin
+      int burst;
+      int taken;
+      int start;
+      // half the IDs of each stream, the streams alternating on the die lanes
+      burst = SnpStreamIds / 2;
+      #2;
+      for (int index = 0; index < 2 * burst; index++) issue_home_snoop(-1, index % 2);
+      taken = 0;
+      start = cycle;
+      while (taken < 2 * burst && cycle - start < 4 * burst) begin
+        @(posedge clk);
+        taken += $countones(u_snp_retry.bank_alloc);
+      end
+      $display("snoop rate: %0d snoops of both streams took IDs in %0d cycles", taken,
+               cycle - start);
+      if (taken != 2 * burst || cycle - start > burst + 6) begin
+        fail($sformatf(
+             "%0d snoops took %0d IDs in %0d cycles, one a stream a cycle expected",
+             2 * burst,
+             taken,
+             cycle - start
+             ));
+      end
+    end
+    quiesce();
+
+    // -------------------------------------------------------------------------
     phase = "collision";
     hit_mode = 1;
     begin
@@ -2161,7 +2200,7 @@ module tb_intrk;
     phase = "backpressure";
     pct_ready = 35;
     snp_ready_all = 0;
-    pct_snp_ready = 10;
+    pct_snp_ready = 5;
     traffic(40, 15, 15);
     run(5000);
     quiesce();
@@ -2256,6 +2295,8 @@ module tb_intrk;
 
     if (timeout_checks == 0) fail("no retry timing was checked");
     if (dr2_cases == 0) fail("no snoop ID was reused before its SNP_ACK");
+    if (both_alloc == 0) fail("the two streams never took snoop IDs in the same cycle");
+    $display("snoop IDs taken by both streams in one cycle: %0d cycles", both_alloc);
     $display("requests %0d, peer snoop answers %0d, reused IDs %0d, timer checks %0d, %s",
              completed, snp_answers, dr2_cases, timeout_checks,
              $sformatf("late retries %0d, retry loop cases %0d", late_seen, loop_cases));

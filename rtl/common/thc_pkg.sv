@@ -29,6 +29,8 @@ package thc_pkg;
   localparam int unsigned OutIdW = $clog2(OutTrkEntries);
   localparam int unsigned InIdW = $clog2(InTrkEntries);
   localparam int unsigned SnpIdW = $clog2(SnpIds);
+  // The top snoop ID bit names the stream, so each stream owns half the IDs.
+  localparam int unsigned SnpStreamIds = SnpIds / 2;
   localparam int unsigned AckIdW = $clog2(AckEntries);
 
   // ===========================================================================

@@ -7,5 +7,10 @@ ${THC_ROOT}/rtl/txn/thc_in_trk_ack.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk_req.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk_snp.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk.sv
+${THC_ROOT}/rtl/txn/thc_snp_retry_pkg.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry_keep.sv
+${THC_ROOT}/rtl/txn/thc_snp_retry_intake.sv
+${THC_ROOT}/rtl/txn/thc_snp_retry_answer.sv
+${THC_ROOT}/rtl/txn/thc_snp_retry_sweep.sv
+${THC_ROOT}/rtl/txn/thc_snp_retry_out.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry.sv

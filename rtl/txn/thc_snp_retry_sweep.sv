@@ -1,0 +1,295 @@
+// =============================================================================
+// thc_snp_retry_sweep.sv : issue times, time-out sweep and retries
+// =============================================================================
+
+`include "thc_assert.svh"
+
+// The first stage reads the issue time of one row in each bank, the second
+// compares it with the timeout, the third finds the ID due and the fourth
+// sends the retry. An answer checked in the cycle of the fourth stage wins.
+// The read starts one row ahead, so row 0 is at the due stage in the first
+// cycle after reset.
+module thc_snp_retry_sweep
+  import thc_pkg::*;
+  import thc_txn_pkg::*;
+  import thc_in_trk_pkg::*;
+  import thc_snp_retry_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        cleanup_i,
+    input  logic     [   TimeoutW-1:0]                  cfg_timeout_i,
+    // allocation
+    input  logic     [   SnpBanks-1:0]                  bank_alloc_i,
+    input  logic     [   SnpBanks-1:0][SnpBankRowW-1:0] id_row_i,
+    input  fab_msg_t [ NumStreams-1:0]                  head_i,
+    // ID state
+    input  logic     [   SnpBanks-1:0][SnpBankRows-1:0] active_i,
+    input  logic     [   SnpBanks-1:0][SnpBankRows-1:0] gen_i,
+    input  epoch_t   [   SnpBanks-1:0][SnpBankRows-1:0] epoch_i,
+    input  logic     [   SnpBanks-1:0][SnpBankRows-1:0] expired_i,
+    // answers in their check cycle
+    input  logic     [            1:0]                  held_i,
+    input  txn_msg_t [            1:0]                  held_msg_i,
+    input  logic     [ NumStreams-1:0]                  snp_room_i,
+    // retry stage
+    output logic     [   SnpBanks-1:0]                  due_o,
+    output logic     [   SnpBanks-1:0]                  answered_o,
+    output logic     [   SnpBanks-1:0]                  fire_o,
+    output logic     [   SnpBanks-1:0]                  late_o,
+    output logic     [SnpBankRowW-1:0]                  due_row_o,
+    output epoch_t   [   SnpBanks-1:0]                  next_epoch_o,
+    // one cycle later
+    output logic     [ NumStreams-1:0]                  retry_valid_o,
+    output txn_msg_t [ NumStreams-1:0]                  retry_msg_o
+);
+
+  logic       [     StampW-1:0]                  now_q;
+  logic       [     StampW-1:0]                  due_now_q;
+  logic       [SnpBankRowW-1:0]                  sweep_q;
+  sweep_rec_t [   SnpBanks-1:0]                  sweep_rdata;
+  logic       [SnpBankRowW-1:0]                  timer_row_q;
+  logic       [   SnpBanks-1:0]                  write_q;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] write_row_q;
+  sweep_rec_t [   SnpBanks-1:0]                  write_rec_q;
+  sweep_rec_t [   SnpBanks-1:0]                  timer_rec;
+  logic       [   SnpBanks-1:0][     StampW-1:0] elapsed;
+  logic       [   SnpBanks-1:0][     StampW-1:0] elapsed_q;
+  sweep_rec_t [   SnpBanks-1:0]                  check_rec_q;
+  logic       [   SnpBanks-1:0]                  hazard_q;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] hazard_row_q;
+  logic                                          sweep_valid_q;
+  logic       [SnpBankRowW-1:0]                  sweep_row_q;
+  logic       [   SnpBanks-1:0]                  due;
+  logic       [   SnpBanks-1:0]                  due_q;
+  logic       [SnpBankRowW-1:0]                  due_row_q;
+  sweep_rec_t [   SnpBanks-1:0]                  due_rec_q;
+  logic       [   SnpBanks-1:0]                  due_gen_q;
+  epoch_t     [   SnpBanks-1:0]                  due_epoch_q;
+  logic       [   SnpBanks-1:0]                  answered;
+  logic       [   SnpBanks-1:0]                  live;
+  logic       [   SnpBanks-1:0]                  fire;
+  logic       [   SnpBanks-1:0]                  late;
+  logic       [   SnpBanks-1:0]                  fire_q;
+  txn_msg_t   [   SnpBanks-1:0]                  fire_msg_q;
+  epoch_t     [   SnpBanks-1:0]                  next_epoch;
+  logic       [   SnpBanks-1:0]                  spent;
+  logic       [   SnpBanks-1:0]                  sweep_we;
+  sweep_rec_t [   SnpBanks-1:0]                  sweep_wdata;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] sweep_waddr;
+
+  // ===========================================================================
+  // Issue times
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q     <= '0;
+      due_now_q <= StampW'(1);
+    end else begin
+      now_q     <= now_q + 1'b1;
+      due_now_q <= due_now_q + 1'b1;
+    end
+  end
+
+  // sweep record writes: allocation, or a retry
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      sweep_we[bank] = bank_alloc_i[bank] || fire[bank];
+      sweep_waddr[bank] = fire[bank] ? due_row_q : id_row_i[bank];
+      sweep_wdata[bank] = fire[bank] ?
+      '{
+          stamp: now_q,
+          retries: due_rec_q[bank].retries + 1'b1,
+          addr: due_rec_q[bank].addr,
+          inv: due_rec_q[bank].inv,
+          stream: due_rec_q[bank].stream
+      }
+      :
+      '{
+          stamp: now_q,
+          retries: '0,
+          addr: head_i[bank/2].addr,
+          inv: head_i[bank/2].op == FOP_SNP_INV,
+          stream: 1'(bank / 2)
+      };
+    end
+  end
+
+  for (genvar bank = 0; bank < SnpBanks; bank++) begin : g_bank
+    thc_ram_1r1w #(
+        .Depth(SnpBankRows),
+        .Width($bits(sweep_rec_t))
+    ) u_sweep (
+        .clk_i  (clk_i),
+        .we_i   (sweep_we[bank]),
+        .waddr_i(sweep_waddr[bank]),
+        .wdata_i(sweep_wdata[bank]),
+        .re_i   (1'b1),
+        .raddr_i(sweep_q),
+        .rdata_o(sweep_rdata[bank])
+    );
+  end
+
+  // ===========================================================================
+  // Timer stage
+  // ===========================================================================
+
+  // A write in the cycle of the read is not seen by it, so its record is
+  // forwarded. That stamp is exactly two cycles old at the due stage. The
+  // time is counted here and compared with the timeout at the due stage.
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      logic forward;
+      forward = write_q[bank] && write_row_q[bank] == timer_row_q;
+      timer_rec[bank] = forward ? write_rec_q[bank] : sweep_rdata[bank];
+      elapsed[bank] = forward ? StampW'(2) : due_now_q - sweep_rdata[bank].stamp;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sweep_row_q <= timer_row_q;
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      write_row_q[bank]  <= sweep_waddr[bank];
+      write_rec_q[bank]  <= sweep_wdata[bank];
+      elapsed_q[bank]    <= elapsed[bank];
+      check_rec_q[bank]  <= timer_rec[bank];
+      hazard_row_q[bank] <= id_row_i[bank];
+    end
+  end
+
+  // ===========================================================================
+  // Due stage
+  // ===========================================================================
+
+  // An ID allocated in the cycle of the timer stage has a stale record.
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      logic reused;
+      reused = hazard_q[bank] && hazard_row_q[bank] == sweep_row_q;
+      due[bank] = sweep_valid_q && active_i[bank][sweep_row_q] && !reused &&
+                  check_rec_q[bank].retries != EpochW'(MaxRetries) &&
+                  (expired_i[bank][sweep_row_q] || elapsed_q[bank] >= StampW'(cfg_timeout_i));
+    end
+  end
+
+  // The generation and epoch of the row are read at the due stage, so the
+  // retry stage compares a held answer with registers. Only an allocation
+  // can write that row in the due cycle, and it clears due for the row.
+  always_ff @(posedge clk_i) begin
+    due_row_q <= sweep_row_q;
+    due_rec_q <= check_rec_q;
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      due_gen_q[bank]   <= gen_i[bank][sweep_row_q];
+      due_epoch_q[bank] <= epoch_i[bank][sweep_row_q];
+    end
+  end
+
+  // ===========================================================================
+  // Retry stage
+  // ===========================================================================
+
+  // A held answer is matched with the due row's registered generation and
+  // epoch, not through the answer lookup, to keep the lookup by the answer's
+  // row off the path into the per-row epoch and expired bits.
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      answered[bank] = 1'b0;
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        logic fits;
+        fits = answer_fits(held_msg_i[lane], lane, due_gen_q[bank], due_epoch_q[bank]);
+        if (held_i[lane] && !cleanup_i && fits && held_msg_i[lane].body.id_a == IdW'(snp_id(
+                SnpBankW'(bank), due_row_q
+            ))) begin
+          answered[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // One retry a stream a cycle. The odd bank of a stream yields to the even
+  // one and is retried at its next visit, as is an ID whose stream's snoop
+  // queue is full.
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      live[bank] = due_q[bank] && active_i[bank][due_row_q] && !answered[bank] && !cleanup_i;
+    end
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      logic first;
+      first      = bank % 2 == 0 || !live[bank-1];
+      fire[bank] = live[bank] && first && snp_room_i[bank/2];
+      late[bank] = live[bank] && !fire[bank];
+    end
+  end
+
+  // A retry never takes route's epoch. It takes the one after its snoop's
+  // own, so an answer to an earlier send can no longer match.
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      next_epoch[bank] = due_epoch_q[bank] + 1'b1;
+      spent[bank]      = due_rec_q[bank].retries == EpochW'(MaxRetries);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q       <= SnpBankRowW'(1);
+      timer_row_q   <= '0;
+      write_q       <= '0;
+      hazard_q      <= '0;
+      sweep_valid_q <= 1'b0;
+      due_q         <= '0;
+      fire_q        <= '0;
+    end else begin
+      sweep_q       <= sweep_q + 1'b1;
+      timer_row_q   <= sweep_q;
+      write_q       <= sweep_we;
+      hazard_q      <= bank_alloc_i;
+      sweep_valid_q <= !cleanup_i;
+      due_q         <= due;
+      fire_q        <= fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      fire_msg_q[bank]            <= '0;
+      fire_msg_q[bank].mtype      <= due_rec_q[bank].inv ? MSG_SNP_INV : MSG_SNP_SHARED;
+      fire_msg_q[bank].body.id_a  <= IdW'(snp_id(SnpBankW'(bank), due_row_q));
+      fire_msg_q[bank].body.gen   <= due_gen_q[bank];
+      fire_msg_q[bank].body.epoch <= next_epoch[bank];
+      fire_msg_q[bank].body.addr  <= due_rec_q[bank].addr;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      retry_valid_o[stream] = fire_q[2*stream] || fire_q[2*stream+1];
+      retry_msg_o[stream]   = fire_q[2*stream] ? fire_msg_q[2*stream] : fire_msg_q[2*stream+1];
+    end
+  end
+
+  assign due_o        = due_q;
+  assign answered_o   = answered;
+  assign fire_o       = fire;
+  assign late_o       = late;
+  assign due_row_o    = due_row_q;
+  assign next_epoch_o = next_epoch;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `THC_ASSERT(snp_sweep_no_alloc_on_retry_write, (bank_alloc_i & fire) == '0, clk_i, rst_ni)
+  `THC_ASSERT(snp_sweep_retry_bound, (fire & spent) == '0, clk_i, rst_ni)
+
+  for (genvar bank = 0; bank < SnpBanks; bank++) begin : g_check
+    `THC_ASSERT(snp_sweep_due_regs,
+                due_q[bank] |-> due_gen_q[bank] == gen_i[bank][due_row_q] &&
+                due_epoch_q[bank] == epoch_i[bank][due_row_q],
+                clk_i, rst_ni)
+    `THC_ASSERT(snp_sweep_record_stream, due_q[bank] |-> due_rec_q[bank].stream == 1'(bank / 2),
+                clk_i, rst_ni)
+  end
+
+endmodule
