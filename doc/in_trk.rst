@@ -50,6 +50,7 @@ thc_snp_retry            Snoop IDs, home records, counts and errors
 thc_snp_retry_intake     Die snoop queues, ID allocation per stream
 thc_snp_retry_answer     Answers of the peer, ID match
 thc_snp_retry_sweep      Issue times, timer sweep, retries
+thc_snp_retry_wheel      Expiry slots of one ID bank
 thc_snp_retry_out        Queues toward pack and the homes
 thc_snp_retry_keep       Retained lines and their free lists
 =======================  ==================================================
@@ -373,35 +374,57 @@ plane that carries its stream (``stale_count_o``) and flagged
 ---------
 
 Each ID has its issue time in the sweep RAM, written at allocation and at
-each retry from a free-running 21-bit cycle counter. A sweep reads one row
-of both banks every cycle, so each ID is checked once every SnpIds/2 cycles
-(128 in the full build, 16 in the reduced build). The sweep runs in four
-stages:
+each retry from a free-running 21-bit cycle counter. A second copy of the
+RAM, written in the same cycles, gives the expiry wheel its own read port.
+An ID issued in cycle A with a timeout of T cycles (``cfg_timeout_i``)
+expires in cycle A + T + 1, and its retry is sent in that cycle.
+
+A sweep reads one row of every bank each cycle, so each ID is looked at
+once every SnpIds/4 cycles (64 in the full build, 8 in the reduced build).
+The sweep runs in four stages:
 
 1. The sweep RAMs are read.
-2. The time since issue is formed and registered for each bank. A sweep
-   record written in the read cycle is forwarded.
-3. An active ID is due when the time since its issue is at least
-   ``cfg_timeout_i``, or when it is marked expired, unless its retry count
-   in the sweep record has reached 15. An ID allocated in the cycle of the
-   timer stage is skipped. The generation and epoch of the row are
-   registered for stage 4.
-4. The retry is sent if the ID is still active, no answer for it is accepted
-   in this cycle, and the stream's snoop queue has room. The held answer is
-   compared with the registered generation and epoch of the due ID instead
-   of the tables, so the check is not on the path into the ID's own epoch
-   and expired bits. Only an allocation can write the due row in stage 3,
-   and that ID is then not due, so the copy is exact. The ID takes its
-   own epoch plus one (modulo 16) and a new issue time, and the retry is
-   queued in the next cycle with the same ID, generation and new epoch.
-   Without room, the ID is marked expired and is retried at a later visit.
+2. The time since issue and the distance to the expiry are formed for each
+   bank. A sweep record written in the read cycle is forwarded.
+3. An active ID whose expiry lies 3 to SnpIds/4 + 2 cycles ahead is placed
+   in its bank's wheel. An active ID is due when it is marked expired or the
+   time since its issue is at least T. Neither applies once the retry count
+   in the sweep record has reached 15, nor to an ID whose record was
+   written in the cycle of stage 2.
+4. The retry stage, below.
 
-With a timeout of T cycles, the retry of a snoop leaves stage 4 between T+1
-and T+SnpIds/2 cycles after its issue. Stage 4 is the expiry cycle. An
-answer whose check cycle is the expiry cycle (taken from unpack one cycle
-before it) is accepted and no retry is sent. Each retry counts on the plane
-of its stream (``retry_count_o``) and flags ERR_SNP_TIMEOUT with the
-retry's epoch.
+The wheel of a bank has SnpIds/4 slots and a pointer that steps once a
+cycle. An ID is placed in the slot that the pointer reaches in cycle
+A + T - 1. In that cycle the row is read from the second RAM copy, and in
+the next cycle (stage 3) it is due when it is still active, not expired and
+its issue time is still A, so that a later send or a new allocation of the
+row is never retried early. An ID from the wheel takes the retry stage of
+its bank ahead of one found by the sweep, which stays due for its next
+visit. The generation and epoch of the due row are registered for stage 4.
+
+In stage 4 the retry is sent if the ID is still active, its row was not
+written in the cycle before, no answer for it is accepted in this cycle,
+and the stream's snoop queue has room. A stream sends one retry a cycle,
+and when both its banks have one the banks take turns. The held answer is compared with
+the registered generation and epoch of the due ID instead of the tables, so
+the check is not on the path into the ID's own epoch and expired bits. The
+ID takes its own epoch plus one (modulo 16) and a new issue time, and the
+retry is queued in the next cycle with the same ID, generation and new
+epoch. An ID that finds no room, or gives way, is marked expired and is
+retried at a later visit of the sweep.
+
+Stage 4 is the expiry cycle. An answer whose check cycle is the expiry cycle
+(taken from unpack one cycle before it) is accepted and no retry is sent.
+An answer to the earlier send checked after the retry has left carries the
+old epoch and is dropped. The
+retry leaves stage 4 exactly T + 1 cycles after the issue when T is at
+least SnpIds/4 + 3, SNP_TIMEOUT has not been written since the issue, the
+snoop queue has room and no other retry of the stream expires in the same
+cycle. Otherwise the ID is retried by the sweep at a visit no earlier than
+that, and answers are accepted until the retry leaves. Two IDs of one bank never share an
+expiry cycle while T is unchanged, because a bank writes at most one
+record a cycle. Each retry counts on the plane of its stream
+(``retry_count_o``) and flags ERR_SNP_TIMEOUT with the retry's epoch.
 
 A retry never takes ``epoch_i``, which changes only with the stream map and
 would usually repeat the epoch of the first send. The first send's late
@@ -540,9 +563,11 @@ Random traffic         Every peer request reaches a home once and completes once
                        to COMP_ACK for the right home tag. Every snoop reaches
                        the caches once and its answer carries the cache's data
                        and the latest epoch. Every home snoop gets the peer's
-                       answer once. Retries leave between T and T+SnpIds/2+4
-                       cycles after the previous send, each with the epoch of
-                       the previous send plus one, and at most 15 times.
+                       answer once. Retries leave exactly T+1 cycles after
+                       the previous send, or between T+1 and T+SnpIds/2+4
+                       cycles when another snoop of the stream left in the
+                       same cycle, each with the epoch of the previous send
+                       plus one, and at most 15 times.
                        Stale answers counted equal the answers taken minus
                        those accepted, SNP_ACK equals the accepted data
                        answers, retries counted equal retries seen.
@@ -584,6 +609,12 @@ Table collisions       A cache answer and a retry of its snoop reach in_trk
                        stage of the table pipeline. The retry is answered
                        with its own epoch and every answer carries the
                        cache's line.
+Short time-out         SNP_TIMEOUT drops to SnpIds/8 in traffic and returns to
+                       its value. Below the wheel's reach, and for snoops sent
+                       before a change, retries leave between T+1 and
+                       T+2*SnpIds+4 cycles after the previous send (T the
+                       smaller and the larger time-out). At least one retry is
+                       sent by the sweep later than T+1.
 Backpressure           Random traffic with ready at 35% and the local snoop
                        queues taken at 5%. At least one retry must wait as
                        expired for a full snoop queue.
@@ -619,6 +650,11 @@ The limits of this version are listed below.
 * A snoop whose ID is active under the other generation waits (section 2.4).
 * A home snoop that has been retried 15 times waits for its answer without
   a bound. It is closed only by an answer or by the peer-lost cleanup.
+* A retry that the wheel does not send (SNP_TIMEOUT below SnpIds/4 + 3 or
+  written while the snoop is open, a full snoop queue, or a second retry of
+  the stream in the same cycle) is sent by the sweep, which has no fixed
+  bound. An ID that meets a retry of the other bank of its stream, or a
+  wheel ID of its own bank, at its visit waits for a later visit.
 * The testbench does not drive unknown die tags, link messages of a wrong
   type or IDs beyond the table sizes, so those error paths are not run.
 * ``make test-intrk`` simulates in four states, every flop unknown until

@@ -385,18 +385,52 @@ its retries, its response and SNP_ACK) travels in the stream that the ID
 names. The snoop table of bridge B is split by stream on this bit, and a
 snoop whose top ID bit does not name the stream it arrives in is dropped.
 
-**Snoop retry.** If the snoop timer of s expires before a response is
-accepted, bridge A sends the snoop again with the same s and g and with the
-entry's epoch plus one, modulo 16, logs ERR_SNP_TIMEOUT and restarts the
+**Snoop retry.** The snoop timer of s expires T + 1 cycles after the cycle
+in which bridge A allocated s or last sent it again, where T is
+SNP_TIMEOUT.CYCLES. If no response has been accepted by then, bridge A
+sends the snoop again in the expiry cycle with the same s and g and with
+the entry's epoch plus one, modulo 16, logs ERR_SNP_TIMEOUT and restarts the
 timer. From then on the entry accepts only responses that carry the new
 epoch, and a response with any other epoch is dropped and counted
-(ERR_STALE_EPOCH). A response that arrives in the same cycle as the expiry
-is accepted, and no retry is sent. After 15 retries the entry has used all
-16 epoch values, so it sends no further retry and waits for its response,
-or for the peer-lost cleanup of section 5.9. The epoch of a snoop therefore
-does not repeat while the snoop is open, and a late response to an
-earlier send cannot be taken for the answer to the latest one. Only a new
-snoop takes the current epoch of the map (step 2).
+(ERR_STALE_EPOCH). A response checked in the expiry cycle is accepted, and
+no retry is sent. After 15 retries the entry has used all 16 epoch values,
+so it sends no further retry and waits for its response, or for the
+peer-lost cleanup of section 5.9. The epoch of a snoop therefore does not
+repeat while the snoop is open, and a late response to an earlier send
+cannot be taken for the answer to the latest one. Only a new snoop takes
+the current epoch of the map (step 2).
+
+The retry leaves in the expiry cycle when all of the following hold:
+
+* T is at least SnpIds/4 + 3 (67 in the full build, 11 in the reduced
+  build).
+* SNP_TIMEOUT has not been written since the last send of s.
+* The snoop queue of the stream has room.
+* No other retry of the same stream falls in that cycle. Two snoops of one
+  stream expire together only when they were sent in the same cycle.
+
+Otherwise the retry is sent later, at a pass of the timer's sweep, which
+looks at every snoop ID once every SnpIds/4 cycles (64 and 8). Responses
+are accepted until the retry leaves.
+
+At the PHY the window is fixed by two pipeline figures of bridge A, which
+hold while no other message waits ahead of the snoop or the response in its
+plane. They were measured on the full build by ``make test-top-failover``
+(runs snoop_race and snoop_race_dirty) and are listed below.
+
+=======  ======  ===========================================================
+Figure   Cycles  From, to
+=======  ======  ===========================================================
+D_tx     11      Allocation or retry of s, to the snoop's flit on phy_tx_o
+D_rx     15      Response's flit on phy_rx_i, to its check at bridge A
+=======  ======  ===========================================================
+
+A retry sent in the expiry cycle therefore leaves the PHY exactly T + 1
+cycles after the previous send of s. A response (SNP_RSP or SNP_DATA) that
+reaches bridge A's PHY no more than T + 1 - D_tx - D_rx cycles (T - 25)
+after that send is accepted, and no retry is sent. A response that reaches
+it later is dropped as stale, and the retry leaves T + 1 cycles after the
+send.
 
 **Errors.** H may answer a request with rsp ERR (tag j). Bridge B frees j
 (and the write-data buffer of a writeback that still holds one) and sends

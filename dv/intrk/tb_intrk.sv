@@ -11,7 +11,9 @@ module tb_intrk;
   localparam int Watchdog = 400000;
   localparam int DrainLimit = 30000;
   localparam int SnpTimeout = 400;
-  localparam int SweepSlack = SnpIdRows + 4;
+  // two visits of the timer's sweep, and eight
+  localparam int SweepSlack = SnpIds / 2 + 4;
+  localparam int SweepSlackLong = 2 * SnpIds + 4;
   // a snoop's epoch must not repeat while it is open
   localparam int RetryLimit = 2 ** EpochW - 1;
 
@@ -202,12 +204,14 @@ module tb_intrk;
       .err_unknown_info_o (it_err_unknown_info)
   );
 
+  int snp_timeout = SnpTimeout;  // SNP_TIMEOUT given to snp_retry
+
   thc_snp_retry u_snp_retry (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .epoch_i            (epoch),
       .stream_plane_i     (2'b10),
-      .cfg_timeout_i      (TimeoutW'(SnpTimeout)),
+      .cfg_timeout_i      (TimeoutW'(snp_timeout)),
       .peer_lost_i        (peer_lost),
       .reject_i           (reject),
       .cleanup_o          (sr_cleanup),
@@ -421,6 +425,12 @@ module tb_intrk;
   int retry_counted;
   int late_seen;  // retries held back by a full snoop queue
   int both_alloc;  // cycles in which both streams took a snoop ID
+  int exact_checks;  // retries timed against the exact expiry
+  int late_checks;  // retries that expired with another of their stream
+  int stream_sends[longint];  // snoops leaving snp_retry, by 2 * cycle + stream
+  int timeout_before = SnpTimeout;  // its value before its last change
+  int timeout_changed = -100;  // cycle of that change
+  int sweep_retries;  // retries later than the expiry, left to the sweep
   int data_episodes[logic [32:0]];
 
   // ===========================================================================
@@ -913,8 +923,41 @@ module tb_intrk;
         int delta;
         delta = cycle - entry.sent_cycle;
         timeout_checks++;
-        if (delta < SnpTimeout || delta > SnpTimeout + SweepSlack) begin
-          fail($sformatf("retry of ID %0d after %0d cycles, timeout %0d", sid, delta, SnpTimeout));
+        // Exactly SNP_TIMEOUT + 1 cycles, unless another snoop of the stream
+        // left in the same cycle and so expires with it. Below the wheel's
+        // reach, or across a change of the time-out, the sweep retries the
+        // snoop at one of its visits, which clashes with other retries of the
+        // stream more often.
+        if (entry.sent_cycle <= timeout_changed + 4 || snp_timeout < SnpIds / 4 + 3) begin
+          int low;
+          int high;
+          low  = timeout_before < snp_timeout ? timeout_before : snp_timeout;
+          high = timeout_before < snp_timeout ? snp_timeout : timeout_before;
+          if (entry.sent_cycle > timeout_changed + 4) low = snp_timeout;
+          if (entry.sent_cycle > timeout_changed + 4) high = snp_timeout;
+          if (delta < low + 1 || delta > high + SweepSlackLong) begin
+            fail($sformatf(
+                 "retry of ID %0d after %0d cycles, time-out %0d, before %0d",
+                 sid,
+                 delta,
+                 snp_timeout,
+                 timeout_before
+                 ));
+          end
+          if (delta > high + 1) sweep_retries++;
+          late_checks++;
+        end else if (stream_sends[2*longint'(entry.sent_cycle)+stream] > 1) begin
+          if (delta < snp_timeout + 1 || delta > snp_timeout + SweepSlack) begin
+            fail($sformatf("retry of ID %0d after %0d cycles, time-out %0d", sid, delta, snp_timeout
+                 ));
+          end
+          late_checks++;
+        end else begin
+          exact_checks++;
+          if (delta != snp_timeout + 1) begin
+            fail($sformatf(
+                 "retry of ID %0d after %0d cycles, expected %0d", sid, delta, snp_timeout + 1));
+          end
         end
       end
       if (race_mode) fail($sformatf("retry of ID %0d sent although its answer won", sid));
@@ -1130,6 +1173,7 @@ module tb_intrk;
       if (sr_pack_snp_ready[stream]) begin
         for (int lane = 0; lane < TxLanes; lane++) begin
           if (sr_pack_snp_valid[stream][lane]) begin
+            stream_sends[2*longint'(cycle)+stream]++;
             if (lost_mode && !lost_grace) fail("snoop to the peer during cleanup");
             else if (lost_mode) begin
               // taken in the cycle of the loss, dropped with the link
@@ -1206,7 +1250,7 @@ module tb_intrk;
     if (race_mode && race_sid >= 0) begin
       for (int bank = 0; bank < thc_snp_retry_pkg::SnpBanks; bank++) begin
         if (u_snp_retry.due_q[bank] && thc_snp_retry_pkg::snp_id(
-                2'(bank), u_snp_retry.due_row_q
+                2'(bank), u_snp_retry.due_row_q[bank]
             ) == SnpIdW'(race_sid) && u_snp_retry.ans_accept != '0 && !u_snp_retry.fire[bank]) begin
           race_hit = 1;
         end
@@ -1344,7 +1388,7 @@ module tb_intrk;
       for (int bank = 0; bank < thc_snp_retry_pkg::SnpBanks; bank++) begin
         // answers are checked one cycle after they are taken
         if (u_snp_retry.u_sweep.due[bank] && thc_snp_retry_pkg::snp_id(
-                2'(bank), u_snp_retry.u_sweep.sweep_row_q
+                2'(bank), u_snp_retry.u_sweep.due_row[bank]
             ) == SnpIdW'(race_sid)) begin
           $display("note %0d: retry of ID %0d due, answer offered", cycle, race_sid);
           for (int index = 0; index < pending.size(); index++) begin
@@ -2209,6 +2253,23 @@ module tb_intrk;
     snp_ready_all = 1;
 
     // -------------------------------------------------------------------------
+    phase = "short time-out";
+    // Below the wheel's reach the sweep retries most snoops, and across each
+    // change of the time-out the old and new values meet. Few home snoops,
+    // so that their retries stay within one a stream a cycle.
+    traffic(20, 10, 1);
+    run(1000);
+    timeout_before  = snp_timeout;
+    snp_timeout     = SnpIds / 8;
+    timeout_changed = cycle;
+    run(3000);
+    timeout_before  = snp_timeout;
+    snp_timeout     = SnpTimeout;
+    timeout_changed = cycle;
+    quiesce();
+    if (sweep_retries == 0) fail("no retry was left to the sweep");
+
+    // -------------------------------------------------------------------------
     phase = "full";
     hold_home = 1;
     for (int count = 0; count < InReqEntries + 16; count++) begin
@@ -2296,7 +2357,10 @@ module tb_intrk;
     if (timeout_checks == 0) fail("no retry timing was checked");
     if (dr2_cases == 0) fail("no snoop ID was reused before its SNP_ACK");
     if (both_alloc == 0) fail("the two streams never took snoop IDs in the same cycle");
+    if (exact_checks == 0) fail("no retry was timed against the exact expiry");
     $display("snoop IDs taken by both streams in one cycle: %0d cycles", both_alloc);
+    $display("retries at the exact expiry %0d, otherwise %0d, of which %0d by the sweep",
+             exact_checks, late_checks, sweep_retries);
     $display("requests %0d, peer snoop answers %0d, reused IDs %0d, timer checks %0d, %s",
              completed, snp_answers, dr2_cases, timeout_checks,
              $sformatf("late retries %0d, retry loop cases %0d", late_seen, loop_cases));

@@ -11,6 +11,7 @@ ${THC_ROOT}/rtl/txn/thc_snp_retry_pkg.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry_keep.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry_intake.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry_answer.sv
+${THC_ROOT}/rtl/txn/thc_snp_retry_wheel.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry_sweep.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry_out.sv
 ${THC_ROOT}/rtl/txn/thc_snp_retry.sv

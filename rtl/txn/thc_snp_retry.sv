@@ -127,9 +127,10 @@ module thc_snp_retry
   // sweep
   logic       [   SnpBanks-1:0]                  due_q;
   logic       [   SnpBanks-1:0]                  answered;
+  logic       [   SnpBanks-1:0]                  rewritten;
   logic       [   SnpBanks-1:0]                  fire;
   logic       [   SnpBanks-1:0]                  late;
-  logic       [SnpBankRowW-1:0]                  due_row_q;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] due_row_q;
   epoch_t     [   SnpBanks-1:0]                  next_epoch;
   logic       [ NumStreams-1:0]                  retry_valid;
   txn_msg_t   [ NumStreams-1:0]                  retry_msg;
@@ -263,6 +264,7 @@ module thc_snp_retry
       .snp_room_i   (snp_room),
       .due_o        (due_q),
       .answered_o   (answered),
+      .rewritten_o  (rewritten),
       .fire_o       (fire),
       .late_o       (late),
       .due_row_o    (due_row_q),
@@ -340,11 +342,11 @@ module thc_snp_retry
           expired_q[bank][id_row[bank]] <= 1'b0;
         end
         if (fire[bank]) begin
-          epoch_q[bank][due_row_q]   <= next_epoch[bank];
-          expired_q[bank][due_row_q] <= 1'b0;
+          epoch_q[bank][due_row_q[bank]]   <= next_epoch[bank];
+          expired_q[bank][due_row_q[bank]] <= 1'b0;
         end
         if (late[bank]) begin
-          expired_q[bank][due_row_q] <= 1'b1;
+          expired_q[bank][due_row_q[bank]] <= 1'b1;
         end
         for (int unsigned row = 0; row < SnpBankRows; row++) begin
           if (id_free[bank][row]) begin
@@ -450,7 +452,7 @@ module thc_snp_retry
             old_q[bank][row] <= 1'b1;
           end
           if ((bank_alloc[bank] && id_row[bank] == SnpBankRowW'(row)) ||
-              (fire[bank] && due_row_q == SnpBankRowW'(row))) begin
+              (fire[bank] && due_row_q[bank] == SnpBankRowW'(row))) begin
             old_q[bank][row] <= 1'b0;
           end
         end
@@ -512,8 +514,8 @@ module thc_snp_retry
     for (int bank = SnpBanks - 1; bank >= 0; bank--) begin
       if (fire[bank]) begin
         timeout_info.stream          = 1'(bank / 2);
-        timeout_info.ctx[SnpIdW-1:0] = snp_id(SnpBankW'(bank), due_row_q);
-        timeout_info.ctx[8]          = gen_q[bank][due_row_q];
+        timeout_info.ctx[SnpIdW-1:0] = snp_id(SnpBankW'(bank), due_row_q[bank]);
+        timeout_info.ctx[8]          = gen_q[bank][due_row_q[bank]];
         timeout_info.ctx[19:16]      = next_epoch[bank];
       end
     end
@@ -545,15 +547,20 @@ module thc_snp_retry
 
   // the due row's answer check in the sweep agrees with the answer lookup
   for (genvar bank = 0; bank < SnpBanks; bank++) begin : g_check
-    logic accepted;
-    assign accepted = (ans_accept[0] && ans_bank[0] == SnpBankW'(bank) && ans_row[0] == due_row_q) ||
-                      (ans_accept[1] && ans_bank[1] == SnpBankW'(bank) && ans_row[1] == due_row_q);
+    logic [1:0] hit;
+    logic       accepted;
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      assign hit[lane] = ans_accept[lane] && ans_bank[lane] == SnpBankW'(bank) &&
+                         ans_row[lane] == due_row_q[bank];
+    end
+    assign accepted = |hit;
 
     `THC_ASSERT(snp_retry_alloc_free, bank_alloc[bank] |-> !active_q[bank][id_row[bank]], clk_i,
                 rst_ni)
     `THC_ASSERT(snp_retry_due_answered,
-                due_q[bank] && active_q[bank][due_row_q] |-> answered[bank] == accepted, clk_i,
-                rst_ni)
+                due_q[bank] && !rewritten[bank] && active_q[bank][due_row_q[bank]] |->
+                answered[bank] == accepted,
+                clk_i, rst_ni)
   end
   `THC_ASSERT(snp_retry_one_retry_per_stream, !(fire[0] && fire[1]) && !(fire[2] && fire[3]),
               clk_i, rst_ni)

@@ -1,51 +1,63 @@
 // =============================================================================
-// thc_snp_retry_sweep.sv : issue times, time-out sweep and retries
+// thc_snp_retry_sweep.sv : issue times, expiry wheel and retries
 // =============================================================================
 
 `include "thc_assert.svh"
 
-// The first stage reads the issue time of one row in each bank, the second
-// compares it with the timeout, the third finds the ID due and the fourth
-// sends the retry. An answer checked in the cycle of the fourth stage wins.
-// The read starts one row ahead, so row 0 is at the due stage in the first
-// cycle after reset.
+// The sweep reads the issue time of one row in each bank a cycle. The timer
+// stage counts the time since issue, and the due stage either places the ID
+// in its bank's wheel, when its expiry falls before the next visit, or finds
+// it due, when the expiry has passed. The wheel hands each placed ID back at
+// the due stage in the cycle before its expiry, and the retry stage sends the
+// retry exactly SNP_TIMEOUT + 1 cycles after the issue. An answer checked in
+// the cycle of the retry stage wins. The read starts one row ahead, so row 0
+// is at the due stage in the first cycle after reset.
 module thc_snp_retry_sweep
   import thc_pkg::*;
   import thc_txn_pkg::*;
   import thc_in_trk_pkg::*;
   import thc_snp_retry_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        cleanup_i,
-    input  logic     [   TimeoutW-1:0]                  cfg_timeout_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       cleanup_i,
+    input  logic     [  TimeoutW-1:0]                  cfg_timeout_i,
     // allocation
-    input  logic     [   SnpBanks-1:0]                  bank_alloc_i,
-    input  logic     [   SnpBanks-1:0][SnpBankRowW-1:0] id_row_i,
-    input  fab_msg_t [ NumStreams-1:0]                  head_i,
+    input  logic     [  SnpBanks-1:0]                  bank_alloc_i,
+    input  logic     [  SnpBanks-1:0][SnpBankRowW-1:0] id_row_i,
+    input  fab_msg_t [NumStreams-1:0]                  head_i,
     // ID state
-    input  logic     [   SnpBanks-1:0][SnpBankRows-1:0] active_i,
-    input  logic     [   SnpBanks-1:0][SnpBankRows-1:0] gen_i,
-    input  epoch_t   [   SnpBanks-1:0][SnpBankRows-1:0] epoch_i,
-    input  logic     [   SnpBanks-1:0][SnpBankRows-1:0] expired_i,
+    input  logic     [  SnpBanks-1:0][SnpBankRows-1:0] active_i,
+    input  logic     [  SnpBanks-1:0][SnpBankRows-1:0] gen_i,
+    input  epoch_t   [  SnpBanks-1:0][SnpBankRows-1:0] epoch_i,
+    input  logic     [  SnpBanks-1:0][SnpBankRows-1:0] expired_i,
     // answers in their check cycle
-    input  logic     [            1:0]                  held_i,
-    input  txn_msg_t [            1:0]                  held_msg_i,
-    input  logic     [ NumStreams-1:0]                  snp_room_i,
+    input  logic     [           1:0]                  held_i,
+    input  txn_msg_t [           1:0]                  held_msg_i,
+    input  logic     [NumStreams-1:0]                  snp_room_i,
     // retry stage
-    output logic     [   SnpBanks-1:0]                  due_o,
-    output logic     [   SnpBanks-1:0]                  answered_o,
-    output logic     [   SnpBanks-1:0]                  fire_o,
-    output logic     [   SnpBanks-1:0]                  late_o,
-    output logic     [SnpBankRowW-1:0]                  due_row_o,
-    output epoch_t   [   SnpBanks-1:0]                  next_epoch_o,
+    output logic     [  SnpBanks-1:0]                  due_o,
+    output logic     [  SnpBanks-1:0]                  answered_o,
+    output logic     [  SnpBanks-1:0]                  rewritten_o,
+    output logic     [  SnpBanks-1:0]                  fire_o,
+    output logic     [  SnpBanks-1:0]                  late_o,
+    output logic     [  SnpBanks-1:0][SnpBankRowW-1:0] due_row_o,
+    output epoch_t   [  SnpBanks-1:0]                  next_epoch_o,
     // one cycle later
-    output logic     [ NumStreams-1:0]                  retry_valid_o,
-    output txn_msg_t [ NumStreams-1:0]                  retry_msg_o
+    output logic     [NumStreams-1:0]                  retry_valid_o,
+    output txn_msg_t [NumStreams-1:0]                  retry_msg_o
 );
 
+  localparam int unsigned SlotW = $clog2(SnpBankRows);
+
+  // time
   logic       [     StampW-1:0]                  now_q;
   logic       [     StampW-1:0]                  due_now_q;
+  logic       [     StampW-1:0]                  window_base_q;
+  logic       [     StampW-1:0]                  window_fwd_q;
+  logic       [     StampW-1:0]                  expect_q;
+
+  // sweep
   logic       [SnpBankRowW-1:0]                  sweep_q;
   sweep_rec_t [   SnpBanks-1:0]                  sweep_rdata;
   logic       [SnpBankRowW-1:0]                  timer_row_q;
@@ -54,20 +66,40 @@ module thc_snp_retry_sweep
   sweep_rec_t [   SnpBanks-1:0]                  write_rec_q;
   sweep_rec_t [   SnpBanks-1:0]                  timer_rec;
   logic       [   SnpBanks-1:0][     StampW-1:0] elapsed;
+  logic       [   SnpBanks-1:0][     StampW-1:0] ahead;
   logic       [   SnpBanks-1:0][     StampW-1:0] elapsed_q;
+  logic       [   SnpBanks-1:0]                  window_q;
+  logic       [   SnpBanks-1:0][      SlotW-1:0] offset_q;
   sweep_rec_t [   SnpBanks-1:0]                  check_rec_q;
   logic       [   SnpBanks-1:0]                  hazard_q;
   logic       [   SnpBanks-1:0][SnpBankRowW-1:0] hazard_row_q;
   logic                                          sweep_valid_q;
   logic       [SnpBankRowW-1:0]                  sweep_row_q;
+  logic       [   SnpBanks-1:0]                  open;
+  logic       [   SnpBanks-1:0]                  place;
+
+  // wheel
+  logic       [   SnpBanks-1:0]                  pick_valid;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] pick_row;
+  logic       [   SnpBanks-1:0]                  pick_valid_q;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] pick_row_q;
+  sweep_rec_t [   SnpBanks-1:0]                  pick_rdata;
+  sweep_rec_t [   SnpBanks-1:0]                  pick_rec;
+  logic       [   SnpBanks-1:0]                  expiring;
+
+  // due and retry stages
   logic       [   SnpBanks-1:0]                  due;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] due_row;
   logic       [   SnpBanks-1:0]                  due_q;
-  logic       [SnpBankRowW-1:0]                  due_row_q;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] due_row_q;
   sweep_rec_t [   SnpBanks-1:0]                  due_rec_q;
   logic       [   SnpBanks-1:0]                  due_gen_q;
   epoch_t     [   SnpBanks-1:0]                  due_epoch_q;
   logic       [   SnpBanks-1:0]                  answered;
+  logic       [   SnpBanks-1:0]                  rewritten;
   logic       [   SnpBanks-1:0]                  live;
+  logic       [ NumStreams-1:0]                  clash;
+  logic       [ NumStreams-1:0]                  turn_q;
   logic       [   SnpBanks-1:0]                  fire;
   logic       [   SnpBanks-1:0]                  late;
   logic       [   SnpBanks-1:0]                  fire_q;
@@ -79,24 +111,38 @@ module thc_snp_retry_sweep
   logic       [   SnpBanks-1:0][SnpBankRowW-1:0] sweep_waddr;
 
   // ===========================================================================
-  // Issue times
+  // Time
   // ===========================================================================
 
+  // At the timer stage due_now_q is the cycle of the due stage D. An ID
+  // issued in cycle A expires in cycle A + T + 1, and is picked from the
+  // wheel in cycle A + T - 1, which is D + 1 + (A - window_base_q) slots
+  // ahead. expect_q is the issue time of an ID whose expiry is the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q     <= '0;
-      due_now_q <= StampW'(1);
+      now_q         <= '0;
+      due_now_q     <= StampW'(1);
+      window_base_q <= '0;
+      window_fwd_q  <= '0;
+      expect_q      <= '0;
     end else begin
-      now_q     <= now_q + 1'b1;
-      due_now_q <= due_now_q + 1'b1;
+      now_q         <= now_q + 1'b1;
+      due_now_q     <= due_now_q + 1'b1;
+      window_base_q <= due_now_q - StampW'(cfg_timeout_i) + StampW'(3);
+      window_fwd_q  <= StampW'(cfg_timeout_i) - StampW'(4);
+      expect_q      <= due_now_q - StampW'(cfg_timeout_i);
     end
   end
+
+  // ===========================================================================
+  // Issue times
+  // ===========================================================================
 
   // sweep record writes: allocation, or a retry
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       sweep_we[bank] = bank_alloc_i[bank] || fire[bank];
-      sweep_waddr[bank] = fire[bank] ? due_row_q : id_row_i[bank];
+      sweep_waddr[bank] = fire[bank] ? due_row_q[bank] : id_row_i[bank];
       sweep_wdata[bank] = fire[bank] ?
       '{
           stamp: now_q,
@@ -116,6 +162,7 @@ module thc_snp_retry_sweep
     end
   end
 
+  // The second copy of the records gives the wheel its own read port.
   for (genvar bank = 0; bank < SnpBanks; bank++) begin : g_bank
     thc_ram_1r1w #(
         .Depth(SnpBankRows),
@@ -129,6 +176,32 @@ module thc_snp_retry_sweep
         .raddr_i(sweep_q),
         .rdata_o(sweep_rdata[bank])
     );
+
+    thc_ram_1r1w #(
+        .Depth(SnpBankRows),
+        .Width($bits(sweep_rec_t))
+    ) u_pick (
+        .clk_i  (clk_i),
+        .we_i   (sweep_we[bank]),
+        .waddr_i(sweep_waddr[bank]),
+        .wdata_i(sweep_wdata[bank]),
+        .re_i   (1'b1),
+        .raddr_i(pick_row[bank]),
+        .rdata_o(pick_rdata[bank])
+    );
+
+    thc_snp_retry_wheel #(
+        .Slots(SnpBankRows),
+        .RowW (SnpBankRowW)
+    ) u_wheel (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .insert_i    (place[bank]),
+        .offset_i    (offset_q[bank]),
+        .row_i       (sweep_row_q),
+        .pick_valid_o(pick_valid[bank]),
+        .pick_row_o  (pick_row[bank])
+    );
   end
 
   // ===========================================================================
@@ -138,12 +211,15 @@ module thc_snp_retry_sweep
   // A write in the cycle of the read is not seen by it, so its record is
   // forwarded. That stamp is exactly two cycles old at the due stage. The
   // time is counted here and compared with the timeout at the due stage.
+  // ahead is the distance to the wheel pick less one, in range when it is
+  // below one turn of the wheel.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       logic forward;
       forward = write_q[bank] && write_row_q[bank] == timer_row_q;
       timer_rec[bank] = forward ? write_rec_q[bank] : sweep_rdata[bank];
       elapsed[bank] = forward ? StampW'(2) : due_now_q - sweep_rdata[bank].stamp;
+      ahead[bank] = forward ? window_fwd_q : sweep_rdata[bank].stamp - window_base_q;
     end
   end
 
@@ -153,8 +229,11 @@ module thc_snp_retry_sweep
       write_row_q[bank]  <= sweep_waddr[bank];
       write_rec_q[bank]  <= sweep_wdata[bank];
       elapsed_q[bank]    <= elapsed[bank];
+      window_q[bank]     <= ahead[bank] < StampW'(SnpBankRows);
+      offset_q[bank]     <= SlotW'(ahead[bank]) + 1'b1;
       check_rec_q[bank]  <= timer_rec[bank];
-      hazard_row_q[bank] <= id_row_i[bank];
+      hazard_row_q[bank] <= sweep_waddr[bank];
+      pick_row_q[bank]   <= pick_row[bank];
     end
   end
 
@@ -162,26 +241,53 @@ module thc_snp_retry_sweep
   // Due stage
   // ===========================================================================
 
-  // An ID allocated in the cycle of the timer stage has a stale record.
+  // A record written in the cycle of the timer stage is stale.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       logic reused;
       reused = hazard_q[bank] && hazard_row_q[bank] == sweep_row_q;
-      due[bank] = sweep_valid_q && active_i[bank][sweep_row_q] && !reused &&
-                  check_rec_q[bank].retries != EpochW'(MaxRetries) &&
-                  (expired_i[bank][sweep_row_q] || elapsed_q[bank] >= StampW'(cfg_timeout_i));
+      open[bank] = sweep_valid_q && active_i[bank][sweep_row_q] && !reused &&
+                   check_rec_q[bank].retries != EpochW'(MaxRetries);
+      place[bank] = open[bank] && !expired_i[bank][sweep_row_q] && window_q[bank];
+    end
+  end
+
+  // The wheel's pick is read from the second copy in the cycle before, with
+  // the same forwarding. It expires next cycle when it is still the latest
+  // send of its ID.
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      logic forward;
+      forward = write_q[bank] && write_row_q[bank] == pick_row_q[bank];
+      pick_rec[bank] = forward ? write_rec_q[bank] : pick_rdata[bank];
+      expiring[bank] = pick_valid_q[bank] && !cleanup_i && active_i[bank][pick_row_q[bank]] &&
+                       !expired_i[bank][pick_row_q[bank]] && pick_rec[bank].stamp == expect_q &&
+                       pick_rec[bank].retries != EpochW'(MaxRetries);
+    end
+  end
+
+  // The wheel's ID takes the retry stage first. A due ID left behind is still
+  // due at its next visit.
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      logic swept;
+      swept = open[bank] &&
+              (expired_i[bank][sweep_row_q] || elapsed_q[bank] >= StampW'(cfg_timeout_i));
+      due[bank] = expiring[bank] || swept;
+      due_row[bank] = expiring[bank] ? pick_row_q[bank] : sweep_row_q;
     end
   end
 
   // The generation and epoch of the row are read at the due stage, so the
-  // retry stage compares a held answer with registers. Only an allocation
-  // can write that row in the due cycle, and it clears due for the row.
+  // retry stage compares a held answer with registers. Both rows are looked
+  // up, to keep the wheel's compare off the lookup's select.
   always_ff @(posedge clk_i) begin
-    due_row_q <= sweep_row_q;
-    due_rec_q <= check_rec_q;
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
-      due_gen_q[bank]   <= gen_i[bank][sweep_row_q];
-      due_epoch_q[bank] <= epoch_i[bank][sweep_row_q];
+      due_row_q[bank] <= due_row[bank];
+      due_rec_q[bank] <= expiring[bank] ? pick_rec[bank] : check_rec_q[bank];
+      due_gen_q[bank] <= expiring[bank] ? gen_i[bank][pick_row_q[bank]] : gen_i[bank][sweep_row_q];
+      due_epoch_q[bank] <= expiring[bank] ? epoch_i[bank][pick_row_q[bank]] :
+          epoch_i[bank][sweep_row_q];
     end
   end
 
@@ -194,32 +300,38 @@ module thc_snp_retry_sweep
   // row off the path into the per-row epoch and expired bits.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      msg_id_t own;
+      own = IdW'(snp_id(SnpBankW'(bank), due_row_q[bank]));
       answered[bank] = 1'b0;
       for (int unsigned lane = 0; lane < 2; lane++) begin
         logic fits;
         fits = answer_fits(held_msg_i[lane], lane, due_gen_q[bank], due_epoch_q[bank]);
-        if (held_i[lane] && !cleanup_i && fits && held_msg_i[lane].body.id_a == IdW'(snp_id(
-                SnpBankW'(bank), due_row_q
-            ))) begin
+        if (held_i[lane] && !cleanup_i && fits && held_msg_i[lane].body.id_a == own) begin
           answered[bank] = 1'b1;
         end
       end
     end
   end
 
-  // One retry a stream a cycle. The odd bank of a stream yields to the even
-  // one and is retried at its next visit, as is an ID whose stream's snoop
-  // queue is full.
+  // A row written in the due cycle was allocated or sent again there, so its
+  // registered copy is out of date. One retry a stream a cycle: when both
+  // banks of a stream are live they take turns, and the one that gives way
+  // is retried at its next visit, as is an ID whose stream's snoop queue is
+  // full.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
-      live[bank] = due_q[bank] && active_i[bank][due_row_q] && !answered[bank] && !cleanup_i;
+      rewritten[bank] = write_q[bank] && write_row_q[bank] == due_row_q[bank];
+      live[bank] = due_q[bank] && active_i[bank][due_row_q[bank]] && !rewritten[bank] &&
+                   !answered[bank] && !cleanup_i;
     end
-    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
-      logic first;
-      first      = bank % 2 == 0 || !live[bank-1];
-      fire[bank] = live[bank] && first && snp_room_i[bank/2];
-      late[bank] = live[bank] && !fire[bank];
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      logic odd;
+      clash[stream] = live[2*stream] && live[2*stream+1];
+      odd = clash[stream] ? turn_q[stream] : live[2*stream+1];
+      fire[2*stream] = live[2*stream] && !odd && snp_room_i[stream];
+      fire[2*stream+1] = live[2*stream+1] && odd && snp_room_i[stream];
     end
+    late = live & ~fire;
   end
 
   // A retry never takes route's epoch. It takes the one after its snoop's
@@ -237,17 +349,21 @@ module thc_snp_retry_sweep
       timer_row_q   <= '0;
       write_q       <= '0;
       hazard_q      <= '0;
+      pick_valid_q  <= '0;
       sweep_valid_q <= 1'b0;
       due_q         <= '0;
       fire_q        <= '0;
+      turn_q        <= '0;
     end else begin
       sweep_q       <= sweep_q + 1'b1;
       timer_row_q   <= sweep_q;
       write_q       <= sweep_we;
-      hazard_q      <= bank_alloc_i;
+      hazard_q      <= sweep_we;
+      pick_valid_q  <= pick_valid;
       sweep_valid_q <= !cleanup_i;
       due_q         <= due;
       fire_q        <= fire;
+      turn_q        <= turn_q ^ (clash & snp_room_i);
     end
   end
 
@@ -255,7 +371,7 @@ module thc_snp_retry_sweep
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       fire_msg_q[bank]            <= '0;
       fire_msg_q[bank].mtype      <= due_rec_q[bank].inv ? MSG_SNP_INV : MSG_SNP_SHARED;
-      fire_msg_q[bank].body.id_a  <= IdW'(snp_id(SnpBankW'(bank), due_row_q));
+      fire_msg_q[bank].body.id_a  <= IdW'(snp_id(SnpBankW'(bank), due_row_q[bank]));
       fire_msg_q[bank].body.gen   <= due_gen_q[bank];
       fire_msg_q[bank].body.epoch <= next_epoch[bank];
       fire_msg_q[bank].body.addr  <= due_rec_q[bank].addr;
@@ -271,6 +387,7 @@ module thc_snp_retry_sweep
 
   assign due_o        = due_q;
   assign answered_o   = answered;
+  assign rewritten_o  = rewritten;
   assign fire_o       = fire;
   assign late_o       = late;
   assign due_row_o    = due_row_q;
@@ -285,8 +402,9 @@ module thc_snp_retry_sweep
 
   for (genvar bank = 0; bank < SnpBanks; bank++) begin : g_check
     `THC_ASSERT(snp_sweep_due_regs,
-                due_q[bank] |-> due_gen_q[bank] == gen_i[bank][due_row_q] &&
-                due_epoch_q[bank] == epoch_i[bank][due_row_q],
+                due_q[bank] && !rewritten[bank] |->
+                due_gen_q[bank] == gen_i[bank][due_row_q[bank]] &&
+                due_epoch_q[bank] == epoch_i[bank][due_row_q[bank]],
                 clk_i, rst_ni)
     `THC_ASSERT(snp_sweep_record_stream, due_q[bank] |-> due_rec_q[bank].stream == 1'(bank / 2),
                 clk_i, rst_ni)
