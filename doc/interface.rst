@@ -189,6 +189,12 @@ rsp      32                        255
 dat      16                        255
 =======  ========================  =====================================
 
+The credits of the rsp and dat channels are shared by the two trackers that
+each feeds (out_trk takes COMP_ACK and WB_DATA, in_trk the rest), and the
+bridge holds room for all of them at each tracker. A message on a d2b
+channel therefore waits only for its own tracker, never behind a message
+for the other one.
+
 The die may give the bridge any number of initial credits from 1 to 255 per
 b2d channel. A credit return that takes the bridge's count for a channel
 above 255 is a credit overflow (section 6), and the count stays at 255. A
@@ -472,8 +478,9 @@ Writeback waiting at bridge B    A WB_DATA from the link that finds no free requ
                                  response-data queue and go to out_trk and snp_retry. The
                                  homes can therefore finish reads that wait for snoop data from
                                  the writing side, and free the entries the writeback waits for.
-Writeback waiting for room at    The req WB waits at the head of the d2b request channel until its
-bridge A                         stream's writeback line queue has a free place. A WB_DATA from
+Writeback waiting for room at    The req WB waits at the head of its stream's request queue in
+bridge A                         bridge A until its stream's writeback line queue has a free place.
+                                 Requests of the other stream pass it (section 3.8). A WB_DATA from
                                  the die is never refused or held for link credits, so SNP_DATA
                                  behind it on the data channel never waits for it.
 Snoop crossing a completion      Free. A completion and a snoop for one line can pass each other.
@@ -538,6 +545,24 @@ Two snoops                                   Kept, except that a retried snoop w
 Two responses, or two data messages          Free
 Messages of different classes                Free
 Messages of different streams                Free
+===========================================  ==========================================
+
+The bridge sorts the die's messages as they arrive, so their order at the
+d2b ports holds only as listed below.
+
+===========================================  ==========================================
+Messages at one d2b port                     Order inside the bridge
+===========================================  ==========================================
+Two requests of one stream                   Kept
+Two requests of different streams            Free. A request that waits for an out_trk
+                                             entry, a writeback line place or the
+                                             link (as in a failover hold) is passed by
+                                             the other stream's requests until 32
+                                             requests of its stream wait. The next one
+                                             then holds the request channel.
+Two messages of one channel for one tracker  Kept
+COMP_ACK and another rsp message, or         Free. Each waits only for its own
+WB_DATA and another dat message              tracker.
 ===========================================  ==========================================
 
 4 Link format

@@ -34,18 +34,20 @@ and every read of them is guarded by a reset valid or count.
 --------------------------
 
 Each lane is registered at the port, and the credit and opcode checks work
-on the registered lanes. Each channel has a buffer with one
-slot per credit. The request and snoop buffers are flops. The response
-buffer (32 slots) and the data buffer (16 lines) are thc_ram_1r1w banks, one
-per lane, with slot s in bank s modulo the lane count, so the pushes or
-reads of one cycle never meet in one bank. A buffer in flops of two entries
+on the registered lanes. Each channel has a buffer with one slot per credit
+for each tracker it feeds, so the response and data channels have two. The
+request and snoop buffers are flops. The response buffers (32 slots) and
+the data buffers (16 lines) are thc_ram_1r1w banks, one per lane, with slot
+s in bank s modulo the lane count, so the pushes or reads of one cycle
+never meet in one bank. A buffer in flops of two entries
 per lane in front of the banks gives the head window from a short mux. While
 the banks hold nothing and no read is in flight, arriving lanes are written
 straight into that buffer. Otherwise the banks add two cycles to these two
 channels.
 
 The buffer sizes and the opcodes taken on each channel are listed below.
-The sizes are the bridge's initial credits.
+The sizes are the bridge's initial credits, and each buffer of a channel
+has that size.
 
 =======  =====  ===================================  ======================
 Channel  Slots  Opcodes to the first tracker port    Opcodes to in_trk
@@ -62,18 +64,17 @@ Credits are owed from reset and are returned at up to four a cycle on
 emptied adds one credit to the amount owed. The port counts the credits the
 die holds. A lane beyond that count, or a lane after a gap, is dropped and
 flags ``err_d2b_ovf_o``, and its credit is not returned. A lane with an
-opcode outside the channel's set flags ``err_bad_op_o`` and is buffered with
-a drop mark, so the taken lanes always start at lane 0. It is skipped when it
-reaches the head of the buffer, and its credit is returned then. No lane is
+opcode outside the channel's set flags ``err_bad_op_o`` and is written to
+the first buffer with a drop mark. It is skipped when it reaches the head of
+that buffer, and its credit is returned then. No lane is
 taken while in reset or before ``ready_i``, because the die then holds no
 credits.
 
-The buffer is read in order. Each message goes to the next free lane of its
-tracker port, and a message is offered only when every older message of the
-channel has been taken in the same cycle. A stalled tracker therefore holds
-up the other tracker's messages behind it on the response and data
-channels. Both trackers must sink these channels without waiting for
-request or snoop progress, so the wait is bounded.
+Each buffer is read in order. A message goes to the next free lane of its
+tracker port and is offered only when every older message of its buffer has
+been taken in the same cycle. A message therefore waits only for its own
+tracker, never behind a message for the other tracker. The credits of a
+channel are shared by its buffers, so the die can fill either one.
 
 2.2 Bridge-to-die channels
 --------------------------
@@ -190,14 +191,23 @@ index.
 3.2 Allocation
 --------------
 
-Requests from fab_port wait in a four-entry queue. Their streams and planes
-are taken from route's lookup ports as they enter it, and the epoch is taken
-from ``epoch_i`` at allocation. The two oldest requests are looked at each
-cycle. A request is taken when its bank has a free entry and the stream's
-request queue to pack has room, and the second only when the first is
-taken. Two requests of one bank take the even and the odd half. A
-request whose bank is full waits, and holds up the request behind it, so a
-full tracker stops the die's request channel by keeping its credits.
+Requests from fab_port are sorted by stream into two queues of 32 entries
+(thc_out_trk_intake, one per stream). Their streams and planes are taken
+from route's lookup ports as they enter, and the epoch is taken from
+``epoch_i`` at allocation. Lane k of the request port is ready while the
+queue of its stream has room for it and for the older lanes of the same
+stream. Each stream looks at its two oldest requests every cycle. A request
+is taken when its bank has a free entry and the stream's request queue to
+pack has room, and the second only when the first is taken. Two requests of
+one bank take the even and the odd half, so up to four entries are
+allocated in a cycle.
+
+A request whose bank is full waits at the head of its stream's queue and
+holds up only the requests of that stream. The other stream keeps being
+allocated until the waiting stream's queue is full. Then the next request
+of the waiting stream stays in fab_port's request buffer, and the die's
+request channel stops behind it. A full tracker stops the channel in the
+same way, by keeping its credits.
 
 A writeback is granted in the cycle it is allocated. In place of room in
 the link request queue it needs a free place for its line and room in the
@@ -208,7 +218,7 @@ passes the line to that queue or discards it, and then for as long as the
 line waits there. The die's WB_DATA therefore always finds room and never
 waits for link credits, so the snoop data behind it on the die data
 channel does not wait either. A writeback without a free place waits at
-the head of the queue like a request whose bank is full.
+the head of its stream's queue like a request whose bank is full.
 
 While ``reject_i``, ``peer_lost_i`` or the peer-lost walk is active, a
 request is not allocated. It is answered at once with ERR (tag t).
@@ -244,7 +254,9 @@ ERR_RSP        READ, UPGRADE, WB_COMP      rsp ERR (t)                      FREE
 
 WB_DATA from the die names the entry in its tag. Up to two are taken a
 cycle, one per bank, and each waits in a register of its bank for the entry
-lookup. An entry in ENT_WB_DATA sends WB_DATA to pack's writeback class with
+lookup. Its line already holds a place in the link writeback queue, so the
+register is free again in the next cycle whatever pack does, and the lines
+of one stream never wait behind those of the other. An entry in ENT_WB_DATA sends WB_DATA to pack's writeback class with
 id_a = i and the epoch, state and address from the entry, and moves to
 ENT_WB_COMP. The line waits in the writeback queue of its stream until pack
 takes it, in the place its grant reserved.
@@ -265,10 +277,12 @@ queues are listed below.
 =====================  =====  ===========  ===================================
 Queue                  Depth  Lanes in     Issue rule
 =====================  =====  ===========  ===================================
-Requests in            4      2            Ready for lane k with k+1 free
+Requests in            32 per 2            Ready for lane k with room for it
+                       stream              and the older lanes of its stream
 COMP_ACK in            8      4            Ready for lane k with k+1 free
 WB_DATA in             4      2            Ready for lane k with k+1 free
-Die responses          16     6            Lookups issue at 6 or fewer
+Die responses          32     8            Lookups and allocation issue at
+                                           20 or fewer
 Die data               8      2            Lookups issue at 4 or fewer
 Link requests          8      2 per        Allocation at 6 or fewer
                               stream
@@ -372,9 +386,17 @@ Random traffic           Each request completes once, to its tag, with the
                          peer's data, state and k. Writeback lines reach the
                          link. Unknown IDs and bad opcodes are flagged.
 Full tracker             The peer holds its answers and the die's requests
-                         take the streams in turn. Every entry is busy, no
-                         request credit is returned for 300 cycles, and all
-                         entries count as old after the epoch advances.
+                         take the streams in turn. Every entry is busy, and
+                         once the stream queues have filled no request
+                         credit is returned for 300 cycles. All entries
+                         count as old after the epoch advances.
+Held stream              Pack takes nothing of stream 0, as in a failover.
+                         Writebacks of stream 0 take all 16 line places and
+                         wait at the head of its queue with reads behind
+                         them. Stream 1 then gets one request a cycle for
+                         2,000 cycles and at least 400 of them must be
+                         allocated, while stream 0 sends and grants none
+                         and its queue never runs empty.
 Peer lost                Every open request completes, with ERR unless its
                          answer was taken before the loss, including
                          writebacks whose data the die sends after the loss.
@@ -392,7 +414,8 @@ After each case          All credits are back and the tracker is empty.
 The limits of this version are listed below.
 
 * A request whose bank is full, or a writeback without a free line place,
-  holds up the requests behind it, including those of the other stream.
+  holds up the requests of its own stream. Once 32 of them wait, the next
+  one holds up the die's request channel, including the other stream.
 * Each bank takes one answer a cycle, so lane 1 of the unpack response port
   is never taken.
 * The stored plane and opcode are not read yet, because re-issue on the

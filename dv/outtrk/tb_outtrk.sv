@@ -74,6 +74,12 @@ module tb_outtrk;
   bit                                         inject_on;
   bit                                         alternate;  // new requests take the streams in turn
   bit                                         next_stream;
+  logic        [NumStreams-1:0]               held;  // streams pack does not take
+  int                                         only_stream;  // stream of new requests, or -1
+  bit                                         only_wb;  // new requests are writebacks
+  int unsigned                                grants_seen [NumStreams];
+  int unsigned                                sends_seen [NumStreams];
+  int unsigned                                die_sent_req [NumStreams];
 
   // ===========================================================================
   // Design
@@ -492,7 +498,13 @@ module tb_outtrk;
     pick = $urandom % 100;
     req.op = (pick < 35) ? FOP_RD_SHARED : (pick < 55) ? FOP_RD_UNIQUE
            : (pick < 70) ? FOP_UPGRADE : FOP_WB;
+    if (only_wb) begin
+      req.op = FOP_WB;
+    end
     req.addr = random_addr();
+    if (only_stream >= 0 && stream_of(req.addr) != 1'(only_stream)) begin
+      req.addr[0] = !req.addr[0];
+    end
     if (alternate) begin
       if (stream_of(req.addr) != next_stream) begin
         req.addr[0] = !req.addr[0];
@@ -587,6 +599,7 @@ module tb_outtrk;
         end else if (peer_open.exists(i) || granted_wb.exists(i)) begin
           fail($sformatf("tag %0d: WB_GRANT names entry %0d, which is open", tag, i));
         end else begin
+          grants_seen[stream_of(addr)]++;
           die_req[tag].phase = 1;
           die_req[tag].i     = i;
           granted_wb[i]      = tag;
@@ -1121,6 +1134,7 @@ module tb_outtrk;
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         for (int unsigned lane = 0; lane < TxLanes; lane++) begin
           if (pack_req_ready[stream] && pack_req_valid[stream][lane]) begin
+            sends_seen[stream]++;
             peer_request(stream, pack_req[stream][lane]);
           end
           if (pack_rsp_ready[stream] && pack_rsp_valid[stream][lane]) begin
@@ -1285,6 +1299,7 @@ module tb_outtrk;
                   die_req[tag].reject = 1'b1;
                 end
                 issued++;
+                die_sent_req[stream_of(die_req[tag].addr)]++;
               end
               req_valid[lane] = 1'b1;
               die_held[ChReq]--;
@@ -1363,9 +1378,9 @@ module tb_outtrk;
       end
 
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        pack_req_ready[stream]  <= !lose_hold && chance(pack_pct);
+        pack_req_ready[stream]  <= !lose_hold && !held[stream] && chance(pack_pct);
         pack_rsp_ready[stream]  <= !lose_hold && chance(pack_pct);
-        pack_wdat_ready[stream] <= !lose_hold && chance(pack_pct);
+        pack_wdat_ready[stream] <= !lose_hold && !held[stream] && chance(pack_pct);
         for (int unsigned lane = 0; lane < RxLanes; lane++) begin
           unpack_rsp_valid[stream][lane] <= lane < peer_rsp_q[stream].size();
           unpack_rsp[stream][lane] <= (lane < peer_rsp_q[stream].size())
@@ -1503,6 +1518,7 @@ module tb_outtrk;
   // every entry busy: the die gets no request credit
   task automatic full_tracker();
     int unsigned waited;
+    int unsigned filled;
     peer_hold = 1'b1;
     alternate = 1'b1;
     gen_pct   = 90;
@@ -1515,7 +1531,17 @@ module tb_outtrk;
         break;
       end
     end
-    wait_cycles(40);
+    // the stream queues in front of the banks fill up behind the tracker
+    filled = 0;
+    for (int unsigned quiet = 0; quiet < 40; quiet++) begin
+      @(posedge clk);
+      filled++;
+      if (d2b_req_crd != '0 || die_held[ChReq] != 0) quiet = 0;
+      if (filled > 5000) begin
+        fail("full: the die still gets request credits 5,000 cycles after the tracker filled");
+        break;
+      end
+    end
     for (int unsigned count = 0; count < 300; count++) begin
       @(posedge clk);
       if (d2b_req_crd != '0) begin
@@ -1552,6 +1578,65 @@ module tb_outtrk;
     peer_hold = 1'b0;
     alternate = 1'b0;
     $display("full: %0d entries busy after %0d cycles, die held off", OutTrkEntries, waited);
+  endtask
+
+  // Stream 0 is held at pack, as in a failover, with writebacks waiting for
+  // line places at the head of its queue and reads behind them. Stream 1
+  // then runs at one request a cycle and must keep its entries flowing.
+  task automatic held_stream();
+    int unsigned sent_before;
+    int unsigned taken_before;
+    int unsigned offered;
+    int unsigned taken;
+    int unsigned held_taken;
+    int unsigned held_before;
+    int unsigned space_max;
+    held        = 2'b01;
+    only_stream = 0;
+    only_wb     = 1'b1;
+    gen_pct     = 100;
+    wait_cycles(LinkWbDepth + 8);
+    only_wb = 1'b0;
+    wait_cycles(16);
+    gen_pct = 0;
+    wait_cycles(2 * wb_delay + 100);
+    held_before = sends_seen[0] + grants_seen[0];
+
+    only_stream  = 1;
+    gen_pct      = 100;
+    sent_before  = die_sent_req[1];
+    taken_before = sends_seen[1] + grants_seen[1];
+    space_max    = 0;
+    if (u_out_trk.wb_places[0] != 0) begin
+      fail($sformatf("held stream: %0d line places of stream 0 still free",
+                     u_out_trk.wb_places[0]));
+    end
+    for (int unsigned count = 0; count < 2000; count++) begin
+      @(posedge clk);
+      if (u_out_trk.req_space[0] > space_max) space_max = u_out_trk.req_space[0];
+    end
+    gen_pct    = 0;
+    offered    = die_sent_req[1] - sent_before;
+    taken      = sends_seen[1] + grants_seen[1] - taken_before;
+    held_taken = sends_seen[0] + grants_seen[0] - held_before;
+    $display("held stream: stream 1 took %0d of %0d requests in 2,000 cycles, stream 0 took %0d",
+             taken, offered, held_taken);
+    // A stream-1 request taken within the window needs only room in bank 1,
+    // which holds 32 entries in the reduced build against a peer of up to
+    // 200 cycles, so 400 is well below the rate of either build.
+    if (taken < 400) begin
+      fail($sformatf("held stream: stream 1 took %0d of %0d requests while stream 0 was held",
+                     taken, offered));
+    end
+    if (held_taken != 0) begin
+      fail($sformatf("held stream: stream 0 sent or granted %0d requests while held", held_taken));
+    end
+    if (space_max >= InReqDepth) begin
+      fail("held stream: stream 0 queue ran empty while held");
+    end
+    held        = '0;
+    only_stream = -1;
+    gen_pct     = 40;
   endtask
 
   // Slow writeback data leaves granted entries waiting for it at the loss.
@@ -1608,6 +1693,12 @@ module tb_outtrk;
     inject_on = 1'b0;
     alternate = 1'b0;
     next_stream = 1'b0;
+    held = '0;
+    only_stream = -1;
+    only_wb = 1'b0;
+    grants_seen = '{default: 0};
+    sends_seen = '{default: 0};
+    die_sent_req = '{default: 0};
     lose_request = 1'b0;
     lose_now = 1'b0;
     lose_settle = 0;
@@ -1630,6 +1721,10 @@ module tb_outtrk;
     full_tracker();
     random_traffic(500);
     drain("full");
+
+    held_stream();
+    random_traffic(500);
+    drain("held stream");
 
     lose_the_peer();
     random_traffic(1000);

@@ -6,5 +6,6 @@ ${THC_ROOT}/rtl/txn/thc_fab_port_tx.sv
 ${THC_ROOT}/rtl/txn/thc_fab_port.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk_free.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk_bank.sv
+${THC_ROOT}/rtl/txn/thc_out_trk_intake.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk_open.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk.sv

@@ -45,30 +45,34 @@ module thc_fab_port_rx
     logic [Width-1:0] msg;
   } slot_t;
 
-  logic  [    CntW-1:0]            held_q;
-  logic  [    CntW-1:0]            held_d;
-  logic  [    CntW-1:0]            owed_q;
-  logic  [    CntW-1:0]            owed_d;
-  logic  [    CrdW-1:0]            crd_q;
-  logic  [    CrdW-1:0]            crd_d;
+  logic  [    CntW-1:0]                          held_q;
+  logic  [    CntW-1:0]                          held_d;
+  logic  [    CntW-1:0]                          owed_q;
+  logic  [    CntW-1:0]                          owed_d;
+  logic  [    CrdW-1:0]                          crd_q;
+  logic  [    CrdW-1:0]                          crd_d;
 
-  logic  [   Lanes-1:0]            in_valid_q;
-  logic  [   Lanes-1:0][Width-1:0] in_msg_q;
-  logic  [   Lanes-1:0]            credited;
-  logic  [   Lanes-1:0]            bad;
-  slot_t [   Lanes-1:0]            push_slot;
-  logic  [LaneCntW-1:0]            take_count;
+  logic  [   Lanes-1:0]                          in_valid_q;
+  logic  [   Lanes-1:0][   Width-1:0]            in_msg_q;
+  logic  [   Lanes-1:0]                          credited;
+  logic  [   Lanes-1:0]                          bad;
+  slot_t [   Lanes-1:0]                          push_slot;
+  logic  [LaneCntW-1:0]                          take_count;
 
-  logic  [   Lanes-1:0]            head_valid;
-  slot_t [   Lanes-1:0]            head;
-  logic  [   Lanes-1:0]            offer;
-  logic  [   Lanes-1:0]            take;
-  logic  [   Lanes-1:0][LaneW-1:0] dest_lane;
-  logic  [LaneCntW-1:0]            pop;
-  logic  [    CntW-1:0]            count;
+  // the second push of a channel with one destination stays unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [         1:0][   Lanes-1:0]            push;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [         1:0][   Lanes-1:0]            head_valid;
+  slot_t [         1:0][   Lanes-1:0]            head;
+  logic  [         1:0][   Lanes-1:0]            take;
+  logic  [         1:0][   Lanes-1:0][LaneW-1:0] dest_lane;
+  logic  [         1:0][LaneCntW-1:0]            pop;
+  logic  [         1:0][    CntW-1:0]            queue_count;
+  logic  [    CntW-1:0]                          count;
   // space is implied by the credits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [    CntW-1:0]            space;
+  logic  [         1:0][    CntW-1:0]            space;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -92,9 +96,7 @@ module thc_fab_port_rx
   // ===========================================================================
 
   // A lane past the credits the die holds, or after a gap, is dropped without
-  // a credit back. A bad opcode is buffered with a drop mark, so the taken
-  // lanes always start at lane 0 and the buffer writes need no lane count.
-  // It is skipped at the head and its credit returns then.
+  // a credit back.
   always_comb begin
     logic prefix;
     prefix     = 1'b1;
@@ -116,87 +118,121 @@ module thc_fab_port_rx
   assign err_crd_ovf_o = (in_valid_q & ~credited) != '0;
 
   // ===========================================================================
-  // Buffer, one slot per credit
+  // Buffers, one per destination
   // ===========================================================================
 
-  // The data buffer goes to RAM, and so does the deep response buffer, whose
-  // head window would otherwise be a 32-way mux in front of the dispatch.
-  if (Credits * $bits(slot_t) > RamMinBits || Credits >= DeepBuffer) begin : g_lines
-    thc_fab_port_lines #(
-        .Depth (Credits),
-        .Width ($bits(slot_t)),
-        .Lanes (Lanes),
-        .Packed(1'b1)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_i      (credited),
-        .push_data_i (push_slot),
-        .head_valid_o(head_valid),
-        .head_o      (head),
-        .pop_i       (pop),
-        .count_o     (count),
-        .space_o     (space)
-    );
-  end else begin : g_flops
-    thc_fab_port_queue #(
-        .Depth   (Credits),
-        .Width   ($bits(slot_t)),
-        .InLanes (Lanes),
-        .OutLanes(Lanes),
-        .Packed  (1'b1)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_i      (credited),
-        .push_data_i (push_slot),
-        .head_valid_o(head_valid),
-        .head_o      (head),
-        .pop_i       (pop),
-        .count_o     (count),
-        .space_o     (space)
-    );
-  end
-
-  // ===========================================================================
-  // Dispatch in order
-  // ===========================================================================
-
-  // A message goes to the next lane of its destination and is offered only
-  // when every older one is taken. Trackers give ready from their own room.
+  // Each destination has its own buffer of one slot per credit, so a message
+  // for one tracker never waits behind a message for the other. A channel
+  // with one destination builds only the first. A bad opcode goes to the
+  // first buffer with a drop mark and is skipped at its head, where its
+  // credit returns.
   always_comb begin
-    logic [1:0][LaneW-1:0] used;
-    logic                  older_taken;
-    used         = '0;
-    older_taken  = 1'b1;
-    pop          = '0;
-    dest_valid_o = '0;
-    for (int unsigned d = 0; d < 2; d++) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        dest_o[d][lane] = head[lane].msg;
-      end
-    end
-    for (int unsigned slot = 0; slot < Lanes; slot++) begin
+    push = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic dest;
-      dest            = head[slot].second;
-      dest_lane[slot] = used[dest];
-      offer[slot]     = head_valid[slot] && older_taken;
-      take[slot]      = offer[slot] && (head[slot].drop || dest_ready_i[dest][dest_lane[slot]]);
-      if (offer[slot] && !head[slot].drop) begin
-        dest_valid_o[dest][dest_lane[slot]] = 1'b1;
-        dest_o[dest][dest_lane[slot]]       = head[slot].msg;
+      dest = !push_slot[lane].drop && push_slot[lane].second;
+      push[dest][lane] = credited[lane];
+    end
+  end
+
+  for (genvar dest = 0; dest < 2; dest++) begin : g_dest
+    if (dest == 0 || SecondOps != '0) begin : g_used
+      // The data buffer goes to RAM, and so does the deep response buffer,
+      // whose head window would otherwise be a 32-way mux in front of the
+      // dispatch.
+      if (Credits * $bits(slot_t) > RamMinBits || Credits >= DeepBuffer) begin : g_lines
+        thc_fab_port_lines #(
+            .Depth (Credits),
+            .Width ($bits(slot_t)),
+            .Lanes (Lanes),
+            .Packed(1'b0)
+        ) u_queue (
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .flush_i     (1'b0),
+            .push_i      (push[dest]),
+            .push_data_i (push_slot),
+            .head_valid_o(head_valid[dest]),
+            .head_o      (head[dest]),
+            .pop_i       (pop[dest]),
+            .count_o     (queue_count[dest]),
+            .space_o     (space[dest])
+        );
+      end else begin : g_flops
+        thc_fab_port_queue #(
+            .Depth   (Credits),
+            .Width   ($bits(slot_t)),
+            .InLanes (Lanes),
+            .OutLanes(Lanes),
+            .Packed  (1'b0)
+        ) u_queue (
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .flush_i     (1'b0),
+            .push_i      (push[dest]),
+            .push_data_i (push_slot),
+            .head_valid_o(head_valid[dest]),
+            .head_o      (head[dest]),
+            .pop_i       (pop[dest]),
+            .count_o     (queue_count[dest]),
+            .space_o     (space[dest])
+        );
       end
-      if (!head[slot].drop) begin
-        used[dest] = used[dest] + 1'b1;
-      end
-      older_taken = take[slot];
-      if (take[slot]) begin
-        pop = pop + 1'b1;
+    end else begin : g_unused
+      assign head_valid[dest]  = '0;
+      assign head[dest]        = '0;
+      assign queue_count[dest] = '0;
+      assign space[dest]       = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Dispatch in order per destination
+  // ===========================================================================
+
+  // A message is offered only when every older one of its buffer is taken.
+  // Trackers give ready from their own room. Its lane at the tracker follows
+  // from the drop marks alone, which keeps the message off the ready path.
+  always_comb begin
+    dest_o = '0;
+    for (int unsigned dest = 0; dest < 2; dest++) begin
+      logic [LaneW-1:0] used;
+      used = '0;
+      for (int unsigned slot = 0; slot < Lanes; slot++) begin
+        dest_lane[dest][slot] = used;
+        if (!head[dest][slot].drop) begin
+          dest_o[dest][used] = head[dest][slot].msg;
+          used = used + 1'b1;
+        end
       end
     end
   end
+
+  always_comb begin
+    pop          = '0;
+    take         = '0;
+    dest_valid_o = '0;
+    for (int unsigned dest = 0; dest < 2; dest++) begin
+      logic older_taken;
+      older_taken = 1'b1;
+      for (int unsigned slot = 0; slot < Lanes; slot++) begin
+        logic offer;
+        logic lane_ready;
+        offer = head_valid[dest][slot] && older_taken;
+        lane_ready = dest_ready_i[dest][dest_lane[dest][slot]];
+        take[dest][slot] = offer && (head[dest][slot].drop || lane_ready);
+        if (offer && !head[dest][slot].drop) begin
+          dest_valid_o[dest][dest_lane[dest][slot]] = 1'b1;
+        end
+        older_taken = take[dest][slot];
+        if (take[dest][slot]) begin
+          pop[dest] = pop[dest] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign count = queue_count[0] + queue_count[1];
 
   // ===========================================================================
   // Credits
@@ -208,7 +244,7 @@ module thc_fab_port_rx
     if (ready_i) begin
       crd_d = (owed_q > CntW'(MaxReturn)) ? CrdW'(MaxReturn) : CrdW'(owed_q);
     end
-    owed_d = owed_q - CntW'(crd_d) + CntW'(pop);
+    owed_d = owed_q - CntW'(crd_d) + CntW'(pop[0]) + CntW'(pop[1]);
     held_d = held_q + CntW'(crd_q) - CntW'(take_count);
   end
 

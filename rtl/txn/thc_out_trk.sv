@@ -64,7 +64,7 @@ module thc_out_trk
     output logic                                     err_die_o
 );
 
-  localparam int unsigned DieRspIn = 2 * NumStreams + ReqLanes;
+  localparam int unsigned DieRspIn = 2 * NumStreams + NumStreams * ReqLanes;
   localparam int unsigned InReqCntW = $clog2(InReqDepth + 1);
   localparam int unsigned InWbCntW = $clog2(InWbDepth + 1);
   localparam int unsigned InAckCntW = $clog2(InAckDepth + 1);
@@ -76,12 +76,9 @@ module thc_out_trk
   localparam int unsigned DieDatCntW = $clog2(DieDatDepth + 1);
 
   // input queues
-  logic         [  ReqLanes-1:0]                            req_head_valid;
-  fab_msg_t     [  ReqLanes-1:0]                            req_head;
   req_in_t      [  ReqLanes-1:0]                            req_entry;
-  req_in_t      [  ReqLanes-1:0]                            req_slot;
-  logic         [ InReqCntW-1:0]                            req_space;
-  logic         [           1:0]                            req_pop;
+  logic         [NumStreams-1:0][   ReqLanes-1:0]           req_push;
+  logic         [NumStreams-1:0][  InReqCntW-1:0]           req_space;
   logic         [  DatLanes-1:0]                            wb_head_valid;
   fab_dat_t     [  DatLanes-1:0]                            wb_head;
   logic         [  InWbCntW-1:0]                            wb_space;
@@ -99,20 +96,17 @@ module thc_out_trk
   logic         [NumStreams-1:0][            1:0]           alloc;
   entry_state_e [NumStreams-1:0][            1:0]           alloc_state;
   entry_t       [NumStreams-1:0][            1:0]           alloc_entry;
-  logic         [  ReqLanes-1:0]                            take;
-  logic         [  ReqLanes-1:0]                            lane_parity;
-  logic         [  ReqLanes-1:0]                            lane_reject;
-  logic         [  ReqLanes-1:0]                            lane_grant;
-  logic         [  ReqLanes-1:0]                            lane_stream;
+  logic         [NumStreams-1:0][            1:0]           stream_alloc_count;
   logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_places;
   logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_pending_q;
   logic         [NumStreams-1:0][     GrantW-1:0]           wb_granted;
-  logic         [           1:0]                            alloc_count;
+  logic         [           2:0]                            alloc_count;
   logic                                                     blocked;
+  logic                                                     die_rsp_room;
 
   // output queues
   logic         [NumStreams-1:0][   ReqLanes-1:0]           link_req_push;
-  txn_msg_t     [  ReqLanes-1:0]                            link_req_msg;
+  txn_msg_t     [NumStreams-1:0][   ReqLanes-1:0]           link_req_msg;
   logic         [NumStreams-1:0][LinkReqCntW-1:0]           link_req_count;
   logic         [NumStreams-1:0][    TxLanes-1:0]           link_ack_push;
   txn_msg_t     [   TxLanes-1:0]                            link_ack_msg;
@@ -125,11 +119,9 @@ module thc_out_trk
   fab_dat_t     [NumStreams-1:0]                            die_dat_msg;
   logic         [DieDatCntW-1:0]                            die_dat_count;
   logic                                                     die_room;
-  logic         [NumStreams-1:0]                            wb_room;
 
   // counts that no issue rule reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [ InReqCntW-1:0]                            req_count;
   logic         [ InAckCntW-1:0]                            ack_count;
   logic         [  InWbCntW-1:0]                            wb_count;
   logic         [DieRspCntW-1:0]                            die_rsp_space;
@@ -184,19 +176,27 @@ module thc_out_trk
   assign die_room = (die_rsp_count <= DieRspCntW'(DieRspIssueMax))
       && (die_dat_count <= DieDatCntW'(DieDatIssueMax));
 
-  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_room
-    assign wb_room[stream] = die_room && (link_wb_count[stream] <= LinkWbCntW'(LinkWbIssueMax));
-  end
+  // A writeback line already holds its place in the link queue of its
+  // stream (see below), so it waits for nothing there and never holds up
+  // the lines of the other stream behind it.
 
   // ===========================================================================
   // Requests from the die
   // ===========================================================================
 
   // Stream and plane are looked up on the way in, so the allocation starts
-  // from registers.
+  // from registers. Each stream has its own queue, and a lane is ready while
+  // its stream's queue has room for it and for the older lanes of the stream.
   always_comb begin
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      req_ready_o[lane] = req_space > InReqCntW'(lane);
+      logic [InReqCntW-1:0] ahead;
+      ahead = '0;
+      for (int unsigned older = 0; older < lane; older++) begin
+        if (lookup_stream_i[older] == lookup_stream_i[lane]) begin
+          ahead = ahead + 1'b1;
+        end
+      end
+      req_ready_o[lane] = req_space[lookup_stream_i[lane]] > ahead;
       lookup_addr_o[lane] = req_i[lane].addr;
       req_entry[lane] = '{
           stream: lookup_stream_i[lane],
@@ -206,172 +206,63 @@ module thc_out_trk
     end
   end
 
-  thc_fab_port_queue #(
-      .Depth   (InReqDepth),
-      .Width   ($bits(req_in_t)),
-      .InLanes (ReqLanes),
-      .OutLanes(ReqLanes),
-      .Packed  (1'b1)
-  ) u_req_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_i      (req_valid_i & req_ready_o),
-      .push_data_i (req_entry),
-      .head_valid_o(req_head_valid),
-      .head_o      (req_slot),
-      .pop_i       (req_pop),
-      .count_o     (req_count),
-      .space_o     (req_space)
-  );
-
   always_comb begin
+    req_push = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      req_head[lane] = req_slot[lane].msg;
+      req_push[lookup_stream_i[lane]][lane] = req_valid_i[lane] && req_ready_o[lane];
     end
   end
 
   // ===========================================================================
-  // Allocation
+  // Allocation, per stream
   // ===========================================================================
 
-  // Up to two requests a cycle in order. Two requests of one stream take the
-  // even and the odd half of its bank, so every RAM sees one write.
-  assign blocked = reject_q || lost_q || walk_q;
+  assign blocked      = reject_q || lost_q || walk_q;
+  assign die_rsp_room = die_rsp_count <= DieRspCntW'(DieRspIssueMax);
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_intake
+    thc_out_trk_intake #(
+        .Stream(1'(stream))
+    ) u_intake (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .push_i       (req_push[stream]),
+        .push_data_i  (req_entry),
+        .space_o      (req_space[stream]),
+        .blocked_i    (blocked),
+        .die_room_i   (die_rsp_room),
+        .link_room_i  (link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax)),
+        .wb_places_i  (wb_places[stream]),
+        .epoch_i      (epoch_i),
+        .avail_i      (avail[stream]),
+        .free_row_i   (free_row[stream]),
+        .alloc_o      (alloc[stream]),
+        .alloc_state_o(alloc_state[stream]),
+        .alloc_entry_o(alloc_entry[stream]),
+        .link_push_o  (link_req_push[stream]),
+        .link_msg_o   (link_req_msg[stream]),
+        .die_push_o   (die_rsp_push[2*NumStreams+stream*ReqLanes+:ReqLanes]),
+        .die_msg_o    (die_rsp_msg[2*NumStreams+stream*ReqLanes+:ReqLanes]),
+        .grant_count_o(wb_granted[stream]),
+        .alloc_count_o(stream_alloc_count[stream])
+    );
+  end
 
   always_comb begin
-    logic [NumStreams-1:0][           1:0] left;
-    logic                                  older;
-    logic [NumStreams-1:0][LinkWbCntW-1:0] places;
-    left        = avail;
-    places      = wb_places;
-    older       = 1'b1;
-    take        = '0;
-    lane_parity = '0;
-    lane_reject = '0;
-    lane_grant  = '0;
-    lane_stream = '0;
-    alloc       = '0;
     alloc_count = '0;
-    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      logic stream;
-      logic is_wb;
-      logic room;
-      stream            = req_slot[lane].stream;
-      is_wb             = req_head[lane].op == FOP_WB;
-      lane_stream[lane] = stream;
-      lane_parity[lane] = !left[stream][0];
-      // A writeback is granted at once, so it needs a place for its line
-      // and room for the grant instead of room in the link request queue.
-      if (is_wb) begin
-        room = places[stream] != '0 && die_rsp_count <= DieRspCntW'(DieRspIssueMax);
-      end else begin
-        room = link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax);
-      end
-      if (req_head_valid[lane] && older) begin
-        if (blocked) begin
-          take[lane]        = die_rsp_count <= DieRspCntW'(DieRspIssueMax);
-          lane_reject[lane] = take[lane];
-        end else if (left[stream] != '0 && room) begin
-          take[lane]                       = 1'b1;
-          lane_grant[lane]                 = is_wb;
-          alloc[stream][lane_parity[lane]] = 1'b1;
-          left[stream][lane_parity[lane]]  = 1'b0;
-          alloc_count                      = alloc_count + 1'b1;
-          if (is_wb) begin
-            places[stream] = places[stream] - 1'b1;
-          end
-        end
-      end
-      older = take[lane];
-    end
-    req_pop = '0;
-    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      if (take[lane]) begin
-        req_pop = req_pop + 1'b1;
-      end
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      alloc_count = alloc_count + 3'(stream_alloc_count[stream]);
     end
   end
 
-  // entry payload and the request for the link
-  always_comb begin
-    alloc_state   = '0;
-    alloc_entry   = '0;
-    link_req_push = '0;
-    link_req_msg  = '0;
-    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      logic         stream;
-      logic         parity;
-      entry_t       entry;
-      entry_state_e state;
-      msg_type_e    mtype;
-      stream = req_slot[lane].stream;
-      parity = lane_parity[lane];
-      entry = '{
-          plane: req_slot[lane].plane,
-          epoch: epoch_i,
-          state: (req_head[lane].op == FOP_WB) ? req_head[lane].state : ST_I,
-          op: req_head[lane].op[1:0],
-          tag: req_head[lane].tag,
-          addr: req_head[lane].addr
-      };
-      unique case (req_head[lane].op)
-        FOP_RD_SHARED: begin
-          state = ENT_READ;
-          mtype = MSG_RD_SHARED;
-        end
-        FOP_RD_UNIQUE: begin
-          state = ENT_READ;
-          mtype = MSG_RD_UNIQUE;
-        end
-        FOP_UPGRADE: begin
-          state = ENT_UPGRADE;
-          mtype = MSG_UPGRADE;
-        end
-        default: begin
-          state = ENT_WB_DATA;
-          mtype = MSG_NONE;
-        end
-      endcase
-
-      if (take[lane] && !lane_reject[lane]) begin
-        alloc_state[stream][parity] = state;
-        alloc_entry[stream][parity] = entry;
-        link_req_push[stream][lane] = !lane_grant[lane];
-      end
-      link_req_msg[lane].mtype      = mtype;
-      link_req_msg[lane].body.addr  = entry.addr;
-      link_req_msg[lane].body.state = entry.state;
-      link_req_msg[lane].body.id_a  = IdW'({stream, bank_index(free_row[stream][parity], parity)});
-      link_req_msg[lane].body.epoch = epoch_i;
-    end
-  end
-
-  // Requests refused after a peer loss complete at once with ERR, and
-  // writebacks are granted as they are allocated. Both share the die response
-  // queue with the two result ports of each bank.
+  // The two result ports of each bank share the die response queue with the
+  // grants and refusals of both streams.
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned port = 0; port < 2; port++) begin
         die_rsp_push[2*stream+port] = bank_rsp_valid[stream][port];
         die_rsp_msg[2*stream+port]  = bank_rsp[stream][port];
       end
-    end
-    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      logic              stream;
-      logic              parity;
-      logic [OutIdW-1:0] grant_id;
-      stream = lane_stream[lane];
-      parity = lane_parity[lane];
-      grant_id = {stream, bank_index(free_row[stream][parity], parity)};
-      die_rsp_push[2*NumStreams+lane] = lane_reject[lane] || lane_grant[lane];
-      die_rsp_msg[2*NumStreams+lane] = '{
-          op: lane_grant[lane] ? FOP_WB_GRANT : FOP_ERR,
-          addr: req_head[lane].addr,
-          tag: req_head[lane].tag,
-          ack_id: lane_grant[lane] ? FabTagW'(grant_id) : '0,
-          state: ST_I
-      };
     end
   end
 
@@ -384,12 +275,6 @@ module thc_out_trk
   // die's WB_DATA therefore never waits for link credits, which would hold up
   // snoop data behind it on the die data channel.
   always_comb begin
-    wb_granted = '0;
-    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      if (lane_grant[lane]) begin
-        wb_granted[lane_stream[lane]] = wb_granted[lane_stream[lane]] + 1'b1;
-      end
-    end
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       wb_places[stream] = LinkWbCntW'(LinkWbDepth) - link_wb_count[stream] - wb_pending_q[stream];
     end
@@ -546,7 +431,7 @@ module thc_out_trk
         .wb_valid_i      (bank_wb_valid[stream]),
         .wb_i            (bank_wb[stream]),
         .wb_ready_o      (bank_wb_ready[stream]),
-        .wb_room_i       (wb_room[stream]),
+        .wb_room_i       (die_room),
         .cleanup_i       (walk_q || lost_q),
         .walk_valid_i    (walk_q),
         .walk_index_i    (walk_index_q),
@@ -636,7 +521,7 @@ module thc_out_trk
         .rst_ni      (rst_ni),
         .flush_i     (lost_q),
         .push_i      (link_req_push[stream]),
-        .push_data_i (link_req_msg),
+        .push_data_i (link_req_msg[stream]),
         .head_valid_o(pack_req_valid_o[stream]),
         .head_o      (pack_req_o[stream]),
         .pop_i       (pack_req_ready_i[stream] ? count_lanes2(pack_req_valid_o[stream]) : '0),
@@ -735,8 +620,8 @@ module thc_out_trk
   // Assertions
   // ===========================================================================
 
-  `THC_ASSERT(out_trk_stream_hash, req_head_valid[0] |-> req_slot[0].stream == stream_of(
-                                   req_head[0].addr), clk_i, rst_ni)
+  `THC_ASSERT(out_trk_stream_hash, req_valid_i[0] |-> lookup_stream_i[0] == stream_of(req_i[0].addr
+                                   ), clk_i, rst_ni)
   `THC_ASSERT(
       out_trk_b2d_in_order,
       (b2d_rsp_ready_i & (b2d_rsp_ready_i + 1'b1)) == '0 && (b2d_dat_ready_i & (b2d_dat_ready_i + 1'b1)) == '0,

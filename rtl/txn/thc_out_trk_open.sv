@@ -11,7 +11,7 @@ module thc_out_trk_open
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  epoch_t                       epoch_i,
-    input  logic   [           1:0]      alloc_count_i,
+    input  logic   [           2:0]      alloc_count_i,
     input  logic   [NumStreams-1:0][1:0] free_valid_i,
     input  epoch_t [NumStreams-1:0][1:0] free_epoch_i,
     output logic                         old_open_o,
@@ -19,7 +19,7 @@ module thc_out_trk_open
     output logic   [  OpenCntW-1:0]      open_count_o
 );
 
-  logic   [          1:0]               added_q;
+  logic   [          2:0]               added_q;
   epoch_t                               added_epoch_q;
   logic   [NumEpochs-1:0][OpenCntW-1:0] epoch_open_q;
   logic   [ OpenCntW-1:0]               open_q;

@@ -23,19 +23,18 @@ package thc_out_trk_pkg;
   localparam int unsigned NumEpochs = 2 ** EpochW;
 
   // queue depths
-  localparam int unsigned InReqDepth = 4;
+  localparam int unsigned InReqDepth = 32;  // per stream
   localparam int unsigned InAckDepth = 8;
   localparam int unsigned InWbDepth = 4;
   localparam int unsigned LinkReqDepth = 8;
   localparam int unsigned LinkAckDepth = 8;
   localparam int unsigned LinkWbDepth = 16;  // writeback line queue, one place per grant
-  localparam int unsigned DieRspDepth = 16;
+  localparam int unsigned DieRspDepth = 32;
   localparam int unsigned DieDatDepth = 8;
 
   // issue limits that leave room for every message already in flight
-  localparam int unsigned DieRspIssueMax = DieRspDepth - 10;
+  localparam int unsigned DieRspIssueMax = DieRspDepth - 12;
   localparam int unsigned DieDatIssueMax = DieDatDepth - 4;
-  localparam int unsigned LinkWbIssueMax = LinkWbDepth - 2;
   localparam int unsigned LinkReqIssueMax = LinkReqDepth - 2;
 
   // ===========================================================================
