@@ -832,6 +832,36 @@ module tb_pack;
     end
     drain("independence");
 
+    // writeback lines held at the receiver: the pool takes exactly its
+    // credits and the other classes, response data among them, still flow
+    take_block = '0;
+    for (int s = 0; s < NumStreams; s++) begin
+      take_block[1][s][QcWdat] = 1'b1;
+    end
+    random_traffic(4000, 60, 80, 90);
+    gen_on[0] = '0;
+    repeat (2000) @(posedge clk);
+    other_done = 1;
+    for (int s = 0; s < NumStreams; s++) begin
+      $display("writeback pool: stream %0d holds %0d lines, %0d credits left", s,
+               rx_count[1][s][QcWdat], credit[0][s][QcWdat]);
+      if (rx_count[1][s][QcWdat] != crd_cnt_t'(WdatCredits) || credit[0][s][QcWdat] != '0) begin
+        $error("writeback pool: stream %0d holds %0d lines with %0d credits left, expected %0d and none",
+               s, rx_count[1][s][QcWdat], credit[0][s][QcWdat], WdatCredits);
+        errors++;
+      end
+      for (int qc = 0; qc < NumQc; qc++) begin
+        if (qc != QcWdat && expect_q[0][s][qc].size() != 0) begin
+          other_done = 0;
+        end
+      end
+    end
+    if (other_done == 0) begin
+      $error("writeback pool: other classes did not drain while writeback lines were held");
+      errors++;
+    end
+    drain("writeback pool");
+
     // one plane up at a time, so route puts both streams on it, with
     // plane-down reports
     plane_up <= 2'b01;
