@@ -33,14 +33,18 @@ and every read of them is guarded by a reset valid or count.
 2.1 Die-to-bridge channels
 --------------------------
 
-Each lane is registered at the port, and the credit and opcode checks work
-on the registered lanes. Each channel has a buffer with one slot per credit
-for each tracker it feeds, so the response and data channels have two. The
-request and snoop buffers are flops. The response buffers (32 slots) and
-the data buffers (16 lines) are thc_ram_1r1w banks, one per lane, with slot
-s in bank s modulo the lane count, so the pushes or reads of one cycle
-never meet in one bank. A buffer in flops of two entries
-per lane in front of the banks gives the head window from a short mux. While
+Each lane of the req, snp and rsp channels is registered at the port, and
+the credit and opcode checks work on the registered lanes. The dat channel
+has no port register and checks and buffers each lane in the cycle it
+arrives, which keeps completion data within the 32-cycle latency budget
+(Transaction layer, section 7).
+
+Each channel has a buffer with one slot per credit for each tracker it
+feeds, so the response and data channels have two. The request and snoop
+buffers are flops. The response buffers (32 slots) and the data buffers (16
+lines) are thc_ram_1r1w banks, one per lane, with slot s in bank s modulo
+the lane count, so the pushes or reads of one cycle never meet in one bank.
+A buffer in flops of two entries per lane in front of the banks gives the head window from a short mux. While
 the banks hold nothing and no read is in flight, arriving lanes are written
 straight into that buffer. Otherwise the banks add two cycles to these two
 channels.

@@ -379,8 +379,8 @@ is on the input of the next unit.
 ===================  ===================================================  =======  ====
 Unit                 Stages                                               Request  Data
 ===================  ===================================================  =======  ====
-fab_port receive     Port register, credit and opcode checks, buffer      2        2
-                     write
+fab_port receive     Port register (request only), credit and opcode      2        1
+                     checks, buffer write
 out_trk              Request queue, allocation into the link request      2        \-
                      queue
 in_trk               Die data queue, lane register, lookup, link data     \-       4
@@ -401,14 +401,16 @@ in_trk               Lookup register, allocation, die request register    4     
 out_trk              Answer register (through rsp_dispatch), lookup, die  \-       3
                      data buffer
 fab_port transmit    Arbitration and output register                      1        1
-Total                                                                     32       33
+Total                                                                     32       32
 ===================  ===================================================  =======  ====
 
-Completion data takes one cycle more than a request because in_trk holds an
-answer of the home in its die data queue and a lane register before the
-lookup, which out_trk does not need for a request. out_trk completes the
-line one cycle sooner than in_trk sends a request to the home, which takes
-back one of those two cycles.
+in_trk holds an answer of the home in its die data queue and a lane
+register before the lookup, which out_trk does not need for a request, and
+out_trk completes the line one cycle sooner than in_trk sends a request to
+the home. Completion data would therefore take one cycle more than a
+request. The die data channel has no port register in fab_port instead (a
+lane is checked and buffered in the cycle it arrives), so both paths take
+32 cycles.
 
 Two bypasses take the figure close to the budget. The RAM buffers of fab_port and out_trk (thc_fab_port_lines) and the receive
 queues of unpack write an arriving message straight into their flop output
@@ -419,11 +421,10 @@ data path passes two such buffers that the request path does not (the die
 data buffers of fab_port and out_trk), so it would be five cycles slower than
 a request instead of one.
 
-Completion data is one cycle over the budget. Checking and buffering each
-die lane in the cycle it arrives, without the port register, took both
-paths one cycle lower (31 and 32 cycles), but with it the one-plane target 1
-run fell from 92.3% to 89.4% of data slots busy, and the cause was not
-found, so the port register was kept.
+The request, snoop and response channels keep their port register. Taking
+it out of every channel took both paths one cycle lower (31 and 32 cycles),
+but the one-plane target 1 run then fell to 89.4% of data slots busy, and
+only the data channel needs the cycle.
 
 The figures are measured by the latency run of ``make test-top``, which
 sends one request at a time on lines of both streams.

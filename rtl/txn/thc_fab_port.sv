@@ -188,7 +188,8 @@ module thc_fab_port
       .Width     (DatW),
       .Credits   (DatCredits),
       .AllowedOps(DatOps),
-      .SecondOps (DatToInTrk)
+      .SecondOps (DatToInTrk),
+      .PortReg   (1'b0)
   ) u_rx_dat (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

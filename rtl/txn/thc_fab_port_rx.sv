@@ -14,6 +14,7 @@ module thc_fab_port_rx
     parameter  int unsigned        Credits    = 16,
     parameter  logic        [15:0] AllowedOps = 16'h0000,
     parameter  logic        [15:0] SecondOps  = 16'h0000,
+    parameter  bit                 PortReg    = 1'b1,
     localparam int unsigned        OpW        = $bits(fab_op_e)
 ) (
     input  logic                                   clk_i,
@@ -52,8 +53,8 @@ module thc_fab_port_rx
   logic  [    CrdW-1:0]                          crd_q;
   logic  [    CrdW-1:0]                          crd_d;
 
-  logic  [   Lanes-1:0]                          in_valid_q;
-  logic  [   Lanes-1:0][   Width-1:0]            in_msg_q;
+  logic  [   Lanes-1:0]                          in_valid;
+  logic  [   Lanes-1:0][   Width-1:0]            in_msg;
   logic  [   Lanes-1:0]                          credited;
   logic  [   Lanes-1:0]                          bad;
   slot_t [   Lanes-1:0]                          push_slot;
@@ -79,16 +80,23 @@ module thc_fab_port_rx
   // Port register
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= '0;
-    end else begin
-      in_valid_q <= valid_i;
+  // A channel without the register checks and buffers each lane in the
+  // cycle it arrives, one cycle sooner.
+  if (PortReg) begin : g_port_reg
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_valid <= '0;
+      end else begin
+        in_valid <= valid_i;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    in_msg_q <= msg_i;
+    always_ff @(posedge clk_i) begin
+      in_msg <= msg_i;
+    end
+  end else begin : g_no_port_reg
+    assign in_valid = valid_i;
+    assign in_msg   = msg_i;
   end
 
   // ===========================================================================
@@ -103,11 +111,11 @@ module thc_fab_port_rx
     take_count = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic [OpW-1:0] op;
-      op              = in_msg_q[lane][Width-1-:OpW];
-      prefix          = prefix && in_valid_q[lane];
+      op              = in_msg[lane][Width-1-:OpW];
+      prefix          = prefix && in_valid[lane];
       credited[lane]  = prefix && (CntW'(lane) < held_q);
       bad[lane]       = credited[lane] && !AllowedOps[op];
-      push_slot[lane] = '{drop: !AllowedOps[op], second: SecondOps[op], msg: in_msg_q[lane]};
+      push_slot[lane] = '{drop: !AllowedOps[op], second: SecondOps[op], msg: in_msg[lane]};
       if (credited[lane]) begin
         take_count = take_count + 1'b1;
       end
@@ -115,7 +123,7 @@ module thc_fab_port_rx
   end
 
   assign err_bad_op_o  = (bad != '0);
-  assign err_crd_ovf_o = (in_valid_q & ~credited) != '0;
+  assign err_crd_ovf_o = (in_valid & ~credited) != '0;
 
   // ===========================================================================
   // Buffers, one per destination
