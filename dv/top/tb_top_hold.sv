@@ -251,6 +251,24 @@ module tb_top_hold
     if (what inside {"free", "deliver"}) out_close(addr);
   endfunction
 
+  // An in_trk request is done once its completion goes to the link.
+  function automatic void in_close(line_addr_t addr);
+    in_rec_t rec;
+    if (!in_open.exists(addr)) return;
+    rec = in_open[addr];
+    add_in(rec.kind, IsArriveHome, rec.arrive, rec.home);
+    add_in(rec.kind, IsHomeAnswer, rec.home, rec.answer);
+    add_in(rec.kind, IsAnswerSend, rec.answer, cycle);
+    add_in(rec.kind, IsHold, rec.arrive, cycle);
+    in_open.delete(addr);
+    level[RsInReq]--;
+    // a home that completes a writeback without its data frees the buffer
+    if (buf_open.exists(addr)) begin
+      buf_open.delete(addr);
+      level[RsWrBuf]--;
+    end
+  endfunction
+
   // ===========================================================================
   // Events, sampled at each clock edge
   // ===========================================================================
@@ -337,8 +355,8 @@ module tb_top_hold
             in_rec_t rec;
             rec = '{kind: kind_of_mtype(u_in_trk.unpack_req_i[s][l].mtype), arrive: cycle,
                     default: -1};
+            if (!in_open.exists(u_in_trk.unpack_req_i[s][l].body.addr)) level[RsInReq]++;
             in_open[u_in_trk.unpack_req_i[s][l].body.addr] = rec;
-            level[RsInReq]++;
           end
         end
         if (u_in_trk.unpack_wdat_valid_i[s] && u_in_trk.unpack_wdat_ready_o[s]) begin
@@ -346,35 +364,18 @@ module tb_top_hold
           line_addr_t addr;
           addr = u_in_trk.unpack_wdat_i[s].msg.body.addr;
           rec = '{kind: 2, arrive: cycle, default: -1};
+          if (!in_open.exists(addr)) level[RsInReq]++;
+          if (!buf_open.exists(addr)) level[RsWrBuf]++;
           in_open[addr] = rec;
           buf_open[addr] = cycle;
-          level[RsInReq]++;
-          level[RsWrBuf]++;
         end
         for (int l = 0; l < TxLanes; l++) begin
-          line_addr_t addr;
-          bit         done;
-          done = 1'b0;
           if (u_in_trk.pack_rdat_valid_o[s][l] && u_in_trk.pack_rdat_ready_i[s] &&
-              u_in_trk.pack_rdat_o[s][l].msg.mtype == MSG_COMP_DATA) begin
-            addr = u_in_trk.pack_rdat_o[s][l].msg.body.addr;
-            done = 1'b1;
-          end
+              u_in_trk.pack_rdat_o[s][l].msg.mtype == MSG_COMP_DATA)
+            in_close(u_in_trk.pack_rdat_o[s][l].msg.body.addr);
           if (u_in_trk.pack_rsp_valid_o[s][l] && u_in_trk.pack_rsp_ready_i[s] &&
-              u_in_trk.pack_rsp_o[s][l].mtype == MSG_COMP) begin
-            addr = u_in_trk.pack_rsp_o[s][l].body.addr;
-            done = 1'b1;
-          end
-          if (done && in_open.exists(addr)) begin
-            in_rec_t rec;
-            rec = in_open[addr];
-            add_in(rec.kind, IsArriveHome, rec.arrive, rec.home);
-            add_in(rec.kind, IsHomeAnswer, rec.home, rec.answer);
-            add_in(rec.kind, IsAnswerSend, rec.answer, cycle);
-            add_in(rec.kind, IsHold, rec.arrive, cycle);
-            in_open.delete(addr);
-            level[RsInReq]--;
-          end
+              u_in_trk.pack_rsp_o[s][l].mtype == MSG_COMP)
+            in_close(u_in_trk.pack_rsp_o[s][l].body.addr);
         end
       end
       for (int l = 0; l < ReqLanes; l++) begin
@@ -442,6 +443,18 @@ module tb_top_hold
   endfunction
 
   final begin
+    if ($test$plusargs("hold_debug")) begin
+      int shown;
+      shown = 0;
+      foreach (in_open[addr]) begin
+        if (cycle - in_open[addr].arrive > 5000 && shown < 8) begin
+          $display("hold debug %m: in_trk %h kind %0d arrive %0d home %0d answer %0d", addr,
+                   in_open[addr].kind, in_open[addr].arrive, in_open[addr].home,
+                   in_open[addr].answer);
+          shown++;
+        end
+      end
+    end
     if (report && samples > 0) begin
       int    worst;
       real   worst_full;
