@@ -103,6 +103,8 @@ module thc_out_trk
   logic         [           2:0]                            alloc_count;
   logic                                                     blocked;
   logic                                                     die_rsp_room;
+  logic         [NumStreams-1:0][   ReqLanes-1:0]           intake_rsp_push;
+  fab_msg_t     [NumStreams-1:0][   ReqLanes-1:0]           intake_rsp_msg;
 
   // output queues
   logic         [NumStreams-1:0][   ReqLanes-1:0]           link_req_push;
@@ -241,8 +243,8 @@ module thc_out_trk
         .alloc_entry_o(alloc_entry[stream]),
         .link_push_o  (link_req_push[stream]),
         .link_msg_o   (link_req_msg[stream]),
-        .die_push_o   (die_rsp_push[2*NumStreams+stream*ReqLanes+:ReqLanes]),
-        .die_msg_o    (die_rsp_msg[2*NumStreams+stream*ReqLanes+:ReqLanes]),
+        .die_push_o   (intake_rsp_push[stream]),
+        .die_msg_o    (intake_rsp_msg[stream]),
         .grant_count_o(wb_granted[stream]),
         .alloc_count_o(stream_alloc_count[stream])
     );
@@ -262,6 +264,10 @@ module thc_out_trk
       for (int unsigned port = 0; port < 2; port++) begin
         die_rsp_push[2*stream+port] = bank_rsp_valid[stream][port];
         die_rsp_msg[2*stream+port]  = bank_rsp[stream][port];
+      end
+      for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+        die_rsp_push[2*NumStreams+stream*ReqLanes+lane] = intake_rsp_push[stream][lane];
+        die_rsp_msg[2*NumStreams+stream*ReqLanes+lane]  = intake_rsp_msg[stream][lane];
       end
     end
   end
