@@ -412,6 +412,17 @@ Reset in traffic         No credit and no message in reset or before
 After each case          All credits are back and the tracker is empty.
 =======================  ======================================================
 
+The throughput runs of ``make test-top`` (target1, target1_both, even_mix
+and even_mix_both) also print, for each bridge, the mean hold of out_trk
+entries by kind and stage, the same for in_trk's requests and write-data
+buffers, the occupancy of each out_trk bank, of snp_retry's open snoops and
+of the retained lines, the cycles in which a writeback line waits for a
+writeback credit or the die has no credit left on the rsp or dat channel,
+and the resource that is full most often. A monitor bound into every
+thc_top (dv/top/tb_top_hold.sv) watches the ports of the units and follows
+each transaction by its line address. It prints only, beside the budgets
+of the architecture, and checks nothing.
+
 5 Limits
 ========
 
@@ -420,6 +431,10 @@ The limits of this version are listed below.
 * A request whose bank is full, or a writeback without a free line place,
   holds up the requests of its own stream. Once 32 of them wait, the next
   one holds up the die's request channel, including the other stream.
+* The die's credits of the rsp and dat channels are shared by the buffers
+  of both trackers. While in_trk's buffer holds all 16 dat credits, the die
+  cannot send a WB_DATA to out_trk either, which lengthens the die's
+  grant-to-line time of a writeback.
 * Each bank takes one answer a cycle, so lane 1 of the unpack response port
   is never taken.
 * The stored plane and opcode are not read yet, because re-issue on the
