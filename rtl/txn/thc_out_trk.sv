@@ -178,10 +178,6 @@ module thc_out_trk
   assign die_room = (die_rsp_count <= DieRspCntW'(DieRspIssueMax))
       && (die_dat_count <= DieDatCntW'(DieDatIssueMax));
 
-  // A writeback line already holds its place in the link queue of its
-  // stream (see below), so it waits for nothing there and never holds up
-  // the lines of the other stream behind it.
-
   // ===========================================================================
   // Requests from the die
   // ===========================================================================
@@ -416,6 +412,9 @@ module thc_out_trk
   // Banks
   // ===========================================================================
 
+  // A writeback line already holds its place in the link queue of its
+  // stream, so the writeback stage waits only for the die queues and never
+  // holds up the lines of the other stream.
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_bank
     thc_out_trk_bank #(
         .Bank(1'(stream))
