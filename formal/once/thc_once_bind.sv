@@ -7,11 +7,17 @@
 `ifndef THC_ONCE_TAG_W
 `define THC_ONCE_TAG_W thc_pkg::FabTagW
 `endif
+`ifndef THC_ONCE_LINK_BOUND
+`define THC_ONCE_LINK_BOUND 1024
+`endif
 `ifndef THC_ONCE_PEER_BOUND
 `define THC_ONCE_PEER_BOUND 1024
 `endif
-`ifndef THC_ONCE_WB_BOUND
-`define THC_ONCE_WB_BOUND 1024
+`ifndef THC_ONCE_DIE_BOUND
+`define THC_ONCE_DIE_BOUND 1024
+`endif
+`ifndef THC_ONCE_RESTART_LATE
+`define THC_ONCE_RESTART_LATE 1
 `endif
 `ifndef THC_ONCE_WATCH_ONE
 `define THC_ONCE_WATCH_ONE 0
@@ -36,15 +42,17 @@
 `endif
 
 bind thc_out_trk thc_once_check #(
-    .TagW      (`THC_ONCE_TAG_W),
-    .PeerBound (`THC_ONCE_PEER_BOUND),
-    .WbBound   (`THC_ONCE_WB_BOUND),
-    .WatchOne  (`THC_ONCE_WATCH_ONE),
-    .CheckOnce (`THC_ONCE_CHECK_ONCE),
-    .CheckLink (`THC_ONCE_CHECK_LINK),
-    .CheckEpoch(`THC_ONCE_CHECK_EPOCH),
-    .CheckWait (`THC_ONCE_CHECK_WAIT),
-    .AssumeRest(`THC_ONCE_ASSUME_REST)
+    .TagW       (`THC_ONCE_TAG_W),
+    .LinkBound  (`THC_ONCE_LINK_BOUND),
+    .PeerBound  (`THC_ONCE_PEER_BOUND),
+    .DieBound   (`THC_ONCE_DIE_BOUND),
+    .RestartLate(`THC_ONCE_RESTART_LATE),
+    .WatchOne   (`THC_ONCE_WATCH_ONE),
+    .CheckOnce  (`THC_ONCE_CHECK_ONCE),
+    .CheckLink  (`THC_ONCE_CHECK_LINK),
+    .CheckEpoch (`THC_ONCE_CHECK_EPOCH),
+    .CheckWait  (`THC_ONCE_CHECK_WAIT),
+    .AssumeRest (`THC_ONCE_ASSUME_REST)
 ) u_once_check (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -80,6 +88,7 @@ bind thc_out_trk thc_once_check #(
     .old_count_i(old_count_o),
     .peer_lost_i(peer_lost_i),
     .reject_i(reject_i),
+    .cleanup_i(cleanup_o),
     .err_unknown_id_i(err_unknown_id_o),
     .err_bad_msg_i(err_bad_msg_o),
     .alloc_i(alloc),

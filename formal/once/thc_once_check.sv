@@ -10,20 +10,25 @@
 // the link and of the peer are assumed by the proof and asserted in
 // simulation, where the real neighbours must keep them.
 //
-// A cycle is fair when the die takes the head of both die queues, pack takes
-// the heads of its request and writeback queues, the peer offers an answer
-// on every stream that owes one for PeerBound cycles or more, and the die
-// offers WB_DATA while a grant is WbBound cycles old or more. Waits and ages
-// count fair cycles only and start again at zero after an unfair one, so the
-// bound holds from any state at the start of a fair run.
+// The wait of an open request counts every cycle from its acceptance. It
+// starts again while a peer loss is handled (requests refused or cleanup
+// running). Pack takes each message at the head of a link queue within
+// LinkBound cycles, the peer answers each message within PeerBound cycles
+// of its send, and the die takes each head of a die queue within DieBound
+// cycles and offers the line of each grant within DieBound cycles of taking
+// it. The proof assumes these of its neighbours. With RestartLate the wait
+// also starts again in any cycle in which a neighbour is seen later than its
+// bound, which a bench needs, because its peer is slow across a failover.
 module thc_once_check
   import thc_pkg::*;
   import thc_txn_pkg::*;
   import thc_out_trk_pkg::*;
 #(
     parameter int unsigned TagW = FabTagW,
+    parameter int unsigned LinkBound = 1024,
     parameter int unsigned PeerBound = 1024,
-    parameter int unsigned WbBound = 1024,
+    parameter int unsigned DieBound = 1024,
+    parameter bit RestartLate = 1'b1,
     parameter bit WatchOne = 1'b0,
     parameter bit CheckOnce = 1'b1,
     parameter bit CheckLink = 1'b1,
@@ -36,9 +41,14 @@ module thc_once_check
     localparam int unsigned SlotW = WatchOne ? 1 : TagW,
     localparam int unsigned Entries = OutTrkEntries,
     localparam int unsigned Open = (Tags < Entries + InReqDepth) ? Tags : Entries + InReqDepth,
-    // every open request completes within WaitBound fair cycles
-    localparam int unsigned WaitBound = PeerBound + WbBound + 4 * Open + 16,
-    localparam int unsigned AgeW = $clog2(PeerBound + WbBound + 2),
+    // An entry lives at most EntryLife cycles: its message or line waits behind
+    // the other entries in a link queue, the peer answers, and a grant and the
+    // completion each wait behind a full die response queue. A request waits
+    // for at most the requests ahead of it and the open entries to finish.
+    localparam int unsigned EntryLife = Entries * (LinkBound + DieBound) + PeerBound
+        + 2 * DieRspDepth * DieBound + 32,
+    localparam int unsigned WaitBound = (InReqDepth + Entries) * EntryLife,
+    localparam int unsigned AgeW = $clog2(LinkBound + PeerBound + DieBound + 2),
     localparam int unsigned WaitW = $clog2(WaitBound + 2)
 ) (
     input logic                                                 clk_i,
@@ -76,6 +86,7 @@ module thc_once_check
     input logic         [  OpenCntW-1:0]                        old_count_i,
     input logic                                                 peer_lost_i,
     input logic                                                 reject_i,
+    input logic                                                 cleanup_i,
     input logic                                                 err_unknown_id_i,
     input logic                                                 err_bad_msg_i,
     // entries
@@ -96,31 +107,31 @@ module thc_once_check
   typedef logic [OutIdW-1:0] index_t;
 
   // die tags
-  logic     [   Kept-1:0]            tag_open_q;
-  kind_e    [   Kept-1:0]            tag_kind_q;
-  logic     [   Kept-1:0]            tag_granted_q;
-  logic     [   Kept-1:0]            tag_line_q;
-  logic     [   Kept-1:0][WaitW-1:0] tag_wait_q;
+  logic     [      Kept-1:0]                      tag_open_q;
+  kind_e    [      Kept-1:0]                      tag_kind_q;
+  logic     [      Kept-1:0]                      tag_granted_q;
+  logic     [      Kept-1:0]                      tag_line_q;
+  logic     [      Kept-1:0][WaitW-1:0]           tag_wait_q;
 
   // entries
-  logic     [Entries-1:0]            owed_q;
-  kind_e    [Entries-1:0]            owed_kind_q;
-  logic     [Entries-1:0][ AgeW-1:0] owed_age_q;
-  logic     [Entries-1:0]            grant_q;
-  fab_tag_t [Entries-1:0]            grant_tag_q;
-  logic     [Entries-1:0][ AgeW-1:0] grant_age_q;
-  epoch_t   [Entries-1:0]            entry_epoch_q;
+  logic     [   Entries-1:0]                      owed_q;
+  kind_e    [   Entries-1:0]                      owed_kind_q;
+  logic     [   Entries-1:0][ AgeW-1:0]           owed_age_q;
+  logic     [   Entries-1:0]                      grant_q;
+  fab_tag_t [   Entries-1:0]                      grant_tag_q;
+  logic     [   Entries-1:0][ AgeW-1:0]           grant_age_q;
+  epoch_t   [   Entries-1:0]                      entry_epoch_q;
 
   // history for the epoch count
-  logic     [        1:0]            armed_q;
-  epoch_t   [        1:0]            epoch_q;
-  logic                              freed_q;
+  logic     [           1:0]                      armed_q;
+  epoch_t   [           1:0]                      epoch_q;
+  logic                                           freed_q;
 
-  logic                              fair;
-  logic                              fair_die;
-  logic                              fair_pack;
-  logic                              fair_peer;
-  logic                              fair_line;
+  // cycles a head has waited at a port
+  logic     [           1:0][ AgeW-1:0]           die_wait_q;
+  logic     [NumStreams-1:0][      1:0][AgeW-1:0] pack_wait_q;
+  logic                                           late;
+  logic                                           recovering;
 
   // ===========================================================================
   // Helpers
@@ -148,6 +159,10 @@ module thc_once_check
 
   function automatic slot_t slot(fab_tag_t tag);
     return WatchOne ? '0 : slot_t'(tag);
+  endfunction
+
+  function automatic logic [AgeW-1:0] age_up(logic [AgeW-1:0] age);
+    return (age == '1) ? age : age + 1'b1;
   endfunction
 
   function automatic kind_e kind_of_op(fab_op_e op);
@@ -229,32 +244,44 @@ module thc_once_check
   end
 
   // ===========================================================================
-  // Fair cycles
+  // Neighbour bounds
   // ===========================================================================
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      die_wait_q  <= '0;
+      pack_wait_q <= '0;
+    end else begin
+      die_wait_q[0] <= (rsp_valid_i[0] && !rsp_ready_i[0]) ? age_up(die_wait_q[0]) : '0;
+      die_wait_q[1] <= (dat_valid_i[0] && !dat_ready_i[0]) ? age_up(die_wait_q[1]) : '0;
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        pack_wait_q[stream][0] <= (send_valid_i[stream][0] && !send_ready_i[stream]) ? age_up(
+            pack_wait_q[stream][0]
+        ) : '0;
+        pack_wait_q[stream][1] <= (line_valid_i[stream][0] && !line_ready_i[stream]) ? age_up(
+            pack_wait_q[stream][1]
+        ) : '0;
+      end
+    end
+  end
+
+  // A neighbour is late once a wait runs past its bound. Answers and lines
+  // are seen at the ports of out_trk, so a late one may also be out_trk's
+  // own stall, which is why the proof restarts nothing on it.
   always_comb begin
-    fair_die  = (!rsp_valid_i[0] || rsp_ready_i[0]) && (!dat_valid_i[0] || dat_ready_i[0]);
-    fair_pack = 1'b1;
-    fair_peer = 1'b1;
-    fair_line = 1'b1;
+    late = die_wait_q[0] > AgeW'(DieBound) || die_wait_q[1] > AgeW'(DieBound);
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      if ((send_valid_i[stream][0] && !send_ready_i[stream])
-          || (line_valid_i[stream][0] && !line_ready_i[stream])) begin
-        fair_pack = 1'b0;
+      if (pack_wait_q[stream][0] > AgeW'(LinkBound) || pack_wait_q[stream][1] > AgeW'(LinkBound)) begin
+        late = 1'b1;
       end
     end
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      logic stream;
-      stream = index_t'(entry) >= index_t'(BankEntries);
-      if (owed_q[entry] && owed_age_q[entry] >= AgeW'(PeerBound)
-          && !answer_valid_i[stream] && !answer_data_valid_i[stream]) begin
-        fair_peer = 1'b0;
-      end
-      if (grant_q[entry] && grant_age_q[entry] >= AgeW'(WbBound) && !wb_valid_i[0]) begin
-        fair_line = 1'b0;
+      if ((owed_q[entry] && owed_age_q[entry] > AgeW'(PeerBound))
+          || (grant_q[entry] && grant_age_q[entry] > AgeW'(DieBound))) begin
+        late = 1'b1;
       end
     end
-    fair = fair_die && fair_pack && fair_peer && fair_line;
+    recovering = reject_i || cleanup_i || peer_lost_i;
   end
 
   // ===========================================================================
@@ -272,7 +299,7 @@ module thc_once_check
       end
     end else begin
       for (int unsigned tag = 0; tag < Kept; tag++) begin
-        if (!fair || !tag_open_q[tag]) begin
+        if (!tag_open_q[tag] || recovering || (RestartLate && late)) begin
           tag_wait_q[tag] <= '0;
         end else if (tag_wait_q[tag] != '1) begin
           tag_wait_q[tag] <= tag_wait_q[tag] + 1'b1;
@@ -322,16 +349,8 @@ module thc_once_check
       grant_age_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if (!fair || !owed_q[entry]) begin
-          owed_age_q[entry] <= '0;
-        end else if (owed_age_q[entry] != '1) begin
-          owed_age_q[entry] <= owed_age_q[entry] + 1'b1;
-        end
-        if (!fair || !grant_q[entry]) begin
-          grant_age_q[entry] <= '0;
-        end else if (grant_age_q[entry] != '1) begin
-          grant_age_q[entry] <= grant_age_q[entry] + 1'b1;
-        end
+        owed_age_q[entry]  <= owed_q[entry] ? age_up(owed_age_q[entry]) : '0;
+        grant_age_q[entry] <= grant_q[entry] ? age_up(grant_age_q[entry]) : '0;
       end
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         for (int unsigned lane = 0; lane < TxLanes; lane++) begin
@@ -383,7 +402,9 @@ module thc_once_check
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned parity = 0; parity < 2; parity++) begin
         if (alloc_i[stream][parity]) begin
-          entry_epoch_q[index_t'({1'(stream), alloc_row_i[stream][parity], 1'(parity)})] <= epoch_i;
+          entry_epoch_q[index_t'({
+            1'(stream), bank_index(alloc_row_i[stream][parity], 1'(parity))
+          })] <= epoch_i;
         end
       end
     end

@@ -16,34 +16,38 @@ module thc_once_formal
     parameter int unsigned TagW  = 3,
     parameter int unsigned AddrW = 2
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
     // the one tag the checker follows, any value, held
-    input fab_tag_t                              watch_i,
+    input fab_tag_t                                 watch_i,
     // die
-    input logic     [  ReqLanes-1:0]             req_valid_i,
-    input logic     [  ReqLanes-1:0][       1:0] req_op_i,
-    input logic     [  ReqLanes-1:0][ AddrW-1:0] req_addr_i,
-    input logic     [  ReqLanes-1:0][  TagW-1:0] req_tag_i,
-    input logic     [  ReqLanes-1:0]             req_dirty_i,
-    input logic     [  ReqLanes-1:0]             lookup_plane_i,
-    input logic     [  DatLanes-1:0]             wb_valid_i,
-    input logic     [  DatLanes-1:0][OutIdW-1:0] wb_index_i,
-    input logic     [  RspLanes-1:0]             b2d_rsp_ready_i,
-    input logic     [  DatLanes-1:0]             b2d_dat_ready_i,
+    input logic     [     ReqLanes-1:0]             req_valid_i,
+    input logic     [     ReqLanes-1:0][       1:0] req_op_i,
+    input logic     [     ReqLanes-1:0][ AddrW-1:0] req_addr_i,
+    input logic     [     ReqLanes-1:0][  TagW-1:0] req_tag_i,
+    input logic     [     ReqLanes-1:0]             req_dirty_i,
+    input logic     [     ReqLanes-1:0]             lookup_plane_i,
+    input logic     [     DatLanes-1:0]             wb_valid_i,
+    input logic     [     DatLanes-1:0][OutIdW-1:0] wb_index_i,
+    input logic     [     RspLanes-1:0]             b2d_rsp_ready_i,
+    input logic     [     DatLanes-1:0]             b2d_dat_ready_i,
     // link
-    input logic     [NumStreams-1:0]             pack_req_ready_i,
-    input logic     [NumStreams-1:0]             pack_rsp_ready_i,
-    input logic     [NumStreams-1:0]             pack_wdat_ready_i,
-    input logic     [NumStreams-1:0]             rsp_valid_i,
-    input logic     [NumStreams-1:0]             rsp_error_i,
-    input logic     [NumStreams-1:0][OutIdW-1:0] rsp_index_i,
-    input logic     [NumStreams-1:0]             rdat_valid_i,
-    input logic     [NumStreams-1:0][OutIdW-1:0] rdat_index_i,
+    input logic     [   NumStreams-1:0]             pack_req_ready_i,
+    input logic     [   NumStreams-1:0]             pack_rsp_ready_i,
+    input logic     [   NumStreams-1:0]             pack_wdat_ready_i,
+    input logic     [   NumStreams-1:0]             rsp_valid_i,
+    input logic     [   NumStreams-1:0]             rsp_error_i,
+    input logic     [   NumStreams-1:0][OutIdW-1:0] rsp_index_i,
+    input logic     [   NumStreams-1:0]             rdat_valid_i,
+    input logic     [   NumStreams-1:0][OutIdW-1:0] rdat_index_i,
+    // the peer's choices in the timed environment
+    input logic     [OutTrkEntries-1:0]             peer_push_i,
+    input logic     [OutTrkEntries-1:0]             peer_data_i,
+    input logic     [OutTrkEntries-1:0]             peer_error_i,
     // route and peer lost
-    input epoch_t                                epoch_i,
-    input logic                                  peer_lost_i,
-    input logic                                  reject_i
+    input epoch_t                                   epoch_i,
+    input logic                                     peer_lost_i,
+    input logic                                     reject_i
 );
 
   // ===========================================================================
@@ -216,6 +220,186 @@ module thc_once_formal
       end
     end
   end
+
+`ifdef THC_ONCE_TIMED
+  // ===========================================================================
+  // Timed neighbours
+  // ===========================================================================
+
+  // The peer puts the answer of every message into its stream's response or
+  // data queue within PeerBound cycles of the send, in any order, and the
+  // link delivers each queue in order. The die takes each head of a die
+  // queue within DieBound cycles and sends the lines in grant order, each
+  // within DieBound cycles of its grant. Pack takes each head within
+  // LinkBound cycles. A request is refused only from a peer loss on.
+  localparam int unsigned Entries = OutTrkEntries;
+  localparam int unsigned LinkBound = `THC_ONCE_LINK_BOUND;
+  localparam int unsigned PeerBound = `THC_ONCE_PEER_BOUND;
+  localparam int unsigned DieBound = `THC_ONCE_DIE_BOUND;
+  localparam int unsigned PeerCntW = $clog2(BankEntries + 1);
+  localparam int unsigned LineCntW = $clog2(Entries + 1);
+
+  typedef logic [BankIdxW-1:0] local_t;
+  typedef logic [OutIdW-1:0] index_t;
+
+  logic   [NumStreams-1:0][1:0][BankEntries-1:0] peer_slot_q;
+  local_t [NumStreams-1:0][1:0][BankEntries-1:0] peer_index_q;
+  logic   [NumStreams-1:0][1:0][BankEntries-1:0] peer_err_q;
+  logic   [NumStreams-1:0][1:0][   PeerCntW-1:0] peer_count_q;
+  logic   [   Entries-1:0]                       queued_q;
+  index_t [   Entries-1:0]                       line_q;
+  logic   [  LineCntW-1:0]                       line_count_q;
+
+  // peer queues, one per stream for responses (0) and one for data (1)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_slot_q  <= '0;
+      peer_index_q <= '0;
+      peer_err_q   <= '0;
+      peer_count_q <= '0;
+      queued_q     <= '0;
+    end else if (peer_lost_i) begin
+      peer_count_q <= '0;
+      queued_q     <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        for (int unsigned port = 0; port < 2; port++) begin
+          logic   [   PeerCntW-1:0] count;
+          local_t [BankEntries-1:0] index;
+          logic   [BankEntries-1:0] err;
+          logic                     taken;
+          taken = (port == 0) ? (rsp_valid_i[stream] && unpack_rsp_ready[stream][0])
+                              : (rdat_valid_i[stream] && unpack_rdat_ready[stream]);
+          count = peer_count_q[stream][port];
+          index = peer_index_q[stream][port];
+          err = peer_err_q[stream][port];
+          if (taken) begin
+            queued_q[{1'(stream), index[0]}] <= 1'b0;
+            for (int unsigned slot = 0; slot + 1 < BankEntries; slot++) begin
+              index[slot] = index[slot+1];
+              err[slot]   = err[slot+1];
+            end
+            count = count - 1'b1;
+          end
+          for (int unsigned entry = 0; entry < BankEntries; entry++) begin
+            if (peer_push_i[stream*BankEntries+entry] && peer_data_i[stream*BankEntries+entry] == 1'(port)) begin
+              index[count[BankIdxW-1:0]] = local_t'(entry);
+              err[count[BankIdxW-1:0]]   = peer_error_i[stream*BankEntries+entry];
+              queued_q[stream*BankEntries+entry] <= 1'b1;
+              count = count + 1'b1;
+            end
+          end
+          peer_count_q[stream][port] <= count;
+          peer_index_q[stream][port] <= index;
+          peer_err_q[stream][port]   <= err;
+        end
+      end
+    end
+  end
+
+  // lines in grant order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q       <= '0;
+      line_count_q <= '0;
+    end else begin
+      logic   [LineCntW-1:0] count;
+      index_t [ Entries-1:0] index;
+      count = line_count_q;
+      index = line_q;
+      for (int unsigned lane = 0; lane < DatLanes; lane++) begin
+        if (wb_valid_i[lane] && wb_ready[lane]) begin
+          for (int unsigned slot = 0; slot + 1 < Entries; slot++) begin
+            index[slot] = index[slot+1];
+          end
+          count = count - 1'b1;
+        end
+      end
+      for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+        if (b2d_rsp_valid[lane] && b2d_rsp_ready_i[lane] && b2d_rsp[lane].op == FOP_WB_GRANT) begin
+          index[count[OutIdW-1:0]] = index_t'(b2d_rsp[lane].ack_id);
+          count = count + 1'b1;
+        end
+      end
+      line_q       <= index;
+      line_count_q <= count;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        // what the peer may queue and when it must
+        if (peer_push_i[entry]) begin
+          assume (u_out_trk.u_once_check.owed_q[entry] && !queued_q[entry]);
+          unique case (u_out_trk.u_once_check.owed_kind_q[entry])
+            2'd0:    assume (peer_data_i[entry] || peer_error_i[entry]);
+            2'd2:    assume (!peer_data_i[entry]);
+            default: ;
+          endcase
+        end
+        if (u_out_trk.u_once_check.owed_q[entry] && !queued_q[entry]
+            && u_out_trk.u_once_check.owed_age_q[entry] >= PeerBound) begin
+          assume (peer_push_i[entry]);
+        end
+      end
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        assume (rsp_valid_i[stream] == (peer_count_q[stream][0] != '0));
+        assume (rsp_index_i[stream] == {1'(stream), peer_index_q[stream][0][0]});
+        assume (rsp_error_i[stream] == peer_err_q[stream][0][0]);
+        assume (rdat_valid_i[stream] == (peer_count_q[stream][1] != '0));
+        assume (rdat_index_i[stream] == {1'(stream), peer_index_q[stream][1][0]});
+        // pack
+        if (u_out_trk.u_once_check.pack_wait_q[stream][0] >= LinkBound) begin
+          assume (pack_req_ready_i[stream]);
+        end
+        if (u_out_trk.u_once_check.pack_wait_q[stream][1] >= LinkBound) begin
+          assume (pack_wdat_ready_i[stream]);
+        end
+      end
+      // die
+      if (u_out_trk.u_once_check.die_wait_q[0] >= DieBound) begin
+        assume (b2d_rsp_ready_i[0]);
+      end
+      if (u_out_trk.u_once_check.die_wait_q[1] >= DieBound) begin
+        assume (b2d_dat_ready_i[0]);
+      end
+      for (int unsigned lane = 0; lane < DatLanes; lane++) begin
+        if (wb_valid_i[lane]) begin
+          assume (line_count_q > LineCntW'(lane) && wb_index_i[lane] == line_q[lane]);
+        end
+      end
+      if (line_count_q != '0 && u_out_trk.u_once_check.grant_age_q[line_q[0]] >= DieBound) begin
+        assume (wb_valid_i[0]);
+      end
+      // a request is refused only from a peer loss on
+      if (reject_i && !reject_q) begin
+        assume (peer_lost_i);
+      end
+    end
+  end
+
+  // A writeback of the watched tag completes after a wait of eight cycles,
+  // which shows the timed rules leave room for a whole round trip.
+  logic long_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      long_q <= 1'b0;
+    end else begin
+      long_q <= u_out_trk.u_once_check.tag_open_q[0] && u_out_trk.u_once_check.tag_kind_q[0] == 2'd2
+          && (long_q || u_out_trk.u_once_check.tag_wait_q[0] >= 8);
+    end
+    if (rst_ni) begin
+`ifdef THC_ONCE_REACH
+      // The reach task runs this as an assertion, and its counterexample is
+      // the trace of the cover.
+      reach_timed_done : assert (!(long_q && !u_out_trk.u_once_check.tag_open_q[0]));
+`else
+      cover_timed_done : cover (long_q && !u_out_trk.u_once_check.tag_open_q[0]);
+`endif
+    end
+  end
+`endif
 
   // ===========================================================================
   // Covers

@@ -186,7 +186,7 @@ module thc_once_inv_epoch
     for (int unsigned bank = 0; bank < NumStreams; bank++) begin
       for (int unsigned parity = 0; parity < 2; parity++) begin
         index_t entry;
-        entry = index_t'({1'(bank), pending_row[bank][parity], 1'(parity)});
+        entry = index_t'({1'(bank), bank_index(pending_row[bank][parity], 1'(parity))});
         pending_ok[bank][parity] = !pending[bank][parity]
             || (entry_epoch_i[entry] == added_epoch_i
                 && (pending_state[bank][parity] == ENT_READ
@@ -208,13 +208,12 @@ module thc_once_inv_epoch
       end
       look_ok[bank] = !look_free[bank]
           || (free_epoch_i[bank][0] == look_epoch[bank] && free_valid_i[bank][0]
-              && look_epoch[bank] == entry_epoch_i[index_t'({
-                  1'(bank), free_row[bank][look_parity[bank]][0], look_parity[bank]
-              })]);
+              && look_epoch[bank] == entry_epoch_i[index_t'({1'(bank), bank_index(
+          free_row[bank][look_parity[bank]][0], look_parity[bank])})]);
       wb_ok[bank] = !wb_free[bank]
           || (free_epoch_i[bank][1] == wb_epoch[bank] && free_valid_i[bank][1]
-              && free_row[bank][wb_index[bank][0]][1] == wb_index[bank][BankIdxW-1:1]
-              && wb_epoch[bank] == entry_epoch_i[index_t'({1'(bank), wb_index[bank]})]);
+              && free_row[bank][wb_index[bank][0]][1] == index_row(wb_index[bank]) &&
+          wb_epoch[bank] == entry_epoch_i[index_t'({1'(bank), wb_index[bank]})]);
     end
 
     // Each entry stays at its own place in the sums from the allocation to

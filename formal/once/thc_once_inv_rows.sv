@@ -15,7 +15,9 @@ module thc_once_inv_rows
   import thc_out_trk_pkg::*;
 #(
     localparam int unsigned Entries = OutTrkEntries,
-    localparam int unsigned RowPtrW = $clog2(Rows),
+    // the free-row queue keeps a one-bit pointer at one row, held at zero
+    localparam int unsigned RowPtrW = (Rows > 1) ? $clog2(Rows) : 1,
+    localparam logic [RowPtrW-1:0] RowPtrMask = RowPtrW'(Rows - 1),
     localparam int unsigned RowCntW = $clog2(Rows + 1),
     localparam int unsigned ReqPtrW = $clog2(LinkReqDepth),
     localparam int unsigned ReqCntW = $clog2(LinkReqDepth + 1),
@@ -225,7 +227,7 @@ module thc_once_inv_rows
       for (int unsigned parity = 0; parity < 2; parity++) begin
         if (alloc_i[bank][parity]) begin
           view[index_t'({
-            1'(bank), alloc_row_i[bank][parity], 1'(parity)
+            1'(bank), bank_index(alloc_row_i[bank][parity], 1'(parity))
           })] = alloc_state_i[bank][parity];
         end
       end
@@ -241,22 +243,37 @@ module thc_once_inv_rows
       for (int unsigned parity = 0; parity < 2; parity++) begin
         rows_bounded[bank][parity] = fresh_i[bank][parity] <= (RowW + 1)'(Rows)
             && rows_write_i[bank][parity]
-               == rows_read_i[bank][parity] + RowPtrW'(rows_count_i[bank][parity])
+               == (RowPtrMask & (rows_read_i[bank][parity] + RowPtrW'(rows_count_i[bank][parity])))
             && rows_count_i[bank][parity] <= RowCntW'(Rows)
             && (RowW + 1)'(rows_count_i[bank][parity]) <= fresh_i[bank][parity];
         alloc_ok[bank][parity] = !alloc_i[bank][parity]
-            || (state[index_t'({1'(bank), alloc_row_i[bank][parity], 1'(parity)})] == ENT_FREE
-                && (alloc_state_i[bank][parity] == ENT_READ
-                    || alloc_state_i[bank][parity] == ENT_UPGRADE
-                    || alloc_state_i[bank][parity] == ENT_WB_DATA));
+            || (32'(alloc_row_i[bank][parity]) < Rows
+                && state[index_t'({1'(bank), bank_index(alloc_row_i[bank][parity], 1'(parity))})] ==
+            ENT_FREE && (alloc_state_i[bank][parity] == ENT_READ || alloc_state_i[bank][parity] ==
+                         ENT_UPGRADE || alloc_state_i[bank][parity] == ENT_WB_DATA));
         rows_ok[bank][parity] = 1'b1;
+        // With one row per bank half the row register is wider than the row.
+        for (int unsigned slot = 0; slot < Rows; slot++) begin
+          if (RowCntW'(RowPtrMask & (RowPtrW'(slot) - rows_read_i[bank][parity]))
+              < rows_count_i[bank][parity]
+              && 32'(queued_row(
+                  1'(bank), 1'(parity), slot
+              )) >= Rows) begin
+            rows_ok[bank][parity] = 1'b0;
+          end
+        end
+        for (int unsigned port = 0; port < 2; port++) begin
+          if (free_push_i[bank][parity][port] && 32'(free_row_i[bank][parity][port]) >= Rows) begin
+            rows_ok[bank][parity] = 1'b0;
+          end
+        end
         for (int unsigned row = 0; row < Rows; row++) begin
           logic [RowSumW-1:0] places;
           logic               busy;
           places = RowSumW'((RowW + 1)'(row) >= fresh_i[bank][parity]);
           for (int unsigned slot = 0; slot < Rows; slot++) begin
             logic [RowPtrW-1:0] offset;
-            offset = RowPtrW'(slot) - rows_read_i[bank][parity];
+            offset = RowPtrMask & (RowPtrW'(slot) - rows_read_i[bank][parity]);
             if (RowCntW'(offset) < rows_count_i[bank][parity] && queued_row(
                     1'(bank), 1'(parity), slot
                 ) == RowW'(row)) begin
@@ -268,8 +285,8 @@ module thc_once_inv_rows
               places = places + 1'b1;
             end
           end
-          busy = state[index_t'({1'(bank), RowW'(row), 1'(parity)})] != ENT_FREE
-              || (alloc_i[bank][parity] && alloc_row_i[bank][parity] == RowW'(row));
+          busy = state[index_t'({1'(bank), bank_index(RowW'(row), 1'(parity))})] != ENT_FREE ||
+              (alloc_i[bank][parity] && alloc_row_i[bank][parity] == RowW'(row));
           if (places + RowSumW'(busy) != RowSumW'(1)) begin
             rows_ok[bank][parity] = 1'b0;
           end

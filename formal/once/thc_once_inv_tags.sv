@@ -31,7 +31,8 @@ module thc_once_inv_tags
     localparam int unsigned ReqBits = $bits(req_in_t),
     localparam int unsigned DatBits = $bits(fab_dat_t),
     localparam int unsigned MsgBits = $bits(fab_msg_t),
-    localparam int unsigned RowPtrW = $clog2(Rows),
+    localparam int unsigned RowPtrW = (Rows > 1) ? $clog2(Rows) : 1,
+    localparam logic [RowPtrW-1:0] RowPtrMask = RowPtrW'(Rows - 1),
     localparam int unsigned RowCntW = $clog2(Rows + 1)
 ) (
     input logic clk_i,
@@ -437,8 +438,8 @@ module thc_once_inv_tags
 
     for (int unsigned bank = 0; bank < NumStreams; bank++) begin
       for (int unsigned parity = 0; parity < 2; parity++) begin
-        if (rows_wr_i[bank][parity] != rows_rd_i[bank][parity]
-            + RowPtrW'(rows_count_i[bank][parity])) begin
+        if (rows_wr_i[bank][parity] != (RowPtrMask & (rows_rd_i[bank][parity]
+            + RowPtrW'(rows_count_i[bank][parity])))) begin
           queues_whole = 1'b0;
         end
       end
