@@ -130,6 +130,15 @@ module thc_handoff_formal #(
   logic [1:0][1:0]               done;
   logic [1:0][1:0]               idle;
 
+  // A deliberate test bug: THC_HANDOFF_NO_COPY_WAIT cuts the copy wait. The
+  // bounded proof of that copy shows whether its depth reaches a stale copy.
+  logic [1:0][1:0]               copy_wait;
+`ifdef THC_HANDOFF_NO_COPY_WAIT
+  assign copy_wait = '0;
+`else
+  assign copy_wait = copies_open;
+`endif
+
   for (genvar s = 0; s < 2; s++) begin : g_side
     for (genvar p = 0; p < 2; p++) begin : g_plane
       logic                rx_valid;
@@ -200,7 +209,7 @@ module thc_handoff_formal #(
           .tunnel_in_slots_i (out_slots[s][1-p]),
           .tunnel_in_ready_o (in_ready[s][p]),
           .tunnel_in_open_o  (copies_open[s][p]),
-          .tunnel_out_open_i (copies_open[s][1-p]),
+          .tunnel_out_open_i (copy_wait[s][1-p]),
           .sink_valid_o      (sink_valid[s][p]),
           .sink_seq_o        (sink_seq[s][p]),
           .sink_header_o     (sink_header[s][p]),
