@@ -2,7 +2,7 @@
 # formal/credit/proof.mk : link credit conservation over pack and unpack
 # =============================================================================
 
-PROOFS += formal-credit
+# make formal runs these tasks from formal/run/tasks; formal-credit runs them alone.
 
 CREDIT_PROOF_DIR := $(THC_ROOT)/build/credit
 CREDIT_DEPTH     := $(shell sed -n 's/^prove: depth //p' $(THC_ROOT)/formal/credit/credit.sby)

@@ -2,7 +2,7 @@
 # formal/equiv/proof.mk : equivalence of the surviving mutants
 # =============================================================================
 
-PROOFS += formal-equiv
+# make formal runs these tasks from formal/run/tasks; formal-equiv runs them alone.
 
 EQUIV_DIR     := $(THC_ROOT)/build/equiv
 EQUIV_MUTANTS := m24

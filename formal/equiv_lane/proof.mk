@@ -2,7 +2,7 @@
 # proof.mk : lane control against its reset-value mutant
 # =============================================================================
 
-PROOFS += formal-equiv-lane
+# make formal runs these tasks from formal/run/tasks; formal-equiv-lane runs them alone.
 
 EQUIV_LANE_DIR    := $(THC_ROOT)/build/formal/equiv_lane
 EQUIV_LANE_MUTANT := m25

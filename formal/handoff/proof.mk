@@ -2,7 +2,7 @@
 # proof.mk : per-plane exactly-once delivery across a plane failover
 # =============================================================================
 
-PROOFS += formal-handoff
+# make formal runs these tasks from formal/run/tasks; formal-handoff runs them alone.
 
 HANDOFF_PROOF_DIR := $(THC_ROOT)/build/formal/handoff
 HANDOFF_DEPTH     := $(shell sed -n 's/^bmc: depth //p' $(THC_ROOT)/formal/handoff/handoff.sby)

@@ -2,7 +2,7 @@
 # proof.mk : exactly-once in-order delivery of the link retry
 # =============================================================================
 
-PROOFS += formal-llr
+# make formal runs these tasks from formal/run/tasks; formal-llr runs them alone.
 
 LLR_PROOF_DIR := $(THC_ROOT)/build/formal/llr
 

@@ -19,6 +19,7 @@ cover: mode cover
 cover: depth 40
 wait_reach: mode bmc
 wait_reach: depth 40
+wait_reach: vcd_sim on
 
 [engines]
 pdr_task: abc pdr

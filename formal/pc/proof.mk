@@ -2,7 +2,7 @@
 # formal/pc/proof.mk : product-code proofs at full flit size
 # =============================================================================
 
-PROOFS += formal-pc
+# make formal runs these tasks from formal/run/tasks; formal-pc runs them alone.
 
 PC_TASKS ?= enc dec enc_cover dec_cover
 PC_LOGS  := $(THC_ROOT)/build/formal/pc

@@ -2,7 +2,7 @@
 # proof.mk : route handoff order and hold bounds
 # =============================================================================
 
-PROOFS += formal-route
+# make formal runs these tasks from formal/run/tasks; formal-route runs them alone.
 
 ROUTE_PROOF_DIR := $(THC_ROOT)/build/formal/route
 

@@ -1,0 +1,19 @@
+# =============================================================================
+# formal/run/proof.mk : every proof task, several at a time
+# =============================================================================
+
+PROOFS += formal-tasks
+
+FORMAL_JOBS  ?= 4
+FORMAL_ONLY  ?=
+FORMAL_TASKS := $(THC_ROOT)/formal/run/tasks
+FORMAL_KNOWN := $(THC_ROOT)/formal/known_failures
+
+# One line per task with its result and run time, then the count. A task in
+# the known-failure list is reported as XFAIL and does not fail the target,
+# and a listed task that passes fails it until it is taken off the list.
+.PHONY: formal-tasks
+formal-tasks: $(THC_ROOT)/build/once/src/thc_pkg.sv
+	@python3 $(THC_ROOT)/formal/run/formal_run.py --root $(THC_ROOT) \
+	  --tasks $(FORMAL_TASKS) --known $(FORMAL_KNOWN) --build $(BUILD)/formal \
+	  --jobs $(FORMAL_JOBS) $(if $(FORMAL_ONLY),--only $(FORMAL_ONLY))
