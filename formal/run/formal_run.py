@@ -72,9 +72,10 @@ def run_task(task, root, build):
     log = folder / f"{task['name']}.log"
     if task["kind"] in ("sby", "reach"):
         sby_file, sby_task = task["args"]
-        prefix = folder / "run"
-        workdir = Path(f"{prefix}_{sby_task}")
-        command = ["sby", "-f", "--prefix", str(prefix), sby_file, sby_task]
+        # A work folder of its own per task, because tasks that share a
+        # prefix also share a status database, which two starts can race on.
+        workdir = folder / f"run_{sby_task}"
+        command = ["sby", "-f", "-d", str(workdir), sby_file, sby_task]
         cwd = root / "formal" / task["folder"]
     else:
         command = ["make", "--no-print-directory", "-C", str(root)] + task["args"]
@@ -148,7 +149,10 @@ def main():
     width = max(len(task["name"]) for task in tasks)
 
     def one(task):
-        passed, note, seconds, log = run_task(task, options.root, options.build)
+        try:
+            passed, note, seconds, log = run_task(task, options.root, options.build)
+        except OSError as error:
+            passed, note, seconds, log = False, f"not run: {error}", 0.0, "-"
         name = task["name"]
         if name in known:
             verdict = "XPASS" if passed else "XFAIL"
