@@ -19,6 +19,7 @@ export ASAP7_MACROS := fakeram7_256x256 fakeram7_64x256 \
                        fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 TESTS   :=
+BENCHES :=
 PROOFS  :=
 MODELS  :=
 include $(wildcard dv/*/bench.mk)
@@ -65,17 +66,63 @@ lint-one:
 # Tests
 # -----------------------------------------------------------------------------
 
+# Every simulation is a target of its own, so that make runs them TEST_JOBS
+# at a time across all benches. Each bench target X depends on its runs
+# through check-X, which judges the logs and writes X's result.
+TEST_JOBS ?= 6
+TEST_DIR  := $(BUILD)/test
+
+# A caller's make that already shares out job slots keeps its own limit.
+RUN_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS))
+
+# one simulation from DIR: $(call sim_run,LOG,DIR,COMMAND)
+# LOG's .rc file holds the exit status and the start and end times in ms
+define sim_run
+@mkdir -p $(dir $1)
+@start=$$(date +%s%3N); \
+(cd $2 && $3) > $1 2>&1; \
+rc=$$?; \
+echo "$$rc $$start $$(date +%s%3N)" > $(basename $1).rc
+endef
+
+# closing lines of a check: $(call bench_close,TARGET,RC_FILES)
+# prints the result, the wall time and the longest run, and records them
+define bench_close
+times=$$(awk 'FNR == 1 { if (first == "" || $$2 < first) first = $$2; if ($$3 > last) last = $$3; \
+  if ($$3 - $$2 > longest) { longest = $$3 - $$2; name = FILENAME } } \
+  END { sub(".*/", "", name); sub("[.]rc$$", "", name); \
+  printf "%.1f s, longest run %.1f s (%s)", (last - first) / 1000, longest / 1000, name }' $2 2>/dev/null); \
+mkdir -p $(TEST_DIR)/result; \
+if [ $$status -eq 0 ]; then result=passed; echo "PASS $1"; else result=failed; echo "FAIL $1"; fi; \
+echo "$1: $$times"; \
+echo "$$result $$times" > $(TEST_DIR)/result/$1; \
+exit $$status
+endef
+
+.PHONY: FORCE $(BENCHES) $(addprefix check-,$(BENCHES))
+FORCE:
+
+# Long benches start first, so that the short ones fill the slots beside them.
+TEST_FIRST ?= test-mesh test-top-failover test-top test-link
+TEST_ORDER := $(foreach target,$(TEST_FIRST),$(filter $(target),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
+
+# one bench target on its own, its runs side by side
+$(BENCHES):
+	@$(MAKE) --no-print-directory -Otarget $(RUN_JOBS) check-$@
+
 test:
-	@mkdir -p $(BUILD)/test
-	@rm -f $(BUILD)/test/summary.txt
-	@for target in $(TESTS); do \
-	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=failed; fi; \
-	  printf '%-32s %s\n' $$target $$result >> $(BUILD)/test/summary.txt; \
-	done; \
-	touch $(BUILD)/test/summary.txt; \
-	echo; cat $(BUILD)/test/summary.txt; \
-	passed=$$(grep -c ' passed$$' $(BUILD)/test/summary.txt || true); \
-	failed=$$(grep -c ' failed$$' $(BUILD)/test/summary.txt || true); \
+	@rm -rf $(TEST_DIR)/result && mkdir -p $(TEST_DIR)/result
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -Otarget $(RUN_JOBS) $(addprefix check-,$(TEST_ORDER)); \
+	end=$$(date +%s); \
+	for target in $(TESTS); do \
+	  result=$$(cat $(TEST_DIR)/result/$$target 2>/dev/null || echo "failed, no result"); \
+	  printf '%-24s %s\n' $$target "$$result"; \
+	done > $(TEST_DIR)/summary.txt; \
+	echo; cat $(TEST_DIR)/summary.txt; \
+	echo "wall time $$((end - start)) s, $(if $(RUN_JOBS),$(TEST_JOBS),caller's) jobs"; \
+	passed=$$(grep -c '^[^ ]* *passed' $(TEST_DIR)/summary.txt || true); \
+	failed=$$(grep -c '^[^ ]* *failed' $(TEST_DIR)/summary.txt || true); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -gt 0
 

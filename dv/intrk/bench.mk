@@ -2,7 +2,8 @@
 # dv/intrk/bench.mk : in_trk and snp_retry unit bench
 # =============================================================================
 
-TESTS += test-intrk
+TESTS   += test-intrk
+BENCHES += test-intrk
 
 INTRK_SEEDS         ?= 1 2 3
 INTRK_REDUCED_SEEDS ?= 4 5
@@ -10,25 +11,26 @@ INTRK_LOGS          := $(THC_ROOT)/build/test/intrk
 
 export THC_ROOT
 
-# one run: $(call intrk_run,LOG_NAME,SEED,EXTRA_OPTIONS)
-define intrk_run
-log=$(INTRK_LOGS)/$(1).log; \
-$(SIM) $(3) -f $(THC_ROOT)/dv/intrk/tb_intrk.f $(SIM_TOP) tb_intrk $(SIM_SEED) $(2) > $$log 2>&1; \
-status=$$?; \
-if [ $$status -ne 0 ] || ! grep -q '^PASS intrk$$' $$log; then \
-  echo "FAIL test-intrk: $(1), see $$log"; \
-  exit 1; \
-fi; \
-grep '^requests' $$log | sed "s/^/$(1) /"
-endef
+INTRK_RC = $(foreach seed,$(INTRK_SEEDS),$(INTRK_LOGS)/seed$(seed).rc) \
+           $(foreach seed,$(INTRK_REDUCED_SEEDS),$(INTRK_LOGS)/reduced$(seed).rc)
 
-.PHONY: test-intrk
-test-intrk:
-	@mkdir -p $(INTRK_LOGS)
-	@for seed in $(INTRK_SEEDS); do \
-	  $(call intrk_run,seed$$seed,$$seed,); \
+$(INTRK_LOGS)/seed%.rc: FORCE
+	$(call sim_run,$(INTRK_LOGS)/seed$*.log,$(THC_ROOT),$(SIM) -f $(THC_ROOT)/dv/intrk/tb_intrk.f \
+	  $(SIM_TOP) tb_intrk $(SIM_SEED) $*)
+
+$(INTRK_LOGS)/reduced%.rc: FORCE
+	$(call sim_run,$(INTRK_LOGS)/reduced$*.log,$(THC_ROOT),$(SIM) $(SIM_DEF)THC_REDUCED \
+	  -f $(THC_ROOT)/dv/intrk/tb_intrk.f $(SIM_TOP) tb_intrk $(SIM_SEED) $*)
+
+check-test-intrk: $(INTRK_RC)
+	@status=0; \
+	for name in $(addprefix seed,$(INTRK_SEEDS)) $(addprefix reduced,$(INTRK_REDUCED_SEEDS)); do \
+	  log=$(INTRK_LOGS)/$$name.log; \
+	  rc=$$(cut -d' ' -f1 $(INTRK_LOGS)/$$name.rc 2>/dev/null); \
+	  if [ "$$rc" != 0 ] || ! grep -q '^PASS intrk$$' $$log; then \
+	    echo "FAIL test-intrk: $$name, see $$log"; status=1; \
+	  else \
+	    grep '^requests' $$log | sed "s/^/$$name /"; \
+	  fi; \
 	done; \
-	for seed in $(INTRK_REDUCED_SEEDS); do \
-	  $(call intrk_run,reduced$$seed,$$seed,$(SIM_DEF)THC_REDUCED); \
-	done; \
-	echo "PASS test-intrk"
+	$(call bench_close,test-intrk,$(INTRK_RC))

@@ -2,7 +2,8 @@
 # bench.mk : link bench of train, lane and llr over one plane
 # =============================================================================
 
-TESTS += test-link
+TESTS   += test-link
+BENCHES += test-link
 
 LINK_DIR   := $(THC_ROOT)/build/test/link
 LINK_C     := $(THC_ROOT)/dv/common/crc_dpi.c
@@ -26,24 +27,29 @@ LINK_RUNS  ?= backplane:1 \
               twolane:1001 twolane:1002 twolane:1003 twolane:1004 twolane:1005 \
               twolane:1006 twolane:1007 twolane:1008 twolane:1009 twolane:1010
 
-.PHONY: test-link
-test-link:
-	@rm -rf $(LINK_DIR) && mkdir -p $(LINK_DIR)
+# fields of a run: test, seed and plusargs
+link_field = $(word $2,$(subst :, ,$1))
+link_name  = $(call link_field,$1,1).$(call link_field,$1,2)
+link_run   = $(firstword $(foreach run,$(LINK_RUNS),$(if $(filter $1,$(call link_name,$(run))),$(run))))
+link_files = $(if $(filter backplane,$1),-f $(THC_ROOT)/dv/common/tb_backplane.f $(SIM_TOP) tb_backplane,\
+               -f $(THC_ROOT)/dv/link/tb_link.f $(LINK_C) $(SIM_ZLIB) $(SIM_TOP) tb_link)
+link_sim   = $(SIM) $(call link_files,$(call link_field,$1,1)) $(SIM_SEED) $(call link_field,$1,2) \
+             +test=$(call link_field,$1,1) $(wordlist 3,9,$(subst :, ,$1))
+LINK_RC    = $(foreach run,$(LINK_RUNS),$(LINK_DIR)/$(call link_name,$(run)).rc)
+
+$(LINK_DIR)/%.rc: FORCE
+	$(call sim_run,$(LINK_DIR)/$*.log,$(THC_ROOT),$(call link_sim,$(call link_run,$*)))
+
+check-test-link: $(LINK_RC)
 	@status=0; \
 	for run in $(LINK_RUNS); do \
 	  test=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; args=; \
 	  case $$rest in *:*) args=$${rest#*:} ;; esac; \
 	  log=$(LINK_DIR)/$$test.$$seed.log; \
-	  if [ $$test = backplane ]; then \
-	    files="-f $(THC_ROOT)/dv/common/tb_backplane.f"; top=tb_backplane; \
-	  else \
-	    files="-f $(THC_ROOT)/dv/link/tb_link.f $(LINK_C) $(SIM_ZLIB)"; top=tb_link; \
-	  fi; \
-	  $(SIM) $$files $(SIM_TOP) $$top $(SIM_SEED) $$seed +test=$$test $$args > $$log 2>&1; \
-	  rc=$$?; \
-	  result=$$(grep -E "^(PASS|FAIL) $$test" $$log | tail -n 1); \
+	  rc=$$(cut -d' ' -f1 $(LINK_DIR)/$$test.$$seed.rc 2>/dev/null); \
+	  result=$$(grep -E "^(PASS|FAIL) $$test" $$log 2>/dev/null | tail -n 1); \
 	  known=$$(grep -v '^#' $(LINK_KNOWN) | grep -c "^$$test:$$seed " || true); \
-	  if [ $$rc -eq 0 ] && [ "$$result" = "PASS $$test" ]; then \
+	  if [ "$$rc" = 0 ] && [ "$$result" = "PASS $$test" ]; then \
 	    if [ $$known -ne 0 ]; then \
 	      echo "XPASS $$test (seed $$seed): listed in $(notdir $(LINK_KNOWN)) but passes"; status=1; \
 	    else \
@@ -55,8 +61,7 @@ test-link:
 	    echo "FAIL $$test (seed $$seed$${args:+ $$args}): $${result:-no result line}, see $$log"; status=1; \
 	  fi; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "PASS test-link"; else echo "FAIL test-link"; fi; \
-	exit $$status
+	$(call bench_close,test-link,$(LINK_RC))
 
 # -----------------------------------------------------------------------------
 # Target 3, two faulty lanes

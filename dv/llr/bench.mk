@@ -2,7 +2,8 @@
 # bench.mk : llr unit benches, retry and plane handoff
 # =============================================================================
 
-TESTS += test-llr
+TESTS   += test-llr
+BENCHES += test-llr
 
 LLR_DIR   := $(THC_ROOT)/build/test/llr
 LLR_SEEDS ?= 1 2 3
@@ -11,24 +12,29 @@ LLR_RTL   := -f $(THC_ROOT)/rtl/common/common.f \
 LLR_BENCH := tb_llr:llr:$(THC_ROOT)/dv/llr/llr_tb.f \
              tb_handoff:handoff:$(THC_ROOT)/dv/llr/handoff_tb.f
 
-.PHONY: test-llr
-test-llr:
-	@rm -rf $(LLR_DIR) && mkdir -p $(LLR_DIR)
+# runs are named NAME.SEED after the bench's second field
+llr_bench = $(firstword $(foreach bench,$(LLR_BENCH),$(if $(filter $1,$(word 2,$(subst :, ,$(bench)))),$(bench))))
+LLR_RC    = $(foreach bench,$(LLR_BENCH),$(foreach seed,$(LLR_SEEDS),\
+              $(LLR_DIR)/$(word 2,$(subst :, ,$(bench))).$(seed).rc))
+
+$(LLR_DIR)/%.rc: FORCE
+	$(call sim_run,$(LLR_DIR)/$*.log,$(THC_ROOT),$(SIM) $(LLR_RTL) \
+	  -f $(word 3,$(subst :, ,$(call llr_bench,$(basename $*)))) $(THC_ROOT)/dv/llr/crc_dpi.c $(SIM_ZLIB) \
+	  $(SIM_TOP) $(word 1,$(subst :, ,$(call llr_bench,$(basename $*)))) $(SIM_SEED) $(patsubst .%,%,$(suffix $*)))
+
+check-test-llr: $(LLR_RC)
 	@status=0; \
 	for bench in $(LLR_BENCH); do \
-	  top=$${bench%%:*}; rest=$${bench#*:}; name=$${rest%%:*}; list=$${rest#*:}; \
+	  top=$${bench%%:*}; rest=$${bench#*:}; name=$${rest%%:*}; \
 	  for seed in $(LLR_SEEDS); do \
 	    log=$(LLR_DIR)/$$name.$$seed.log; \
-	    $(SIM) $(LLR_RTL) -f $$list $(THC_ROOT)/dv/llr/crc_dpi.c $(SIM_ZLIB) \
-	      $(SIM_TOP) $$top $(SIM_SEED) $$seed > $$log 2>&1; \
-	    rc=$$?; \
-	    result=$$(grep -E "^(PASS|FAIL) test-$$name" $$log | tail -n 1); \
-	    if [ $$rc -eq 0 ] && [ "$$result" = "PASS test-$$name" ]; then \
+	    rc=$$(cut -d' ' -f1 $(LLR_DIR)/$$name.$$seed.rc 2>/dev/null); \
+	    result=$$(grep -E "^(PASS|FAIL) test-$$name" $$log 2>/dev/null | tail -n 1); \
+	    if [ "$$rc" = 0 ] && [ "$$result" = "PASS test-$$name" ]; then \
 	      echo "PASS test-$$name (seed $$seed)"; \
 	    else \
 	      echo "FAIL test-$$name (seed $$seed): $${result:-no result line}, see $$log"; status=1; \
 	    fi; \
 	  done; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "PASS test-llr"; else echo "FAIL test-llr"; fi; \
-	exit $$status
+	$(call bench_close,test-llr,$(LLR_RC))

@@ -2,7 +2,8 @@
 # bench.mk : three-socket mesh bench
 # =============================================================================
 
-TESTS += test-mesh
+TESTS   += test-mesh
+BENCHES += test-mesh test-mesh-long
 
 MESH_DIR   := $(THC_ROOT)/build/test/mesh
 MESH_F     := $(THC_ROOT)/dv/mesh/tb_mesh.f
@@ -36,30 +37,31 @@ MESH_LONG_RUNS ?= full:lane_faults:14 \
                   full:kill_fault_trans:44 \
                   full:kill_among_faults:45
 
-# two simulations at a time
-MESH_JOBS ?= 2
+# runs are named build.test.seed
+mesh_name = $(subst $(eval) ,.,$(wordlist 1,3,$(subst :, ,$1)))
+mesh_find = $(firstword $(foreach run,$2,$(if $(filter $1,$(call mesh_name,$(run))),$(run))))
+mesh_rc   = $(foreach run,$1,$(MESH_DIR)/$(call mesh_name,$(run)).rc)
+mesh_sim  = $(SIM) -f $(MESH_F) $(SIM_TOP) tb_mesh $(SIM_SEED) $(word 3,$(subst :, ,$1)) \
+            +test=$(word 2,$(subst :, ,$1)) $2 $(wordlist 4,9,$(subst :, ,$1))
+
+$(MESH_DIR)/%.rc: FORCE
+	@test -f $(THC_ROOT)/rtl/thc_full.f || { echo "rtl/thc_full.f missing" > $(MESH_DIR)/$*.log; exit 0; }
+	$(call sim_run,$(MESH_DIR)/$*.log,$(MESH_DIR),$(if $(call mesh_find,$*,$(MESH_RUNS)),\
+	  $(call mesh_sim,$(call mesh_find,$*,$(MESH_RUNS)),$(MESH_ARGS)),\
+	  $(call mesh_sim,$(call mesh_find,$*,$(MESH_LONG_RUNS)),$(MESH_LONG_ARGS))))
 
 .PHONY: test-mesh test-mesh-long
 
-# $(call mesh_runs,RUNS,ARGS,NAME)
-define mesh_runs
-@mkdir -p $(MESH_DIR)
-@test -f $(THC_ROOT)/rtl/thc_full.f || { echo "FAIL $3: rtl/thc_full.f missing"; exit 1; }
-@for run in $1; do \
-  test=$$(echo $$run | cut -d: -f2); seed=$$(echo $$run | cut -d: -f3); \
-  extra=$$(echo $$run | cut -s -d: -f4- | tr : ' '); \
-  log=$(MESH_DIR)/$$(echo $$run | cut -d: -f1-3 | tr : .).log; \
-  (cd $(MESH_DIR) && $(SIM) -f $(MESH_F) $(SIM_TOP) tb_mesh $(SIM_SEED) $$seed +test=$$test $2 $$extra; \
-   echo "exit $$?") > $$log 2>&1 & \
-  while [ $$(jobs -r | wc -l) -ge $(MESH_JOBS) ]; do sleep 1; done; \
-done; wait
+# $(call mesh_check,RUNS,NAME)
+define mesh_check
 @status=0; \
 for run in $1; do \
   build=$$(echo $$run | cut -d: -f1); test=$$(echo $$run | cut -d: -f2); \
-  seed=$$(echo $$run | cut -d: -f3); log=$(MESH_DIR)/$$(echo $$run | cut -d: -f1-3 | tr : .).log; \
-  rc=$$(sed -n 's/^exit \([0-9]*\)$$/\1/p' $$log | tail -n 1); \
-  result=$$(grep -E "^(PASS|FAIL) $$test" $$log | tail -n 1); \
-  figures=$$(grep -E '^reference:' $$log | tail -n 1 | sed 's/^reference: //'); \
+  seed=$$(echo $$run | cut -d: -f3); name=$(MESH_DIR)/$$(echo $$run | cut -d: -f1-3 | tr : .); \
+  log=$$name.log; \
+  rc=$$(cut -d' ' -f1 $$name.rc 2>/dev/null); \
+  result=$$(grep -E "^(PASS|FAIL) $$test" $$log 2>/dev/null | tail -n 1); \
+  figures=$$(grep -E '^reference:' $$log 2>/dev/null | tail -n 1 | sed 's/^reference: //'); \
   known=$$(grep -v '^#' $(MESH_KNOWN) | grep -c "^$$build:$$test:$$seed " || true); \
   if [ "$$rc" = 0 ] && [ "$$result" = "PASS $$test" ]; then \
     if [ $$known -ne 0 ]; then \
@@ -74,12 +76,11 @@ for run in $1; do \
     status=1; \
   fi; \
 done; \
-if [ $$status -eq 0 ]; then echo "PASS $3"; else echo "FAIL $3"; fi; \
-exit $$status
+$(call bench_close,$2,$(call mesh_rc,$1))
 endef
 
-test-mesh:
-	$(call mesh_runs,$(MESH_RUNS),$(MESH_ARGS),test-mesh)
+check-test-mesh: $(call mesh_rc,$(MESH_RUNS))
+	$(call mesh_check,$(MESH_RUNS),test-mesh)
 
-test-mesh-long:
-	$(call mesh_runs,$(MESH_LONG_RUNS),$(MESH_LONG_ARGS),test-mesh-long)
+check-test-mesh-long: $(call mesh_rc,$(MESH_LONG_RUNS))
+	$(call mesh_check,$(MESH_LONG_RUNS),test-mesh-long)

@@ -2,7 +2,8 @@
 # dv/pack/bench.mk : pack and unpack unit bench
 # =============================================================================
 
-TESTS += test-pack
+TESTS   += test-pack
+BENCHES += test-pack
 
 PACK_SEEDS         ?= 1 2 3
 PACK_REDUCED_SEEDS ?= 4
@@ -10,25 +11,26 @@ PACK_LOGS          := $(THC_ROOT)/build/test/pack
 
 export THC_ROOT
 
-# one run: $(call pack_run,LOG_NAME,SEED,EXTRA_OPTIONS)
-define pack_run
-log=$(PACK_LOGS)/$(1).log; \
-$(SIM) $(3) -f $(THC_ROOT)/dv/pack/tb_pack.f $(SIM_TOP) tb_pack $(SIM_SEED) $(2) > $$log 2>&1; \
-status=$$?; \
-if [ $$status -ne 0 ] || ! grep -q '^PASS pack$$' $$log; then \
-  echo "FAIL test-pack: $(1), see $$log"; \
-  exit 1; \
-fi; \
-grep -E '^(occupancy|delivery)' $$log | sed "s/^/$(1) /"
-endef
+PACK_RC = $(foreach seed,$(PACK_SEEDS),$(PACK_LOGS)/seed$(seed).rc) \
+          $(foreach seed,$(PACK_REDUCED_SEEDS),$(PACK_LOGS)/reduced$(seed).rc)
 
-.PHONY: test-pack
-test-pack:
-	@mkdir -p $(PACK_LOGS)
-	@for seed in $(PACK_SEEDS); do \
-	  $(call pack_run,seed$$seed,$$seed,); \
+$(PACK_LOGS)/seed%.rc: FORCE
+	$(call sim_run,$(PACK_LOGS)/seed$*.log,$(THC_ROOT),$(SIM) -f $(THC_ROOT)/dv/pack/tb_pack.f \
+	  $(SIM_TOP) tb_pack $(SIM_SEED) $*)
+
+$(PACK_LOGS)/reduced%.rc: FORCE
+	$(call sim_run,$(PACK_LOGS)/reduced$*.log,$(THC_ROOT),$(SIM) $(SIM_DEF)THC_REDUCED \
+	  -f $(THC_ROOT)/dv/pack/tb_pack.f $(SIM_TOP) tb_pack $(SIM_SEED) $*)
+
+check-test-pack: $(PACK_RC)
+	@status=0; \
+	for name in $(addprefix seed,$(PACK_SEEDS)) $(addprefix reduced,$(PACK_REDUCED_SEEDS)); do \
+	  log=$(PACK_LOGS)/$$name.log; \
+	  rc=$$(cut -d' ' -f1 $(PACK_LOGS)/$$name.rc 2>/dev/null); \
+	  if [ "$$rc" != 0 ] || ! grep -q '^PASS pack$$' $$log; then \
+	    echo "FAIL test-pack: $$name, see $$log"; status=1; \
+	  else \
+	    grep -E '^(occupancy|delivery)' $$log | sed "s/^/$$name /"; \
+	  fi; \
 	done; \
-	for seed in $(PACK_REDUCED_SEEDS); do \
-	  $(call pack_run,reduced$$seed,$$seed,$(SIM_DEF)THC_REDUCED); \
-	done; \
-	echo "PASS test-pack"
+	$(call bench_close,test-pack,$(PACK_RC))

@@ -2,21 +2,24 @@
 # dv/route/bench.mk : route unit bench
 # =============================================================================
 
-TESTS += test-route
+TESTS   += test-route
+BENCHES += test-route
 
 ROUTE_SEEDS ?= 1 2 3
 ROUTE_LOGS  := $(BUILD)/test/route
 
-.PHONY: test-route
-test-route:
-	@mkdir -p $(ROUTE_LOGS)
+ROUTE_RC = $(foreach seed,$(ROUTE_SEEDS),$(ROUTE_LOGS)/route.$(seed).rc)
+
+$(ROUTE_LOGS)/route.%.rc: FORCE
+	$(call sim_run,$(ROUTE_LOGS)/route.$*.log,$(ROUTE_LOGS),$(SIM) -f $(THC_ROOT)/dv/route/tb_route.f \
+	  $(SIM_TOP) tb_route $(SIM_SEED) $*)
+
+check-test-route: $(ROUTE_RC)
 	@status=0; \
 	for seed in $(ROUTE_SEEDS); do \
 	  log=$(ROUTE_LOGS)/route.$$seed.log; \
-	  (cd $(ROUTE_LOGS) && $(SIM) -f $(THC_ROOT)/dv/route/tb_route.f $(SIM_TOP) tb_route \
-	    $(SIM_SEED) $$seed) > $$log 2>&1 && grep -q '^PASS route$$' $$log \
-	    && ! grep -q 'assertion' $$log \
+	  rc=$$(cut -d' ' -f1 $(ROUTE_LOGS)/route.$$seed.rc 2>/dev/null); \
+	  [ "$$rc" = 0 ] && grep -q '^PASS route$$' $$log && ! grep -q 'assertion' $$log \
 	    || { echo "seed $$seed: failed, see $$log"; status=1; }; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "PASS test-route"; else echo "FAIL test-route: see $(ROUTE_LOGS)"; fi; \
-	exit $$status
+	$(call bench_close,test-route,$(ROUTE_RC))

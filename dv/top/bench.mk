@@ -2,7 +2,8 @@
 # bench.mk : two-socket top-level bench
 # =============================================================================
 
-TESTS += test-top test-top-failover
+TESTS   += test-top test-top-failover
+BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -77,94 +78,76 @@ TOP_PRELINK_RUNS ?= full:prelink:46 reduced:prelink:47
 # the reference model must report; fault 6 is a legal snoop retry.
 TOP_MODEL_RUNS ?= 0:pass 6:pass 1:fail 2:fail 3:fail 4:fail 5:fail
 
-test-top-model:
-	@mkdir -p $(TOP_DIR)
+TOP_MODEL_RC = $(foreach run,$(TOP_MODEL_RUNS),$(TOP_DIR)/model_check.$(firstword $(subst :, ,$(run))).rc)
+
+$(TOP_DIR)/model_check.%.rc: FORCE
+	$(call sim_run,$(TOP_DIR)/model_check.$*.log,$(TOP_DIR),$(SIM) -f $(TOP_MODEL_F) \
+	  $(SIM_TOP) tb_top_model_check $(SIM_SEED) 1 +fault=$*)
+
+check-test-top-model: $(TOP_MODEL_RC)
 	@status=0; \
 	for run in $(TOP_MODEL_RUNS); do \
 	  fault=$${run%%:*}; want=$${run##*:}; log=$(TOP_DIR)/model_check.$$fault.log; \
-	  (cd $(TOP_DIR) && $(SIM) -f $(TOP_MODEL_F) $(SIM_TOP) tb_top_model_check $(SIM_SEED) 1 \
-	    +fault=$$fault) > $$log 2>&1; \
-	  rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q '^PASS model_check$$' $$log; then got=pass; \
-	  elif [ $$rc -ne 0 ] && grep -q '^FAIL model_check' $$log; then got=fail; \
+	  rc=$$(cut -d' ' -f1 $(TOP_DIR)/model_check.$$fault.rc 2>/dev/null); \
+	  if [ "$$rc" = 0 ] && grep -q '^PASS model_check$$' $$log; then got=pass; \
+	  elif [ -n "$$rc" ] && [ "$$rc" != 0 ] && grep -q '^FAIL model_check' $$log; then got=fail; \
 	  else got=broken; fi; \
 	  if [ $$got != $$want ]; then \
 	    echo "FAIL model_check: fault $$fault expected $$want, got $$got, see $$log"; status=1; \
 	  fi; \
 	done; \
-	if [ $$status -eq 0 ]; then echo "PASS model_check"; fi; \
-	exit $$status
+	$(call bench_close,test-top-model,$(TOP_MODEL_RC))
 
-# one run: $(call top_run,build:test:seed)
-define top_run_script
-build=$$(echo $$run | cut -d: -f1); test=$$(echo $$run | cut -d: -f2); \
-seed=$$(echo $$run | cut -d: -f3); log=$(TOP_DIR)/$$build.$$test.$$seed.log; \
-if [ $$build = reduced ]; then \
-  list=$(TOP_REDUCED_F); defs="$(SIM_DEF)THC_REDUCED"; \
-  test -f $(THC_ROOT)/rtl/thc_reduced.f || { echo "FAIL $$test ($$build): rtl/thc_reduced.f missing"; status=1; continue; }; \
-else \
-  list=$(TOP_FULL_F); defs=""; \
-  test -f $(THC_ROOT)/rtl/thc_full.f || { echo "FAIL $$test ($$build): rtl/thc_full.f missing"; status=1; continue; }; \
-fi; \
-(cd $(TOP_DIR) && $(SIM) -f $$list $(SIM_TOP) tb_top $(SIM_SEED) $$seed $$defs +test=$$test) > $$log 2>&1; \
-rc=$$?; \
-result=$$(grep -E "^(PASS|FAIL) $$test" $$log | tail -n 1); \
-asserts=$$(grep -c '^ERROR: .*assertion' $$log); \
-known=$$(grep -v '^#' $(TOP_KNOWN) | grep -c "^$$build:$$test:$$seed " || true); \
-if [ $$rc -eq 0 ] && [ "$$result" = "PASS $$test" ]; then \
-  if [ $$known -ne 0 ]; then \
-    echo "XPASS $$test ($$build, seed $$seed): listed in $(notdir $(TOP_KNOWN)) but passes"; status=1; \
+# runs are named build.test.seed
+top_rc    = $(foreach run,$1,$(TOP_DIR)/$(subst :,.,$(run)).rc)
+top_build = $(firstword $(subst ., ,$1))
+top_sim   = $(SIM) -f $(if $(filter reduced,$(call top_build,$1)),$(TOP_REDUCED_F),$(TOP_FULL_F)) \
+            $(SIM_TOP) tb_top $(SIM_SEED) $(patsubst .%,%,$(suffix $1)) \
+            $(if $(filter reduced,$(call top_build,$1)),$(SIM_DEF)THC_REDUCED) \
+            +test=$(word 2,$(subst ., ,$1))
+
+$(TOP_DIR)/%.rc: FORCE
+	@test -f $(THC_ROOT)/rtl/thc_$(call top_build,$*).f \
+	  || { echo "rtl/thc_$(call top_build,$*).f missing" > $(TOP_DIR)/$*.log; exit 0; }
+	$(call sim_run,$(TOP_DIR)/$*.log,$(TOP_DIR),$(call top_sim,$*))
+
+# judges the runs of one target: $(call top_check,RUNS,NAME)
+define top_check
+@status=0; \
+for run in $1; do \
+  build=$$(echo $$run | cut -d: -f1); test=$$(echo $$run | cut -d: -f2); \
+  seed=$$(echo $$run | cut -d: -f3); log=$(TOP_DIR)/$$build.$$test.$$seed.log; \
+  rc=$$(cut -d' ' -f1 $(TOP_DIR)/$$build.$$test.$$seed.rc 2>/dev/null); \
+  result=$$(grep -E "^(PASS|FAIL) $$test" $$log 2>/dev/null | tail -n 1); \
+  asserts=$$(grep -c '^ERROR: .*assertion' $$log 2>/dev/null); \
+  known=$$(grep -v '^#' $(TOP_KNOWN) | grep -c "^$$build:$$test:$$seed " || true); \
+  if [ "$$rc" = 0 ] && [ "$$result" = "PASS $$test" ]; then \
+    if [ $$known -ne 0 ]; then \
+      echo "XPASS $$test ($$build, seed $$seed): listed in $(notdir $(TOP_KNOWN)) but passes"; status=1; \
+    else \
+      echo "PASS $$test ($$build, seed $$seed)"; \
+    fi; \
+  elif [ $$known -ne 0 ]; then \
+    echo "XFAIL $$test ($$build, seed $$seed): known issue, $${result:-no result line}, exit $${rc:-none}"; \
   else \
-    echo "PASS $$test ($$build, seed $$seed)"; \
+    echo "FAIL $$test ($$build, seed $$seed): $${result:-no result line}, exit $${rc:-none}, $${asserts:-0} assertion failures, see $$log"; \
+    status=1; \
   fi; \
-elif [ $$known -ne 0 ]; then \
-  echo "XFAIL $$test ($$build, seed $$seed): known issue, $${result:-no result line}, exit $$rc"; \
-else \
-  echo "FAIL $$test ($$build, seed $$seed): $${result:-no result line}, exit $$rc, $$asserts assertion failures, see $$log"; \
-  status=1; \
-fi
+done; \
+$(call bench_close,$2,$(call top_rc,$1))
 endef
 
-test-top: test-top-model
-	@mkdir -p $(TOP_DIR)
-	@status=0; \
-	for run in $(TOP_RUNS); do \
-	  $(top_run_script); \
-	done; \
-	if [ $$status -eq 0 ]; then echo "PASS test-top"; else echo "FAIL test-top"; fi; \
-	exit $$status
+check-test-top: check-test-top-model $(call top_rc,$(TOP_RUNS))
+	$(call top_check,$(TOP_RUNS),test-top)
 
-test-top-extra:
-	@mkdir -p $(TOP_DIR)
-	@status=0; \
-	for run in $(TOP_EXTRA_RUNS); do \
-	  $(top_run_script); \
-	done; \
-	exit $$status
+check-test-top-extra: $(call top_rc,$(TOP_EXTRA_RUNS))
+	$(call top_check,$(TOP_EXTRA_RUNS),test-top-extra)
 
-test-top-quick:
-	@mkdir -p $(TOP_DIR)
-	@status=0; \
-	for run in $(TOP_QUICK_RUNS); do \
-	  $(top_run_script); \
-	done; \
-	if [ $$status -eq 0 ]; then echo "PASS test-top-quick"; else echo "FAIL test-top-quick"; fi; \
-	exit $$status
+check-test-top-quick: $(call top_rc,$(TOP_QUICK_RUNS))
+	$(call top_check,$(TOP_QUICK_RUNS),test-top-quick)
 
-test-top-failover:
-	@mkdir -p $(TOP_DIR)
-	@status=0; \
-	for run in $(TOP_FAILOVER_RUNS); do \
-	  $(top_run_script); \
-	done; \
-	if [ $$status -eq 0 ]; then echo "PASS test-top-failover"; else echo "FAIL test-top-failover"; fi; \
-	exit $$status
+check-test-top-failover: $(call top_rc,$(TOP_FAILOVER_RUNS))
+	$(call top_check,$(TOP_FAILOVER_RUNS),test-top-failover)
 
-test-top-prelink:
-	@mkdir -p $(TOP_DIR)
-	@status=0; \
-	for run in $(TOP_PRELINK_RUNS); do \
-	  $(top_run_script); \
-	done; \
-	if [ $$status -eq 0 ]; then echo "PASS test-top-prelink"; else echo "FAIL test-top-prelink"; fi; \
-	exit $$status
+check-test-top-prelink: $(call top_rc,$(TOP_PRELINK_RUNS))
+	$(call top_check,$(TOP_PRELINK_RUNS),test-top-prelink)
