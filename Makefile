@@ -148,9 +148,13 @@ model:
 # Mutants
 # -----------------------------------------------------------------------------
 
+# Rows run MUTANT_JOBS at a time, each row's test MUTANT_TEST_JOBS at a time.
+MUTANT_JOBS      ?= 2
+MUTANT_TEST_JOBS ?= 2
+
 mutants:
 	python3 dv/mutants/mutants.py --table dv/mutants/mutants.tsv run \
-	  --units dv/mutants/units_in_ci
+	  --units dv/mutants/units_in_ci --jobs $(MUTANT_JOBS) --test-jobs $(MUTANT_TEST_JOBS)
 
 # build check of one mutated unit: make compile UNIT_TOP=thc_llr UNIT_F=rtl/link/thc_llr.f
 compile:

@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 AREAS = ["rtl/link", "rtl/txn", "rtl/top"]
@@ -404,18 +405,20 @@ def run(args):
 
     work = root / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
+    variables = [f"TEST_JOBS={args.test_jobs}"]
 
     # every test must pass on the unchanged tree, or a failure proves nothing
     base = work / "base"
     copy_tree(root, base)
-    for test in sorted({row["test"] for row in selected}):
-        code, output = make(base, test, args.timeout)
+    tests = sorted({row["test"] for row in selected})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda test: make(base, test, args.timeout, variables), tests))
+    for test, (code, output) in zip(tests, outcomes):
         (work / f"base.{test}.log").write_text(output)
         if code != 0:
             sys.exit(f"mutants: {test} fails on the unchanged tree, see {work}/base.{test}.log")
 
-    results = []
-    for row in selected:
+    def run_row(row):
         tree = work / row["id"]
         copy_tree(root, tree)
         path = tree / row["file"]
@@ -427,12 +430,12 @@ def run(args):
             indent = re.match(r"\s*", lines[index]).group(0)
             lines[index] = indent + row["new"] + "\n"
             path.write_text("".join(lines))
-            code, output = make(tree, "compile-full", args.timeout)
+            code, output = make(tree, "compile-full", args.timeout, variables)
             (tree / "compile.log").write_text(output)
             if code != 0:
                 status = "build error"
             else:
-                code, output = make(tree, row["test"], args.timeout)
+                code, output = make(tree, row["test"], args.timeout, variables)
                 (tree / "test.log").write_text(output)
                 if code is None:
                     status = "timeout"
@@ -450,12 +453,18 @@ def run(args):
             if code != 0:
                 status = "survived, proof failed"
                 kept = ""
-        results.append((row, status, kept))
-        print(f"{row['id']}  {row['unit']:<18} {row['test']:<16} {status}{f' ({kept})' if kept else ''}")
-        if args.update and not kept:
-            row["status"] = status
         if status in ("killed", "line gone") and not args.keep:
             shutil.rmtree(tree)
+        return row, status, kept
+
+    # Rows run side by side, each in its own copy, and report in table order.
+    results = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, kept in pool.map(run_row, selected):
+            results.append((row, status, kept))
+            print(f"{row['id']}  {row['unit']:<18} {row['test']:<16} {status}{f' ({kept})' if kept else ''}", flush=True)
+            if args.update and not kept:
+                row["status"] = status
 
     if args.update:
         write_table(table, rows)
@@ -525,6 +534,8 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=1200, help="seconds per make call")
     run_parser.add_argument("--update", action="store_true", help="write results into the table")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
+    run_parser.add_argument("--jobs", type=int, default=1, help="rows run side by side")
+    run_parser.add_argument("--test-jobs", type=int, default=1, help="simulations side by side in one row's test")
     run_parser.set_defaults(handler=run)
 
     apply_parser = commands.add_parser("apply")
