@@ -76,22 +76,24 @@ TEST_DIR  := $(BUILD)/test
 RUN_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS))
 
 # one simulation from DIR: $(call sim_run,LOG,DIR,COMMAND)
-# LOG's .rc file holds the exit status and the start and end times in ms
+# LOG's .rc file holds the exit status, the start and end times in ms and
+# the processor seconds, which a loaded machine does not stretch
 define sim_run
 @mkdir -p $(dir $1)
 @start=$$(date +%s%3N); \
-(cd $2 && $3) > $1 2>&1; \
+TIMEFORMAT='%3U %3S'; { time { (cd $2 && $3) > $1 2>&1; }; } 2> $(basename $1).cpu; \
 rc=$$?; \
-echo "$$rc $$start $$(date +%s%3N)" > $(basename $1).rc
+echo "$$rc $$start $$(date +%s%3N) $$(awk '{ print $$1 + $$2 }' $(basename $1).cpu)" > $(basename $1).rc
 endef
 
 # closing lines of a check: $(call bench_close,TARGET,RC_FILES)
 # prints the result, the wall time and the longest run, and records them
 define bench_close
 times=$$(awk 'FNR == 1 { if (first == "" || $$2 < first) first = $$2; if ($$3 > last) last = $$3; \
-  if ($$3 - $$2 > longest) { longest = $$3 - $$2; name = FILENAME } } \
+  cpu += $$4; if ($$3 - $$2 > longest) { longest = $$3 - $$2; name = FILENAME; longest_cpu = $$4 } } \
   END { sub(".*/", "", name); sub("[.]rc$$", "", name); \
-  printf "%.1f s, longest run %.1f s (%s)", (last - first) / 1000, longest / 1000, name }' $2 2>/dev/null); \
+  printf "%.1f s (%.1f processor s), longest run %.1f s (%s, %.1f processor s)", \
+    (last - first) / 1000, cpu, longest / 1000, name, longest_cpu }' $2 2>/dev/null); \
 mkdir -p $(TEST_DIR)/result; \
 if [ $$status -eq 0 ]; then result=passed; echo "PASS $1"; else result=failed; echo "FAIL $1"; fi; \
 echo "$1: $$times"; \
