@@ -19,6 +19,23 @@ SIM_ZLIB ?= -sv_lib $(basename $(shell $(CC) -print-file-name=libz.so))
 SIM_COMPILE ?= poppy sim --lint-only --timescale 1ns/1ps
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+
+# usage: $(COV_BUILD) --top-module tb -f LIST.f harness.c $(COV_DEF)NAME --Mdir obj -o sim
+COV_BUILD ?= verilator --binary --timing --assert --coverage-line --coverage-user \
+             -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -CFLAGS -O1
+COV_DEF   ?= +define+
+COV_LIBZ  ?= -LDFLAGS -lz
+
+# usage: ./obj/sim $(COV_SEED)3 $(COV_FILE)run.dat +test=NAME
+COV_SEED  ?= +verilator+seed+
+COV_FILE  ?= +verilator+coverage+file+
+
+# usage: $(COV_MERGE) --write merged.dat RUN.dat..
+COV_MERGE ?= verilator_coverage
+
+# -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
 
@@ -39,4 +56,4 @@ SYN      ?= gatesyn $(THC_ROOT)/tools/synth.tcl
 # Commands that CI needs on PATH
 # -----------------------------------------------------------------------------
 
-TOOL_COMMANDS ?= poppy gatesyn verilator slang
+TOOL_COMMANDS ?= poppy gatesyn verilator verilator_coverage slang sby yosys
