@@ -25,8 +25,9 @@ MODELS  :=
 include $(wildcard dv/*/bench.mk)
 include $(wildcard formal/*/proof.mk)
 include $(wildcard model/model.mk)
+include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-one test elab formal model mutants compile compile-full synth tools-check clean
+.PHONY: all lint lint-one test elab formal model mutants compile compile-full synth tools-check clean coverage
 all: lint test elab
 
 # -----------------------------------------------------------------------------

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cov_report.py : RTL line, branch and cover point report
+# =============================================================================
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+RECORD = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+def read_points(path):
+    """Coverage points keyed by their fields, counts summed over records."""
+    points = defaultdict(int)
+    fields_of = {}
+    for number, line in enumerate(Path(path).read_text(errors="replace").splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = RECORD.match(line)
+        if not match:
+            sys.exit(f"coverage: line {number} of {path} not understood: {line[:80]}")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        kind = fields.get("t", "")
+        if kind in ("line", "branch"):
+            key = (kind, fields.get("f", ""), fields.get("l", ""), fields.get("n", ""), fields.get("o", ""))
+        elif kind == "covergroup":
+            key = (kind, fields.get("h", ""))
+        else:
+            continue
+        points[key] += int(match.group(2))
+        fields_of[key] = fields
+    return points, fields_of
+
+
+def read_exclusions(path):
+    """Rows of FILE LINE[-LAST] [line|branch|all] REASON, every one with a reason."""
+    rows = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 3)
+        if len(words) < 4 or words[2] not in ("line", "branch", "all"):
+            sys.exit(f"coverage: exclusion {number} needs FILE LINES KIND REASON: {text}")
+        first, _, last = words[1].partition("-")
+        rows.append((words[0], int(first), int(last or first), words[2], words[3], number))
+    return rows
+
+
+def excluded(rows, relative, line, kind, used):
+    for row in rows:
+        file, first, last, which, _, number = row
+        if file == relative and first <= line <= last and which in (kind, "all"):
+            used.add(number)
+            return True
+    return False
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="RTL coverage report")
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--line-min", type=float, default=90.0)
+    parser.add_argument("--branch-min", type=float, default=90.0)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    points, _ = read_points(args.data)
+    rows = read_exclusions(args.exclusions)
+    used = set()
+
+    # line and branch points of rtl/, per file
+    counts = defaultdict(lambda: {"line": [0, 0, 0], "branch": [0, 0, 0]})
+    misses = defaultdict(list)
+    for key, count in points.items():
+        if key[0] not in ("line", "branch"):
+            continue
+        kind, file, line, _, what = key
+        path = Path(file)
+        path = path if path.is_absolute() else root / path
+        try:
+            relative = str(path.resolve().relative_to(root))
+        except ValueError:
+            continue
+        if not relative.startswith("rtl/"):
+            continue
+        entry = counts[relative][kind]
+        if excluded(rows, relative, int(line), kind, used):
+            entry[2] += 1
+            continue
+        entry[1] += 1
+        if count > 0:
+            entry[0] += 1
+        else:
+            misses[relative].append(f"{line} {kind}{' ' + what if what and what != 'block' else ''}")
+
+    if not counts:
+        sys.exit("coverage: no line or branch point of rtl/ in the data")
+
+    lines = []
+    lines.append(f"{'file':<40} {'lines':>15} {'branches':>15} {'excluded':>9}")
+    total = {"line": [0, 0, 0], "branch": [0, 0, 0]}
+    for relative in sorted(counts):
+        entry = counts[relative]
+        for kind in total:
+            for index in range(3):
+                total[kind][index] += entry[kind][index]
+        line_hit, line_all, line_ex = entry["line"]
+        branch_hit, branch_all, branch_ex = entry["branch"]
+        lines.append(
+            f"{relative:<40} {line_hit:>5}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
+            f"{branch_hit:>5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}% {line_ex + branch_ex:>5}"
+        )
+    line_pct = percent(total["line"][0], total["line"][1])
+    branch_pct = percent(total["branch"][0], total["branch"][1])
+    lines.append(
+        f"{'total':<40} {total['line'][0]:>5}/{total['line'][1]:<5} {line_pct:5.1f}% "
+        f"{total['branch'][0]:>5}/{total['branch'][1]:<5} {branch_pct:5.1f}% "
+        f"{total['line'][2] + total['branch'][2]:>5}"
+    )
+
+    # cover points by name
+    bins = sorted((key[1], count) for key, count in points.items() if key[0] == "covergroup")
+    shortfalls = [name for name, count in bins if count == 0]
+    lines.append("")
+    lines.append("cover points")
+    for name, count in bins:
+        lines.append(f"  {name:<60} {count:>10}{'' if count else '  shortfall'}")
+
+    # points not reached, for the annotated sources
+    lines.append("")
+    lines.append("points not reached (file, line, kind)")
+    for relative in sorted(misses):
+        lines.append(f"  {relative}: " + ", ".join(sorted(misses[relative], key=lambda m: int(m.split()[0]))))
+
+    unused = [row for row in rows if row[5] not in used]
+    for row in unused:
+        lines.append(f"exclusion {row[5]} ({row[0]} {row[1]}) matches no point")
+
+    Path(args.out).write_text("\n".join(lines) + "\n")
+    summary = [line for line in lines if not line.startswith("  ")][: len(counts) + 2]
+    print("\n".join(summary))
+    print(f"cover points: {len(bins) - len(shortfalls)} of {len(bins)} hit")
+    for name in shortfalls:
+        print(f"shortfall: {name}")
+
+    failed = False
+    if line_pct < args.line_min:
+        print(f"FAIL lines {line_pct:.1f}%, {args.line_min:.0f}% wanted")
+        failed = True
+    if branch_pct < args.branch_min:
+        print(f"FAIL branches {branch_pct:.1f}%, {args.branch_min:.0f}% wanted")
+        failed = True
+    if not bins:
+        print("FAIL no cover point in the data")
+        failed = True
+    if shortfalls:
+        print(f"FAIL {len(shortfalls)} cover points not hit")
+        failed = True
+    if unused:
+        print(f"FAIL {len(unused)} exclusions match no point")
+        failed = True
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
