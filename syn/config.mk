@@ -1,0 +1,58 @@
+# =============================================================================
+# config.mk : reduced build on ASAP7, layout settings
+# =============================================================================
+
+# The gate netlist comes from synthesis (SYNTH_NETLIST_FILES on the command
+# line), so the flow's own synthesis only copies it.
+
+export DESIGN_NAME     = thc_top
+export DESIGN_NICKNAME = thc_top_reduced
+export PLATFORM        = asap7
+
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(THC_ROOT)/syn/thc_top.sdc
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+
+# the tiles that the RAM wrappers place in the reduced build
+THC_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 \
+             fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(THC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(THC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+# The macros have one Liberty view each, read at both corners.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# Recovery and removal checks start at the clock tree, once the reset net
+# has its buffers.
+export PRE_FLOORPLAN_TCL = $(THC_ROOT)/syn/pnr_reset_pins.tcl
+export PRE_CTS_TCL       = $(THC_ROOT)/syn/pnr_reset_pins_on.tcl
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+# routed nets and slack at each corner, read by syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(THC_ROOT)/syn/pnr_signoff.tcl
