@@ -4,7 +4,8 @@
 
 # usage: gatesyn tools/synth.tcl TOP OUT_DIR SDC LIB_DIR LIST.f [LIST.f ..]
 # Defines come from SYN_DEFINES and the macro shapes from ASAP7_MACROS in the
-# environment.
+# environment. SYN_SLACK_GATE=0 reports a negative slack without failing, for
+# a netlist that layout repairs and judges.
 
 lassign $argv top out_dir sdc_file lib_dir
 set lists [lrange $argv 4 end]
@@ -122,7 +123,10 @@ if {![regexp {slack (-?[0-9.]+)} $estimate_text -> estimate_slack]} {
 set period [get_property [get_clocks clk] period]
 puts [format "period %.1f ps, worst setup slack %.1f ps (ideal clock), %.1f ps (layout estimate)" \
   $period $ideal_slack $estimate_slack]
+set slack_gate [expr {[info exists ::env(SYN_SLACK_GATE)] ? $::env(SYN_SLACK_GATE) : 1}]
 if {$ideal_slack < 0 || $estimate_slack < 0} {
   puts "setup slack is negative"
-  exit 1
+  if {$slack_gate} {
+    exit 1
+  }
 }

@@ -40,3 +40,17 @@ SYN      ?= gatesyn $(THC_ROOT)/tools/synth.tcl
 # -----------------------------------------------------------------------------
 
 TOOL_COMMANDS ?= poppy gatesyn verilator slang
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation, layout and equivalence
+# -----------------------------------------------------------------------------
+
+# usage: $(SIM_GLS) -f LIST.f NETLIST.v $(SIM_GLS_CELLS) $(SIM_TOP) tb ..
+# The kit's cell models run without their specify blocks.
+SIM_GLS_THREADS ?= 1
+SIM_GLS       ?= $(SIM) -nospecify --threads $(SIM_GLS_THREADS) --build-threads $(SIM_GLS_THREADS)
+SIM_GLS_CELLS ?= $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# pnr, pnr-synth, eqcheck and the netlist that gls simulates
+include $(THC_ROOT)/tools/pnr.mk

@@ -1,0 +1,92 @@
+# =============================================================================
+# pnr.mk : layout, equivalence and gate-level netlist of the reduced build
+# =============================================================================
+
+# Included at the end of tools.mk, before the Makefile sets BUILD, so every
+# path here is deferred or built from THC_ROOT.
+
+PNR_DIR      = $(THC_ROOT)/build/pnr
+PNR_NETLIST  = $(PNR_DIR)/synth/thc_top.v
+PNR_FLOW     = $(PNR_DIR)/flow
+PNR_VARIANT  = asap7/thc_top_reduced/base
+PNR_RESULTS  = $(PNR_FLOW)/results/$(PNR_VARIANT)
+PNR_REPORTS  = $(PNR_FLOW)/reports/$(PNR_VARIANT)
+PNR_LOGS     = $(PNR_FLOW)/logs/$(PNR_VARIANT)
+PNR_CORES   ?= 3
+PNR_EXE     ?= $(shell command -v laypnr)
+PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
+
+EQ_DIR       = $(PNR_DIR)/eqcheck
+EQ_WALL_S   ?= 3000
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report eqcheck
+
+# -----------------------------------------------------------------------------
+# Synthesis of the reduced build
+# -----------------------------------------------------------------------------
+
+# The slack gate is off here: the layout repairs the netlist and the report
+# of the routed design decides.
+pnr-synth:
+	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	SYN_DEFINES=THC_ASAP7_MACROS SYN_SLACK_GATE=0 SYN_THREADS=$(PNR_CORES) \
+	  gatesyn $(THC_ROOT)/tools/synth.tcl thc_top $(PNR_DIR)/synth \
+	  $(THC_ROOT)/syn/thc_top.sdc $(PNR_PLATFORM)/lib/NLDM \
+	  $(THC_ROOT)/rtl/thc_reduced.f $(THC_ROOT)/syn/asap7_rams.f \
+	  2>&1 | tee $(PNR_DIR)/synth/synth.log; \
+	  exit $${PIPESTATUS[0]}
+
+$(PNR_NETLIST):
+	$(MAKE) --no-print-directory pnr-synth
+
+# -----------------------------------------------------------------------------
+# Place and route
+# -----------------------------------------------------------------------------
+
+# The flow's own synthesis step is skipped: the netlist and the SDC are put
+# in its place and kept by -o, and every later stage runs anew.
+pnr-flow: $(PNR_NETLIST)
+	@rm -rf $(PNR_FLOW) && mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp $(THC_ROOT)/syn/thc_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(THC_ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
+	  FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+	  $(PNR_LOGS)/6_report.log
+
+pnr-report:
+	python3 $(THC_ROOT)/syn/pnr_report.py $(PNR_REPORTS)
+
+pnr: pnr-flow
+	$(MAKE) --no-print-directory pnr-report
+
+# -----------------------------------------------------------------------------
+# Equivalence of the routed netlist and the RTL
+# -----------------------------------------------------------------------------
+
+# The checker refuses inputs in its working folder, so they go one folder
+# below it. Macros are compared at their pins.
+EQ_MACRO_LIBS = $(foreach macro,$(ASAP7_MACROS),$(PNR_PLATFORM)/lib/NLDM/$(macro).lib)
+EQ_CELL_LIBS  = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz,$(PNR_PLATFORM)/lib/NLDM/asap7sc7p5t_$(group))
+
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL eqcheck: no routed netlist, run make pnr"; exit 1; }
+	@test -d $(PNR_DIR)/synth/stages || { echo "FAIL eqcheck: no synthesis stages"; exit 1; }
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	gatesyn ref --top thc_top -D THC_ASAP7_MACROS $(addprefix --lib ,$(EQ_MACRO_LIBS)) \
+	  --findings $(EQ_DIR)/in/ref.findings -o $(EQ_DIR)/in/ref.v \
+	  -f $(THC_ROOT)/rtl/thc_reduced.f -f $(THC_ROOT)/syn/asap7_rams.f \
+	  > $(EQ_DIR)/ref.log 2>&1 || { cat $(EQ_DIR)/ref.log; exit 1; }
+	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(PNR_DIR)/synth/stages $(EQ_DIR)/in/stages
+	python3 $(THC_ROOT)/tools/eq_job.py --findings $(EQ_DIR)/in/ref.findings \
+	  --wall $(EQ_WALL_S) --threads $(PNR_CORES) $(EQ_CELL_LIBS) $(EQ_MACRO_LIBS) \
+	  > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; \
+	  status=$$?; tail -n 20 eqcheck.log; \
+	  if [ $$status -eq 0 ]; then echo "PASS eqcheck"; else echo "FAIL eqcheck: exit $$status"; fi; \
+	  exit $$status
