@@ -1,0 +1,27 @@
+// =============================================================================
+// tb_gls_bind.sv : checks and probe scopes bound into the netlist
+// =============================================================================
+
+bind thc_top tb_gls_xcheck u_gls_xcheck (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .control_i({
+      b2d_req_valid_o,
+      b2d_snp_valid_o,
+      b2d_rsp_valid_o,
+      b2d_dat_valid_o,
+      d2b_req_crd_o,
+      d2b_snp_crd_o,
+      d2b_rsp_crd_o,
+      d2b_dat_crd_o,
+      pready_o,
+      pslverr_o,
+      irq_o
+    }),
+    .phy_tx_i (phy_tx_o)
+);
+
+bind thc_top tb_gls_out_trk_probe u_out_trk ();
+bind thc_top tb_gls_in_trk_probe u_in_trk ();
+bind thc_top tb_gls_pack_probe u_pack ();
+bind thc_top tb_gls_snp_retry_probe u_snp_retry ();
