@@ -18,6 +18,7 @@ PNR_PLATFORM = $(FLOW_HOME)/platforms/asap7
 
 EQ_DIR       = $(PNR_DIR)/eqcheck
 EQ_WALL_S   ?= 3000
+EQ_NETLIST  ?= $(PNR_RESULTS)/6_final.v
 
 .PHONY: pnr pnr-synth pnr-flow pnr-report eqcheck
 
@@ -66,22 +67,23 @@ pnr: pnr-flow
 # Equivalence of the routed netlist and the RTL
 # -----------------------------------------------------------------------------
 
-# The checker refuses inputs in its working folder, so they go one folder
-# below it. Macros are compared at their pins.
+# The routed netlist by default; EQ_NETLIST=$(PNR_NETLIST) checks the
+# synthesized one. The checker refuses inputs in its working folder, so they
+# go one folder below it. Macros are compared at their pins.
 EQ_MACRO_LIBS = $(foreach macro,$(ASAP7_MACROS),$(PNR_PLATFORM)/lib/NLDM/$(macro).lib)
 EQ_CELL_LIBS  = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                   SIMPLE_RVT_SS_nldm_211120.lib.gz,$(PNR_PLATFORM)/lib/NLDM/asap7sc7p5t_$(group))
 
 eqcheck:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL eqcheck: no routed netlist, run make pnr"; exit 1; }
+	@test -f $(EQ_NETLIST) || { echo "FAIL eqcheck: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
 	@test -d $(PNR_DIR)/synth/stages || { echo "FAIL eqcheck: no synthesis stages"; exit 1; }
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	gatesyn ref --top thc_top -D THC_ASAP7_MACROS $(addprefix --lib ,$(EQ_MACRO_LIBS)) \
 	  --findings $(EQ_DIR)/in/ref.findings -o $(EQ_DIR)/in/ref.v \
 	  -f $(THC_ROOT)/rtl/thc_reduced.f -f $(THC_ROOT)/syn/asap7_rams.f \
 	  > $(EQ_DIR)/ref.log 2>&1 || { cat $(EQ_DIR)/ref.log; exit 1; }
-	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/synth/stages $(EQ_DIR)/in/stages
 	python3 $(THC_ROOT)/tools/eq_job.py --findings $(EQ_DIR)/in/ref.findings \
 	  --wall $(EQ_WALL_S) --threads $(PNR_CORES) $(EQ_CELL_LIBS) $(EQ_MACRO_LIBS) \
