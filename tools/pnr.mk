@@ -5,10 +5,16 @@
 # Included at the end of tools.mk, before the Makefile sets BUILD, so every
 # path here is deferred or built from THC_ROOT.
 
-PNR_DIR      = $(THC_ROOT)/build/pnr
-PNR_NETLIST  = $(PNR_DIR)/synth/thc_top.v
+# The reduced build by default; a unit takes PNR_TOP, PNR_F and PNR_NAME, for
+# example PNR_TOP=thc_llr PNR_NAME=thc_llr PNR_F="rtl/common/common.f rtl/link/thc_llr.f".
+PNR_TOP     ?= thc_top
+PNR_F       ?= $(THC_ROOT)/rtl/thc_reduced.f
+PNR_NAME    ?= thc_top_reduced
+
+PNR_DIR      = $(THC_ROOT)/build/pnr/$(PNR_NAME)
+PNR_NETLIST  = $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_FLOW     = $(PNR_DIR)/flow
-PNR_VARIANT  = asap7/thc_top_reduced/base
+PNR_VARIANT  = asap7/$(PNR_NAME)/base
 PNR_RESULTS  = $(PNR_FLOW)/results/$(PNR_VARIANT)
 PNR_REPORTS  = $(PNR_FLOW)/reports/$(PNR_VARIANT)
 PNR_LOGS     = $(PNR_FLOW)/logs/$(PNR_VARIANT)
@@ -31,9 +37,9 @@ EQ_NETLIST  ?= $(PNR_RESULTS)/6_final.v
 pnr-synth:
 	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
 	SYN_DEFINES=THC_ASAP7_MACROS SYN_SLACK_GATE=0 SYN_THREADS=$(PNR_CORES) \
-	  gatesyn $(THC_ROOT)/tools/synth.tcl thc_top $(PNR_DIR)/synth \
+	  gatesyn $(THC_ROOT)/tools/synth.tcl $(PNR_TOP) $(PNR_DIR)/synth \
 	  $(THC_ROOT)/syn/thc_top.sdc $(PNR_PLATFORM)/lib/NLDM \
-	  $(THC_ROOT)/rtl/thc_reduced.f $(THC_ROOT)/syn/asap7_rams.f \
+	  $(PNR_F) $(THC_ROOT)/syn/asap7_rams.f \
 	  2>&1 | tee $(PNR_DIR)/synth/synth.log; \
 	  exit $${PIPESTATUS[0]}
 
@@ -52,6 +58,7 @@ pnr-flow: $(PNR_NETLIST)
 	cp $(THC_ROOT)/syn/thc_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(THC_ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
+	  DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) \
 	  FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
@@ -79,13 +86,13 @@ eqcheck:
 	@test -f $(EQ_NETLIST) || { echo "FAIL eqcheck: no netlist $(EQ_NETLIST), run make pnr"; exit 1; }
 	@test -d $(PNR_DIR)/synth/stages || { echo "FAIL eqcheck: no synthesis stages"; exit 1; }
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	gatesyn ref --top thc_top -D THC_ASAP7_MACROS $(addprefix --lib ,$(EQ_MACRO_LIBS)) \
+	gatesyn ref --top $(PNR_TOP) -D THC_ASAP7_MACROS $(addprefix --lib ,$(EQ_MACRO_LIBS)) \
 	  --findings $(EQ_DIR)/in/ref.findings -o $(EQ_DIR)/in/ref.v \
-	  -f $(THC_ROOT)/rtl/thc_reduced.f -f $(THC_ROOT)/syn/asap7_rams.f \
+	  $(addprefix -f ,$(PNR_F)) -f $(THC_ROOT)/syn/asap7_rams.f \
 	  > $(EQ_DIR)/ref.log 2>&1 || { cat $(EQ_DIR)/ref.log; exit 1; }
 	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/synth/stages $(EQ_DIR)/in/stages
-	python3 $(THC_ROOT)/tools/eq_job.py --findings $(EQ_DIR)/in/ref.findings \
+	python3 $(THC_ROOT)/tools/eq_job.py --top $(PNR_TOP) --findings $(EQ_DIR)/in/ref.findings \
 	  --wall $(EQ_WALL_S) --threads $(PNR_CORES) $(EQ_CELL_LIBS) $(EQ_MACRO_LIBS) \
 	  > $(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; \
