@@ -1,9 +1,10 @@
 # =============================================================================
-# config.mk : reduced build on ASAP7, layout settings
+# config.mk : layout settings for ASAP7, reduced build
 # =============================================================================
 
 # The gate netlist comes from synthesis (SYNTH_NETLIST_FILES on the command
-# line), so the flow's own synthesis only copies it.
+# line), so the flow's own synthesis only copies it. A unit laid out alone
+# sets DESIGN_NAME and DESIGN_NICKNAME on the command line.
 
 export DESIGN_NAME     = thc_top
 export DESIGN_NICKNAME = thc_top_reduced

@@ -12,8 +12,16 @@ set setup_uncertainty 50
 set hold_uncertainty  20
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
-set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
+
+# The port delays are given against clk_io, a virtual copy of clk. Logic on
+# the other side of each port is clocked from the same tree, so layout gives
+# clk_io the tree's insertion delay. Against clk itself, an input would be
+# launched at the ideal edge and captured one insertion delay later, which
+# fails hold at every input register.
+create_clock -name clk_io -period $clock_period
+
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks {clk clk_io}]
 
 # -----------------------------------------------------------------------------
 # Port delays
@@ -28,10 +36,10 @@ set output_delay_min  -10
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay  -max $input_delay_max  -clock clk_io $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk_io $data_inputs
+set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Drive and load
