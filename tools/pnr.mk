@@ -51,7 +51,8 @@ $(PNR_NETLIST):
 # -----------------------------------------------------------------------------
 
 # The flow's own synthesis step is skipped: the netlist and the SDC are put
-# in its place and kept by -o, and every later stage runs anew.
+# in its place and kept by -o, and every later stage runs anew. The virtual
+# clock of the port delays follows the clock tree's insertion delay.
 pnr-flow: $(PNR_NETLIST)
 	@rm -rf $(PNR_FLOW) && mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
@@ -60,6 +61,7 @@ pnr-flow: $(PNR_NETLIST)
 	  DESIGN_CONFIG=$(THC_ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
 	  DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) \
 	  FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  POST_SYNTH_TCL=$(THC_ROOT)/tools/pnr_align.tcl \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
 	  $(PNR_LOGS)/6_report.log
