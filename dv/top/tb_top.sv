@@ -1178,12 +1178,12 @@ module tb_top;
     close_test('0);
   endtask
 
-  // snoop IDs reused on the other stream while a data acknowledgement waits
-  // behind a replay
+  // snoop IDs reused while a data acknowledgement waits behind a replay, and
+  // snoops whose ID top bit is not their stream
   bit              reuse_watch;
   longint unsigned reuse_events;
+  longint unsigned stream_mismatch;
   longint          ack_sent [bit [SnpIdW:0]];
-  bit              ack_stream [bit [SnpIdW:0]];
 
   always @(posedge clk) begin
     if (reuse_watch) begin
@@ -1196,14 +1196,13 @@ module tb_top;
             key = {header.body.txn.gen, header.body.txn.id_a[SnpIdW-1:0]};
             if (header.mtype == MSG_SNP_ACK && !ack_sent.exists(key)) begin
               ack_sent[key] = cycle;
-              ack_stream[key] = header.stream;
             end
             if (header.mtype inside {MSG_SNP_SHARED, MSG_SNP_INV}) begin
               bit [SnpIdW:0] old;
               old = {~header.body.txn.gen, header.body.txn.id_a[SnpIdW-1:0]};
+              if (header.body.txn.id_a[SnpIdW-1] != header.stream) stream_mismatch++;
               if (ack_sent.exists(old)) begin
-                if (cycle - ack_sent[old] < 2 * Delay && ack_stream[old] != header.stream)
-                  reuse_events++;
+                if (cycle - ack_sent[old] < 2 * Delay) reuse_events++;
                 ack_sent.delete(old);
               end
             end
@@ -1218,6 +1217,7 @@ module tb_top;
     reset_all();
     wait_link(2'b11, LinkBound);
     reuse_events = 0;
+    stream_mismatch = 0;
     reuse_watch = 1'b1;
     for (int s = 0; s < NumSockets; s++) begin
       caches[s].issue_pct = 30;
@@ -1237,9 +1237,11 @@ module tb_top;
       repeat (300) @(posedge clk);
       u_bp_p0_ab.set_drops(0);
     end
-    $display("snoop IDs reused on the other stream within %0d cycles of the old acknowledgement: %0d",
-             2 * Delay, reuse_events);
+    $display("snoop IDs reused within %0d cycles of the old acknowledgement: %0d", 2 * Delay,
+             reuse_events);
     if (reuse_events == 0) finish_test("the reuse case was not reached");
+    if (stream_mismatch != 0)
+      finish_test($sformatf("%0d snoops with an ID of the other stream", stream_mismatch));
 
     // dropped flits fail every column, so the lane check may isolate a lane
     close_test(32'h1 << ERR_LANE_FAULT);
