@@ -63,7 +63,7 @@ def drc_count(path):
     if not path.is_file():
         raise ReportError(f"missing router DRC report {path}")
     return sum(1 for line in path.read_text().splitlines()
-               if line.startswith("violation type"))
+               if line.strip().startswith("violation type"))
 
 
 def main():
