@@ -72,8 +72,6 @@ module thc_route
   } plane_state_e;
 
   localparam int unsigned DrainW = $clog2(DrainLimit + DrainBackoff + 1);
-  localparam int unsigned SettleW = $clog2(OpenSettle + 1);
-  localparam logic [23:0] TimerOne = 24'd1;
 
   plane_state_e [NumPlanes-1:0] state_q, state_a, state_d;
   logic [NumPlanes-1:0] seen_low_q, seen_low_d;
@@ -565,56 +563,21 @@ module thc_route
   // Recovery
   // ===========================================================================
 
-  logic               rec_active_q;
-  logic               rec_active_d;
-  logic [SettleW-1:0] settle_q;
-  logic [       23:0] timer_q;
-  logic               timer_run_q;
-  logic               handoff;
-  logic               rec_done;
-  logic               rec_timeout;
-  logic               done_q;
-  logic               timeout_q;
-
-  // The handoff is the cycle in which the last stream hold after a map
-  // change ends. The tracker counts lag an epoch change by a few cycles, so
-  // a zero count is trusted only OpenSettle cycles after it.
-  assign handoff = (rec_active_q || advance) && (hold_d == '0) && (hold_q != '0 || advance);
-  assign rec_done = rec_active_q && !advance && hold_q == '0 && settle_q == '0 && !old_open_i;
-  assign rec_timeout = rec_active_q && timer_run_q && timer_q == TimerOne && !rec_done;
-  assign rec_active_d = ((rec_active_q && !rec_done) || advance) && !peer_lost_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_active_q <= 1'b0;
-      settle_q     <= '0;
-      timer_q      <= '0;
-      timer_run_q  <= 1'b0;
-      done_q       <= 1'b0;
-      timeout_q    <= 1'b0;
-    end else begin
-      rec_active_q <= rec_active_d;
-      if (advance) begin
-        settle_q <= SettleW'(OpenSettle);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
-      end
-      if (handoff) begin
-        timer_q     <= cfg_recovery_tmo_i;
-        timer_run_q <= 1'b1;
-      end else if (!rec_active_d || rec_timeout) begin
-        timer_run_q <= 1'b0;
-      end else if (timer_q != '0) begin
-        timer_q <= timer_q - 1'b1;
-      end
-      done_q    <= rec_done && !peer_lost_i;
-      timeout_q <= rec_timeout && !peer_lost_i;
-    end
-  end
-
-  assign recovering_o       = rec_active_q;
-  assign recovery_done_o    = done_q;
-  assign err_recovery_tmo_o = timeout_q;
+  thc_route_recovery #(
+      .OpenSettle(OpenSettle)
+  ) u_recovery (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .advance_i         (advance),
+      .hold_next_i       (hold_d),
+      .hold_i            (hold_q),
+      .old_open_i        (old_open_i),
+      .peer_lost_i       (peer_lost_i),
+      .cfg_recovery_tmo_i(cfg_recovery_tmo_i),
+      .recovering_o      (recovering_o),
+      .recovery_done_o   (recovery_done_o),
+      .err_recovery_tmo_o(err_recovery_tmo_o)
+  );
 
   // ===========================================================================
   // Assertions
