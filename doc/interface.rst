@@ -1126,7 +1126,12 @@ rules below apply.
 * A flit that fails the code check reaches link retry only if it is the
   1st, 33rd, 65th and so on of a run of failing flits. The first one starts
   the replay, and a dead link still reaches UNDEC_LIMIT, after 32 times as
-  many flits.
+  many flits. The other failing flits are not counted, because a run under
+  the other map lasts until a replay brings S-1 again, about one replay
+  round trip, which can be longer than UNDEC_LIMIT flits. A plane that dies
+  during a change of width is therefore taken down after at most
+  32 x UNDEC_LIMIT failing flits in a row (2,048 at the default), unless
+  the peer's replay limit ends the link first.
 * After the switch, the receiver decodes with the other map after every 16
   failing flits in a row. A receiver that switched on a replayed flit older
   than S-1, which carried LC_GO, then also takes the flits sent under the

@@ -516,6 +516,10 @@ width_s1                    Change to half width with S-1 and three flits after 
 width_ack                   Return to full width with the acks of b stopped past
                             the ack time-out, so a replays flits up to S-1 in half
                             width: no link-down, no flit lost
+width_kill                  The a to b direction dies (noise) once b has started
+                            a change to half width: b's link-down within
+                            2 x 32 x UNDEC_LIMIT + 256 cycles, at least 32 flits
+                            held back, every flit once after the retrain
 twolane (seeds 1001 to      Two faulty lanes of random kinds on 1% of flits each:
 1010)                       both localized and half width, then every flit
                             delivered
@@ -604,7 +608,9 @@ Fault on every flit                     A flip-ones lane on every flit leaves no
 Dead link during a change of width      Failing flits reach link retry only one in
                                         DropRun, so UNDEC_LIMIT takes 32 times as many
                                         flits from the request of a change of width to
-                                        its end.
+                                        its end. In width_kill (seed 48) b went down
+                                        2,030 cycles after the kill, against 320 on a
+                                        running link.
 End-to-end code proof                   One proof from encoder through flips to decoder was
                                         not decided (ABC and SMT engines stopped after 10 to
                                         15 minutes). It needs the identity that the XOR of the

@@ -41,6 +41,10 @@ module tb_link;
   localparam longint unsigned TrainBound    = 20_000;
   localparam longint unsigned NearDownBound = UndecLimit + 4 * Delay;
   localparam longint unsigned FarDownBound  = (ReplayLimit + 2) * (AckTimeout + 4 * Delay);
+  // during a change of width one failing flit in DropRun reaches link retry,
+  // and a half-width flit takes two cycles
+  localparam int unsigned      DropRun        = 32;
+  localparam longint unsigned WidthDownBound = 2 * DropRun * UndecLimit + 4 * Delay;
   localparam longint unsigned StallBound    = 30_000;
   localparam longint unsigned DrainBound    = 40_000;
   localparam longint unsigned CycleLimit    = 400_000;
@@ -914,6 +918,54 @@ module tb_link;
     expect_delivered(1000);
   endtask
 
+  // The a to b direction dies while b changes width. During the change b
+  // passes one failing flit in DropRun to link retry, so its link-down comes
+  // from the undecodable run DropRun times later than on a running link.
+  task automatic test_width_kill();
+    longint unsigned start;
+    int unsigned     held;
+    spare_code_check = 1'b1;
+    u_ab.set_fault(FaultOnes, WidthSpareLane, 1_000_000);
+    u_ba.set_fault(FaultOnes, WidthSpareLane, 1_000_000);
+    power_up(1'b0, 4);
+    traffic(70, PatternRandom);
+    settle();
+    tick(1000);
+    if (!(u_b.rx_map.spare_used && u_b.rx_map.spare_col == LaneIdxW'(WidthSpareLane))) begin
+      fail($sformatf("column %0d not on the spare after training: %s", WidthSpareLane,
+                     map_text(u_b.rx_map)));
+      return;
+    end
+
+    @(negedge clk);
+    force u_b.u_lane.u_health.suspect_valid_o = 1'b1;
+    force u_b.u_lane.u_health.suspect_lane_o = LaneIdxW'(WidthHalfLane);
+    force u_b.u_lane.u_health.suspect_vec_o = lane_vec_t'(1) << WidthHalfLane;
+    @(negedge clk);
+    release u_b.u_lane.u_health.suspect_valid_o;
+    release u_b.u_lane.u_health.suspect_lane_o;
+    release u_b.u_lane.u_health.suspect_vec_o;
+    $display("%0d: b asks for half width without lane %0d", cycle, WidthHalfLane);
+
+    start = cycle;
+    while (!(u_b.u_lane.u_ctl.width_q && u_b.u_lane.u_ctl.pause_o)) begin
+      if (cycle - start > StallBound) begin
+        fail("b never started the change of width");
+        return;
+      end
+      @(posedge clk);
+    end
+    held = b_held;
+    kill_revive(KillNoise, WidthDownBound);
+    $display("%0d: %0d failing flits held back from link retry during the change", cycle,
+             b_held - held);
+    if (b_held - held < DropRun) fail("the dead plane did not meet the change of width");
+    drain();
+    if (u_a.tx_map != u_b.rx_map) fail("a transmit map and b receive map differ");
+    if (u_b.tx_map != u_a.rx_map) fail("b transmit map and a receive map differ");
+    if (u_a.n_cleanup + u_b.n_cleanup != 0) fail("peer-lost cleanup after a plane kill");
+  endtask
+
   task automatic test_reverse();
     power_up(1'b1, 4);
     settle();
@@ -1109,6 +1161,7 @@ module tb_link;
       "noise":   test_noise();
       "width_s1":  test_width_replay("s1");
       "width_ack": test_width_replay("ack");
+      "width_kill": test_width_kill();
       "reverse": test_reverse();
       "reset":   test_reset();
       "first":   test_first();
