@@ -37,13 +37,19 @@ module thc_peer
   logic cleaning_q, cleaning_d;
   logic by_report_q;
   logic [31:0] down_cnt_q, down_cnt_d;
+  logic [31:0] limit_less_q;
+  logic limit_zero_q;
+  logic expire_q;
   logic timeout;
   logic report_empty;
   logic trigger;
   peer_state_e peer_state_q, peer_state_d;
 
   assign any_up       = |plane_up_i;
-  assign timeout      = !any_up && !lost_q && (down_cnt_q >= cfg_peer_lost_i);
+  // The count is compared one cycle ahead against the limit less one, so
+  // that the 32-bit compare ends in a register and stays off the peer-lost
+  // fan-out into route's recovery timer. A zero limit expires at once.
+  assign timeout      = !any_up && !lost_q && (expire_q || limit_zero_q);
   assign report_empty = !any_up && kept_q && |(peer_valid_i & ~peer_state_kept_i);
   assign trigger      = timeout || report_empty;
 
@@ -97,7 +103,13 @@ module thc_peer
       down_cnt_q   <= '0;
       peer_state_q <= PEER_NONE;
       by_report_q  <= 1'b0;
+      limit_less_q <= '1;
+      limit_zero_q <= 1'b0;
+      expire_q     <= 1'b0;
     end else begin
+      limit_less_q <= cfg_peer_lost_i - 32'd1;
+      limit_zero_q <= cfg_peer_lost_i == '0;
+      expire_q     <= !any_up && !limit_zero_q && (down_cnt_q >= limit_less_q);
       if (trigger) begin
         by_report_q <= report_empty;
       end
@@ -122,5 +134,9 @@ module thc_peer
 
   `THC_ASSERT(peer_no_up_while_cleaning, cleaning_q |-> !any_up, clk_i, rst_ni)
   `THC_ASSERT(peer_trigger_needs_down, trigger |-> !any_up, clk_i, rst_ni)
+  `THC_ASSERT(peer_expire_at_limit,
+              !$past(any_up) && !limit_zero_q && $past(cfg_peer_lost_i, 2)
+              == cfg_peer_lost_i && $past(cfg_peer_lost_i)
+              == cfg_peer_lost_i |-> expire_q == (down_cnt_q >= cfg_peer_lost_i), clk_i, rst_ni)
 
 endmodule
