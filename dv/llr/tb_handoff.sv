@@ -643,10 +643,91 @@ module tb_handoff;
     end
   endtask
 
+  // Plane 1 dies while plane 0 waits for its copies, as in carrier_back,
+  // and stays down while side A numbers new plane-0 flits until side B's
+  // next expected plane-0 number is that of a copy side B has not yet
+  // received on plane 1, more than 256 - k numbers after the copies. Plane
+  // 1 then resumes and replays the copies on its own link.
+  task automatic test_carrier_wrap();
+    int unsigned base;
+    int unsigned first_left;
+    int unsigned mid;
+    int unsigned waited;
+    start_phase("carrier_wrap");
+    copies_held_setup(20);
+    repeat (300) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      watch_copies[s] = 1'b0;
+      up[s][1]     <= 1'b0;
+      freeze[s][1] <= 1'b1;
+      resume[s][1] <= 1'b1;
+      offering_on[s][1] <= 1'b0;
+    end
+    first_left = tunnel_from[0][0] + forwarded[1][1] + 1;
+    mid = (first_left + (tunnel_expect[0][0] - forwarded[1][1]) / 2) % 256;
+    base = numbered[0][0];
+    $display("%s: %0d of %0d copies forwarded, side A stops plane 0 at number %0d", phase_name,
+             forwarded[1][1], tunnel_expect[0][0], mid);
+    waited = 0;
+    while (waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      if (numbered[0][0] >= base + 256 - (tunnel_expect[0][0] - forwarded[1][1])
+          && numbered[0][0] % 256 == mid) begin
+        break;
+      end
+    end
+    offering_on[0][0] = 1'b0;
+    offering_on[1][0] = 1'b0;
+    repeat (1000) @(posedge clk);
+    $display("%s: side A numbered %0d plane-0 flits with plane 1 down, side B expects %0d",
+             phase_name, numbered[0][0] - base, (last_good[1][0] + 1) % 256);
+    if (((last_good[1][0] + 1 - first_left) % 256) >= tunnel_expect[0][0] - forwarded[1][1]) begin
+      $error("%s: side B expects plane-0 number %0d, outside the copies left from %0d", phase_name,
+             (last_good[1][0] + 1) % 256, first_left % 256);
+      errors++;
+    end
+    set_drop(0, 1, 0);
+    for (int s = 0; s < 2; s++) begin
+      up[s][1]     <= 1'b1;
+      freeze[s][1] <= 1'b0;
+    end
+    repeat (1500) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][0] <= 1'b1;
+      offering_on[s][1] <= 1'b1;
+    end
+    repeat (1000) @(posedge clk);
+    drain(20000);
+    replay_limit = 8'd8;
+  endtask
+
+  task automatic finish_run();
+    if (errors == 0) begin
+      $display("PASS test-handoff");
+    end else begin
+      $display("FAIL test-handoff: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   initial begin
     int unsigned seed_skip;
+    string only;
     seed_skip = $urandom_range(15);
     repeat (seed_skip) @(posedge clk);
+
+    // a phase named on the command line runs alone
+    if ($value$plusargs("phase=%s", only)) begin
+      case (only)
+        "carrier_wrap": test_carrier_wrap();
+        default: begin
+          $error("unknown phase %s", only);
+          errors++;
+        end
+      endcase
+      finish_run();
+    end
 
     // 1. plane 0 dies in mid-traffic with 2% of each error on both planes,
     // while the lanes hold the transmitters in 30% of the cycles
@@ -1000,12 +1081,7 @@ module tb_handoff;
       errors++;
     end
 
-    if (errors == 0) begin
-      $display("PASS test-handoff");
-    end else begin
-      $display("FAIL test-handoff: %0d errors", errors);
-    end
-    $finish;
+    finish_run();
   end
 
   // ===========================================================================
