@@ -1211,9 +1211,13 @@ A report is sent only while its plane is down and its carrier is up. A
 report that has not been sent when its carrier goes down, or when its plane
 links again, is dropped. A report that was already given a sequence number
 on the carrier is still delivered after a resume of the carrier, and the
-receiver drops it by its count if the plane has linked since. A report
-held for 256 or more link-ups of its plane would match the count again and
-is outside this rule.
+receiver drops it by its count if the plane has linked since. A side
+therefore does not let a plane link a 256th time while a report of it that
+the side made may still be on its way. The report is on its way from the
+cycle it is handed to the flit builder until the carrier holds no report
+and no flit for the link and has every sequenced flit acknowledged, or
+until the peer is lost. Training of the plane is held in that time, so the
+count of a report matches only for the link-up it was made for.
 
 A plane can link again while its handoff is still open on a side. If the
 side has not yet requested the tunnel of p (step 3), the handoff ends in

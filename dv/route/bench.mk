@@ -1,5 +1,5 @@
 # =============================================================================
-# dv/route/bench.mk : route unit bench
+# dv/route/bench.mk : route and report hold unit benches
 # =============================================================================
 
 TESTS += test-route
@@ -17,6 +17,11 @@ test-route:
 	    $(SIM_SEED) $$seed) > $$log 2>&1 && grep -q '^PASS route$$' $$log \
 	    && ! grep -q 'assertion' $$log \
 	    || { echo "seed $$seed: failed, see $$log"; status=1; }; \
+	  log=$(ROUTE_LOGS)/report_hold.$$seed.log; \
+	  (cd $(ROUTE_LOGS) && $(SIM) -f $(THC_ROOT)/dv/route/tb_report_hold.f $(SIM_TOP) tb_report_hold \
+	    $(SIM_SEED) $$seed) > $$log 2>&1 && grep -q '^PASS report_hold$$' $$log \
+	    && ! grep -q 'assertion' $$log \
+	    || { echo "seed $$seed: report_hold failed, see $$log"; status=1; }; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "PASS test-route"; else echo "FAIL test-route: see $(ROUTE_LOGS)"; fi; \
 	exit $$status

@@ -126,6 +126,7 @@ module thc_top
   epoch_t                                    epoch;
   logic                                      state_kept;
   logic                                      peer_lost;
+  logic      [  NumPlanes-1:0]               report_hold;
   logic                                      reject;
   logic                                      hold;
   logic                                      flush;
@@ -232,7 +233,7 @@ module thc_top
         .retrain_i         (retrain[p] || force_down[p]),
         .lane_en_i         (lane_en[p]),
         .state_kept_i      (state_kept),
-        .hold_i            (hold),
+        .hold_i            (hold || report_hold[p]),
         .last_good_all_i   (plane_last_good),
         .peer_state_kept_o (plane_peer_kept[p]),
         .peer_valid_o      (plane_peer_valid[p]),
@@ -357,6 +358,19 @@ module thc_top
       .err_recovery_tmo_o  (err_recovery_tmo),
       .err_link_down_o     (err_link_down),
       .err_link_down_info_o(err_link_down_info)
+  );
+
+  // training hold while a plane-down report may still be on its carrier
+  thc_report_hold u_report_hold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .plane_up_i    (plane_up),
+      .report_valid_i(route_pdown_valid),
+      .report_ready_i(pack_pdown_ready),
+      .offer_i       (tx_valid),
+      .idle_i        (plane_idle),
+      .peer_lost_i   (peer_lost),
+      .train_hold_o  (report_hold)
   );
 
   // ===========================================================================
