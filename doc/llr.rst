@@ -29,7 +29,8 @@ Module          Contents
 =============== ===========================================================
 thc_llr         Port types of thc_pkg around the core
 thc_llr_core    Link state, link-down and retrain, sized by parameters
-thc_llr_tx      Window, replay control, replay RAM, idle fill, CRC insertion
+thc_llr_tx      Window, replay control, replay RAM, carried tunnel items
+thc_llr_tx_pipe Transmit stages 1 to 4: slot select, idle fill, CRC insertion
 thc_llr_tsrc    Tunnel source: replay RAM reads, tunnel header, prefetch
 thc_llr_rx      CRC check, delivery, NAK, undecodable run, tunnel sink
 thc_crc32       Pipelined CRC-32 over a wide message (rtl/common)
@@ -479,6 +480,31 @@ reset.
     until 20 new plane-1 flits have followed the copies. The replay then
     sends the last copy and the next plane-1 flit back to back. The phase
     fails unless side B delivers a plane-1 flit in the cycle after a copy.
+14. Both planes down with a started tunnel, and both train in the same
+    cycle (both_back_cut0). Plane 0 dies at full load with its flits
+    unacknowledged, its tunnel starts on plane 1, whose flits are dropped
+    from then on, and plane 1 dies in mid-tunnel. The stand-in keeps the
+    request, as route does (Route: stream map, failover, restore, section
+    7): plane 1 resumes and replays the items it took, the source goes on
+    with the rest, and plane 0's link runs with its transmitter yielding
+    until plane 1 has every item acknowledged.
+15. As 14 with the planes swapped (both_back_cut1), so plane 1 runs and
+    yields while plane 0 carries its tunnel.
+16. and 17. As 14 and 15 with the drop on the carrier started only after
+    20 tunnel items (both_back_cut0_run, both_back_cut1_run), so side B
+    holds the header and part of the tunnel when the carrier dies. The
+    phase fails unless side B had taken a tunneled flit by then.
+
+The phase carrier_wrap runs alone (``+phase=carrier_wrap``, seeds 1 and 2
+in ``make test-llr``). As phase 12, plane 1 dies while plane 0 waits for its
+copies, but it stays down while side A numbers new plane-0 flits until side
+B's next expected plane-0 number is that of a copy side B has not received,
+which is more than 256 - k numbers after the copies. Plane 1 then resumes
+and replays the copies on its own link. Side B delivers them by number as
+plane-0 flits in place of the flits that carry those numbers now, so the
+scoreboard and the order checker fail (seed 1: 11 of 159 copies forwarded
+before plane 1 died, 183 new plane-0 numbers). The runs are listed in
+dv/llr/known_failures.
 
 The checks are listed below.
 
@@ -549,8 +575,8 @@ Make target          Result                                 Conditions
 ==================== ====================================== ==================
 test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      3 pass. Tunnels of 0 to 254 flits,
-                     254 in phase 2 of every seed. Seeds
-                     4 to 8 of tb_handoff also pass
+                     254 in phase 2 of every seed.
+                     carrier_wrap fails (known failure)
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit

@@ -203,6 +203,13 @@ as usual. If instead the tunneled plane's ``plane_up_i`` rises first, the
 request is dropped and the plane is marked untunneled. No plane comes back
 in that cycle, so that in the next one the two planes come back by the
 rule below, with the tunneled plane's own resume in place of its tunnel.
+If both rise in the same cycle, the request is kept. The peer's receiver
+may have taken the tunnel header, and it counts the items it still expects
+against whatever follows on the carrier, so a new tunnel there would be
+taken as the old one's items. The carrier comes back first, and the
+tunneled plane finishes its tunnel as a plane that trained during its
+tunnel (section 4.1), its transmitter yielding until the carrier has every
+item acknowledged.
 
 The first plane r to come back takes every stream. Its own replay buffer
 replays at resume inside link retry. If the other plane o is untunneled,
@@ -221,7 +228,18 @@ the plane it was last released on, where its unacknowledged flits wait.
 This rule is not used after the outage dropped a started tunnel, because
 the carrier's resume repeats only the part of that tunnel it had sent.
 Plane 0 is then taken as first and plane 1 as the plane to tunnel, and
-plane 1's transmitter yields to its tunnel until it is done.
+plane 1's transmitter yields to its tunnel until it is done. Since a
+started tunnel is kept when both planes train in one cycle, this case
+needs a dropped tunnel followed by the return of both planes in one cycle
+before either is up again, which the rules above do not produce.
+
+A plane-down report of plane p that this side has made may still be on
+its carrier when p links again. thc_report_hold, beside route in thc_top,
+counts p's link-ups from the handoff of the oldest such report and holds
+p's training (``hold_i`` of thc_plane) at 255 of them, until the carrier
+has the report slot of pack and its flit register empty and every flit
+acknowledged, or the peer is lost. The peer therefore never matches the
+report's outage count after it has wrapped.
 
 ``peer_lost_i`` abandons every handoff, clears the untunneled marks and all
 holds except the one for no plane in PL_UP, and ends a recovery without
@@ -229,6 +247,9 @@ RECOVERY_DONE. The links then start empty, so no tunnel follows.
 
 8 Recovery
 ==========
+
+The recovery tracking is in thc_route_recovery, instantiated in
+thc_route.
 
 A recovery starts at every map change and ends when the trackers report no
 entry of an older epoch. The handoff is the cycle in which the last stream
@@ -281,7 +302,14 @@ Check                       Covers
                             that trains before its tunnel request (FT-6) followed by the
                             peer's stale report (FT-1), a plane that trains during its
                             tunnel, and a report with the previous outage count for an up
-                            plane
+                            plane. The same target runs tb_report_hold on thc_report_hold:
+                            plane 0 flaps about every 100 cycles while its reports stay on the
+                            carrier for 1 to 40 cycles per stage, or for 30,000 to 40,000 in
+                            every second 100,000 cycles. The peer's count match of each
+                            delivered report is checked against the bench's own outage count,
+                            and in the long holds plane 0 must be held after 128 to 255 link-
+                            ups. On a copy without the hold, 1,105 link-ups passed with a
+                            report in flight and the run failed.
 ``make formal-route``       Unbounded proof with free inputs (DrainLimit 6): a stream comes
                             back on another plane only after that plane's tunnel was taken, a
                             peer lost, a link from empty or a move home with the carrier

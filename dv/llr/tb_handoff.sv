@@ -702,6 +702,88 @@ module tb_handoff;
     replay_limit = 8'd8;
   endtask
 
+  // Both planes down with a started tunnel, and both train in the same
+  // cycle. Plane first dies with its flits unacknowledged, its tunnel
+  // starts over the other plane, whose flits are all dropped from then on
+  // or after pass_items tunnel items, and the other plane dies in
+  // mid-tunnel. Route keeps the tunnel: the carrier resumes and replays the
+  // items it took, the source goes on with the rest, and plane first's
+  // link runs meanwhile with its transmitter yielding to its own tunnel
+  // until the carrier has every item acknowledged.
+  task automatic test_both_back_cut(int unsigned first, int unsigned pass_items);
+    int unsigned other;
+    int unsigned waited;
+    other = 1 - first;
+    start_phase($sformatf("both_back_cut%0d%s", first, pass_items != 0 ? "_run" : ""));
+    load_pct[0][first] = 100;
+    load_pct[1][first] = 100;
+    repeat (800) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, first, 100);
+    end
+    repeat (120) @(posedge clk);
+    if (pass_items == 0) begin
+      for (int s = 0; s < 2; s++) begin
+        set_drop(s, other, 100);
+      end
+    end
+    kill_plane(first, 8);
+    waited = 0;
+    while ((tunnel_items[0][first] <= pass_items || tunnel_items[1][first] <= pass_items)
+           && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (pass_items != 0) begin
+      for (int s = 0; s < 2; s++) begin
+        set_drop(s, other, 100);
+      end
+    end
+    repeat (20 + $urandom_range(30)) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      if (tunnel_items[s][first] == 0 || tunnel_items[s][first] > tunnel_expect[s][first]) begin
+        $error("%s: side %0d took %0d of %0d tunnel items when plane %0d died, wanted a cut run",
+               phase_name, s, tunnel_items[s][first], tunnel_expect[s][first] + 1, other);
+        errors++;
+      end
+      if (pass_items != 0 && forwarded[s][other] == 0) begin
+        $error("%s: side %0d had taken no tunneled flit when plane %0d died", phase_name, s,
+               other);
+        errors++;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][other] <= 1'b0;
+      up[s][other]          <= 1'b0;
+      freeze[s][other]      <= 1'b1;
+      resume[s][0]          <= 1'b1;
+      resume[s][1]          <= 1'b1;
+    end
+    repeat (50) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 0);
+      set_drop(s, 1, 0);
+      up[s][0] <= 1'b1;
+      up[s][1] <= 1'b1;
+    end
+    repeat (2) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      freeze[s][0]          <= 1'b0;
+      freeze[s][1]          <= 1'b0;
+      offering_on[s][other] <= 1'b1;
+    end
+    wait_done(first);
+    while (tunnel_valid[0][first] || tunnel_valid[1][first]) begin
+      @(posedge clk);
+    end
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][first] <= 1'b1;
+    end
+    repeat (600) @(posedge clk);
+    drain(20000);
+    expect_done(first, 1, 1);
+  endtask
+
   task automatic finish_run();
     if (errors == 0) begin
       $display("PASS test-handoff");
@@ -721,6 +803,10 @@ module tb_handoff;
     if ($value$plusargs("phase=%s", only)) begin
       case (only)
         "carrier_wrap": test_carrier_wrap();
+        "both_back_cut0": test_both_back_cut(0, 0);
+        "both_back_cut1": test_both_back_cut(1, 0);
+        "both_back_cut0_run": test_both_back_cut(0, 20);
+        "both_back_cut1_run": test_both_back_cut(1, 20);
         default: begin
           $error("unknown phase %s", only);
           errors++;
@@ -1080,6 +1166,13 @@ module tb_handoff;
       $error("%s: side B delivered no plane-1 flit right behind a copy", phase_name);
       errors++;
     end
+
+    // 14. to 17. both planes down with a started tunnel, and both train in
+    // the same cycle, with side B holding none or part of the tunnel
+    test_both_back_cut(0, 0);
+    test_both_back_cut(1, 0);
+    test_both_back_cut(0, 20);
+    test_both_back_cut(1, 20);
 
     finish_run();
   end

@@ -65,7 +65,9 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:ft2_nested_copy:51 \
                      full:ft3_stale_copy:52 \
                      full:ft3b_carrier_down:54 \
-                     full:ft5_retry_order:53
+                     full:ft5_retry_order:53 \
+                     full:both_back_cut0:55 \
+                     full:both_back_cut1:56
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

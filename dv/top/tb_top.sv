@@ -1374,6 +1374,8 @@ module tb_top;
           "ft3_stale_copy":    test_ft3_stale_copy();
           "ft3b_carrier_down": test_ft3b_carrier_down();
           "ft5_retry_order":   test_ft5_retry_order();
+          "both_back_cut0":    test_both_back_cut(0);
+          "both_back_cut1":    test_both_back_cut(1);
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

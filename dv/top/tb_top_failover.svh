@@ -2980,3 +2980,71 @@
     watch = 1'b1;
     close_failover(FailoverErrors);
   endtask
+
+  // ===========================================================================
+  // Both planes back in one cycle with a tunnel started
+  // ===========================================================================
+
+  // Plane first dies under traffic, and plane other dies once both sockets
+  // have started plane first's tunnel on it. Both planes are revived in one
+  // cycle after the outage and must train in the same cycle on each socket.
+  // The tunnel is then finished on plane other while plane first's link
+  // runs and its transmitter yields, and every transaction completes once.
+  task automatic test_both_back_cut(input int unsigned first);
+    int unsigned other;
+    longint start;
+    longint killed;
+    longint up_at [NumSockets][NumPlanes];
+    bit yielded [NumSockets];
+    other = 1 - first;
+    start_full_traffic();
+    kill_plane(first, 1'b0);
+    killed = cycle;
+    $display("plane %0d killed at %0d", first, cycle);
+
+    start = cycle;
+    while (!(u_dut0.u_route.tunnel_valid_o[first] && u_dut1.u_route.tunnel_valid_o[first]) &&
+           cycle - start < ResumeWait)
+      @(posedge clk);
+    repeat (16) @(posedge clk);
+    if (!(u_dut0.u_route.tunnel_valid_o[first] && u_dut1.u_route.tunnel_valid_o[first]))
+      problem($sformatf("both-back stimulus: plane %0d's tunnel not open on both sockets %0d cycles after the kill",
+                        first, cycle - killed));
+    kill_plane(other, 1'b0);
+    $display("plane %0d killed at %0d with plane %0d's tunnel open on it, both down for %0d cycles",
+             other, cycle, first, Outage);
+    repeat (Outage) @(posedge clk);
+
+    for (int s = 0; s < NumSockets; s++) begin
+      yielded[s] = 1'b0;
+      for (int p = 0; p < NumPlanes; p++) up_at[s][p] = -1;
+    end
+    revive_plane(0);
+    revive_plane(1);
+    $display("planes revived at %0d", cycle);
+    start = cycle;
+    while (cycle - start < LinkBound) begin
+      @(posedge clk);
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (up_at[0][p] < 0 && u_dut0.u_route.plane_up_i[p]) up_at[0][p] = cycle;
+        if (up_at[1][p] < 0 && u_dut1.u_route.plane_up_i[p]) up_at[1][p] = cycle;
+      end
+      if (u_dut0.u_route.plane_up_i[first] && u_dut0.u_route.tunnel_valid_o[first]) yielded[0] = 1'b1;
+      if (u_dut1.u_route.plane_up_i[first] && u_dut1.u_route.tunnel_valid_o[first]) yielded[1] = 1'b1;
+      if (up_at[0][0] >= 0 && up_at[0][1] >= 0 && up_at[1][0] >= 0 && up_at[1][1] >= 0 &&
+          !u_dut0.u_route.tunnel_valid_o[first] && !u_dut1.u_route.tunnel_valid_o[first])
+        break;
+    end
+    for (int s = 0; s < NumSockets; s++) begin
+      $display("socket %0d: plane 0 up at %0d, plane 1 up at %0d, plane %0d's tunnel held with the plane up: %0d",
+               s, up_at[s][0], up_at[s][1], first, yielded[s]);
+      if (up_at[s][0] < 0 || up_at[s][0] != up_at[s][1])
+        problem($sformatf("both-back: case not reached, socket %0d's planes did not train in one cycle", s));
+      if (!yielded[s])
+        problem($sformatf("both-back: socket %0d never held plane %0d's tunnel while the plane was up", s,
+                          first));
+    end
+    wait_link(2'b11, LinkBound);
+    repeat (5_000) @(posedge clk);
+    close_failover(FailoverErrors);
+  endtask

@@ -215,10 +215,15 @@ module thc_route
           link_err_info_d.ctx[SeqW-1:0] = report_g[plane];
         end
       end else if (state_q[plane] inside {PL_FORCE, PL_FREEZE, PL_REPORT, PL_WAIT, PL_TUNNEL}) begin
-        if (!stay_up[1-plane] && state_q[plane] == PL_TUNNEL && !plane_up_i[plane]) begin
+        if (!stay_up[1-plane] && state_q[plane] == PL_TUNNEL &&
+            (!plane_up_i[plane] || trained[1-plane])) begin
           // A started tunnel is kept across the carrier's outage, because the
           // carrier's resume replays the items it took and the source goes on
-          // from there. It is dropped once this plane comes back first.
+          // from there. It is dropped once this plane comes back first. When
+          // both come back in one cycle it is kept, because the receiver
+          // counts the rest of a header it has taken against the items that
+          // follow on the carrier, and a new tunnel there would be counted
+          // as the old one's items.
           if (tunnel_done_i[plane]) begin
             state_a[plane]        = PL_DOWN;
             untunneled_a[plane]   = 1'b0;
