@@ -1319,7 +1319,10 @@ came back first. Items sent on a link that has since gone down are not
 open.
 
 A tunnel that the outage interrupted continues where it stopped when its
-carrying plane comes back first. That plane's resume replays the tunnel
+carrying plane comes back first or in the same cycle as the tunneled plane.
+In the second case the tunneled plane's link runs and its transmitter waits
+as in the copy wait of section 5.6 until the tunnel has ended and every item
+is acknowledged. That plane's resume replays the tunnel
 header and tunneled flits it had sent, and the receiver keeps its count of
 tunneled flits still to come across the resume. When the plane that failed
 first comes back first instead, the interrupted tunnel is abandoned. That

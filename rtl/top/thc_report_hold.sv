@@ -40,8 +40,8 @@ module thc_report_hold
     end else begin
       up_q <= plane_up_i;
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
-        int unsigned carrier;
-        carrier = NumPlanes - 1 - plane;
+        logic carrier;
+        carrier = 1'(NumPlanes - 1 - plane);
 
         // link-ups of the plane since its oldest report in flight
         if (pending_q[plane] && plane_up_i[plane] && !up_q[plane] &&
