@@ -1216,8 +1216,9 @@ therefore does not let a plane link a 256th time while a report of it that
 the side made may still be on its way. The report is on its way from the
 cycle it is handed to the flit builder until the carrier holds no report
 and no flit for the link and has every sequenced flit acknowledged, or
-until the peer is lost. Training of the plane is held in that time, so the
-count of a report matches only for the link-up it was made for.
+until the peer is lost. Once the plane has linked 255 times in that time,
+its training is held until the report has arrived, so the count of a report
+matches only for the link-up it was made for.
 
 A plane can link again while its handoff is still open on a side. If the
 side has not yet requested the tunnel of p (step 3), the handoff ends in
@@ -1322,9 +1323,9 @@ A tunnel that the outage interrupted continues where it stopped when its
 carrying plane comes back first or in the same cycle as the tunneled plane.
 In the second case the tunneled plane's link runs and its transmitter waits
 as in the copy wait of section 5.6 until the tunnel has ended and every item
-is acknowledged. That plane's resume replays the tunnel
-header and tunneled flits it had sent, and the receiver keeps its count of
-tunneled flits still to come across the resume. When the plane that failed
+is acknowledged. The carrying plane's resume replays the tunnel header and
+tunneled flits it had sent, and the receiver keeps its count of tunneled
+flits still to come across the resume. When the plane that failed
 first comes back first instead, the interrupted tunnel is abandoned. That
 plane resumes its own flits from the peer's last_good, and then carries the
 other plane's flits from the peer's last_good of that plane as a tunnel. A
