@@ -1194,7 +1194,12 @@ rules below apply.
 * A flit that fails the code check reaches link retry only if it is the
   1st, 33rd, 65th and so on of a run of failing flits. The first one starts
   the replay, and a dead link still reaches UNDEC_LIMIT, after 32 times as
-  many flits.
+  many flits. The other failing flits are not counted, because a run under
+  the other map lasts until a replay brings S-1 again, about one replay
+  round trip, which can be longer than UNDEC_LIMIT flits. A plane that dies
+  during a change of width is therefore taken down after at most
+  32 x UNDEC_LIMIT failing flits in a row (2,048 at the default), unless
+  the peer's replay limit ends the link first.
 * After the switch, the receiver decodes with the other map after every 16
   failing flits in a row. A receiver that switched on a replayed flit older
   than S-1, which carried LC_GO, then also takes the flits sent under the
@@ -1274,9 +1279,14 @@ A report is sent only while its plane is down and its carrier is up. A
 report that has not been sent when its carrier goes down, or when its plane
 links again, is dropped. A report that was already given a sequence number
 on the carrier is still delivered after a resume of the carrier, and the
-receiver drops it by its count if the plane has linked since. A report
-held for 256 or more link-ups of its plane would match the count again and
-is outside this rule.
+receiver drops it by its count if the plane has linked since. A side
+therefore does not let a plane link a 256th time while a report of it that
+the side made may still be on its way. The report is on its way from the
+cycle it is handed to the flit builder until the carrier holds no report
+and no flit for the link and has every sequenced flit acknowledged, or
+until the peer is lost. Once the plane has linked 255 times in that time,
+its training is held until the report has arrived, so the count of a report
+matches only for the link-up it was made for.
 
 A plane can link again while its handoff is still open on a side. If the
 side has not yet requested the tunnel of p (step 3), the handoff ends in
@@ -1378,9 +1388,12 @@ came back first. Items sent on a link that has since gone down are not
 open.
 
 A tunnel that the outage interrupted continues where it stopped when its
-carrying plane comes back first. That plane's resume replays the tunnel
-header and tunneled flits it had sent, and the receiver keeps its count of
-tunneled flits still to come across the resume. When the plane that failed
+carrying plane comes back first or in the same cycle as the tunneled plane.
+In the second case the tunneled plane's link runs and its transmitter waits
+as in the copy wait of section 5.6 until the tunnel has ended and every item
+is acknowledged. The carrying plane's resume replays the tunnel header and
+tunneled flits it had sent, and the receiver keeps its count of tunneled
+flits still to come across the resume. When the plane that failed
 first comes back first instead, the interrupted tunnel is abandoned. That
 plane resumes its own flits from the peer's last_good, and then carries the
 other plane's flits from the peer's last_good of that plane as a tunnel. A

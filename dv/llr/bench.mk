@@ -22,7 +22,20 @@ $(LLR_DIR)/%.rc: FORCE
 	  -f $(word 3,$(subst :, ,$(call llr_bench,$(basename $*)))) $(THC_ROOT)/dv/llr/crc_dpi.c $(SIM_ZLIB) \
 	  $(SIM_TOP) $(word 1,$(subst :, ,$(call llr_bench,$(basename $*)))) $(SIM_SEED) $(patsubst .%,%,$(suffix $*)))
 
-check-test-llr: $(LLR_RC)
+
+# Handoff phases that run alone, phase:seed. Runs listed in known_failures
+# fail on the current design; they still run, and a listed run that passes
+# fails the target until it is taken off the list.
+LLR_PHASE_RUNS ?= carrier_wrap:1 carrier_wrap:2
+LLR_KNOWN      := $(THC_ROOT)/dv/llr/known_failures
+LLR_PHASE_RC    = $(foreach run,$(LLR_PHASE_RUNS),$(LLR_DIR)/phase.$(subst :,.,$(run)).rc)
+
+$(LLR_DIR)/phase.%.rc: FORCE
+	$(call sim_run,$(LLR_DIR)/phase.$*.log,$(THC_ROOT),$(SIM) $(LLR_RTL) \
+	  -f $(THC_ROOT)/dv/llr/handoff_tb.f $(THC_ROOT)/dv/llr/crc_dpi.c $(SIM_ZLIB) \
+	  $(SIM_TOP) tb_handoff $(SIM_SEED) $(patsubst .%,%,$(suffix $*)) +phase=$(basename $*))
+
+check-test-llr: $(LLR_RC) $(LLR_PHASE_RC)
 	@status=0; \
 	for bench in $(LLR_BENCH); do \
 	  top=$${bench%%:*}; rest=$${bench#*:}; name=$${rest%%:*}; \
@@ -37,4 +50,22 @@ check-test-llr: $(LLR_RC)
 	    fi; \
 	  done; \
 	done; \
-	$(call bench_close,test-llr,$(LLR_RC))
+	for run in $(LLR_PHASE_RUNS); do \
+	  phase=$${run%%:*}; seed=$${run#*:}; \
+	  log=$(LLR_DIR)/phase.$$phase.$$seed.log; \
+	  rc=$$(cut -d' ' -f1 $(LLR_DIR)/phase.$$phase.$$seed.rc 2>/dev/null); \
+	  result=$$(grep -E "^(PASS|FAIL) test-handoff" $$log 2>/dev/null | tail -n 1); \
+	  known=$$(grep -v '^#' $(LLR_KNOWN) | grep -c "^$$phase:$$seed " || true); \
+	  if [ "$$rc" = 0 ] && [ "$$result" = "PASS test-handoff" ]; then \
+	    if [ $$known -ne 0 ]; then \
+	      echo "XPASS $$phase (seed $$seed): listed in known_failures but passes"; status=1; \
+	    else \
+	      echo "PASS $$phase (seed $$seed)"; \
+	    fi; \
+	  elif [ $$known -ne 0 ]; then \
+	    echo "XFAIL $$phase (seed $$seed): known issue, $${result:-no result line}"; \
+	  else \
+	    echo "FAIL $$phase (seed $$seed): $${result:-no result line}, see $$log"; status=1; \
+	  fi; \
+	done; \
+	$(call bench_close,test-llr,$(LLR_RC) $(LLR_PHASE_RC))

@@ -643,10 +643,177 @@ module tb_handoff;
     end
   endtask
 
+  // Plane 1 dies while plane 0 waits for its copies, as in carrier_back,
+  // and stays down while side A numbers new plane-0 flits until side B's
+  // next expected plane-0 number is that of a copy side B has not yet
+  // received on plane 1, more than 256 - k numbers after the copies. Plane
+  // 1 then resumes and replays the copies on its own link.
+  task automatic test_carrier_wrap();
+    int unsigned base;
+    int unsigned first_left;
+    int unsigned mid;
+    int unsigned waited;
+    start_phase("carrier_wrap");
+    copies_held_setup(20);
+    repeat (300) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      watch_copies[s] = 1'b0;
+      up[s][1]     <= 1'b0;
+      freeze[s][1] <= 1'b1;
+      resume[s][1] <= 1'b1;
+      offering_on[s][1] <= 1'b0;
+    end
+    first_left = tunnel_from[0][0] + forwarded[1][1] + 1;
+    mid = (first_left + (tunnel_expect[0][0] - forwarded[1][1]) / 2) % 256;
+    base = numbered[0][0];
+    $display("%s: %0d of %0d copies forwarded, side A stops plane 0 at number %0d", phase_name,
+             forwarded[1][1], tunnel_expect[0][0], mid);
+    waited = 0;
+    while (waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      if (numbered[0][0] >= base + 256 - (tunnel_expect[0][0] - forwarded[1][1])
+          && numbered[0][0] % 256 == mid) begin
+        break;
+      end
+    end
+    offering_on[0][0] = 1'b0;
+    offering_on[1][0] = 1'b0;
+    repeat (1000) @(posedge clk);
+    $display("%s: side A numbered %0d plane-0 flits with plane 1 down, side B expects %0d",
+             phase_name, numbered[0][0] - base, (last_good[1][0] + 1) % 256);
+    if (((last_good[1][0] + 1 - first_left) % 256) >= tunnel_expect[0][0] - forwarded[1][1]) begin
+      $error("%s: side B expects plane-0 number %0d, outside the copies left from %0d", phase_name,
+             (last_good[1][0] + 1) % 256, first_left % 256);
+      errors++;
+    end
+    set_drop(0, 1, 0);
+    for (int s = 0; s < 2; s++) begin
+      up[s][1]     <= 1'b1;
+      freeze[s][1] <= 1'b0;
+    end
+    repeat (1500) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][0] <= 1'b1;
+      offering_on[s][1] <= 1'b1;
+    end
+    repeat (1000) @(posedge clk);
+    drain(20000);
+    replay_limit = 8'd8;
+  endtask
+
+  // Both planes down with a started tunnel, and both train in the same
+  // cycle. Plane first dies with its flits unacknowledged, its tunnel
+  // starts over the other plane, whose flits are all dropped from then on
+  // or after pass_items tunnel items, and the other plane dies in
+  // mid-tunnel. Route keeps the tunnel: the carrier resumes and replays the
+  // items it took, the source goes on with the rest, and plane first's
+  // link runs meanwhile with its transmitter yielding to its own tunnel
+  // until the carrier has every item acknowledged.
+  task automatic test_both_back_cut(int unsigned first, int unsigned pass_items);
+    int unsigned other;
+    int unsigned waited;
+    other = 1 - first;
+    start_phase($sformatf("both_back_cut%0d%s", first, pass_items != 0 ? "_run" : ""));
+    load_pct[0][first] = 100;
+    load_pct[1][first] = 100;
+    repeat (800) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, first, 100);
+    end
+    repeat (120) @(posedge clk);
+    if (pass_items == 0) begin
+      for (int s = 0; s < 2; s++) begin
+        set_drop(s, other, 100);
+      end
+    end
+    kill_plane(first, 8);
+    waited = 0;
+    while ((tunnel_items[0][first] <= pass_items || tunnel_items[1][first] <= pass_items)
+           && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (pass_items != 0) begin
+      for (int s = 0; s < 2; s++) begin
+        set_drop(s, other, 100);
+      end
+    end
+    repeat (20 + $urandom_range(30)) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      if (tunnel_items[s][first] == 0 || tunnel_items[s][first] > tunnel_expect[s][first]) begin
+        $error("%s: side %0d took %0d of %0d tunnel items when plane %0d died, wanted a cut run",
+               phase_name, s, tunnel_items[s][first], tunnel_expect[s][first] + 1, other);
+        errors++;
+      end
+      if (pass_items != 0 && forwarded[s][other] == 0) begin
+        $error("%s: side %0d had taken no tunneled flit when plane %0d died", phase_name, s,
+               other);
+        errors++;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][other] <= 1'b0;
+      up[s][other]          <= 1'b0;
+      freeze[s][other]      <= 1'b1;
+      resume[s][0]          <= 1'b1;
+      resume[s][1]          <= 1'b1;
+    end
+    repeat (50) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 0);
+      set_drop(s, 1, 0);
+      up[s][0] <= 1'b1;
+      up[s][1] <= 1'b1;
+    end
+    repeat (2) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      freeze[s][0]          <= 1'b0;
+      freeze[s][1]          <= 1'b0;
+      offering_on[s][other] <= 1'b1;
+    end
+    wait_done(first);
+    while (tunnel_valid[0][first] || tunnel_valid[1][first]) begin
+      @(posedge clk);
+    end
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][first] <= 1'b1;
+    end
+    repeat (600) @(posedge clk);
+    drain(20000);
+    expect_done(first, 1, 1);
+  endtask
+
+  task automatic finish_run();
+    if (errors == 0) begin
+      $display("PASS test-handoff");
+    end else begin
+      $display("FAIL test-handoff: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   initial begin
     int unsigned seed_skip;
+    string only;
     seed_skip = $urandom_range(15);
     repeat (seed_skip) @(posedge clk);
+
+    // a phase named on the command line runs alone
+    if ($value$plusargs("phase=%s", only)) begin
+      case (only)
+        "carrier_wrap": test_carrier_wrap();
+        "both_back_cut0": test_both_back_cut(0, 0);
+        "both_back_cut1": test_both_back_cut(1, 0);
+        "both_back_cut0_run": test_both_back_cut(0, 20);
+        "both_back_cut1_run": test_both_back_cut(1, 20);
+        default: begin
+          $error("unknown phase %s", only);
+          errors++;
+        end
+      endcase
+      finish_run();
+    end
 
     // 1. plane 0 dies in mid-traffic with 2% of each error on both planes,
     // while the lanes hold the transmitters in 30% of the cycles
@@ -1000,12 +1167,14 @@ module tb_handoff;
       errors++;
     end
 
-    if (errors == 0) begin
-      $display("PASS test-handoff");
-    end else begin
-      $display("FAIL test-handoff: %0d errors", errors);
-    end
-    $finish;
+    // 14. to 17. both planes down with a started tunnel, and both train in
+    // the same cycle, with side B holding none or part of the tunnel
+    test_both_back_cut(0, 0);
+    test_both_back_cut(1, 0);
+    test_both_back_cut(0, 20);
+    test_both_back_cut(1, 20);
+
+    finish_run();
   end
 
   // ===========================================================================

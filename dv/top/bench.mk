@@ -77,7 +77,9 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:retry_meets_answer:66 \
                      full:kill_slow_detect:67 \
                      full:hold_stream1:65 \
-                     full:hold_stream1_slow:65
+                     full:hold_stream1_slow:65 \
+                     full:both_back_cut0:55 \
+                     full:both_back_cut1:56
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

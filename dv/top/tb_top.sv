@@ -1399,6 +1399,8 @@ module tb_top;
           "kill_slow_detect":  test_kill_slow_detect();
           "retry_meets_answer": test_retry_meets_answer();
           "peer_lost_wb_queue": test_peer_lost_wb_queue();
+          "both_back_cut0":    test_both_back_cut(0);
+          "both_back_cut1":    test_both_back_cut(1);
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
