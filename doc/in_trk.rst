@@ -35,13 +35,19 @@ The modules are listed below.
 =======================  ==================================================
 Module                   Contents
 =======================  ==================================================
-thc_in_trk               Input and output queues, die answer lanes, link
-                         acknowledgement lanes, peer-lost control
-thc_in_trk_req           Request entries, requester ID vector, write-data
-                         buffers, answers of the homes
-thc_in_trk_ack           Acknowledgement table, peer-lost walk
-thc_in_trk_snp           Snoop table pipeline, snoop entries, answers of
-                         the caches
+thc_in_trk               Die input queues, sorting of die answers by
+                         stream, die output merge, peer-lost control
+thc_in_trk_half          One stream half: input and output queues of the
+                         stream, link acknowledgement lanes
+thc_in_trk_lanes         Die answer lanes of one half
+thc_in_trk_req           Request entries, requester ID vector, intake of
+                         requests and writebacks
+thc_in_trk_ans           Answers of the homes, write-data buffers, grant
+                         queue
+thc_in_trk_ack           Acknowledgement table slice, own queues,
+                         peer-lost walk
+thc_in_trk_snp           Snoop table pipeline and its bypass
+thc_in_trk_snp_ent       Snoop entries, answer queues toward the peer
 thc_in_trk_free          Free list with a two-entry prefetch
 thc_in_trk_queue         Multi-lane queue in flops
 thc_in_trk_b2d           Output queue toward fab_port
@@ -50,21 +56,34 @@ thc_snp_retry            Snoop IDs, issue-time sweep, answers, SNP_ACK
 thc_snp_retry_keep       Retained lines and their free lists
 =======================  ==================================================
 
-The sizes are listed below. Tables that take two allocations a cycle are
-split into an even bank and an odd bank, and an index is {row, bank}.
+in_trk is split by stream. Each stream half has its own request entries,
+write-data buffers, acknowledgement-table slice, snoop table and snoop
+entries, and a handle that in_trk gives out carries its half in its top bit:
+request entry j and snoop entry n toward the die, acknowledgement entry k
+toward the peer. A peer snoop ID carries its stream in its top bit as well
+(bit SnpIdW-1, set by the peer's snp_retry). Every message therefore goes to
+its half without a lookup, and the two halves share only the die ports, the
+retained-line ports and the error and status outputs.
+
+The sizes are listed below, per half. Tables that take two allocations a
+cycle are split into an even bank and an odd bank, and an index within a
+half is {row, bank}.
 
 =================================  ==========  =============  ==============
-Item                               Full build  Reduced build  Storage
+Item, per half                     Full build  Reduced build  Storage
 =================================  ==========  =============  ==============
-Request entries (j)                192         24             Flops, 1R1W
+Request entries (j)                96          12             Flops, 1R1W
 Requester ID vector                512 bits    64 bits        Flops
-Acknowledgement entries (k)        512         512            Flops, 1R1W
-Write-data buffers                 64 lines    64 lines       1R1W
-Snoop table (by peer snoop ID)     256         32             1R1W
-Snoop entries (n)                  64          8              Flops
-Retained lines (r)                 64          8              1R1W
-Local snoop IDs (s)                256         32             Flops, 1R1W
+Acknowledgement entries (k)        256         256            Flops, 1R1W
+Write-data buffers                 32 lines    32 lines       1R1W
+Snoop table (by peer snoop ID)     128         16             1R1W
+Snoop entries (n)                  32          4              Flops
+Retained lines (r)                 32          4              1R1W
 =================================  ==========  =============  ==============
+
+snp_retry keeps 256 local snoop IDs (32 in the reduced build) for both
+streams. Half h of in_trk takes its retained lines from bank h of
+snp_retry's line store.
 
 2 in_trk
 ========
@@ -72,15 +91,15 @@ Local snoop IDs (s)                256         32             Flops, 1R1W
 2.1 Requests
 ------------
 
-The two oldest requests of one stream's input queue are loaded into a
-lookup register, the streams taking turns when both wait, and a new pair is
-loaded once every request in the register has been taken. The register
-holds each request with its bit of the requester ID vector, so the vector
-read and the allocation fall in different cycles. The vector is indexed by
-the requester ID (the low bits of id_a, an out_trk index). Its bit is set
-at allocation and cleared one cycle after the entry is freed, in the cycle
-its completion is queued for pack. The bits of requests allocated in the
-load cycle are forwarded into the register.
+Each half takes the requests of its own stream. The two oldest requests of
+the stream's input queue are loaded into a lookup register, and a new pair
+is loaded once every request in the register has been taken. The register
+holds each request with its bit of the half's requester ID vector, so the
+vector read and the allocation fall in different cycles. The vector is
+indexed by the requester ID (the low bits of id_a, an out_trk index). Its
+bit is set at allocation and cleared one cycle after the entry is freed, in
+the cycle its completion is queued for pack. The bits of requests allocated
+in the load cycle are forwarded into the register.
 
 The requests in the register are taken in order. Lane 0 allocates an entry
 in bank 0 when that bank has a free entry (and, for a read, a free
@@ -89,9 +108,10 @@ takes the other bank. A read or upgrade reserves its acknowledgement entry
 k at allocation, in the bank of j, so a completion from the home never waits
 for a free k. A request that finds no room waits in the register and holds
 up the requests behind it. A bank that a writeback takes in the same cycle
-(below) counts as full for the requests. A request whose ID bit is
-set, or whose ID equals that of lane 0, is taken, dropped and flagged
-(ERR_DUP_REQ with the requester ID and epoch).
+(below) counts as full for the requests. A request whose ID bit is set, or
+whose ID equals that of lane 0, is taken, dropped and flagged (ERR_DUP_REQ
+with the requester ID and epoch). Each half checks the IDs of its own
+stream only.
 
 The request states, held in flops, are listed below.
 
@@ -103,36 +123,59 @@ State            Meaning
 ``REQ_UPGRADE``  UPGRADE sent to the home
 ``REQ_WB_HOME``  Line buffered, WB sent to the home, waits for WB_GRANT, COMP
                  or ERR
-``REQ_WB_SENT``  WB_DATA sent to the home and buffer freed, waits for COMP or
-                 ERR
+``REQ_WB_SENT``  WB_GRANT taken, line queued for the home or sent, waits for
+                 COMP or ERR
 ===============  ==============================================================
 
 A writeback arrives from the link as one WB_DATA that carries its line. It
-is taken into a register of its own, one a cycle, the streams taking turns,
-with its requester ID bit read as it is loaded, like a request. From there
-it allocates an entry, in bank 1 when that bank has a free entry and else
-in bank 0, together with a write-data buffer, writes the line, its state
-and address into the buffer, and sends req WB (tag j) to the home one cycle
-later. It needs die request room as well. The writeback credit returns when
-the line is loaded into the register. A WB_DATA whose requester ID is
-active is dropped and flagged (ERR_DUP_REQ). The writeback register is
-apart from the request register and from the response-data port, so a
-writeback that waits for an entry or a buffer holds up only the writebacks
-behind it.
+is taken into a register of its own, one a cycle per half, with its
+requester ID bit read as it is loaded, like a request. From there it
+allocates an entry, in bank 1 when that bank has a free entry and else in
+bank 0, together with a write-data buffer of the half, writes the line, its
+state and address into the buffer, and sends req WB (tag j) to the home one
+cycle later. It needs die request room as well. The writeback credit
+returns when the line is loaded into the register. A WB_DATA whose
+requester ID is active is dropped and flagged (ERR_DUP_REQ). The writeback
+register is apart from the request register and from the response-data
+port, so a writeback that waits for an entry or a buffer holds up only the
+writebacks of its stream behind it.
 
 2.2 Answers from the homes and caches
 -------------------------------------
 
-The die response and data channels are buffered in input queues of 8 and 4
-messages. Lane 0 takes the head of one of the two queues, in turn when both
-wait. Lane 1 takes the head of the other queue, or the second message of the
-same queue when the other head cannot go with lane 0, since the two
-channels have no order between them. Lane 1 goes with lane 0 only when the
-two meet in no RAM: two request answers whose tags are in the same bank and
-two WB_GRANT (one buffer read port) wait. A cache
-answer is issued only while the cache answer queue of the snoop table has
-room. The lanes are registered and then looked up, so a request answer
-reaches its entry two cycles after it is read from its queue.
+The die response and data channels are buffered in input queues per half,
+8 responses and 4 lines deep. A message goes to the half named by the top
+bit of its tag, which is the stream bit of j or n. Ready for lane k of a
+die channel means that both halves have room for k+1 messages, so it never
+looks at valid or at the tags.
+
+Each half takes up to three answers a cycle: the two oldest messages of its
+response queue on lanes 0 and 1 and the oldest line of its data queue on
+lane 2. The lanes are registered and then looked up, so an answer reaches
+its entry two cycles after it is read from its queue. Within a cycle the
+answers take effect in lane order, which is the order of the die's
+response lanes followed by the line. A half takes its answers only while
+its output queues, its grant queue, its own queues and its cache answer
+queue have room for the most that three lanes can push, so no lane is
+refused for the answers of the others.
+
+The lookups never meet in one RAM port:
+
+* The entry information (requester ID, acknowledgement entry k and write-
+  data buffer) is held in one 1R1W RAM per bank and lane, written at
+  allocation in all three copies, so every lane reads its own copy.
+* The entry states are flops. Each entry applies the answers of its own tag
+  in lane order, so two answers to one entry in one cycle end as if they
+  had come one after the other.
+* WB_GRANT moves its entry to WB_SENT at once and pushes the buffer index
+  and the home tag h into the grant queue (depth 4). The grant queue reads
+  one line a cycle from the buffer RAM into the die data queue and frees
+  the buffer, so two grants in one cycle are both taken.
+* A completion that owes a COMP_ACK pushes k, h and the address into the
+  own queue of the bank of k (depth 4), which writes one record a cycle into
+  that bank of the acknowledgement table. The entry is owed from the push,
+  and the COMP_ACK from the peer cannot arrive within the few cycles the
+  write waits.
 
 The actions on the request entries are listed below. A request answer whose
 tag or entry state matches no row is dropped and flagged (ERR_UNKNOWN_ID).
@@ -146,47 +189,73 @@ COMP        UPGRADE                   h stored in k, link COMP (i, k,       FREE
                                       state)
 COMP        WB_HOME                   Buffer freed, link COMP (i)           FREE
 COMP        WB_SENT                   Link COMP (i)                         FREE
-WB_GRANT    WB_HOME                   die WB_DATA (tag h) from the buffer,  WB_SENT
-                                      buffer freed
+WB_GRANT    WB_HOME                   Grant queued, die WB_DATA (tag h)     WB_SENT
+                                      from the buffer, buffer freed
 ERR         READ, UPGRADE             k released, link ERR_RSP (i)          FREE
 ERR         WB_HOME                   Buffer freed, link ERR_RSP (i)        FREE
 ERR         WB_SENT                   Link ERR_RSP (i)                      FREE
 ==========  ========================  ====================================  ==========
 
+The answers that can meet on one entry in one cycle, and the outcome, are
+listed below. The first message is on the lower lane.
+
+===========================  =================================================
+Pair on one entry j          Outcome
+===========================  =================================================
+WB_GRANT, then COMP or ERR   Both taken. The line goes to the home from the
+                             grant queue and the entry is freed with link COMP
+                             or ERR_RSP.
+COMP or ERR, then WB_GRANT   The entry is freed by the first. The grant finds
+                             it free and is dropped and flagged.
+Any other pair               The die has answered one handle twice. The first
+                             answer is taken and the second is dropped and
+                             flagged.
+===========================  =================================================
+
+Cache answers (SNP_RSP on lanes 0 and 1, SNP_DATA on lane 2) are pushed
+into the half's cache answer queue in front of the snoop table (depth 4,
+three lanes in), which the table drains one a cycle (section 2.4).
+
 2.3 Acknowledgement table
 -------------------------
 
-Each entry k holds a state in flops (free, reserved, owed) and the home tag
-h with the line address in a 1R1W RAM per bank. Acknowledgements from the
-link are registered when taken and looked up in the next cycle. A COMP_ACK
-whose id_a names an owed entry reads the RAM, frees the entry and sends rsp
-COMP_ACK (tag h) to the home one cycle later. A COMP_ACK for any other entry
-is dropped and flagged (ERR_UNKNOWN_ID). The link acknowledgement lanes take
-one stream a cycle, up to two messages, and lane 1 waits when both are
-COMP_ACK for one bank or both are SNP_ACK. A SNP_ACK is taken only while
-the acknowledgement queue of the snoop table has room.
+Each half holds an acknowledgement slice of 256 entries. Each entry k holds
+a state in flops (free, reserved, owed) and the home tag h with the line
+address in a 1R1W RAM per bank, written from the own queues of section 2.2.
+Each half takes the acknowledgements of its own stream, up to two a cycle.
+They are registered when taken and looked up in the next cycle. A COMP_ACK
+whose id_a names an owed entry of its half reads the RAM, frees the entry
+and sends rsp COMP_ACK (tag h) to the home one cycle later. A COMP_ACK for
+any other entry, or whose top bit names the other half, is dropped and
+flagged (ERR_UNKNOWN_ID). Lane 1 waits when both are COMP_ACK for one bank
+or both are SNP_ACK. A SNP_ACK is taken only while the acknowledgement
+queue of the half's snoop table has room.
 
 2.4 Snoop table
 ---------------
 
-The snoop table is indexed by the peer's snoop ID and is held in a 1R1W RAM.
-Each word holds a state (free, active, retained), the generation bit, the
-snoop entry n and the retained line r. A snoop entry, in flops, holds its
-state (free, active, orphan), the snoop ID, the generation, the latest epoch
-received for the snoop, the stream, the local epoch and the reserved line.
-A vector of used bits in flops qualifies the RAM words, so that the
-peer-lost cleanup can empty the table in one cycle.
+Each half has its own snoop table, indexed by the low bits of the peer's
+snoop ID, held in a 1R1W RAM. A snoop or SNP_ACK whose ID top bit does not
+name the stream it arrived in is dropped and flagged (ERR_UNKNOWN_ID). Each
+word holds a state (free, active, retained), the generation bit, the snoop
+entry n and the retained line r. A snoop entry, in flops, holds its state
+(free, active, orphan), the snoop ID, the generation, the latest epoch
+received for the snoop, the local epoch and the reserved line. A vector of
+used bits in flops qualifies the RAM words, so that the peer-lost cleanup
+can empty the table in one cycle.
 
-Cache answers and SNP_ACK wait in input queues of four in front of the
-table, and snoops wait in the link input queues. One table operation enters
-the pipeline a cycle, in the order below:
+Cache answers and SNP_ACK wait in queues of four in front of the table, and
+snoops wait in the stream's link input queue. One table operation of the
+half enters the pipeline a cycle, in the order below:
 
 1. The oldest cache answer, whose ID and generation are read from its entry.
 2. Else the oldest SNP_ACK.
-3. Else the oldest snoop of stream 0, then of stream 1. A stream whose
-   snoop is in stage 1 or 2 is skipped, because that snoop is still at the
-   head of its queue. A snoop taken in stage 3 in the same cycle lets the
-   next snoop of its stream enter at once.
+3. Else the oldest snoop, unless a snoop is in stage 1 or 2, because that
+   snoop is still at the head of its queue. A snoop taken in stage 3 in the
+   same cycle lets the next snoop enter at once.
+
+The order puts the die's answer ahead of the peer's retry of the same
+snoop when both wait in one cycle.
 
 The pipeline has three stages. These are the stages, tables, stall and
 bypass of the cycle-level model of the snoop table pipeline (``make
@@ -196,12 +265,19 @@ model``).
 * Stage 2 takes the read data. If the write of the last cycle went to the
   same ID, its word replaces the read data, because a read in the cycle of
   a write to the same word returns the old word. If stage 3 holds the same
-  ID, stages 1 and 2 stall for a cycle, stage 3 empties and stage 2 reads
-  its word again.
+  ID, stages 1 and 2 stall for a cycle, stage 3 empties and stage 2 takes
+  its word from the write of that cycle.
 * Stage 3 decides, writes the RAM and updates the entries, the free lists
   and the epochs. A snoop leaves its queue here, unless it waits.
 * One cycle later the die snoop or the answer to the peer is queued, and a
   retained line read in stage 3 returns.
+
+The write that a SNP_RSP makes carries the answer's generation and final
+state in the bypass. A snoop that takes its word from that write (a retry
+that met the clean answer in the pipeline) finds the word free with a clean
+answer of its own generation, and sends SNP_RSP again with that final state
+and its own epoch instead of snooping the caches again. Without this the
+answer, which carries the older epoch, is dropped as stale by the peer.
 
 The outcomes of a snoop (s, g, e) in stage 3 are listed below.
 
@@ -212,6 +288,8 @@ Free                             New snoop. Entry n and a retained line are
                                  reserved, the word becomes active with g, n and
                                  r, snp (tag n) goes to the caches. Without a free
                                  entry, line or die snoop room, the snoop waits.
+Free, clean answer of g in the   Retry. SNP_RSP with the answer's final state and
+bypass                           e goes to the peer.
 Active, generation g             Retry. Taken, entry n records e, nothing is sent.
 Active, other generation         Waits at the head of its queue.
 Retained, generation g           Retry. SNP_DATA with e and the retained line goes
@@ -232,10 +310,15 @@ because they travel in one stream, so the last one received carries the
 newest epoch even when the epoch has wrapped. A retry that meets a retained
 word is answered with its own epoch.
 
-The snoop section has answer queues of its own, four deep per stream and
-class, whose messages fill the pack lanes that the request section leaves
-free. An operation enters stage 1 only while the answer queues of its
-stream have room for every operation already in flight, so stage 3 never
+The retained-line ports to snp_retry take one write, one read and one
+release a cycle. The halves share them, half 0 first in even cycles and
+half 1 first in odd cycles. A stage 3 operation that needs a port the other
+half holds in that cycle stalls its half for one cycle.
+
+The snoop section of each half has answer queues of its own, four deep per
+class, whose messages fill the pack lanes of its stream that the request
+section leaves free. An operation enters stage 1 only while the answer
+queues have room for every operation already in flight, so stage 3 never
 waits for them.
 
 The design differs from the model in the points below.
@@ -243,6 +326,9 @@ The design differs from the model in the points below.
 * The model treats an active word of the other generation as an error. A
   home side that reuses an ID only after an answer never sends such a
   snoop, and the design lets it wait.
+* The model has one half. The halves share no table, and the sharing of the
+  retained-line ports only adds stall cycles, which the model's stall
+  covers.
 * The waits for die snoop room and answer queue room, the used bits, the
   peer-lost cleanup and the dropping of snoop IDs beyond SnpIds are not in
   the model.
@@ -253,67 +339,73 @@ The design differs from the model in the points below.
 Every output comes from a queue in flops. A stage issues only while its
 queue has room for everything it can push in the next cycle on top of the
 pushes of this cycle and the die answers held in the lane register, so no
-stage needs a ready from its queue. The queues are listed below.
+stage needs a ready from its queue. The queues of one half are listed
+below.
 
 =====================  =====  ========  ==============================================
 Queue                  Depth  Lanes in  Pushed by
 =====================  =====  ========  ==============================================
-Die response in        8      4         fab_port, ready for lane k with k+1 free
-Die data in            4      2         fab_port, ready for lane k with k+1 free
-Link requests in       4      2 per     unpack, ready for lane k with k+1 free
-                              stream
-Link snoops in         4      2 per     unpack, ready for lane k with k+1 free
-                              stream
-Link acks in           4      2 per     unpack, ready for lane k with k+1 free
-                              stream
-Cache answers at the   4      2         Die answer lanes
+Die response in        8      4         fab_port, sorted by tag
+Die data in            4      2         fab_port, sorted by tag
+Link requests in       4      2         unpack, ready for lane k with k+1 free
+Link snoops in         4      2         unpack, ready for lane k with k+1 free
+Link acks in           4      2         unpack, ready for lane k with k+1 free
+Cache answers at the   4      3         Die answer lanes
 snoop table
 SNP_ACK at the snoop   4      1         Link acknowledgement lanes
 table
+Grant queue            4      3         Die answer lanes
+Own queue, per bank    4      3         Die answer lanes
 Die requests out       8      3         Request intake, writebacks from the link
 Die snoops out         8      1         Snoop table
 Die responses out      16     4         COMP_ACK lookups and walk, completions in
                                         cleanup
-Die data out           4      1         WB_GRANT
-Link responses out     16     4 per     COMP, ERR_RSP
-                              stream
-Link data out          8      2 per     COMP_DATA
-                              stream
-Snoop answers out      4      1 per     Snoop table, one queue for SNP_RSP and
-                              stream    one for SNP_DATA
+Die data out           4      1         Grant queue
+Link responses out     16     4         COMP, ERR_RSP
+Link data out          8      2         COMP_DATA
+Snoop answers out      4      1         Snoop table, one queue for SNP_RSP and
+                                        one for SNP_DATA
 =====================  =====  ========  ==============================================
+
+Each b2d channel merges the two halves' queues of that channel. Lane 0 takes
+the head of one half's queue, the halves taking turns when both have a
+message, and the lanes above it take the next messages of the same half and
+then of the other, so the valid lanes stay contiguous. The b2d channels keep
+no order between the halves, as the interface specification allows for
+messages of different streams.
 
 A queue first orders its pushes into slots, slot k taking the lane with k
 pushes below it, and a one-hot write pointer then places the slots in the
 rows behind the tail. The push bits arrive late in the cycle, and this keeps
 them out of a pointer adder, a row decoder and a priority chain.
 
-The room of the die request queue is registered. It is formed a cycle early
-from the next count for each possible number of allocations, and the
+The room of each die request queue is registered. It is formed a cycle
+early from the next count for each possible number of allocations, and the
 allocations of the cycle pick one, which gives the value of a direct
 compare in the cycle of use.
 
 2.6 Peer lost
 -------------
 
-A pulse on ``peer_lost_i`` starts the cleanup one cycle later. In that
-cycle the link input and output queues are flushed, the requester ID vector
-and the snoop table are cleared, snoops and SNP_ACK in the table pipeline
-are dropped, active snoop entries become orphans, a WB_DATA held in the
-writeback register is dropped, and ``keep_flush_o`` frees every retained
-line. Link messages are not sent while ``cleanup_o`` is high.
-Then:
+A pulse on ``peer_lost_i`` starts the cleanup of both halves one cycle
+later. In that cycle the link input and output queues are flushed, the
+requester ID vectors and the snoop tables are cleared, snoops and SNP_ACK
+in the table pipelines are dropped, active snoop entries become orphans, a
+WB_DATA held in a writeback register is dropped, and ``keep_flush_o`` frees
+every retained line. Link messages are not sent while ``cleanup_o`` is
+high. Then:
 
 * A read completion from a home is answered with rsp COMP_ACK (tag h) and
   its reserved k is released.
 * A writeback with its line buffered completes with the home as usual.
 * An orphan snoop entry is freed by its cache answer, which is dropped.
-* The walk reads two acknowledgement entries a cycle, one per bank, in
-  cycles in which the die response queue has room, and sends COMP_ACK
-  (tag h) for each owed entry.
+* Once a half's own queues are empty, its walk reads two acknowledgement
+  entries a cycle, one per bank, in cycles in which the half's die response
+  queue has room, and sends COMP_ACK (tag h) for each owed entry.
 
-``cleanup_o`` falls three cycles after the walk is done and every request
-entry, snoop entry, write-data buffer and acknowledgement entry is free.
+``cleanup_o`` falls three cycles after both walks are done and every
+request entry, snoop entry, write-data buffer and acknowledgement entry of
+both halves is free.
 
 2.7 Entries of older epochs
 ---------------------------
@@ -322,9 +414,9 @@ Every request and snoop entry records ``epoch_i`` at allocation. A request
 or snoop entry that is open with another epoch is old. A snoop ID of
 snp_retry does not keep route's epoch (section 3.3), so it has an old flag
 instead. The flag is set by every change of ``epoch_i`` and cleared when
-the ID is allocated or retried. The old entries are counted by a two-cycle
-adder tree, so ``old_count_o`` lags by two cycles and ``old_open_o`` is high
-while it is not zero.
+the ID is allocated or retried. The old entries of both halves are counted
+by a two-cycle adder tree, so ``old_count_o`` lags by two cycles and
+``old_open_o`` is high while it is not zero.
 
 3 snp_retry
 ===========
@@ -580,6 +672,20 @@ Peer lost              Cleanup in traffic. No link message after the loss,
                        every owed COMP_ACK reaches its home, every open home
                        snoop ends with ERR, and new snoops get ERR while
                        rejected. Traffic then runs again.
+Two answers to one     A home answers a writeback with WB_GRANT and COMP on
+entry                  lanes 0 and 1 of one cycle, and with COMP followed by
+                       WB_GRANT. The first pair sends the line to the home
+                       and COMP to the peer once each. In the second, the
+                       grant is flagged and no line is sent.
+Both halves at full    Both streams' peers and the die send at the intake
+rate                   rate with every ready high. Each half takes two
+                       responses and a line in most cycles, and the counts
+                       per half are printed.
+Retry meeting a clean  A cache's SNP_RSP and the peer's retry of its snoop
+answer                 reach the snoop table in one cycle and one cycle
+                       apart. The peer gets SNP_RSP with the retry's epoch,
+                       the caches are not snooped again and the home's
+                       snoop completes.
 Reset in traffic       No ready and no valid in reset. Traffic then runs again.
 =====================  =============================================================
 
@@ -588,11 +694,19 @@ Reset in traffic       No ready and no valid in reset. Traffic then runs again.
 
 The limits of this version are listed below.
 
-* Die answers are taken two a cycle at most, and lane 1 waits on the bank
-  pairing of section 2.2. One writeback from the link is allocated a cycle.
-* The snoop table takes one operation a cycle, and each stream has one
-  snoop in the pipeline at a time, so a stream takes at most one snoop every
-  three cycles.
+* Each half takes up to two die responses and one die line a cycle, and
+  allocates one writeback from the link a cycle.
+* Each half's snoop table takes one operation a cycle, cache answers first,
+  and has one snoop in the pipeline at a time, so a stream takes at most
+  one snoop every two cycles, and fewer while cache answers and SNP_ACK are
+  handled.
+* The halves share the retained-line ports (one write, read and release a
+  cycle), so a half can stall for a cycle when both need one port.
+* A request or WB_DATA whose requester ID is active in the other half is
+  not flagged as a duplicate.
+* A retry of a snoop whose clean answer was handled before the retry
+  entered the bypass window of section 2.4 is taken as a new snoop, as the
+  interface specification gives for an ID answered without data.
 * WB_DATA from the link waits for a request entry, a write-data buffer and
   room in the die request queue, so its writeback credit can wait for the
   home to take requests and to grant writebacks.

@@ -147,10 +147,13 @@ channel are always lanes 0 to n-1. The bridge obeys this on the b2d
 channels. A die that leaves a gap breaks the protocol, and the bridge's
 response to it is not specified.
 
-Inside the bridge, snoops and SNP_ACK from the peer and snoop answers from
-the die (SNP_RSP and SNP_DATA) share one snoop-table operation per cycle.
-Snoops from the peer therefore reach the b2d snp channel at no more than one
-a cycle on average, and fewer while snoop answers are being handled.
+The bridge takes the die's answers to the peer's requests and snoops by
+stream, up to two rsp messages and one dat message a cycle for each stream,
+in the order of their lanes. Inside the bridge, snoops and SNP_ACK from the
+peer and snoop answers from the die (SNP_RSP and SNP_DATA) of one stream
+share one snoop-table operation per cycle. Snoops from the peer therefore
+reach the b2d snp channel at no more than one every two cycles per stream,
+and fewer while snoop answers of that stream are being handled.
 
 The opcodes allowed on each channel are listed below. The same sets hold in
 both directions.
@@ -250,8 +253,10 @@ bridge hands out its own handles: j (in_trk request entry), n (in_trk snoop
 entry), i (out_trk entry) and k (acknowledgement table entry). The die's own
 tags are t (a cache request), h (a home handle) and hs (a home snoop). The
 bridge copies die tags without change and does not interpret them. Which
-free entry the bridge allocates for a handle is not specified. The field
-use on the die is listed below. The addr field holds the line address in
+free entry the bridge allocates for a handle is not specified, except that
+the top bit of j and n (bit 7 of j and bit 5 of n in the full build, bit 4
+of j and bit 2 of n in the reduced build) and of k (bit 8) is the stream of
+the line. The field use on the die is listed below. The addr field holds the line address in
 every message in both directions. Fields marked 0 are driven zero by the
 bridge and ignored by the bridge when received.
 
@@ -512,6 +517,19 @@ in_trk entry                     that lets the requester reuse its ID, so a conf
 Handle reuse                     A bridge handle (i, j, k, n) may be reused as soon as its
                                  transaction step is done. The die must answer each handle
                                  once.
+Two answers to one handle in     Taken in lane order, the rsp lanes before the dat lane. WB_GRANT
+one cycle                        followed by COMP or ERR for one j completes the writeback: the
+                                 home gets WB_DATA and the peer COMP or ERR_RSP. A second answer
+                                 to a handle already answered, in the same cycle or later, is
+                                 dropped and logged (ERR_UNKNOWN_ID).
+Retry meeting a clean answer     A retry of (s, g) that reaches the bridge's snoop table with
+                                 the die's SNP_RSP for (s, g), or in the next cycle, is answered
+                                 again with SNP_RSP, the same final state and the retry's epoch,
+                                 and the caches are not snooped again. A later retry is taken as
+                                 a new snoop, as for an ID answered without data.
+Snoop ID of the other stream     A snoop or SNP_ACK whose ID top bit (bit SnpIdW-1) is not the
+                                 stream it arrived in, and a COMP_ACK whose k names the other
+                                 stream, is dropped and logged (ERR_UNKNOWN_ID).
 Credit overflow                  The message is dropped and logged (ERR_CREDIT_OVF).
 Unknown target ID                A link message whose id_a, or a die message whose tag, names no
                                  entry waiting for it is dropped and logged (ERR_UNKNOWN_ID).
