@@ -2,16 +2,17 @@
 -- thc_intrk_pipe.m : in_trk snoop table pipeline, cycle level
 -- =============================================================================
 
--- One table operation enters per cycle. Stage 1 picks it and drives the RAM
--- read address, stage 2 takes the read data and merges the last write, and
--- stage 3 decides and writes the RAM. The environment rules stand for the
--- peer's snoop retry unit and for the local caches.
+-- One stream half. One table operation enters per cycle. Stage 1 picks it
+-- and drives the RAM read address, stage 2 takes the read data and merges
+-- the last write, and stage 3 decides and writes the RAM. The environment
+-- rules stand for the peer's snoop retry unit, for the local caches and for
+-- the other half taking a retained-line port.
 
 const
   IdCount     : 2;
   EntryCount  : 2;
   LineCount   : 2;
-  StreamCount : 2;
+  StreamCount : 1;
   InDepth     : 2;
 
 type
@@ -25,13 +26,16 @@ type
   TableSt : enum { FREE, ACTIVE, RETAINED };
   OpKind  : enum { OP_SNOOP, OP_ACK, OP_RESP };
   Verdict : enum { V_ALLOC, V_SUPPRESS, V_ANSWER, V_WAIT, V_FREE, V_DROP,
-                   V_RETAIN, V_RELEASE };
+                   V_RETAIN, V_RELEASE, V_RESEND };
 
+  -- clean marks a word freed by a clean answer of gen, seen only through
+  -- the bypass
   Word : record
     state : TableSt;
     gen   : boolean;
     entry : Entry;
     line  : Line;
+    clean : boolean;
   end;
 
   -- snoop, ack or cache response as it travels the pipeline
@@ -97,6 +101,7 @@ type
     state : TableSt;
     gen   : boolean;
     epoch : boolean;
+    clean : boolean;
   end;
 
   Home : record
@@ -188,6 +193,16 @@ var w : Word;
 begin
   undefine w;
   w.state := FREE;
+  w.clean := false;
+  return w;
+end;
+
+function RefFree() : RefWord;
+var w : RefWord;
+begin
+  undefine w;
+  w.state := FREE;
+  w.clean := false;
   return w;
 end;
 
@@ -232,23 +247,32 @@ begin
   endswitch;
 end;
 
+-- A retry of the generation whose clean answer freed the word may instead
+-- be answered again with its own epoch. The pipeline does so only when it
+-- meets that answer in the bypass.
+function RefResendAllowed(o : Op) : boolean;
+begin
+  return o.kind = OP_SNOOP & ref[o.id].state = FREE & ref[o.id].clean
+       & ref[o.id].gen = o.gen;
+end;
+
 -- returns the epoch of the answer, if the operation sends one
 procedure RefApply(o : Op; v : Verdict; var epoch : boolean);
 begin
   switch v
   case V_ALLOC:
     ref[o.id].state := ACTIVE;
+    ref[o.id].clean := false;
     ref[o.id].gen   := o.gen;
     ref[o.id].epoch := o.epoch;
     refEntries := refEntries - 1;
     refLines   := refLines - 1;
   case V_SUPPRESS:
     ref[o.id].epoch := o.epoch;
-  case V_ANSWER:
+  case V_ANSWER, V_RESEND:
     epoch := o.epoch;
   case V_RELEASE:
-    undefine ref[o.id];
-    ref[o.id].state := FREE;
+    ref[o.id] := RefFree();
     refLines := refLines + 1;
   case V_RETAIN:
     epoch := ref[o.id].epoch;
@@ -256,8 +280,9 @@ begin
     refEntries := refEntries + 1;
   case V_FREE:
     epoch := ref[o.id].epoch;
-    undefine ref[o.id];
     ref[o.id].state := FREE;
+    ref[o.id].clean := true;
+    undefine ref[o.id].epoch;
     refEntries := refEntries + 1;
     refLines   := refLines + 1;
   else
@@ -329,7 +354,12 @@ begin
   case OP_SNOOP:
     switch o.word.state
     case FREE:
-      if AnyEntryFree() & AnyLineFree() then
+      if o.word.clean & o.word.gen = o.gen then
+        -- a retry that met the clean answer of its snoop, which went out
+        -- with the older epoch
+        epoch := o.epoch;
+        v := V_RESEND;
+      elsif AnyEntryFree() & AnyLineFree() then
         -- a retained line is reserved with the entry, so a data answer
         -- from the cache never waits for one
         n := FirstFreeEntry();
@@ -347,6 +377,7 @@ begin
         w.word.gen   := o.gen;
         w.word.entry := n;
         w.word.line  := r;
+        w.word.clean := false;
         v := V_ALLOC;
       else
         v := V_WAIT;
@@ -387,10 +418,13 @@ begin
       w.word.state := RETAINED;
       w.word.gen   := entries[n].gen;
       w.word.line  := entries[n].line;
+      w.word.clean := false;
       v := V_RETAIN;
     else
       lineFree[entries[n].line] := true;
       w.word := FreeWord();
+      w.word.clean := true;
+      w.word.gen   := entries[n].gen;
       v := V_FREE;
     end;
     undefine entries[n];
@@ -410,6 +444,14 @@ begin
        | (stage3.valid & stage3.kind = OP_SNOOP & stage3.stream = q);
 end;
 
+-- stage 3 operations that use a retained-line port shared with the other half
+function NeedsPort(o : Op) : boolean;
+begin
+  return o.valid
+       & (o.kind = OP_RESP
+          | (o.kind != OP_RESP & o.word.state = RETAINED & o.word.gen = o.gen));
+end;
+
 function NoOp() : Op;
 var o : Op;
 begin
@@ -418,8 +460,11 @@ begin
   return o;
 end;
 
+-- hold: the other half has the retained-line port that stage 3 needs, so
+-- the whole pipeline waits a cycle
+ruleset hold : boolean do
 rule "clock"
-  true
+  !hold | NeedsPort(stage3)
 ==>
 var w      : Write;
 var v      : Verdict;
@@ -438,19 +483,22 @@ begin
   w.valid := false;
 
   -- stage 3: decide against the reference, then write
-  if stage3.valid then
+  if stage3.valid & !hold then
     rv := RefVerdict(stage3);
     Decide(stage3, w, v, epoch);
+    if v = V_RESEND & RefResendAllowed(stage3) then
+      rv := V_RESEND;
+    end;
     if v != rv then
       error "pipeline verdict differs from the reference";
     end;
     RefApply(stage3, rv, repoch);
-    if (v = V_ANSWER | v = V_RETAIN | v = V_FREE) & epoch != repoch then
+    if (v = V_ANSWER | v = V_RETAIN | v = V_FREE | v = V_RESEND) & epoch != repoch then
       error "answer carries the wrong epoch";
     end;
 
     switch v
-    case V_ALLOC, V_SUPPRESS, V_ANSWER:
+    case V_ALLOC, V_SUPPRESS, V_ANSWER, V_RESEND:
       PopSnoop(stage3.stream);
     case V_RELEASE, V_DROP:
       -- ack left its queue when it was picked
@@ -460,22 +508,29 @@ begin
       HomeTakes(stage3.id, stage3.gen, epoch, true);
     elsif v = V_RETAIN then
       HomeTakes(stage3.id, stage3.gen, epoch, true);
-    elsif v = V_FREE then
+    elsif v = V_FREE | v = V_RESEND then
       HomeTakes(stage3.id, stage3.gen, epoch, false);
     end;
   end;
 
-  -- stage 2: merge the write of the last cycle, stall on a same-ID op ahead
-  merged := rdata;
-  if stage2.valid & lastWrite.valid & lastWrite.id = stage2.id then
-    merged := lastWrite.word;
+  -- stage 2: merge the write of the last cycle, stall on a same-ID op ahead.
+  -- A RAM read never shows the clean mark.
+  undefine merged;
+  if stage2.valid then
+    merged := rdata;
+    merged.clean := false;
+    if lastWrite.valid & lastWrite.id = stage2.id then
+      merged := lastWrite.word;
+    end;
   end;
   stall := stage2.valid & stage3.valid & stage3.id = stage2.id;
 
   -- RAM: a read in the cycle of a write to the same word returns the old word
   undefine nextRdata;
-  if stall then
-    nextRdata := ram[stage2.id];
+  if stall | hold then
+    if stage2.valid then
+      nextRdata := ram[stage2.id];
+    end;
   elsif stage1.valid then
     nextRdata := ram[stage1.id];
   end;
@@ -483,15 +538,21 @@ begin
   if w.valid then
     ram[w.id] := w.word;
   end;
-  lastWrite := w;
-  if !lastWrite.valid then
-    undefine lastWrite;
-    lastWrite.valid := false;
+  -- in a hold cycle nothing is written, so the last write stays the one to
+  -- merge
+  if !hold then
+    lastWrite := w;
+    if !lastWrite.valid then
+      undefine lastWrite;
+      lastWrite.valid := false;
+    end;
   end;
   rdata := nextRdata;
 
   -- advance
-  if stall then
+  if hold then
+    -- every stage keeps its operation
+  elsif stall then
     stage3 := NoOp();
   else
     stage3 := stage2;
@@ -534,6 +595,7 @@ begin
     stage1 := pick;
   end;
 end;
+endruleset;
 
 -- =============================================================================
 -- Environment rules
@@ -602,8 +664,7 @@ startstate "reset"
 begin
   for id : Id do
     ram[id] := FreeWord();
-    undefine ref[id];
-    ref[id].state := FREE;
+    ref[id] := RefFree();
     undefine home[id];
     home[id].active := false;
     homeGen[id] := false;
@@ -695,7 +756,7 @@ invariant "free lists match the reference counts"
 
 liveness "pipeline drains"
   !stage1.valid & !stage2.valid & !stage3.valid
-  & snoopIn[0].count = 0 & snoopIn[1].count = 0
+  & snoopIn[0].count = 0
   & ackIn.count = 0 & respIn.count = 0 & ackLink.count = 0
   & forall id : Id do ram[id].state = FREE & !home[id].active end;
 
@@ -712,4 +773,20 @@ cover "snoop waits on a retained ID of the other generation"
   end;
 
 cover "snoop waits for a free entry"
-  !AnyEntryFree() & (snoopIn[0].count > 0 | snoopIn[1].count > 0);
+  !AnyEntryFree() & snoopIn[0].count > 0;
+
+-- the pair of the design review: the die's clean answer and the peer's
+-- retry of its snoop at the table together, the answer ahead
+cover "clean answer and its retry wait together"
+  respIn.count > 0 & snoopIn[0].count > 0
+  & !entries[respIn.slot[0].entry].pending
+  & snoopIn[0].slot[0].id = entries[respIn.slot[0].entry].id
+  & snoopIn[0].slot[0].gen = entries[respIn.slot[0].entry].gen
+  & !respIn.slot[0].data;
+
+cover "retry answered again from a clean answer in the bypass"
+  stage3.valid & stage3.kind = OP_SNOOP & stage3.word.state = FREE
+  & stage3.word.clean & stage3.word.gen = stage3.gen;
+
+cover "stage 3 waits for a retained-line port"
+  NeedsPort(stage3) & stage2.valid;
