@@ -35,22 +35,25 @@ The modules are listed below.
 =======================  ==================================================
 Module                   Contents
 =======================  ==================================================
-thc_in_trk               Die input queues, sorting of die answers by
-                         stream, die output merge, peer-lost control
-thc_in_trk_half          One stream half: input and output queues of the
-                         stream, link acknowledgement lanes
-thc_in_trk_lanes         Die answer lanes of one half
-thc_in_trk_req           Request entries, requester ID vector, intake of
-                         requests and writebacks
-thc_in_trk_ans           Answers of the homes, write-data buffers, grant
-                         queue
+thc_in_trk               Sorting of die answers by stream, shared
+                         retained-line ports, peer-lost control
+thc_in_trk_half          One stream half: die answer room, die output
+                         queues
+thc_in_trk_lanes         Die answer queues and lanes of a half
+thc_in_trk_link          Link input and output queues of a half, link
+                         acknowledgement lanes
+thc_in_trk_req           Requester ID vector, intake of requests and
+                         writebacks
+thc_in_trk_ans           Request entries, answers of the homes,
+                         write-data buffers, grant queue
 thc_in_trk_ack           Acknowledgement table slice, own queues,
                          peer-lost walk
-thc_in_trk_snp           Snoop table pipeline and its bypass
-thc_in_trk_snp_ent       Snoop entries, answer queues toward the peer
+thc_in_trk_snp           Snoop table pipeline, snoop entries, answer
+                         queues toward the peer
+thc_in_trk_merge         Two halves' queues onto one b2d channel
 thc_in_trk_free          Free list with a two-entry prefetch
 thc_in_trk_queue         Multi-lane queue in flops
-thc_in_trk_b2d           Output queue toward fab_port
+thc_in_trk_b2d           Output queue toward fab_port (snp_retry)
 thc_in_trk_count         Pipelined count of old entries
 thc_snp_retry            Snoop IDs, issue-time sweep, answers, SNP_ACK
 thc_snp_retry_keep       Retained lines and their free lists
@@ -155,9 +158,10 @@ lane 2. The lanes are registered and then looked up, so an answer reaches
 its entry two cycles after it is read from its queue. Within a cycle the
 answers take effect in lane order, which is the order of the die's
 response lanes followed by the line. A half takes its answers only while
-its output queues, its grant queue, its own queues and its cache answer
-queue have room for the most that three lanes can push, so no lane is
-refused for the answers of the others.
+each queue that they can push (output queues, grant queue, own queues and
+cache answer queue) has room for the answers offered in that cycle, on
+top of those already in flight, so no lane is refused for the answers of
+the others.
 
 The lookups never meet in one RAM port:
 
@@ -168,11 +172,11 @@ The lookups never meet in one RAM port:
   in lane order, so two answers to one entry in one cycle end as if they
   had come one after the other.
 * WB_GRANT moves its entry to WB_SENT at once and pushes the buffer index
-  and the home tag h into the grant queue (depth 4). The grant queue reads
+  and the home tag h into the grant queue (depth 8). The grant queue reads
   one line a cycle from the buffer RAM into the die data queue and frees
   the buffer, so two grants in one cycle are both taken.
 * A completion that owes a COMP_ACK pushes k, h and the address into the
-  own queue of the bank of k (depth 4), which writes one record a cycle into
+  own queue of the bank of k (depth 8), which writes one record a cycle into
   that bank of the acknowledgement table. The entry is owed from the push,
   and the COMP_ACK from the peer cannot arrive within the few cycles the
   write waits.
@@ -213,7 +217,7 @@ Any other pair               The die has answered one handle twice. The first
 ===========================  =================================================
 
 Cache answers (SNP_RSP on lanes 0 and 1, SNP_DATA on lane 2) are pushed
-into the half's cache answer queue in front of the snoop table (depth 4,
+into the half's cache answer queue in front of the snoop table (depth 8,
 three lanes in), which the table drains one a cycle (section 2.4).
 
 2.3 Acknowledgement table
@@ -235,17 +239,17 @@ queue of the half's snoop table has room.
 ---------------
 
 Each half has its own snoop table, indexed by the low bits of the peer's
-snoop ID, held in a 1R1W RAM. A snoop or SNP_ACK whose ID top bit does not
-name the stream it arrived in is dropped and flagged (ERR_UNKNOWN_ID). Each
-word holds a state (free, active, retained), the generation bit, the snoop
+snoop ID, held in a 1R1W RAM. A SNP_ACK whose ID top bit does not name the
+stream it arrived in is dropped and flagged (ERR_UNKNOWN_ID), and a snoop
+with such an ID is dropped like one beyond the table. Each word holds a state (free, active, retained), the generation bit, the snoop
 entry n and the retained line r. A snoop entry, in flops, holds its state
 (free, active, orphan), the snoop ID, the generation, the latest epoch
 received for the snoop, the local epoch and the reserved line. A vector of
 used bits in flops qualifies the RAM words, so that the peer-lost cleanup
 can empty the table in one cycle.
 
-Cache answers and SNP_ACK wait in queues of four in front of the table, and
-snoops wait in the stream's link input queue. One table operation of the
+Cache answers wait in a queue of eight and SNP_ACK in a queue of four in
+front of the table, and snoops wait in the stream's link input queue. One table operation of the
 half enters the pipeline a cycle, in the order below:
 
 1. The oldest cache answer, whose ID and generation are read from its entry.
@@ -311,9 +315,9 @@ newest epoch even when the epoch has wrapped. A retry that meets a retained
 word is answered with its own epoch.
 
 The retained-line ports to snp_retry take one write, one read and one
-release a cycle. The halves share them, half 0 first in even cycles and
-half 1 first in odd cycles. A stage 3 operation that needs a port the other
-half holds in that cycle stalls its half for one cycle.
+release a cycle. The halves share them and take turns going first, one
+cycle each. A stage 3 operation that needs a port the other half takes in
+that cycle holds its whole pipeline for one cycle.
 
 The snoop section of each half has answer queues of its own, four deep per
 class, whose messages fill the pack lanes of its stream that the request
@@ -350,19 +354,19 @@ Die data in            4      2         fab_port, sorted by tag
 Link requests in       4      2         unpack, ready for lane k with k+1 free
 Link snoops in         4      2         unpack, ready for lane k with k+1 free
 Link acks in           4      2         unpack, ready for lane k with k+1 free
-Cache answers at the   4      3         Die answer lanes
+Cache answers at the   8      3         Die answer lanes
 snoop table
 SNP_ACK at the snoop   4      1         Link acknowledgement lanes
 table
-Grant queue            4      3         Die answer lanes
-Own queue, per bank    4      3         Die answer lanes
+Grant queue            8      3         Die answer lanes
+Own queue, per bank    8      3         Die answer lanes
 Die requests out       8      3         Request intake, writebacks from the link
 Die snoops out         8      1         Snoop table
 Die responses out      16     4         COMP_ACK lookups and walk, completions in
                                         cleanup
 Die data out           4      1         Grant queue
-Link responses out     16     4         COMP, ERR_RSP
-Link data out          8      2         COMP_DATA
+Link responses out     16     3         COMP, ERR_RSP
+Link data out          8      3         COMP_DATA
 Snoop answers out      4      1         Snoop table, one queue for SNP_RSP and
                                         one for SNP_DATA
 =====================  =====  ========  ==============================================
@@ -633,8 +637,8 @@ Retained lines         Per round: a retry while the cache holds its answer is
                        suppressed and the answer carries the retry's epoch, a
                        stale-generation SNP_ACK is flagged and leaves the line,
                        a retry is answered again from the line, and the ID is
-                       reused on the other stream before its SNP_ACK, which
-                       keeps the new snoop from the caches until the SNP_ACK.
+                       reused in its stream before its SNP_ACK, which keeps
+                       the new snoop from the caches until the SNP_ACK.
 Lines held             Every retained line is held by an unacknowledged data
                        answer. A new snoop does not reach the caches within
                        200 cycles, and reaches them within 100 cycles of one
@@ -677,15 +681,17 @@ entry                  lanes 0 and 1 of one cycle, and with COMP followed by
                        WB_GRANT. The first pair sends the line to the home
                        and COMP to the peer once each. In the second, the
                        grant is flagged and no line is sent.
-Both halves at full    Both streams' peers and the die send at the intake
-rate                   rate with every ready high. Each half takes two
-                       responses and a line in most cycles, and the counts
-                       per half are printed.
-Retry meeting a clean  A cache's SNP_RSP and the peer's retry of its snoop
-answer                 reach the snoop table in one cycle and one cycle
-                       apart. The peer gets SNP_RSP with the retry's epoch,
-                       the caches are not snooped again and the home's
-                       snoop completes.
+Both halves at full    Both streams' peers send four requests and two snoops
+rate                   a cycle for 3,000 cycles with every ready high, and
+                       the homes and caches answer within 6 and 4 cycles.
+                       Each half must take two responses and a line in one
+                       cycle, and in the full build both halves in the same
+                       cycle. The answers per cycle of each half are
+                       printed.
+Retry meeting a clean  Run within the table collision rounds below. At least
+answer                 one clean round must end with two answers, the second
+                       with the retry's epoch, and one snoop at the caches,
+                       and the count is printed.
 Reset in traffic       No ready and no valid in reset. Traffic then runs again.
 =====================  =============================================================
 
@@ -707,6 +713,9 @@ The limits of this version are listed below.
 * A retry of a snoop whose clean answer was handled before the retry
   entered the bypass window of section 2.4 is taken as a new snoop, as the
   interface specification gives for an ID answered without data.
+* Each stream has half of the request entries, write-data buffers,
+  acknowledgement entries, snoop entries and retained lines, so traffic
+  whose lines fall mostly in one stream finds half the resources.
 * WB_DATA from the link waits for a request entry, a write-data buffer and
   room in the die request queue, so its writeback credit can wait for the
   home to take requests and to grant writebacks.

@@ -527,9 +527,10 @@ Retry meeting a clean answer     A retry of (s, g) that reaches the bridge's sno
                                  again with SNP_RSP, the same final state and the retry's epoch,
                                  and the caches are not snooped again. A later retry is taken as
                                  a new snoop, as for an ID answered without data.
-Snoop ID of the other stream     A snoop or SNP_ACK whose ID top bit (bit SnpIdW-1) is not the
-                                 stream it arrived in, and a COMP_ACK whose k names the other
-                                 stream, is dropped and logged (ERR_UNKNOWN_ID).
+Snoop ID of the other stream     A SNP_ACK whose ID top bit (bit SnpIdW-1) is not the stream it
+                                 arrived in, and a COMP_ACK whose k names the other stream, is
+                                 dropped and logged (ERR_UNKNOWN_ID). A snoop with such an ID is
+                                 dropped, as a snoop with an ID beyond the snoop IDs is.
 Credit overflow                  The message is dropped and logged (ERR_CREDIT_OVF).
 Unknown target ID                A link message whose id_a, or a die message whose tag, names no
                                  entry waiting for it is dropped and logged (ERR_UNKNOWN_ID).

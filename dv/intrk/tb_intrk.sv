@@ -323,26 +323,40 @@ module tb_intrk;
     bit         exp_ack;
   } preq_t;
 
-  preq_t      preq             [int];  // by requester ID
-  int         addr_req         [line_addr_t];  // line to requester ID
-  int         id_pool          [          $];
-  int         home_req         [int];  // die tag j to requester ID
-  int         home_due         [int];  // die tag j to answer cycle
-  int         home_wb          [int];  // home tag h of a granted writeback to die tag j
-  int         owed_h           [int];  // home tags awaiting COMP_ACK
-  line_addr_t owed_addr        [int];
-  bit         released_h       [int];  // the peer's COMP_ACK for the tag was taken
-  int         ack_h            [int];  // peer k to home tag
+  preq_t      preq              [int];  // by requester ID
+  int         addr_req          [line_addr_t];  // line to requester ID
+  int         id_pool           [          $];
+  int         home_req          [int];  // die tag j to requester ID
+  int         home_due          [int];  // die tag j to answer cycle
+  int         home_wb           [int];  // home tag h of a granted writeback to die tag j
+  int         owed_h            [int];  // home tags awaiting COMP_ACK
+  line_addr_t owed_addr         [int];
+  bit         released_h        [int];  // the peer's COMP_ACK for the tag was taken
+  int         ack_h             [int];  // peer k to home tag
   int         next_h;
-  int         sched_ack        [          $];  // cycles of COMP_ACKs the peer sends
-  txn_msg_t   sched_ack_msg    [          $];
-  int         sched_wb         [          $];
-  txn_dat_t   sched_wb_msg     [          $];
+  int         sched_ack         [          $];  // cycles of COMP_ACKs the peer sends
+  txn_msg_t   sched_ack_msg     [          $];
+  int         sched_wb          [          $];
+  txn_dat_t   sched_wb_msg      [          $];
   int         completed;
   int         dup_expected;
   int         dup_seen;
   int         unknown_expected;
   int         unknown_seen;
+
+  // two answers to one writeback entry in one cycle
+  preq_t      pair_line         [int];  // keyed by the home tag of the grant
+  int         pair_seen;
+  int         pair_met;
+
+  // die answers taken per half, and cycles with all three lanes
+  bit         rate_mode;
+  // longest home answer time, two thirds of it for the caches
+  int         answer_delay = 60;
+  int         rate_cycles;
+  int         rate_lanes        [ NumStreams];
+  int         rate_full         [ NumStreams];
+  int         rate_both;
 
   // peer snoops into in_trk
   typedef enum int {
@@ -453,6 +467,24 @@ module tb_intrk;
     return ($urandom_range(99) < pct);
   endfunction
 
+  // a peer snoop ID names its stream in its top bit
+  function automatic int sid_stream(int sid);
+    return (sid >> (SnpIdW - 1)) & 1;
+  endfunction
+
+  // the first free snoop ID of a stream, -1 when there is none
+  function automatic int pop_sid(int stream);
+    foreach (sid_pool[index]) begin
+      if (sid_stream(sid_pool[index]) == stream) begin
+        int sid;
+        sid = sid_pool[index];
+        sid_pool.delete(index);
+        return sid;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic txn_msg_t link_msg(msg_type_e mtype, int id_a, int id_b, line_addr_t addr);
     txn_msg_t msg;
     msg            = '0;
@@ -490,7 +522,7 @@ module tb_intrk;
   // Peer requests into in_trk
   // ===========================================================================
 
-  task automatic issue_request(int forced_op = -1);
+  task automatic issue_request(int forced_op = -1, int forced_stream = -1);
     int       id;
     preq_t    entry;
     int       stream;
@@ -498,7 +530,7 @@ module tb_intrk;
     txn_msg_t msg;
     if (id_pool.size() == 0) return;
     id         = id_pool.pop_front();
-    stream     = $urandom_range(1);
+    stream     = (forced_stream >= 0) ? forced_stream : $urandom_range(1);
     choice     = (forced_op >= 0) ? forced_op : $urandom_range(99);
     entry      = '{default: 0};
     entry.addr = fresh_addr(stream);
@@ -615,7 +647,7 @@ module tb_intrk;
     entry.j           = msg.tag;
     preq[id]          = entry;
     home_req[msg.tag] = id;
-    home_due[msg.tag] = hold_home ? -1 : cycle + $urandom_range(2, 60);
+    home_due[msg.tag] = hold_home ? -1 : cycle + $urandom_range(2, answer_delay);
   endtask
 
   // link messages from in_trk to the peer
@@ -780,7 +812,7 @@ module tb_intrk;
     cache_sid[msg.tag] = sid;
     if (lost_mode) entry.cache_hold = 0;
     psnp[sid] = entry;
-    cache_due[msg.tag] = entry.cache_hold ? -1 : cycle + $urandom_range(1, 40);
+    cache_due[msg.tag] = entry.cache_hold ? -1 : cycle + $urandom_range(1, answer_delay * 2 / 3);
     if (entry.cache_hold) peer_snoop_retry(sid);
   endtask
 
@@ -1103,7 +1135,15 @@ module tb_intrk;
       fab_dat_t dat;
       int       j;
       dat = it_b2d_dat[lane];
-      if (dat.hdr.op != FOP_WB_DATA || !home_wb.exists(dat.hdr.tag)) begin
+      if (dat.hdr.op == FOP_WB_DATA && pair_line.exists(dat.hdr.tag)) begin
+        if (dat.data != pair_line[dat.hdr.tag].wdata ||
+            dat.hdr.state != pair_line[dat.hdr.tag].wstate ||
+            dat.hdr.addr != pair_line[dat.hdr.tag].addr) begin
+          fail($sformatf("WB_DATA of a paired grant to home tag %0d does not match", dat.hdr.tag));
+        end
+        pair_line.delete(dat.hdr.tag);
+        pair_seen++;
+      end else if (dat.hdr.op != FOP_WB_DATA || !home_wb.exists(dat.hdr.tag)) begin
         fail($sformatf("WB_DATA to home tag %0d that granted nothing", dat.hdr.tag));
       end else begin
         j = home_wb[dat.hdr.tag];
@@ -1188,6 +1228,25 @@ module tb_intrk;
     if (sr_err_stale) begin
       stale_errs++;
       stale_info = sr_err_stale_info;
+    end
+    // two answers to one request entry in one cycle, and the lanes per half
+    if (u_in_trk.g_half[0].u_half.u_ans.die_valid_i[1:0] == 2'b11 &&
+        u_in_trk.g_half[0].u_half.u_ans.die_i[0].hdr.tag ==
+        u_in_trk.g_half[0].u_half.u_ans.die_i[1].hdr.tag)
+      pair_met++;
+    if (u_in_trk.g_half[1].u_half.u_ans.die_valid_i[1:0] == 2'b11 &&
+        u_in_trk.g_half[1].u_half.u_ans.die_i[0].hdr.tag ==
+        u_in_trk.g_half[1].u_half.u_ans.die_i[1].hdr.tag)
+      pair_met++;
+    if (rate_mode) begin
+      rate_cycles++;
+      rate_lanes[0] += $countones(u_in_trk.g_half[0].u_half.lane_valid_q);
+      rate_lanes[1] += $countones(u_in_trk.g_half[1].u_half.lane_valid_q);
+      if (u_in_trk.g_half[0].u_half.lane_valid_q == '1) rate_full[0]++;
+      if (u_in_trk.g_half[1].u_half.lane_valid_q == '1) rate_full[1]++;
+      if (u_in_trk.g_half[0].u_half.lane_valid_q == '1 &&
+          u_in_trk.g_half[1].u_half.lane_valid_q == '1)
+        rate_both++;
     end
     if (it_err_unknown) begin
       unknown_seen++;
@@ -1294,7 +1353,7 @@ module tb_intrk;
     if (chance(pct_snp) && sid_pool.size() > 0) begin
       int sid;
       sid = sid_pool.pop_front();
-      issue_peer_snoop(sid, $urandom_range(1));
+      issue_peer_snoop(sid, sid_stream(sid));
     end
     if (chance(pct_home) && hsnp.size() < 2 * SnpIds) issue_home_snoop();
 
@@ -1305,7 +1364,7 @@ module tb_intrk;
           if (psnp[sid].retained_retries == 0 && !hold_acks) begin
             peer_snoop_ack(sid);
             if (chance(20)) begin
-              issue_peer_snoop(sid, !psnp[sid].stream, 1);
+              issue_peer_snoop(sid, psnp[sid].stream, 1);
               dr2_cases++;
             end
           end else if (psnp[sid].retained_retries < 2 && chance(30)) begin
@@ -1428,6 +1487,7 @@ module tb_intrk;
   line_data_t hit_line;
   epoch_t     hit_answers[$];
   int         hit_cases;
+  int         hit_resent;
 
   task automatic hit_snooped(fab_msg_t msg);
     if (msg.addr != hit_addr) begin
@@ -1494,6 +1554,9 @@ module tb_intrk;
     end
     if (!seen) fail($sformatf("retry %0d cycles after the cache answer was not answered", offset));
     if (hit_answers.size() > 2 || hit_snoops > 2) fail("collision answered more than twice");
+    // a retry that met the clean answer is answered without a second snoop
+    // (the old epoch's answer and the new one's)
+    if (!data && seen && hit_snoops == 1 && hit_answers.size() == 2) hit_resent++;
     if (data) begin
       msg          = link_msg(MSG_SNP_ACK, sid, 0, hit_addr);
       msg.body.gen = gen;
@@ -1635,7 +1698,7 @@ module tb_intrk;
             loop_ack[0].body.gen != entry.msg.body.gen) begin
           fail($sformatf("SNP_ACK for %s names the wrong ID", what));
         end
-        q_ack[^entry.msg.body.addr].push_back(loop_ack.pop_front());
+        q_ack[sid_stream(entry.msg.body.id_a)].push_back(loop_ack.pop_front());
       end
     end else if (loop_ack.size() != 0) begin
       fail($sformatf("SNP_ACK for the clean %s", what));
@@ -1699,7 +1762,7 @@ module tb_intrk;
     loop_msg_t  answer1;
     line_data_t dirty;
     loop_issue(1'b1, hs, first);
-    q_snp[^first.body.addr].push_back(first);
+    q_snp[sid_stream(first.body.id_a)].push_back(first);
     loop_wait_cache(snoop);
     #2 loop_cache_answer(hs, snoop, 0, ST_I, '0);
     loop_wait_answer(answer0);
@@ -1710,7 +1773,7 @@ module tb_intrk;
     loop_expect_stale(answer0, hs, "first answer after the retry");
 
     // in_trk takes the retry as a new snoop, and the line is dirty by now
-    q_snp[^retry.body.addr].push_back(retry);
+    q_snp[sid_stream(retry.body.id_a)].push_back(retry);
     loop_wait_cache(snoop);
     dirty = random_line();
     #2 loop_cache_answer(hs, snoop, 1, ST_I, dirty);
@@ -1738,7 +1801,7 @@ module tb_intrk;
     loop_msg_t  answer1;
     line_data_t dirty;
     loop_issue(1'b1, hs, first);
-    q_snp[^first.body.addr].push_back(first);
+    q_snp[sid_stream(first.body.id_a)].push_back(first);
     loop_wait_cache(snoop);
     dirty = random_line();
     #2 loop_cache_answer(hs, snoop, 1, ST_I, dirty);
@@ -1746,7 +1809,7 @@ module tb_intrk;
     loop_check_answer(answer0, first, 1, dirty, "first answer");
 
     loop_retry(first, 1, retry);
-    q_snp[^retry.body.addr].push_back(retry);
+    q_snp[sid_stream(retry.body.id_a)].push_back(retry);
     loop_wait_answer(answer1);
     loop_check_answer(answer1, retry, 1, dirty, "retained answer");
     if (loop_cache.size() != 0) fail("retry of a retained answer reached the caches");
@@ -1784,7 +1847,7 @@ module tb_intrk;
     if (loop_snp.size() != 0) fail("retry sent beyond the limit");
 
     // the first send reaches in_trk, its answer comes back stale
-    q_snp[^first.body.addr].push_back(first);
+    q_snp[sid_stream(first.body.id_a)].push_back(first);
     loop_wait_cache(snoop);
     #2 loop_cache_answer(hs, snoop, 0, ST_S, '0);
     loop_wait_answer(answer0);
@@ -1792,7 +1855,7 @@ module tb_intrk;
     loop_expect_stale(answer0, hs, "first answer after the last retry");
 
     // the last retry is taken as a new snoop and its answer is accepted
-    q_snp[^retry.body.addr].push_back(retry);
+    q_snp[sid_stream(retry.body.id_a)].push_back(retry);
     loop_wait_cache(snoop);
     #2 loop_cache_answer(hs, snoop, 0, ST_S, '0);
     loop_wait_answer(answer1);
@@ -1812,7 +1875,7 @@ module tb_intrk;
     next.body.gen   = !old.body.gen;
     next.body.epoch = epoch;
     next.body.addr  = fresh_addr(^old.body.addr);
-    #2 q_snp[^next.body.addr].push_back(next);
+    #2 q_snp[sid_stream(next.body.id_a)].push_back(next);
     loop_wait_cache(snoop);
     if (snoop.addr != next.body.addr) fail("reused snoop ID reached the caches with another line");
     #2 loop_cache_answer(-1, snoop, 0, ST_I, '0);
@@ -1826,7 +1889,7 @@ module tb_intrk;
   // ===========================================================================
 
   function automatic bit units_empty();
-    return u_in_trk.req_empty && u_in_trk.snp_empty && u_in_trk.ack_empty && keep_empty &&
+    return u_in_trk.empty == '1 && keep_empty &&
            sr_empty && !it_cleanup && !sr_cleanup && it_b2d_req_valid == '0 &&
            it_b2d_snp_valid == '0 && it_b2d_rsp_valid == '0 && it_b2d_dat_valid == '0 &&
            it_pack_rsp_valid == '0 && it_pack_rdat_valid == '0 && sr_b2d_rsp_valid == '0 &&
@@ -2035,11 +2098,91 @@ module tb_intrk;
     quiesce();
 
     // -------------------------------------------------------------------------
+    // A home answers a writeback with WB_GRANT and COMP on lanes 0 and 1 of one
+    // cycle, and another with COMP and then WB_GRANT.
+    phase = "two answers";
+    hold_home = 1;
+    for (int round = 0; round < 8; round++) begin
+      id = id_pool[0];
+      #2 issue_request(80, round % 2);
+      while (preq[id].j < 0) @(posedge clk);
+      #2;
+      begin
+        int       j;
+        fab_tag_t h;
+        preq_t    entry;
+        j              = preq[id].j;
+        entry          = preq[id];
+        h              = new_home_tag();
+        entry.answered = 1;
+        entry.exp_type = MSG_COMP;
+        preq[id]       = entry;
+        home_close(j);
+        if (round < 4) begin
+          pair_line[h] = entry;
+          q_die_rsp.push_back(die_msg(FOP_WB_GRANT, j, h, ST_I, entry.addr));
+          q_die_rsp.push_back(die_msg(FOP_COMP, j, 0, ST_I, entry.addr));
+        end else begin
+          q_die_rsp.push_back(die_msg(FOP_COMP, j, 0, ST_I, entry.addr));
+          q_die_rsp.push_back(die_msg(FOP_WB_GRANT, j, h, ST_I, entry.addr));
+          unknown_expected++;
+        end
+      end
+      repeat (40) @(posedge clk);
+    end
+    hold_home = 0;
+    repeat (100) @(posedge clk);
+    if (pair_seen != 4 || pair_line.size() != 0) begin
+      fail($sformatf("%0d lines of 4 paired grants reached the homes", pair_seen));
+    end
+    if (pair_met != 8) fail($sformatf("%0d of 8 answer pairs met in one cycle", pair_met));
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    // Both streams' peers send at the intake rate with every ready high, and
+    // the lanes that each half takes are counted.
+    phase = "full rate";
+    pct_ready = 100;
+    rate_mode = 1;
+    // short answer times, so that the entries of the reduced build keep
+    // the lanes busy too
+    answer_delay = 6;
+    for (int step = 0; step < 3000; step++) begin
+      #2;
+      repeat (4) begin
+        if (id_pool.size() > 0) issue_request(-1, step % 2);
+      end
+      repeat (2) begin
+        if (sid_pool.size() > 0) begin
+          int stream_sid;
+          stream_sid = sid_pool.pop_front();
+          issue_peer_snoop(stream_sid, sid_stream(stream_sid));
+        end
+      end
+      @(posedge clk);
+    end
+    rate_mode = 0;
+    pct_ready = 80;
+    answer_delay = 60;
+    $display(
+        "full rate: %0d cycles, answers per cycle %0.2f and %0.2f, all three lanes in %0d and %0d cycles, in both halves at once %0d",
+        rate_cycles, real'(rate_lanes[0]) / rate_cycles, real'(rate_lanes[1]) / rate_cycles,
+        rate_full[0], rate_full[1], rate_both);
+    if (rate_full[0] == 0 || rate_full[1] == 0) begin
+      fail("a half never took two responses and a line in one cycle");
+    end
+`ifndef THC_REDUCED
+    // the reduced build's 12 entries a half seldom keep both halves busy
+    if (rate_both == 0) fail("the halves never took three answers each in one cycle");
+`endif
+    quiesce();
+
+    // -------------------------------------------------------------------------
     phase = "dr2";
     force_data = 1;
     retained_auto = 0;
     for (int round = 0; round < 8; round++) begin
-      sid = sid_pool.pop_front();
+      sid = pop_sid(round % 2);
       hold_for_retry = 1;
       #2 issue_peer_snoop(sid, round % 2);
       hold_for_retry = 0;
@@ -2050,11 +2193,11 @@ module tb_intrk;
       repeat (20) @(posedge clk);
       #2 peer_snoop_retry(sid);
       while (psnp[sid].retained_retries != 0) @(posedge clk);
-      // the ID is reused on the other stream while its SNP_ACK is held up
+      // the ID is reused while its SNP_ACK is held up
       old_addr   = psnp[sid].addr;
       old_gen    = psnp[sid].gen;
       old_stream = psnp[sid].stream;
-      #2 issue_peer_snoop(sid, !old_stream, 1);
+      #2 issue_peer_snoop(sid, old_stream, 1);
       repeat (60) @(posedge clk);
       if (psnp[sid].snooped) fail("reused snoop ID went to the caches before its SNP_ACK");
       begin
@@ -2082,7 +2225,7 @@ module tb_intrk;
       int held  [$];
       int extra;
       for (int count = 0; count < RetainLines; count++) begin
-        held.push_back(sid_pool.pop_front());
+        held.push_back(pop_sid(count % 2));
         #2 issue_peer_snoop(held[count], count % 2);
         @(posedge clk);
       end
@@ -2090,7 +2233,7 @@ module tb_intrk;
         while (psnp[held[index]].phase != S_RETAINED) @(posedge clk);
       end
       if (keep_avail != '0) fail("a retained line is free with every line held");
-      extra = sid_pool.pop_front();
+      extra = pop_sid(0);
       #2 issue_peer_snoop(extra, 0);
       repeat (200) @(posedge clk);
       if (psnp[extra].snooped) fail("snoop reached the caches with no retained line free");
@@ -2131,7 +2274,7 @@ module tb_intrk;
     begin
       int   sid;
       logic gen;
-      sid = sid_pool.pop_front();
+      sid = pop_sid(0);
       gen = 1'b0;
       for (int offset = -8; offset <= 10; offset++) begin
         for (int data = 0; data < 2; data++) begin
@@ -2143,6 +2286,9 @@ module tb_intrk;
       sid_gen.delete(sid);
     end
     hit_mode = 0;
+    if (hit_resent == 0) fail("no retry met the clean answer of its snoop");
+    $display("collision: %0d of %0d clean rounds answered again without a second snoop",
+             hit_resent, hit_cases / 2);
     quiesce();
 
     // -------------------------------------------------------------------------
@@ -2173,7 +2319,7 @@ module tb_intrk;
     phase = "full";
     hold_home = 1;
     for (int count = 0; count < InReqEntries + 16; count++) begin
-      #2 issue_request(0);
+      #2 issue_request(0, count % 2);
       @(posedge clk);
     end
     repeat (300) @(posedge clk);
@@ -2181,9 +2327,10 @@ module tb_intrk;
       fail($sformatf(
            "%0d requests at the homes with %0d request entries", home_req.size(), InReqEntries));
     end
-    // beyond the section, only the input queues and the lookup register of
-    // in_trk may hold requests
-    if (16 - (q_req[0].size() + q_req[1].size()) > 2 * u_in_trk.LinkInDepth + RxLanes) begin
+    // beyond each half, only its input queue and lookup register may hold
+    // requests
+    if (16 - (q_req[0].size() + q_req[1].size()) >
+        NumStreams * (u_in_trk.g_half[0].u_half.u_link.LinkInDepth + RxLanes)) begin
       fail("requests beyond the full section taken");
     end
     quiesce();

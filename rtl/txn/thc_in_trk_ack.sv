@@ -1,59 +1,103 @@
 // =============================================================================
-// thc_in_trk_ack.sv : acknowledgement table of the home tags
+// thc_in_trk_ack.sv : acknowledgement table slice of the home tags
 // =============================================================================
 
 `include "thc_assert.svh"
 
-// Entry k is {row, bank}. Every port is per bank, so each bank RAM sees at
-// most one write and one read a cycle.
+// Entry k of a half is {row, bank}. The home tags reach each bank RAM through
+// an own queue, so three completions in one cycle never meet in one write
+// port. An entry is owed from the cycle its record is written.
 module thc_in_trk_ack
   import thc_pkg::*;
   import thc_in_trk_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // reservation by a new read
-    output logic     [NumBanks-1:0]              reserve_avail_o,
-    output logic     [NumBanks-1:0][AckRowW-1:0] reserve_row_o,
-    input  logic     [NumBanks-1:0]              reserve_i,
-    // completion sent, home tag stored
-    input  logic     [NumBanks-1:0]              own_i,
-    input  logic     [NumBanks-1:0][AckRowW-1:0] own_row_i,
-    input  ack_rec_t [NumBanks-1:0]              own_rec_i,
+    output logic     [NumBanks-1:0]                         reserve_avail_o,
+    output logic     [NumBanks-1:0][       HalfAckRowW-1:0] reserve_row_o,
+    input  logic     [NumBanks-1:0]                         reserve_i,
+    // completion sent, home tag to store
+    input  logic     [AnsLanes-1:0]                         own_i,
+    input  logic     [AnsLanes-1:0]                         own_bank_i,
+    input  ack_own_t [AnsLanes-1:0]                         own_rec_i,
+    output logic     [NumBanks-1:0][$clog2(OwnDepth+1)-1:0] own_count_o,
     // reservation given back without a completion
-    input  logic     [NumBanks-1:0]              release_i,
-    input  logic     [NumBanks-1:0][AckRowW-1:0] release_row_i,
+    input  logic     [AnsLanes-1:0]                         release_i,
+    input  logic     [AnsLanes-1:0]                         release_bank_i,
+    input  logic     [AnsLanes-1:0][       HalfAckRowW-1:0] release_row_i,
     // COMP_ACK from the peer
-    input  logic     [NumBanks-1:0]              ack_i,
-    input  logic     [NumBanks-1:0][AckRowW-1:0] ack_row_i,
-    output logic     [NumBanks-1:0]              ack_unknown_o,
+    input  logic     [NumBanks-1:0]                         ack_i,
+    input  logic     [NumBanks-1:0][       HalfAckRowW-1:0] ack_row_i,
+    output logic     [NumBanks-1:0]                         ack_unknown_o,
     // peer-lost walk
-    input  logic                                 walk_start_i,
-    input  logic                                 walk_room_i,
-    output logic                                 walking_o,
+    input  logic                                            walk_start_i,
+    input  logic                                            walk_room_i,
+    output logic                                            walking_o,
     // COMP_ACK to the home, one cycle after the lookup
-    output logic     [NumBanks-1:0]              out_valid_o,
-    output ack_rec_t [NumBanks-1:0]              out_rec_o,
+    output logic     [NumBanks-1:0]                         out_valid_o,
+    output ack_rec_t [NumBanks-1:0]                         out_rec_o,
     // status
-    output logic                                 empty_o
+    output logic                                            empty_o
 );
 
-  ack_state_e [NumBanks-1:0][AckRows-1:0] state_q;
-  logic       [NumBanks-1:0][AckRows-1:0] free_mask;
-  logic       [NumBanks-1:0]              bank_empty;
-  logic       [NumBanks-1:0]              read;
-  logic       [NumBanks-1:0][AckRowW-1:0] read_row;
-  logic       [NumBanks-1:0]              hit;
-  logic       [NumBanks-1:0]              out_q;
-  logic                                   walking_q;
-  logic       [ AckRowW-1:0]              walk_row_q;
-  logic                                   walk_step;
+  localparam int unsigned OwnCntW = $clog2(OwnDepth + 1);
+
+  ack_state_e [   NumBanks-1:0][HalfAckRows-1:0] state_q;
+  logic       [   NumBanks-1:0][HalfAckRows-1:0] free_mask;
+  logic       [   NumBanks-1:0]                  bank_empty;
+  logic       [   NumBanks-1:0]                  read;
+  logic       [   NumBanks-1:0][HalfAckRowW-1:0] read_row;
+  logic       [   NumBanks-1:0]                  hit;
+  logic       [   NumBanks-1:0]                  out_q;
+  logic                                          walking_q;
+  logic       [HalfAckRowW-1:0]                  walk_row_q;
+  logic                                          walk_step;
+  logic       [   NumBanks-1:0]                  own_write;
+  ack_own_t   [   NumBanks-1:0]                  own_head;
+  logic       [   NumBanks-1:0][    OwnCntW-1:0] own_count;
+
+  // ===========================================================================
+  // Own queues
+  // ===========================================================================
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_own
+    logic [AnsLanes-1:0] push;
+
+    always_comb begin
+      for (int unsigned lane = 0; lane < AnsLanes; lane++) begin
+        push[lane] = own_i[lane] && own_bank_i[lane] == 1'(bank);
+      end
+    end
+
+    thc_in_trk_queue #(
+        .Depth   (OwnDepth),
+        .Width   ($bits(ack_own_t)),
+        .InLanes (AnsLanes),
+        .OutLanes(1)
+    ) u_own (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_i      (push),
+        .push_data_i (own_rec_i),
+        .head_valid_o(own_write[bank]),
+        .head_o      (own_head[bank]),
+        .pop_i       (own_write[bank]),
+        .count_o     (own_count[bank])
+    );
+
+    `THC_ASSERT(ack_own_fits, 32'(own_count[bank]) + $countones(push) <= OwnDepth, clk_i, rst_ni)
+  end
+
+  assign own_count_o = own_count;
 
   // ===========================================================================
   // Lookup by COMP_ACK or by the walk
   // ===========================================================================
 
-  assign walk_step = walking_q && walk_room_i;
+  // The walk starts once the own queues have written every record.
+  assign walk_step   = walking_q && walk_room_i && own_write == '0;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -74,8 +118,10 @@ module thc_in_trk_ack
       if (hit[bank]) begin
         free_mask[bank][read_row[bank]] = 1'b1;
       end
-      if (release_i[bank]) begin
-        free_mask[bank][release_row_i[bank]] = 1'b1;
+    end
+    for (int unsigned lane = 0; lane < AnsLanes; lane++) begin
+      if (release_i[lane]) begin
+        free_mask[release_bank_i[lane]][release_row_i[lane]] = 1'b1;
       end
     end
   end
@@ -88,10 +134,10 @@ module thc_in_trk_ack
         if (reserve_i[bank]) begin
           state_q[bank][reserve_row_o[bank]] <= ACK_RESERVED;
         end
-        if (own_i[bank]) begin
-          state_q[bank][own_row_i[bank]] <= ACK_OWED;
+        if (own_write[bank]) begin
+          state_q[bank][own_head[bank].row] <= ACK_OWED;
         end
-        for (int unsigned row = 0; row < AckRows; row++) begin
+        for (int unsigned row = 0; row < HalfAckRows; row++) begin
           if (free_mask[bank][row]) begin
             state_q[bank][row] <= ACK_FREE;
           end
@@ -113,7 +159,7 @@ module thc_in_trk_ack
       walk_row_q <= '0;
     end else if (walk_step) begin
       walk_row_q <= walk_row_q + 1'b1;
-      if (walk_row_q == AckRowW'(AckRows - 1)) begin
+      if (walk_row_q == HalfAckRowW'(HalfAckRows - 1)) begin
         walking_q <= 1'b0;
       end
     end
@@ -127,7 +173,7 @@ module thc_in_trk_ack
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     thc_in_trk_free #(
-        .Entries(AckRows)
+        .Entries(HalfAckRows)
     ) u_free (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -140,13 +186,13 @@ module thc_in_trk_ack
     );
 
     thc_ram_1r1w #(
-        .Depth(AckRows),
+        .Depth(HalfAckRows),
         .Width($bits(ack_rec_t))
     ) u_tags (
         .clk_i  (clk_i),
-        .we_i   (own_i[bank]),
-        .waddr_i(own_row_i[bank]),
-        .wdata_i(own_rec_i[bank]),
+        .we_i   (own_write[bank]),
+        .waddr_i(own_head[bank].row),
+        .wdata_i(ack_rec_t'{addr: own_head[bank].addr, tag: own_head[bank].tag}),
         .re_i   (hit[bank]),
         .raddr_i(read_row[bank]),
         .rdata_o(out_rec_o[bank])
@@ -162,7 +208,7 @@ module thc_in_trk_ack
   end
 
   assign out_valid_o = out_q;
-  assign empty_o     = &bank_empty;
+  assign empty_o     = &bank_empty && own_write == '0;
 
   // ===========================================================================
   // Checks
@@ -171,12 +217,17 @@ module thc_in_trk_ack
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check
     `THC_ASSERT(ack_reserve_free,
                 reserve_i[bank] |-> state_q[bank][reserve_row_o[bank]] == ACK_FREE, clk_i, rst_ni)
-    `THC_ASSERT(ack_own_reserved, own_i[bank] |-> state_q[bank][own_row_i[bank]] == ACK_RESERVED,
-                clk_i, rst_ni)
-    `THC_ASSERT(ack_release_reserved,
-                release_i[bank] |-> state_q[bank][release_row_i[bank]] == ACK_RESERVED, clk_i,
+    `THC_ASSERT(ack_own_reserved,
+                own_write[bank] |-> state_q[bank][own_head[bank].row] == ACK_RESERVED, clk_i,
                 rst_ni)
     `THC_ASSERT(ack_no_lookup_in_walk, walking_q |-> !ack_i[bank], clk_i, rst_ni)
+  end
+
+  for (genvar lane = 0; lane < AnsLanes; lane++) begin : g_check_lane
+    `THC_ASSERT(
+        ack_release_reserved,
+        release_i[lane] |-> state_q[release_bank_i[lane]][release_row_i[lane]] == ACK_RESERVED,
+        clk_i, rst_ni)
   end
 
 endmodule

@@ -34,6 +34,31 @@ package thc_in_trk_pkg;
 
   localparam int unsigned IdCntW = $clog2(SnpIds + 1);
 
+  // One in_trk half per stream. A handle given out is {stream, index}, the
+  // index {row, bank} where the table is banked.
+  localparam int unsigned HalfReqEntries = InReqEntries / NumStreams;
+  localparam int unsigned HalfReqRows = HalfReqEntries / NumBanks;
+  localparam int unsigned HalfReqRowW = $clog2(HalfReqRows);
+  localparam int unsigned HalfReqIdxW = HalfReqRowW + 1;
+  localparam int unsigned HalfReqRamDepth = 2 ** HalfReqRowW;
+
+  localparam int unsigned HalfAckEntries = AckEntries / NumStreams;
+  localparam int unsigned HalfAckRows = HalfAckEntries / NumBanks;
+  localparam int unsigned HalfAckRowW = $clog2(HalfAckRows);
+
+  localparam int unsigned HalfWrBufLines = WrBufLines / NumStreams;
+  localparam int unsigned HalfWrBufW = $clog2(HalfWrBufLines);
+
+  localparam int unsigned HalfSnpEntries = SnpEntries / NumStreams;
+  localparam int unsigned HalfSnpEntRows = HalfSnpEntries / NumBanks;
+  localparam int unsigned HalfSnpEntW = $clog2(HalfSnpEntries);
+
+  localparam int unsigned HalfSnpIds = SnpIds / NumStreams;
+  localparam int unsigned HalfSnpIdW = $clog2(HalfSnpIds);
+
+  // die answer lanes of a half: two responses, then a line
+  localparam int unsigned AnsLanes = 3;
+
   // snoop timer, wide enough that an unchecked entry cannot wrap
   localparam int unsigned TimeoutW = 20;
   localparam int unsigned StampW = TimeoutW + 1;
@@ -51,6 +76,10 @@ package thc_in_trk_pkg;
   localparam int unsigned DieSnpInDepth = 4;
   localparam int unsigned SnpInDepth = 4;  // cache answers and SNP_ACK at the snoop table
   localparam int unsigned SnpInCntW = $clog2(SnpInDepth + 1);
+  localparam int unsigned SnpRespDepth = 8;  // cache answers of a half, three lanes in
+  localparam int unsigned SnpRespCntW = $clog2(SnpRespDepth + 1);
+  localparam int unsigned GrantDepth = 8;
+  localparam int unsigned OwnDepth = 8;
 
   localparam int unsigned DieReqOutDepth = 8;
   localparam int unsigned DieSnpOutDepth = 8;
@@ -76,6 +105,35 @@ package thc_in_trk_pkg;
     msg_id_t           requester;
     logic [AckIdW-1:0] ack;
   } req_info_t;
+
+  // die answers of a half counted by the queues they can push
+  typedef struct packed {
+    logic [1:0] rsp;       // COMP or ERR_RSP to the peer
+    logic [1:0] rdat;      // COMP_DATA to the peer
+    logic [1:0] complete;  // home tag owed, or COMP_ACK in cleanup
+    logic [1:0] grant;     // line read for the home
+    logic [1:0] snoop;     // cache answer for the snoop table
+  } ans_class_t;
+
+  // an entry allocated in one bank of a half
+  typedef struct packed {
+    req_state_e             state;
+    logic [HalfReqRowW-1:0] row;
+    req_info_t              info;
+  } req_alloc_t;
+
+  // a granted writeback, waiting for its line read
+  typedef struct packed {
+    logic [HalfWrBufW-1:0] buffer;
+    fab_tag_t              tag;
+  } grant_t;
+
+  // a completion whose home tag goes into the acknowledgement table
+  typedef struct packed {
+    logic [HalfAckRowW-1:0] row;
+    line_addr_t             addr;
+    fab_tag_t               tag;
+  } ack_own_t;
 
   // a granted writeback line, held until the home takes it
   typedef struct packed {

@@ -1,64 +1,69 @@
 // =============================================================================
-// thc_in_trk_snp.sv : in_trk snoop table pipeline and snoop entries
+// thc_in_trk_snp.sv : snoop table pipeline and entries of a half
 // =============================================================================
 
 `include "thc_assert.svh"
 
 // One table operation enters a cycle: a cache answer, else a SNP_ACK, else
-// a snoop of a stream with no snoop in flight. Stage 1 drives the table RAM
-// read, stage 2 takes the read data and merges the write of the last cycle,
-// stage 3 decides and writes. An operation in stage 2 whose ID is in stage 3
-// stalls stages 1 and 2 for a cycle and reads the RAM again.
+// a snoop when no snoop is in flight. Stage 1 drives the table RAM read,
+// stage 2 takes the read data and merges the write of the last cycle, stage 3
+// decides and writes. An operation in stage 2 whose ID is in stage 3 stalls
+// stages 1 and 2 for a cycle and reads the RAM again. When the other half
+// holds a retained-line port that stage 3 needs, every stage waits a cycle.
 module thc_in_trk_snp
   import thc_pkg::*;
   import thc_txn_pkg::*;
   import thc_in_trk_pkg::*;
-(
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  epoch_t                                   epoch_i,
-    input  logic                                     cleanup_start_i,
-    input  logic                                     cleanup_i,
-    // link snoops, taken from lane 0 when decided
-    input  logic       [NumStreams-1:0][RxLanes-1:0] link_snp_valid_i,
-    input  txn_msg_t   [NumStreams-1:0][RxLanes-1:0] link_snp_i,
-    output logic       [NumStreams-1:0][RxLanes-1:0] link_snp_ready_o,
+#(
+    parameter int unsigned Stream = 0
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  epoch_t                          epoch_i,
+    input  logic                            cleanup_start_i,
+    input  logic                            cleanup_i,
+    // link snoops of the stream, taken from lane 0 when decided
+    input  logic       [       RxLanes-1:0] link_snp_valid_i,
+    input  txn_msg_t   [       RxLanes-1:0] link_snp_i,
+    output logic       [       RxLanes-1:0] link_snp_ready_o,
     // cache answers and SNP_ACK, into their input queues
-    input  logic       [  NumBanks-1:0]              die_valid_i,
-    input  fab_dat_t   [  NumBanks-1:0]              die_i,
-    output logic       [ SnpInCntW-1:0]              die_count_o,
-    input  logic                                     ack_valid_i,
-    input  txn_msg_t                                 ack_i,
-    output logic       [ SnpInCntW-1:0]              ack_count_o,
+    input  logic       [      AnsLanes-1:0] die_valid_i,
+    input  fab_dat_t   [      AnsLanes-1:0] die_i,
+    output logic       [   SnpRespCntW-1:0] die_count_o,
+    input  logic                            ack_valid_i,
+    input  txn_msg_t                        ack_i,
+    output logic       [     SnpInCntW-1:0] ack_count_o,
     // room for a die snoop
-    input  logic                                     die_snp_room_i,
-    // retained lines
-    input  logic       [  NumBanks-1:0]              keep_avail_i,
-    input  logic       [  NumBanks-1:0][  KeepW-1:0] keep_line_i,
-    output logic       [  NumBanks-1:0]              keep_take_o,
-    output logic                                     keep_write_o,
-    output logic       [     KeepW-1:0]              keep_write_line_o,
-    output keep_line_t                               keep_write_data_o,
-    output logic                                     keep_read_o,
-    output logic       [     KeepW-1:0]              keep_read_line_o,
-    input  keep_line_t                               keep_read_data_i,
-    output logic                                     keep_release_o,
-    output logic       [     KeepW-1:0]              keep_release_line_o,
+    input  logic                            die_snp_room_i,
+    // retained lines of the half's bank
+    input  logic                            keep_avail_i,
+    input  logic       [         KeepW-1:0] keep_line_i,
+    output logic                            keep_take_o,
+    output logic       [               2:0] keep_need_o,
+    input  logic                            keep_hold_i,
+    output logic                            keep_write_o,
+    output logic       [         KeepW-1:0] keep_write_line_o,
+    output keep_line_t                      keep_write_data_o,
+    output logic                            keep_read_o,
+    output logic       [         KeepW-1:0] keep_read_line_o,
+    input  keep_line_t                      keep_read_data_i,
+    output logic                            keep_release_o,
+    output logic       [         KeepW-1:0] keep_release_line_o,
     // die snoop, one cycle after the decision
-    output logic                                     die_snp_push_o,
-    output fab_msg_t                                 die_snp_o,
-    // answers to the peer, per stream
-    output logic       [NumStreams-1:0][TxLanes-1:0] rsp_valid_o,
-    output txn_msg_t   [NumStreams-1:0][TxLanes-1:0] rsp_o,
-    input  logic       [NumStreams-1:0][        1:0] rsp_pop_i,
-    output logic       [NumStreams-1:0][TxLanes-1:0] rdat_valid_o,
-    output txn_dat_t   [NumStreams-1:0][TxLanes-1:0] rdat_o,
-    input  logic       [NumStreams-1:0][        1:0] rdat_pop_i,
+    output logic                            die_snp_push_o,
+    output fab_msg_t                        die_snp_o,
+    // answers to the peer
+    output logic       [       TxLanes-1:0] rsp_valid_o,
+    output txn_msg_t   [       TxLanes-1:0] rsp_o,
+    input  logic       [               1:0] rsp_pop_i,
+    output logic       [       TxLanes-1:0] rdat_valid_o,
+    output txn_dat_t   [       TxLanes-1:0] rdat_o,
+    input  logic       [               1:0] rdat_pop_i,
     // status
-    output logic       [SnpEntries-1:0]              old_o,
-    output logic                                     empty_o,
-    output logic                                     err_unknown_o,
-    output err_info_t                                err_unknown_info_o
+    output logic       [HalfSnpEntries-1:0] old_o,
+    output logic                            empty_o,
+    output logic                            err_unknown_o,
+    output err_info_t                       err_unknown_info_o
 );
 
   localparam int unsigned AnsDepth = 4;
@@ -72,112 +77,119 @@ module thc_in_trk_snp
 
   // table word, in RAM
   typedef struct packed {
-    sid_state_e         state;
-    logic               gen;
-    logic [SnpEntW-1:0] entry;
-    logic [KeepW-1:0]   line;
+    sid_state_e             state;
+    logic                   gen;
+    logic [HalfSnpEntW-1:0] entry;
+    logic [KeepW-1:0]       line;
   } word_t;
 
+  // clean: the word was freed by a clean answer with final state fstate, a
+  // mark that reaches the next operations through the bypass only
   typedef struct packed {
-    logic               valid;
-    op_kind_e           kind;
-    logic [SnpIdW-1:0]  sid;
-    logic               gen;
-    logic               stream;
-    logic [SnpEntW-1:0] entry;
-    word_t              word;
-    txn_msg_t           msg;     // snoop or SNP_ACK
-    fab_dat_t           answer;  // cache answer
+    logic                   valid;
+    op_kind_e               kind;
+    logic                   known;
+    logic [SnpIdW-1:0]      sid;
+    logic                   gen;
+    logic [HalfSnpEntW-1:0] entry;
+    word_t                  word;
+    logic                   clean;
+    moesi_e                 fstate;
+    txn_msg_t               msg;     // snoop or SNP_ACK
+    fab_dat_t               answer;  // cache answer
   } op_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [SnpIdW-1:0] sid;
-    word_t             word;
+    logic                  valid;
+    logic [HalfSnpIdW-1:0] index;
+    word_t                 word;
+    logic                  clean;
+    moesi_e                fstate;
   } write_t;
 
-  typedef enum logic [2:0] {
-    V_NONE    = 3'd0,
-    V_ALLOC   = 3'd1,
-    V_SUPPRESS = 3'd2,
-    V_ANSWER  = 3'd3,
-    V_WAIT    = 3'd4,
-    V_DROP    = 3'd5,
-    V_RELEASE = 3'd6,
-    V_REPLY   = 3'd7   // cache answer: retain or free
+  typedef enum logic [3:0] {
+    V_NONE     = 4'd0,
+    V_ALLOC    = 4'd1,
+    V_SUPPRESS = 4'd2,
+    V_ANSWER   = 4'd3,
+    V_WAIT     = 4'd4,
+    V_DROP     = 4'd5,
+    V_RELEASE  = 4'd6,
+    V_REPLY    = 4'd7,  // cache answer: retain or free
+    V_RESEND   = 4'd8   // retry met its clean answer in the bypass
   } verdict_e;
 
   // tables
-  logic      [    SnpIds-1:0]                 used_q;
-  sne_t      [SnpEntries-1:0]                 sne_q;
-  logic      [SnpEntries-1:0]                 sne_gen_q;
-  epoch_t    [SnpEntries-1:0]                 sne_peer_epoch_q;
-  word_t                                      rdata;
-  logic                                       re;
-  logic      [    SnpIdW-1:0]                 raddr;
-  write_t                                     write;
-  write_t                                     last_write_q;
+  logic      [    HalfSnpIds-1:0]                     used_q;
+  sne_t      [HalfSnpEntries-1:0]                     sne_q;
+  logic      [HalfSnpEntries-1:0]                     sne_gen_q;
+  epoch_t    [HalfSnpEntries-1:0]                     sne_peer_epoch_q;
+  word_t                                              rdata;
+  logic                                               re;
+  logic      [    HalfSnpIdW-1:0]                     raddr;
+  write_t                                             write;
+  write_t                                             last_write_q;
+  logic                                               hold;
+  verdict_e                                           decide;
 
   // pipeline
-  op_t                                        st1_q;
-  op_t                                        st2_q;
-  op_t                                        st3_q;
-  op_t                                        st1_d;
-  op_t                                        st2_d;
-  op_t                                        st3_d;
-  op_t                                        pick;
-  word_t                                      merged;
-  logic                                       stall;
-  verdict_e                                   verdict;
-  epoch_t                                     answer_epoch;
-  logic      [NumStreams-1:0]                 snoop_pop;
-  logic      [NumStreams-1:0]                 in_flight;
-  logic      [NumStreams-1:0]                 head_valid;
-  txn_msg_t  [NumStreams-1:0]                 head_msg;
+  op_t                                                st1_q;
+  op_t                                                st2_q;
+  op_t                                                st3_q;
+  op_t                                                st1_d;
+  op_t                                                st2_d;
+  op_t                                                st3_d;
+  op_t                                                pick;
+  op_t                                                merged;
+  logic                                               stall;
+  verdict_e                                           verdict;
+  epoch_t                                             answer_epoch;
+  logic                                               snoop_pop;
+  logic                                               in_flight;
+  logic                                               head_valid;
+  txn_msg_t                                           head_msg;
 
   // input queues
-  logic                                       resp_head_valid;
-  fab_dat_t                                   resp_head;
-  logic                                       resp_pop;
-  logic                                       ack_head_valid;
-  txn_msg_t                                   ack_head;
-  logic                                       ack_pop;
+  logic                                               resp_head_valid;
+  fab_dat_t                                           resp_head;
+  logic                                               resp_pop;
+  logic                                               ack_head_valid;
+  txn_msg_t                                           ack_head;
+  logic                                               ack_pop;
 
   // entries and lines
-  logic      [  NumBanks-1:0]                 entry_avail;
-  logic      [  NumBanks-1:0][   SnpEntW-2:0] entry_row;
-  logic      [  NumBanks-1:0]                 entry_take;
-  logic      [  NumBanks-1:0][SnpEntRows-1:0] entry_free;
-  logic      [  NumBanks-1:0]                 entry_empty;
-  logic                                       entry_bank;
-  logic                                       line_bank;
-  logic      [   SnpEntW-1:0]                 new_entry;
+  logic      [      NumBanks-1:0]                     entry_avail;
+  logic      [      NumBanks-1:0][   HalfSnpEntW-2:0] entry_row;
+  logic      [      NumBanks-1:0]                     entry_take;
+  logic      [      NumBanks-1:0][HalfSnpEntRows-1:0] entry_free;
+  logic      [      NumBanks-1:0]                     entry_empty;
+  logic                                               entry_bank;
+  logic      [   HalfSnpEntW-1:0]                     new_entry;
 
   // outputs of the decision
-  logic                                       snp_q;
-  txn_msg_t                                   snp_msg_q;
-  logic      [   SnpEntW-1:0]                 snp_entry_q;
-  logic                                       ans_q;
-  logic                                       ans_keep_q;
-  logic                                       ans_stream_q;
-  txn_dat_t                                   ans_msg_q;
-  logic      [NumStreams-1:0]                 rsp_push;
-  logic      [NumStreams-1:0]                 rdat_push;
-  txn_dat_t                                   ans_out;
-  logic      [NumStreams-1:0][   AnsCntW-1:0] rsp_count;
-  logic      [NumStreams-1:0][   AnsCntW-1:0] rdat_count;
-  logic      [NumStreams-1:0]                 ans_room;
-  logic                                       unknown;
-  err_info_t                                  unknown_info;
+  logic                                               snp_q;
+  txn_msg_t                                           snp_msg_q;
+  logic      [   HalfSnpEntW-1:0]                     snp_entry_q;
+  logic                                               ans_q;
+  logic                                               ans_keep_q;
+  txn_dat_t                                           ans_msg_q;
+  logic                                               rsp_push;
+  logic                                               rdat_push;
+  txn_dat_t                                           ans_out;
+  logic      [       AnsCntW-1:0]                     rsp_count;
+  logic      [       AnsCntW-1:0]                     rdat_count;
+  logic                                               ans_room;
+  logic                                               unknown;
+  err_info_t                                          unknown_info;
 
   // ===========================================================================
   // Input queues
   // ===========================================================================
 
   thc_in_trk_queue #(
-      .Depth   (SnpInDepth),
+      .Depth   (SnpRespDepth),
       .Width   ($bits(fab_dat_t)),
-      .InLanes (NumBanks),
+      .InLanes (AnsLanes),
       .OutLanes(1)
   ) u_resp_in (
       .clk_i       (clk_i),
@@ -212,61 +224,58 @@ module thc_in_trk_snp
   // Stage 1: pick
   // ===========================================================================
 
-  // Answers first, then acknowledgements, then snoops, stream 0 first. A
-  // stream whose snoop is in stages 1 to 3 is skipped, because that snoop is
-  // still the head of its queue. A snoop taken in stage 3 this cycle makes
-  // room for the next one at once.
-  always_comb begin
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      in_flight[stream] = (st1_q.valid && st1_q.kind == OP_SNOOP && st1_q.stream == 1'(stream)) ||
-                          (st2_q.valid && st2_q.kind == OP_SNOOP && st2_q.stream == 1'(stream));
-    end
-  end
+  // Answers first, then acknowledgements, then snoops, so the die's answer
+  // enters ahead of a retry of its snoop that waits in the same cycle. A
+  // snoop in stage 1 or 2 is still the head of its queue, so no snoop is
+  // picked then. A snoop taken in stage 3 this cycle makes room for the next
+  // one at once.
+  assign in_flight = (st1_q.valid && st1_q.kind == OP_SNOOP) ||
+                     (st2_q.valid && st2_q.kind == OP_SNOOP);
+
+  // A snoop ID or entry of the other half, or beyond the table, is unknown.
+  function automatic logic sid_known(msg_id_t id);
+    return id[IdW-1:SnpIdW] == '0 && id[SnpIdW-1] == 1'(Stream);
+  endfunction
 
   always_comb begin
-    logic [SnpEntW-1:0] entry;
-    head_valid = '0;
-    head_msg   = '0;
+    logic [HalfSnpEntW-1:0] entry;
+    head_valid = snoop_pop ? link_snp_valid_i[1] : link_snp_valid_i[0];
+    head_msg   = snoop_pop ? link_snp_i[1] : link_snp_i[0];
     pick       = '0;
     resp_pop   = 1'b0;
     ack_pop    = 1'b0;
-    entry      = resp_head.hdr.tag[SnpEntW-1:0];
+    entry      = resp_head.hdr.tag[HalfSnpEntW-1:0];
     if (resp_head_valid) begin
-      pick.valid  = ans_room[sne_q[entry].stream];
+      pick.valid  = ans_room;
       pick.kind   = OP_RESP;
+      pick.known  = resp_head.hdr.tag[FabTagW-1:HalfSnpEntW] == (FabTagW - HalfSnpEntW)'(Stream);
       pick.entry  = entry;
       pick.sid    = sne_q[entry].sid;
       pick.gen    = sne_gen_q[entry];
-      pick.stream = sne_q[entry].stream;
       pick.answer = resp_head;
       resp_pop    = pick.valid;
     end else if (ack_head_valid) begin
       pick.valid = 1'b1;
       pick.kind  = OP_ACK;
+      pick.known = sid_known(ack_head.body.id_a);
       pick.sid   = ack_head.body.id_a[SnpIdW-1:0];
       pick.gen   = ack_head.body.gen;
       pick.msg   = ack_head;
       ack_pop    = 1'b1;
-    end else begin
-      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        head_valid[stream] = snoop_pop[stream] ? link_snp_valid_i[stream][1] : link_snp_valid_i[stream][0];
-        head_msg[stream] = snoop_pop[stream] ? link_snp_i[stream][1] : link_snp_i[stream][0];
-        if (!pick.valid && head_valid[stream] && !in_flight[stream] && ans_room[stream]) begin
-          pick.valid  = 1'b1;
-          pick.kind   = OP_SNOOP;
-          pick.stream = 1'(stream);
-          pick.sid    = head_msg[stream].body.id_a[SnpIdW-1:0];
-          pick.gen    = head_msg[stream].body.gen;
-          pick.msg    = head_msg[stream];
-        end
-      end
+    end else if (head_valid && !in_flight && ans_room) begin
+      pick.valid = 1'b1;
+      pick.kind  = OP_SNOOP;
+      pick.known = sid_known(head_msg.body.id_a);
+      pick.sid   = head_msg.body.id_a[SnpIdW-1:0];
+      pick.gen   = head_msg.body.gen;
+      pick.msg   = head_msg;
     end
     if (cleanup_i) begin
       // only cache answers are left to drain
       pick.valid = resp_pop;
       ack_pop    = 1'b0;
     end
-    if (stall) begin
+    if (stall || hold) begin
       pick.valid = 1'b0;
       resp_pop   = 1'b0;
       ack_pop    = 1'b0;
@@ -277,18 +286,19 @@ module thc_in_trk_snp
   // Table RAM
   // ===========================================================================
 
-  // A stalled stage 2 reads its word again. A read in the cycle of a write to
-  // the same word returns the old word, which stage 2 replaces by the write.
-  assign re    = stall ? st2_q.valid : st1_q.valid;
-  assign raddr = stall ? st2_q.sid : st1_q.sid;
+  // A stalled or held stage 2 reads its word again. A read in the cycle of a
+  // write to the same word returns the old word, which stage 2 replaces by
+  // the write.
+  assign re    = (stall || hold) ? st2_q.valid : st1_q.valid;
+  assign raddr = (stall || hold) ? st2_q.sid[HalfSnpIdW-1:0] : st1_q.sid[HalfSnpIdW-1:0];
 
   thc_ram_1r1w #(
-      .Depth(SnpIds),
+      .Depth(HalfSnpIds),
       .Width($bits(word_t))
   ) u_table (
       .clk_i  (clk_i),
       .we_i   (write.valid),
-      .waddr_i(write.sid),
+      .waddr_i(write.index),
       .wdata_i(write.word),
       .re_i   (re),
       .raddr_i(raddr),
@@ -300,100 +310,130 @@ module thc_in_trk_snp
   // ===========================================================================
 
   // A word counts only while its ID is marked used, so the peer-lost cleanup
-  // can empty the table in one cycle.
+  // can empty the table in one cycle. The clean mark comes from the bypass
+  // only.
   always_comb begin
-    merged = rdata;
-    if (!used_q[st2_q.sid]) begin
-      merged       = '0;
-      merged.state = SID_FREE;
+    merged        = st2_q;
+    merged.word   = rdata;
+    merged.clean  = 1'b0;
+    merged.fstate = ST_I;
+    if (!used_q[st2_q.sid[HalfSnpIdW-1:0]]) begin
+      merged.word       = '0;
+      merged.word.state = SID_FREE;
     end
-    if (last_write_q.valid && last_write_q.sid == st2_q.sid) begin
-      merged = last_write_q.word;
+    if (last_write_q.valid && last_write_q.index == st2_q.sid[HalfSnpIdW-1:0]) begin
+      merged.word   = last_write_q.word;
+      merged.clean  = last_write_q.clean;
+      merged.fstate = last_write_q.fstate;
     end
   end
 
-  assign stall = st2_q.valid && st3_q.valid && st3_q.sid == st2_q.sid;
+  assign stall = st2_q.valid && st3_q.valid &&
+                 st3_q.sid[HalfSnpIdW-1:0] == st2_q.sid[HalfSnpIdW-1:0];
 
   // ===========================================================================
   // Stage 3: decide and write
   // ===========================================================================
 
   assign entry_bank = !entry_avail[0];
-  assign line_bank = !keep_avail_i[0];
   assign new_entry = {entry_row[entry_bank], entry_bank};
 
   always_comb begin
-    verdict      = V_NONE;
+    decide       = V_NONE;
     answer_epoch = '0;
-    write        = '0;
-    write.sid    = st3_q.sid;
     // during the cleanup only cache answers are decided
     if (st3_q.valid && (!cleanup_i || st3_q.kind == OP_RESP)) begin
       unique case (st3_q.kind)
         OP_SNOOP: begin
-          if (st3_q.msg.body.id_a[IdW-1:SnpIdW] != '0) begin
-            verdict = V_DROP;
+          if (!st3_q.known) begin
+            decide = V_DROP;
           end else begin
             unique case (st3_q.word.state)
               SID_FREE: begin
-                if (entry_avail[entry_bank] && keep_avail_i[line_bank] && die_snp_room_i) begin
-                  verdict          = V_ALLOC;
-                  write.valid      = 1'b1;
-                  write.word.state = SID_ACTIVE;
-                  write.word.gen   = st3_q.gen;
-                  write.word.entry = new_entry;
-                  write.word.line  = keep_line_i[line_bank];
+                // A retry that met the clean answer of its snoop, which went
+                // to the peer with the older epoch, sends it again.
+                if (st3_q.clean && st3_q.word.gen == st3_q.gen) begin
+                  decide       = V_RESEND;
+                  answer_epoch = st3_q.msg.body.epoch;
+                end else if (entry_avail[entry_bank] && keep_avail_i && die_snp_room_i) begin
+                  decide = V_ALLOC;
                 end else begin
-                  verdict = V_WAIT;
+                  decide = V_WAIT;
                 end
               end
               // An active ID of the other generation also waits. A home side
               // that reuses an ID only after an answer never sends it.
-              SID_ACTIVE: verdict = (st3_q.word.gen == st3_q.gen) ? V_SUPPRESS : V_WAIT;
+              SID_ACTIVE: decide = (st3_q.word.gen == st3_q.gen) ? V_SUPPRESS : V_WAIT;
               SID_RETAINED: begin
-                verdict      = (st3_q.word.gen == st3_q.gen) ? V_ANSWER : V_WAIT;
+                decide       = (st3_q.word.gen == st3_q.gen) ? V_ANSWER : V_WAIT;
                 answer_epoch = st3_q.msg.body.epoch;
               end
-              default:    verdict = V_WAIT;
+              default:    decide = V_WAIT;
             endcase
           end
         end
         OP_ACK: begin
-          if (st3_q.msg.body.id_a[IdW-1:SnpIdW] == '0 && st3_q.word.state == SID_RETAINED &&
-              st3_q.word.gen == st3_q.gen) begin
-            verdict          = V_RELEASE;
-            write.valid      = 1'b1;
-            write.word.state = SID_FREE;
+          if (st3_q.known && st3_q.word.state == SID_RETAINED && st3_q.word.gen == st3_q.gen) begin
+            decide = V_RELEASE;
           end else begin
-            verdict = V_DROP;
+            decide = V_DROP;
           end
         end
         default: begin
-          if (sne_q[st3_q.entry].state == SNE_ACTIVE) begin
-            verdict          = V_REPLY;
-            answer_epoch     = sne_peer_epoch_q[st3_q.entry];
-            write.valid      = 1'b1;
-            write.word.gen   = st3_q.gen;
-            write.word.line  = sne_q[st3_q.entry].line;
-            write.word.state = (st3_q.answer.hdr.op == FOP_SNP_DATA) ? SID_RETAINED : SID_FREE;
+          if (st3_q.known && sne_q[st3_q.entry].state == SNE_ACTIVE) begin
+            decide       = V_REPLY;
+            answer_epoch = sne_peer_epoch_q[st3_q.entry];
           end else begin
-            verdict = V_DROP;
+            decide = V_DROP;
           end
         end
       endcase
     end
   end
 
+  // retained-line ports this decision needs: write, read, release
   always_comb begin
-    snoop_pop = '0;
-    if (st3_q.valid && st3_q.kind == OP_SNOOP &&
-        verdict inside {V_ALLOC, V_SUPPRESS, V_ANSWER, V_DROP}) begin
-      snoop_pop[st3_q.stream] = 1'b1;
-    end
+    keep_need_o[0] = decide == V_REPLY && st3_q.answer.hdr.op == FOP_SNP_DATA;
+    keep_need_o[1] = decide == V_ANSWER;
+    keep_need_o[2] = (decide == V_REPLY && st3_q.answer.hdr.op != FOP_SNP_DATA) ||
+                     decide == V_RELEASE;
+  end
+
+  assign hold    = keep_hold_i && keep_need_o != '0;
+  assign verdict = hold ? V_NONE : decide;
+
+  always_comb begin
+    write        = '0;
+    write.index  = st3_q.sid[HalfSnpIdW-1:0];
+    write.fstate = st3_q.answer.hdr.state;
+    unique case (verdict)
+      V_ALLOC: begin
+        write.valid      = 1'b1;
+        write.word.state = SID_ACTIVE;
+        write.word.gen   = st3_q.gen;
+        write.word.entry = new_entry;
+        write.word.line  = keep_line_i;
+      end
+      V_RELEASE: begin
+        write.valid      = 1'b1;
+        write.word.state = SID_FREE;
+      end
+      V_REPLY: begin
+        write.valid      = 1'b1;
+        write.word.gen   = st3_q.gen;
+        write.word.line  = sne_q[st3_q.entry].line;
+        write.word.state = (st3_q.answer.hdr.op == FOP_SNP_DATA) ? SID_RETAINED : SID_FREE;
+        write.clean      = st3_q.answer.hdr.op != FOP_SNP_DATA;
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    snoop_pop = st3_q.valid && st3_q.kind == OP_SNOOP &&
+                verdict inside {V_ALLOC, V_SUPPRESS, V_ANSWER, V_DROP, V_RESEND};
     link_snp_ready_o = '0;
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      link_snp_ready_o[stream][0] = snoop_pop[stream];
-    end
+    link_snp_ready_o[0] = snoop_pop;
   end
 
   // ===========================================================================
@@ -406,13 +446,14 @@ module thc_in_trk_snp
     st1_d = st1_q;
     st2_d = st2_q;
     st3_d = st3_q;
-    if (stall) begin
+    if (hold) begin
+      // every stage keeps its operation
+    end else if (stall) begin
       st3_d.valid = 1'b0;
     end else begin
-      st3_d      = st2_q;
-      st3_d.word = merged;
-      st2_d      = st1_q;
-      st1_d      = pick;
+      st3_d = merged;
+      st2_d = st1_q;
+      st1_d = pick;
     end
     if (cleanup_start_i) begin
       st1_d.valid = st1_d.valid && st1_d.kind == OP_RESP;
@@ -428,10 +469,15 @@ module thc_in_trk_snp
       st3_q        <= '0;
       last_write_q <= '0;
     end else begin
-      st1_q        <= st1_d;
-      st2_q        <= st2_d;
-      st3_q        <= st3_d;
-      last_write_q <= cleanup_start_i ? '0 : write;
+      st1_q <= st1_d;
+      st2_q <= st2_d;
+      st3_q <= st3_d;
+      // A held cycle writes nothing, so its last write stays the one to merge.
+      if (cleanup_start_i) begin
+        last_write_q <= '0;
+      end else if (!hold) begin
+        last_write_q <= write;
+      end
     end
   end
 
@@ -442,20 +488,19 @@ module thc_in_trk_snp
   always_comb begin
     entry_free = '0;
     if (st3_q.valid && st3_q.kind == OP_RESP && sne_q[st3_q.entry].state != SNE_FREE) begin
-      entry_free[st3_q.entry[0]][st3_q.entry[SnpEntW-1:1]] = 1'b1;
+      entry_free[st3_q.entry[0]][st3_q.entry[HalfSnpEntW-1:1]] = st3_q.known && !hold;
     end
   end
 
   always_comb begin
     entry_take             = '0;
-    keep_take_o            = '0;
     entry_take[entry_bank] = verdict == V_ALLOC;
-    keep_take_o[line_bank] = verdict == V_ALLOC;
+    keep_take_o            = verdict == V_ALLOC;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned entry = 0; entry < SnpEntries; entry++) begin
+      for (int unsigned entry = 0; entry < HalfSnpEntries; entry++) begin
         sne_q[entry].state <= SNE_FREE;
       end
       used_q <= '0;
@@ -464,26 +509,26 @@ module thc_in_trk_snp
         sne_q[new_entry] <= '{
             state: SNE_ACTIVE,
             sid: st3_q.sid,
-            stream: st3_q.stream,
+            stream: 1'(Stream),
             epoch: epoch_i,
-            line: keep_line_i[line_bank]
+            line: keep_line_i
         };
       end
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        for (int unsigned row = 0; row < SnpEntRows; row++) begin
+        for (int unsigned row = 0; row < HalfSnpEntRows; row++) begin
           if (entry_free[bank][row]) begin
             sne_q[row*NumBanks+bank].state <= SNE_FREE;
           end
         end
       end
       if (write.valid) begin
-        used_q[write.sid] <= write.word.state != SID_FREE;
+        used_q[write.index] <= write.word.state != SID_FREE;
       end
 
       // Peer lost: the table empties and open entries drop their answers.
       if (cleanup_start_i) begin
         used_q <= '0;
-        for (int unsigned entry = 0; entry < SnpEntries; entry++) begin
+        for (int unsigned entry = 0; entry < HalfSnpEntries; entry++) begin
           if (sne_q[entry].state == SNE_ACTIVE && !entry_free[entry%NumBanks][entry/NumBanks]) begin
             sne_q[entry].state <= SNE_ORPHAN;
           end
@@ -505,7 +550,7 @@ module thc_in_trk_snp
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     thc_in_trk_free #(
-        .Entries(SnpEntRows)
+        .Entries(HalfSnpEntRows)
     ) u_free (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -548,7 +593,7 @@ module thc_in_trk_snp
       ans_keep_q <= 1'b0;
     end else begin
       snp_q      <= verdict == V_ALLOC;
-      ans_q      <= verdict inside {V_ANSWER, V_REPLY};
+      ans_q      <= verdict inside {V_ANSWER, V_REPLY, V_RESEND};
       ans_keep_q <= verdict == V_ANSWER;
     end
   end
@@ -556,15 +601,15 @@ module thc_in_trk_snp
   always_ff @(posedge clk_i) begin
     snp_msg_q <= st3_q.msg;
     snp_entry_q <= new_entry;
-    ans_stream_q <= st3_q.stream;
     ans_msg_q <= '0;
-    ans_msg_q.msg.mtype      <= (verdict == V_ANSWER || st3_q.answer.hdr.op == FOP_SNP_DATA) ?
-                                MSG_SNP_DATA : MSG_SNP_RSP;
+    ans_msg_q.msg.mtype <= (verdict == V_ANSWER ||
+                            (verdict == V_REPLY && st3_q.answer.hdr.op == FOP_SNP_DATA)) ?
+                           MSG_SNP_DATA : MSG_SNP_RSP;
     ans_msg_q.msg.body.id_a <= IdW'(st3_q.sid);
     ans_msg_q.msg.body.gen <= st3_q.gen;
     ans_msg_q.msg.body.epoch <= answer_epoch;
-    ans_msg_q.msg.body.state <= st3_q.answer.hdr.state;
-    ans_msg_q.msg.body.addr <= st3_q.answer.hdr.addr;
+    ans_msg_q.msg.body.state <= (verdict == V_RESEND) ? st3_q.fstate : st3_q.answer.hdr.state;
+    ans_msg_q.msg.body.addr <= (verdict == V_RESEND) ? st3_q.msg.body.addr : st3_q.answer.hdr.addr;
     ans_msg_q.data <= st3_q.answer.data;
   end
 
@@ -573,7 +618,7 @@ module thc_in_trk_snp
     die_snp_o      = '0;
     die_snp_o.op   = fab_op_of(snp_msg_q.mtype);
     die_snp_o.addr = snp_msg_q.body.addr;
-    die_snp_o.tag  = FabTagW'(snp_entry_q);
+    die_snp_o.tag  = FabTagW'({1'(Stream), snp_entry_q});
   end
 
   // answer from the retained line, with the epoch of the retry
@@ -584,70 +629,58 @@ module thc_in_trk_snp
       ans_out.msg.body.addr  = keep_read_data_i.addr;
       ans_out.data           = keep_read_data_i.data;
     end
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      rsp_push[stream]  = ans_q && !cleanup_i && ans_stream_q == 1'(stream) &&
-                          ans_msg_q.msg.mtype == MSG_SNP_RSP;
-      rdat_push[stream] = ans_q && !cleanup_i && ans_stream_q == 1'(stream) &&
-                          ans_msg_q.msg.mtype == MSG_SNP_DATA;
-    end
+    rsp_push  = ans_q && !cleanup_i && ans_msg_q.msg.mtype == MSG_SNP_RSP;
+    rdat_push = ans_q && !cleanup_i && ans_msg_q.msg.mtype == MSG_SNP_DATA;
   end
 
-  // An operation is picked only while its stream's answer queues have room
-  // for every operation already in flight, so stage 3 never waits for them.
+  // An operation is picked only while the answer queues have room for every
+  // operation already in flight, so stage 3 never waits for them.
   always_comb begin
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      int unsigned owed;
-      owed = 32'(ans_q && ans_stream_q == 1'(stream));
-      owed += 32'(st1_q.valid && st1_q.stream == 1'(stream));
-      owed += 32'(st2_q.valid && st2_q.stream == 1'(stream));
-      owed += 32'(st3_q.valid && st3_q.stream == 1'(stream));
-      ans_room[stream] = 32'(rsp_count[stream]) + owed < AnsDepth &&
-                         32'(rdat_count[stream]) + owed < AnsDepth;
-    end
+    int unsigned owed;
+    owed = 32'(ans_q) + 32'(st1_q.valid) + 32'(st2_q.valid) + 32'(st3_q.valid);
+    ans_room = 32'(rsp_count) + owed < AnsDepth && 32'(rdat_count) + owed < AnsDepth;
   end
 
-  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_answer
-    thc_in_trk_queue #(
-        .Depth   (AnsDepth),
-        .Width   ($bits(txn_msg_t)),
-        .InLanes (1),
-        .OutLanes(TxLanes)
-    ) u_rsp (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (cleanup_start_i),
-        .push_i      (rsp_push[stream]),
-        .push_data_i (ans_out.msg),
-        .head_valid_o(rsp_valid_o[stream]),
-        .head_o      (rsp_o[stream]),
-        .pop_i       (rsp_pop_i[stream]),
-        .count_o     (rsp_count[stream])
-    );
+  thc_in_trk_queue #(
+      .Depth   (AnsDepth),
+      .Width   ($bits(txn_msg_t)),
+      .InLanes (1),
+      .OutLanes(TxLanes)
+  ) u_rsp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (rsp_push),
+      .push_data_i (ans_out.msg),
+      .head_valid_o(rsp_valid_o),
+      .head_o      (rsp_o),
+      .pop_i       (rsp_pop_i),
+      .count_o     (rsp_count)
+  );
 
-    thc_in_trk_queue #(
-        .Depth   (AnsDepth),
-        .Width   ($bits(txn_dat_t)),
-        .InLanes (1),
-        .OutLanes(TxLanes)
-    ) u_rdat (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (cleanup_start_i),
-        .push_i      (rdat_push[stream]),
-        .push_data_i (ans_out),
-        .head_valid_o(rdat_valid_o[stream]),
-        .head_o      (rdat_o[stream]),
-        .pop_i       (rdat_pop_i[stream]),
-        .count_o     (rdat_count[stream])
-    );
-  end
+  thc_in_trk_queue #(
+      .Depth   (AnsDepth),
+      .Width   ($bits(txn_dat_t)),
+      .InLanes (1),
+      .OutLanes(TxLanes)
+  ) u_rdat (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (rdat_push),
+      .push_data_i (ans_out),
+      .head_valid_o(rdat_valid_o),
+      .head_o      (rdat_o),
+      .pop_i       (rdat_pop_i),
+      .count_o     (rdat_count)
+  );
 
   // ===========================================================================
   // Status and errors
   // ===========================================================================
 
   always_comb begin
-    for (int unsigned entry = 0; entry < SnpEntries; entry++) begin
+    for (int unsigned entry = 0; entry < HalfSnpEntries; entry++) begin
       old_o[entry] = sne_q[entry].state != SNE_FREE && sne_q[entry].epoch != epoch_i;
     end
   end
@@ -656,7 +689,8 @@ module thc_in_trk_snp
 
   always_comb begin
     unknown      = st3_q.valid && verdict == V_DROP &&
-                   !(st3_q.kind == OP_RESP && sne_q[st3_q.entry].state == SNE_ORPHAN);
+                   !(st3_q.kind == OP_RESP && st3_q.known &&
+                     sne_q[st3_q.entry].state == SNE_ORPHAN);
     unknown_info = '0;
     if (st3_q.kind == OP_RESP) begin
       unknown_info.mtype     = 5'(st3_q.answer.hdr.op);
@@ -664,7 +698,7 @@ module thc_in_trk_snp
       unknown_info.ctx[31]   = 1'b1;
     end else begin
       unknown_info.mtype     = st3_q.msg.mtype;
-      unknown_info.stream    = ^st3_q.msg.body.addr;
+      unknown_info.stream    = 1'(Stream);
       unknown_info.ctx[11:0] = 12'(st3_q.msg.body.id_a);
     end
   end
@@ -677,9 +711,13 @@ module thc_in_trk_snp
   // ===========================================================================
 
   `THC_ASSERT(snp_one_op_in_stage3, !(stall && !st3_q.valid), clk_i, rst_ni)
-  `THC_ASSERT(snp_resp_known,
-              st3_q.valid && st3_q.kind == OP_RESP |-> sne_q[st3_q.entry].state != SNE_FREE, clk_i,
-              rst_ni)
+  `THC_ASSERT(
+      snp_resp_known,
+      st3_q.valid && st3_q.kind == OP_RESP && st3_q.known |-> sne_q[st3_q.entry].state != SNE_FREE,
+      clk_i, rst_ni)
+  `THC_ASSERT(snp_hold_keeps_table, hold |-> !write.valid, clk_i, rst_ni)
+  `THC_ASSERT(snp_resend_clean,
+              verdict == V_RESEND |-> st3_q.word.state == SID_FREE && st3_q.clean, clk_i, rst_ni)
   `THC_ASSERT(
       snp_reply_active,
       verdict == V_REPLY |-> st3_q.word.state == SID_ACTIVE && st3_q.word.entry == st3_q.entry,

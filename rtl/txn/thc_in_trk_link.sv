@@ -1,0 +1,318 @@
+// =============================================================================
+// thc_in_trk_link.sv : link queues and acknowledgement lanes of a half
+// =============================================================================
+
+`include "thc_assert.svh"
+
+module thc_in_trk_link
+  import thc_pkg::*;
+  import thc_txn_pkg::*;
+  import thc_in_trk_pkg::*;
+#(
+    parameter int unsigned Stream = 0
+) (
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       live_i,
+    input  logic                                                       cleanup_start_i,
+    input  logic                                                       cleanup_i,
+    // from unpack
+    input  logic      [                  RxLanes-1:0]                  unpack_req_valid_i,
+    input  txn_msg_t  [                  RxLanes-1:0]                  unpack_req_i,
+    output logic      [                  RxLanes-1:0]                  unpack_req_ready_o,
+    input  logic      [                  RxLanes-1:0]                  unpack_snp_valid_i,
+    input  txn_msg_t  [                  RxLanes-1:0]                  unpack_snp_i,
+    output logic      [                  RxLanes-1:0]                  unpack_snp_ready_o,
+    input  logic      [                  RxLanes-1:0]                  unpack_rsp_valid_i,
+    input  txn_msg_t  [                  RxLanes-1:0]                  unpack_rsp_i,
+    output logic      [                  RxLanes-1:0]                  unpack_rsp_ready_o,
+    // request and snoop queue heads
+    output logic      [                  RxLanes-1:0]                  req_valid_o,
+    output txn_msg_t  [                  RxLanes-1:0]                  req_o,
+    input  logic      [                  RxLanes-1:0]                  req_take_i,
+    output logic      [                  RxLanes-1:0]                  snp_valid_o,
+    output txn_msg_t  [                  RxLanes-1:0]                  snp_o,
+    input  logic      [                  RxLanes-1:0]                  snp_take_i,
+    // acknowledgements, registered for the lookups
+    input  logic                                                       ack_room_i,
+    output logic      [                 NumBanks-1:0]                  ack_go_o,
+    output logic      [                 NumBanks-1:0][HalfAckRowW-1:0] ack_row_o,
+    output logic                                                       snp_ack_valid_o,
+    output txn_msg_t                                                   snp_ack_o,
+    output logic                                                       link_bad_o,
+    output err_info_t                                                  link_bad_info_o,
+    // answers of the request section and of the snoop table
+    input  logic      [                 AnsLanes-1:0]                  rsp_push_i,
+    input  txn_msg_t  [                 AnsLanes-1:0]                  rsp_i,
+    output logic      [$clog2(LinkMsgOutDepth+1)-1:0]                  rsp_count_o,
+    input  logic      [                 AnsLanes-1:0]                  rdat_push_i,
+    input  txn_dat_t  [                 AnsLanes-1:0]                  rdat_i,
+    output logic      [$clog2(LinkDatOutDepth+1)-1:0]                  rdat_count_o,
+    input  logic      [                  TxLanes-1:0]                  snp_rsp_valid_i,
+    input  txn_msg_t  [                  TxLanes-1:0]                  snp_rsp_i,
+    output logic      [                          1:0]                  snp_rsp_pop_o,
+    input  logic      [                  TxLanes-1:0]                  snp_rdat_valid_i,
+    input  txn_dat_t  [                  TxLanes-1:0]                  snp_rdat_i,
+    output logic      [                          1:0]                  snp_rdat_pop_o,
+    // to pack
+    output logic      [                  TxLanes-1:0]                  pack_rsp_valid_o,
+    output txn_msg_t  [                  TxLanes-1:0]                  pack_rsp_o,
+    input  logic                                                       pack_rsp_ready_i,
+    output logic      [                  TxLanes-1:0]                  pack_rdat_valid_o,
+    output txn_dat_t  [                  TxLanes-1:0]                  pack_rdat_o,
+    input  logic                                                       pack_rdat_ready_i
+);
+
+  localparam int unsigned LinkInDepth = 4;
+  localparam int unsigned LinkInCntW = $clog2(LinkInDepth + 1);
+
+  logic      [LinkInCntW-1:0]                  req_in_count;
+  logic      [LinkInCntW-1:0]                  snp_in_count;
+  logic      [   RxLanes-1:0]                  ack_head_valid;
+  txn_msg_t  [   RxLanes-1:0]                  ack_head;
+  logic      [   RxLanes-1:0]                  ack_take;
+  logic      [LinkInCntW-1:0]                  ack_in_count;
+  logic      [  NumBanks-1:0]                  ack_go;
+  logic      [  NumBanks-1:0][HalfAckRowW-1:0] ack_row;
+  logic                                        snp_ack_valid;
+  txn_msg_t                                    snp_ack_msg;
+  logic                                        link_bad;
+  err_info_t                                   link_bad_info;
+  logic      [  NumBanks-1:0]                  ack_go_q;
+  logic      [  NumBanks-1:0][HalfAckRowW-1:0] ack_row_q;
+  logic                                        snp_ack_valid_q;
+  txn_msg_t                                    snp_ack_msg_q;
+  logic                                        link_bad_q;
+  err_info_t                                   link_bad_info_q;
+  logic      [   TxLanes-1:0]                  rsp_out_valid;
+  txn_msg_t  [   TxLanes-1:0]                  rsp_out_head;
+  logic      [   TxLanes-1:0]                  rdat_out_valid;
+  txn_dat_t  [   TxLanes-1:0]                  rdat_out_head;
+
+  // ===========================================================================
+  // Link inputs
+  // ===========================================================================
+
+  // Ready for lane k means room for k+1 messages, so it never looks at valid.
+  always_comb begin
+    for (int unsigned lane = 0; lane < RxLanes; lane++) begin
+      unpack_req_ready_o[lane] = live_i && !cleanup_i && 32'(req_in_count) + lane < LinkInDepth;
+      unpack_snp_ready_o[lane] = live_i && !cleanup_i && 32'(snp_in_count) + lane < LinkInDepth;
+      unpack_rsp_ready_o[lane] = live_i && 32'(ack_in_count) + lane < LinkInDepth;
+    end
+  end
+
+  thc_in_trk_queue #(
+      .Depth   (LinkInDepth),
+      .Width   ($bits(txn_msg_t)),
+      .InLanes (RxLanes),
+      .OutLanes(RxLanes)
+  ) u_req_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (unpack_req_valid_i & unpack_req_ready_o),
+      .push_data_i (unpack_req_i),
+      .head_valid_o(req_valid_o),
+      .head_o      (req_o),
+      .pop_i       (2'($countones(req_take_i))),
+      .count_o     (req_in_count)
+  );
+
+  thc_in_trk_queue #(
+      .Depth   (LinkInDepth),
+      .Width   ($bits(txn_msg_t)),
+      .InLanes (RxLanes),
+      .OutLanes(RxLanes)
+  ) u_snp_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (unpack_snp_valid_i & unpack_snp_ready_o),
+      .push_data_i (unpack_snp_i),
+      .head_valid_o(snp_valid_o),
+      .head_o      (snp_o),
+      .pop_i       (2'($countones(snp_take_i))),
+      .count_o     (snp_in_count)
+  );
+
+  thc_in_trk_queue #(
+      .Depth   (LinkInDepth),
+      .Width   ($bits(txn_msg_t)),
+      .InLanes (RxLanes),
+      .OutLanes(RxLanes)
+  ) u_ack_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (unpack_rsp_valid_i & unpack_rsp_ready_o),
+      .push_data_i (unpack_rsp_i),
+      .head_valid_o(ack_head_valid),
+      .head_o      (ack_head),
+      .pop_i       (2'($countones(ack_take))),
+      .count_o     (ack_in_count)
+  );
+
+  // ===========================================================================
+  // Link acknowledgements: COMP_ACK and SNP_ACK
+  // ===========================================================================
+
+  // Lane 1 waits when both name one bank of the acknowledgement slice or
+  // both are SNP_ACK.
+  always_comb begin
+    logic go;
+    logic lane0_ack;
+    go            = live_i && ack_room_i && !cleanup_start_i;
+    ack_take      = '0;
+    lane0_ack     = 1'b0;
+    ack_go        = '0;
+    ack_row       = '0;
+    snp_ack_valid = 1'b0;
+    snp_ack_msg   = '0;
+    link_bad      = 1'b0;
+    link_bad_info = '0;
+    for (int unsigned lane = 0; lane < RxLanes; lane++) begin
+      txn_msg_t msg;
+      logic     bank;
+      logic     clash;
+      msg   = ack_head[lane];
+      bank  = msg.body.id_a[0];
+      clash = 1'b0;
+      if (lane == 1) begin
+        clash = (lane0_ack && msg.mtype == MSG_COMP_ACK && bank == ack_head[0].body.id_a[0]) ||
+                (snp_ack_valid && msg.mtype == MSG_SNP_ACK);
+      end
+      if (ack_head_valid[lane] && go && !clash) begin
+        ack_take[lane] = 1'b1;
+        if (cleanup_i) begin
+          // dropped, the peer is gone
+        end else if (msg.mtype == MSG_COMP_ACK && msg.body.id_a[IdW-1:AckIdW] == '0 &&
+                     msg.body.id_a[AckIdW-1] == 1'(Stream)) begin
+          lane0_ack     = lane == 0;
+          ack_go[bank]  = 1'b1;
+          ack_row[bank] = msg.body.id_a[HalfAckRowW:1];
+        end else if (msg.mtype == MSG_SNP_ACK) begin
+          snp_ack_valid = 1'b1;
+          snp_ack_msg   = msg;
+        end else begin
+          link_bad                = 1'b1;
+          link_bad_info.stream    = 1'(Stream);
+          link_bad_info.mtype     = msg.mtype;
+          link_bad_info.ctx[11:0] = 12'(msg.body.id_a);
+        end
+      end
+      go = ack_take[lane];
+    end
+  end
+
+  // The taken acknowledgements are registered before the table lookups.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_go_q        <= '0;
+      snp_ack_valid_q <= 1'b0;
+      link_bad_q      <= 1'b0;
+    end else begin
+      ack_go_q        <= ack_go;
+      snp_ack_valid_q <= snp_ack_valid;
+      link_bad_q      <= link_bad;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ack_row_q       <= ack_row;
+    snp_ack_msg_q   <= snp_ack_msg;
+    link_bad_info_q <= link_bad_info;
+  end
+
+  assign ack_go_o        = ack_go_q;
+  assign ack_row_o       = ack_row_q;
+  assign snp_ack_valid_o = snp_ack_valid_q;
+  assign snp_ack_o       = snp_ack_msg_q;
+  assign link_bad_o      = link_bad_q;
+  assign link_bad_info_o = link_bad_info_q;
+
+  // ===========================================================================
+  // Link outputs
+  // ===========================================================================
+
+  thc_in_trk_queue #(
+      .Depth   (LinkMsgOutDepth),
+      .Width   ($bits(txn_msg_t)),
+      .InLanes (AnsLanes),
+      .OutLanes(TxLanes)
+  ) u_rsp_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (rsp_push_i),
+      .push_data_i (rsp_i),
+      .head_valid_o(rsp_out_valid),
+      .head_o      (rsp_out_head),
+      .pop_i       (pack_rsp_ready_i ? 2'($countones(rsp_out_valid)) : 2'd0),
+      .count_o     (rsp_count_o)
+  );
+
+  thc_in_trk_queue #(
+      .Depth   (LinkDatOutDepth),
+      .Width   ($bits(txn_dat_t)),
+      .InLanes (AnsLanes),
+      .OutLanes(TxLanes)
+  ) u_rdat_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (rdat_push_i),
+      .push_data_i (rdat_i),
+      .head_valid_o(rdat_out_valid),
+      .head_o      (rdat_out_head),
+      .pop_i       (pack_rdat_ready_i ? 2'($countones(rdat_out_valid)) : 2'd0),
+      .count_o     (rdat_count_o)
+  );
+
+  // request answers first, snoop answers in the lanes left
+  always_comb begin
+    pack_rsp_valid_o = rsp_out_valid;
+    pack_rsp_o       = rsp_out_head;
+    snp_rsp_pop_o    = '0;
+    if (!rsp_out_valid[0]) begin
+      pack_rsp_valid_o = snp_rsp_valid_i;
+      pack_rsp_o       = snp_rsp_i;
+      snp_rsp_pop_o    = 2'($countones(snp_rsp_valid_i));
+    end else if (!rsp_out_valid[1]) begin
+      pack_rsp_valid_o[1] = snp_rsp_valid_i[0];
+      pack_rsp_o[1]       = snp_rsp_i[0];
+      snp_rsp_pop_o       = 2'(snp_rsp_valid_i[0]);
+    end
+    if (!pack_rsp_ready_i) begin
+      snp_rsp_pop_o = '0;
+    end
+    pack_rdat_valid_o = rdat_out_valid;
+    pack_rdat_o       = rdat_out_head;
+    snp_rdat_pop_o    = '0;
+    if (!rdat_out_valid[0]) begin
+      pack_rdat_valid_o = snp_rdat_valid_i;
+      pack_rdat_o       = snp_rdat_i;
+      snp_rdat_pop_o    = 2'($countones(snp_rdat_valid_i));
+    end else if (!rdat_out_valid[1]) begin
+      pack_rdat_valid_o[1] = snp_rdat_valid_i[0];
+      pack_rdat_o[1]       = snp_rdat_i[0];
+      snp_rdat_pop_o       = 2'(snp_rdat_valid_i[0]);
+    end
+    if (!pack_rdat_ready_i) begin
+      snp_rdat_pop_o = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `THC_ASSERT(link_no_traffic_in_cleanup,
+              cleanup_i |-> unpack_req_ready_o == '0 && unpack_snp_ready_o == '0, clk_i, rst_ni)
+  `THC_ASSERT(link_rsp_fits, 32'(rsp_count_o) + $countones(rsp_push_i) <= LinkMsgOutDepth, clk_i,
+              rst_ni)
+  `THC_ASSERT(link_rdat_fits, 32'(rdat_count_o) + $countones(rdat_push_i) <= LinkDatOutDepth,
+              clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(link_valid_known, {pack_rsp_ready_i, pack_rdat_ready_i}, clk_i, rst_ni)
+
+endmodule
