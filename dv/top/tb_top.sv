@@ -385,9 +385,13 @@ module tb_top;
       value[0] = u_dut0.u_out_trk.open_count_o;
       value[1] = 0;
       value[2] = 0;
-      foreach (u_dut0.u_in_trk.u_req.state_q[b, r]) begin
-        if (u_dut0.u_in_trk.u_req.state_q[b][r] != 0) value[1]++;
-        if (u_dut0.u_in_trk.u_req.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME) value[2]++;
+      foreach (u_dut0.u_in_trk.g_half[0].u_half.u_ans.state_q[b, r]) begin
+        if (u_dut0.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut0.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+          value[2]++;
+        if (u_dut0.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut0.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+          value[2]++;
       end
       value[3] = 0;
       value[5] = 0;
@@ -402,9 +406,13 @@ module tb_top;
       value[0] = u_dut1.u_out_trk.open_count_o;
       value[1] = 0;
       value[2] = 0;
-      foreach (u_dut1.u_in_trk.u_req.state_q[b, r]) begin
-        if (u_dut1.u_in_trk.u_req.state_q[b][r] != 0) value[1]++;
-        if (u_dut1.u_in_trk.u_req.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME) value[2]++;
+      foreach (u_dut1.u_in_trk.g_half[0].u_half.u_ans.state_q[b, r]) begin
+        if (u_dut1.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut1.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+          value[2]++;
+        if (u_dut1.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut1.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+          value[2]++;
       end
       value[3] = 0;
       value[5] = 0;
