@@ -177,9 +177,10 @@ The lookups never meet in one RAM port:
   the buffer, so two grants in one cycle are both taken.
 * A completion that owes a COMP_ACK pushes k, h and the address into the
   own queue of the bank of k (depth 8), which writes one record a cycle into
-  that bank of the acknowledgement table. The entry is owed from the push,
-  and the COMP_ACK from the peer cannot arrive within the few cycles the
-  write waits.
+  that bank of the acknowledgement table. The entry becomes owed when its
+  record is written. The COMP_ACK from the peer cannot arrive within the few
+  cycles the write waits, and one that did would be flagged, not answered
+  with a stale record.
 
 The actions on the request entries are listed below. A request answer whose
 tag or entry state matches no row is dropped and flagged (ERR_UNKNOWN_ID).
