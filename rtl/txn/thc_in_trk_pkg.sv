@@ -14,18 +14,6 @@ package thc_in_trk_pkg;
   // odd bank. Allocation lane 0 takes the even bank and lane 1 the odd bank.
   localparam int unsigned NumBanks = 2;
 
-  localparam int unsigned ReqRows = InReqEntries / NumBanks;
-  localparam int unsigned ReqRowW = $clog2(ReqRows);
-  localparam int unsigned ReqIdxW = ReqRowW + 1;
-  localparam int unsigned ReqRamDepth = 2 ** ReqRowW;
-
-  localparam int unsigned AckRows = AckEntries / NumBanks;
-  localparam int unsigned AckRowW = $clog2(AckRows);
-
-  localparam int unsigned WrBufW = $clog2(WrBufLines);
-
-  localparam int unsigned SnpEntRows = SnpEntries / NumBanks;
-  localparam int unsigned SnpEntW = $clog2(SnpEntries);
   localparam int unsigned KeepRows = RetainLines / NumBanks;
   localparam int unsigned KeepW = $clog2(RetainLines);
 
