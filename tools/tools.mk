@@ -23,8 +23,10 @@ SIM_COMPILE ?= poppy sim --lint-only --timescale 1ns/1ps
 # -----------------------------------------------------------------------------
 
 # usage: $(COV_BUILD) --top-module tb -f LIST.f harness.c $(COV_DEF)NAME --Mdir obj -o sim
+# ENUMVALUE is kept a warning, because testbenches clear structs with enum
+# fields by a plain '0.
 COV_BUILD ?= verilator --binary --timing --assert --coverage-line --coverage-user \
-             -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -CFLAGS -O1
+             -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --build-jobs 2 -CFLAGS -O1
 COV_DEF   ?= +define+
 COV_LIBZ  ?= -LDFLAGS -lz
 
