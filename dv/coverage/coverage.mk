@@ -13,7 +13,10 @@ COV_BRANCH_MIN ?= 90
 # Builds: top, sources and defines of each testbench
 # -----------------------------------------------------------------------------
 
-COV_BUILDS ?= top top_reduced mesh link lane lane_pair llr handoff train intrk intrk_reduced \
+# The in_trk bench is left out: Verilator 5.052 writes C++ for it that does
+# not compile (a struct holding a queue, cleared by '{default: 0}), so in_trk
+# and snp_retry are counted through the top-level and mesh benches alone.
+COV_BUILDS ?= top top_reduced mesh link lane lane_pair llr handoff train \
               pack pack_reduced outtrk outtrk_reduced route csr ram ram_macros
 
 # The coverage build compiles C harnesses as C++, so each one is also
