@@ -350,9 +350,10 @@ writeback line queue, which holds 16 lines per stream from the grant
 until the line is passed to the link. A place is counted as used from
 the WB_GRANT on, so the WB_DATA of step 2 is always sunk, whatever the
 state of the link credits. A WB that finds no free place waits at the head
-of the request channel, and the requests behind it wait too. This holds up
-the requests of both streams, also while the WB's stream is held for a
-failover (section 5.6).
+of its stream's request queue in the bridge, and the requests of its stream
+behind it wait too, also while the WB's stream is held for a failover
+(section 5.6). Requests of the other stream pass it until 32 requests of
+the WB's stream wait (section 3.8).
 
 H may answer the req WB of step 3 with COMP at once, without WB_GRANT, when
 it does not need the data (section 3.7). Bridge B then frees the buffer
