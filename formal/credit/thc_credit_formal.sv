@@ -332,20 +332,27 @@ module thc_credit_formal
   // delivered, taken by B's consumer and its credit back at A.
   logic req_sent_q;
   logic wdat_sent_q;
+  logic req_back_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       req_sent_q  <= 1'b0;
       wdat_sent_q <= 1'b0;
+      req_back_q  <= 1'b0;
     end else begin
       req_sent_q  <= req_sent_q || (a_sent[0][QcReq] != '0);
       wdat_sent_q <= wdat_sent_q || (a_sent[1][QcWdat] != '0);
+      req_back_q  <= req_back_q || (req_sent_q && a_credit[0][QcReq] == LinkCrdW'(Size));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+`ifdef THC_CREDIT_NARROW
+      cover_request_returned : cover (req_back_q);
+`else
       cover_request_returned : cover (req_sent_q && a_credit[0][QcReq] == LinkCrdW'(Size));
       cover_line_returned : cover (wdat_sent_q && a_credit[1][QcWdat] == LinkCrdW'(Size));
+`endif
     end
   end
 
@@ -409,6 +416,29 @@ module thc_credit_formal
       end
     end
   end
+
+`ifdef THC_CREDIT_NARROW
+  // A trace needs only one request, so the narrow cover task narrows the free
+  // inputs to the first slot of each flit, stream 0 requests and the credit
+  // fields. Every trace it finds is also a trace of the full harness.
+  always_comb begin
+    assume (a_dat_valid_i == '0 && b_dat_take_i == '0 && hold_i == '0);
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned qc = 0; qc < NumHdrQc; qc++) begin
+        if (stream != 0 || qc != QcReq) begin
+          assume (a_hdr_valid_i[stream][qc] == '0 && b_hdr_take_i[stream][qc] == '0);
+        end
+      end
+    end
+    for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+      assume (ab_hdr_i[plane][0].body == '0);
+      assume (ba_hdr_i[plane][0].body.credit.rsvd == '0);
+      for (int unsigned slot = 1; slot < NumHdrSlots; slot++) begin
+        assume (ab_hdr_i[plane][slot] == '0 && ba_hdr_i[plane][slot] == '0);
+      end
+    end
+  end
+`endif
 
   // B to A: credit returns only, never more than are on the way
   always_comb begin
