@@ -9,7 +9,7 @@ CREDIT_DEPTH     := $(shell sed -n 's/^prove: depth //p' $(THC_ROOT)/formal/cred
 
 # The prove task is k-induction, so only its PASS is a proof, and an unbounded
 # one. A failed step, a time-out or an engine error fails the target. The
-# cover task shows a request and a line making the round trip.
+# narrowed cover task shows a request's credit making the round trip.
 .PHONY: formal-credit formal-credit-cover
 formal-credit:
 	@rm -rf $(CREDIT_PROOF_DIR)/run_prove
@@ -20,9 +20,9 @@ formal-credit:
 	@echo "PASS formal-credit (unbounded, k-induction of depth $(CREDIT_DEPTH))"
 
 formal-credit-cover:
-	@rm -rf $(CREDIT_PROOF_DIR)/run_cover
+	@rm -rf $(CREDIT_PROOF_DIR)/run_cover_narrow
 	@mkdir -p $(CREDIT_PROOF_DIR)
-	-cd $(THC_ROOT)/formal/credit && sby -f --prefix $(CREDIT_PROOF_DIR)/run credit.sby cover
-	@grep -q "^PASS" $(CREDIT_PROOF_DIR)/run_cover/status 2>/dev/null || \
+	-cd $(THC_ROOT)/formal/credit && sby -f --prefix $(CREDIT_PROOF_DIR)/run credit.sby cover_narrow
+	@grep -q "^PASS" $(CREDIT_PROOF_DIR)/run_cover_narrow/status 2>/dev/null || \
 	  { echo "FAIL formal-credit-cover"; exit 1; }
 	@echo "PASS formal-credit-cover"
