@@ -18,7 +18,7 @@
 // cycles and offers the line of each grant within DieBound cycles of taking
 // it. The proof assumes these of its neighbours. With RestartLate the wait
 // also starts again in any cycle in which a neighbour is seen later than its
-// bound, which a bench needs, because its peer is slow across a failover.
+// bound, which a bench needs, because its neighbours are not held to them.
 module thc_once_check
   import thc_pkg::*;
   import thc_txn_pkg::*;
