@@ -157,7 +157,8 @@ credit-prove                    Proved, 1,162 s, about 5 minutes of it
                                 elaboration
 Cover of the round trip, full   Not reached, stopped at step 11
 harness (task cover)
-Cover of the round trip,        Reached at step 18, 1,140 s
+Cover of the round trip,        Reached at step 18, 1,013 and 1,140 s in
+                                two runs
 narrowed inputs (task
 cover_narrow)
 ==============================  ==============================================
@@ -575,15 +576,14 @@ pc-enc                 Passed, bounded, depth 4                17 s
 pc-dec                 Passed, bounded, depth 5                419 s
 pc-enc-cover           Covers reached                          8 s
 pc-dec-cover           Covers reached                          25 s
-llr-prove              Not rerun, see the note below           About
-                                                               40 min
+llr-prove              Proved, unbounded                       2,286 s
 llr-cover              Covers reached                          151 s
 handoff-bmc            Passed, bounded, depth 25               79 s
 handoff-cover          Covers reached                          38 s
 route-prove            Proved, unbounded                       12 s
 route-cover            Covers reached                          5 s
 credit-prove           Proved, unbounded                       1,162 s
-credit-cover-narrow    Cover reached at step 18                1,140 s
+credit-cover-narrow    Cover reached at step 18                1,013 s
 once-link              Proved, unbounded                       107 s
 once-counts            Proved, unbounded                       45 s
 once-epoch             Proved, unbounded                       28 s
@@ -595,9 +595,8 @@ equiv                  Equivalent                              21 s
 equiv-lane             Equivalent                              85 s
 =====================  ======================================  ==========
 
-The tasks add up to about 125 minutes of processor time, so four jobs need
-at least 31 minutes of wall time, and llr-prove alone runs for about 40
-minutes. ``make formal`` therefore does not meet the budget of about 25
+The tasks add up to about 123 minutes of processor time, so four jobs need
+at least 31 minutes of wall time, and llr-prove alone runs for 38 minutes. ``make formal`` therefore does not meet the budget of about 25
 minutes. llr-prove is the one task above it, and it runs in full all the
 same. credit-prove, credit-cover-narrow and once-wait take about 20 minutes
 each and set the wall time of the rest. A split of llr-prove by direction
