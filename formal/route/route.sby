@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DTHC_NO_ASSERT -I common thc_pkg.sv thc_route.sv thc_route_formal.sv --top thc_route_formal
+read_slang -DFORMAL -DTHC_NO_ASSERT -I common thc_pkg.sv thc_route.sv thc_route_recovery.sv thc_route_formal.sv --top thc_route_formal
 prep -flatten -top thc_route_formal
 opt -fast
 
@@ -20,4 +20,5 @@ opt -fast
 common/thc_assert.svh ../../rtl/common/thc_assert.svh
 ../../rtl/common/thc_pkg.sv
 ../../rtl/txn/thc_route.sv
+../../rtl/txn/thc_route_recovery.sv
 thc_route_formal.sv
