@@ -423,7 +423,9 @@ def run(args):
         copy_tree(root, tree)
         path = tree / row["file"]
         lines = path.read_text().splitlines(keepends=True)
-        index = locate(lines, row)
+        # A gone line stays gone: another copy of a common text such as
+        # "end else begin" must not stand in for it.
+        index = None if row["status"] == "line gone" else locate(lines, row)
         if index is None:
             status = "line gone"
         else:
