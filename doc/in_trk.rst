@@ -364,11 +364,11 @@ takes SNP_RSP from lane 0 of the response port of one stream a cycle, the
 streams taking turns. Lane 1 waits when both name IDs of one bank. The
 answers taken are held in a register and checked in the next cycle, the
 check cycle. An answer is accepted when its ID is active with the same
-generation and epoch. It frees the ID and goes to the home as rsp SNP_RSP
-or dat SNP_DATA (tag hs, final state) one cycle after the check. SNP_DATA
-also sends SNP_ACK (s, g) to the response queue of its stream. Any other answer is dropped, counted on the
-plane that carries its stream (``stale_count_o``) and flagged
-(ERR_STALE_EPOCH with ID, generation and epoch).
+generation and epoch. It frees the ID and goes to the home as rsp SNP_RSP or
+dat SNP_DATA (tag hs, final state) one cycle after the check. SNP_DATA also
+sends SNP_ACK (s, g) to the response queue of its stream. Any other answer
+is dropped, counted on the plane that carries its stream (``stale_count_o``)
+and flagged (ERR_STALE_EPOCH with ID, generation and epoch).
 
 3.3 Timer
 ---------
@@ -403,28 +403,28 @@ its bank ahead of one found by the sweep, which stays due for its next
 visit. The generation and epoch of the due row are registered for stage 4.
 
 In stage 4 the retry is sent if the ID is still active, its row was not
-written in the cycle before, no answer for it is accepted in this cycle,
-and the stream's snoop queue has room. A stream sends one retry a cycle,
-and when both its banks have one the banks take turns. The held answer is compared with
-the registered generation and epoch of the due ID instead of the tables, so
-the check is not on the path into the ID's own epoch and expired bits. The
-ID takes its own epoch plus one (modulo 16) and a new issue time, and the
-retry is queued in the next cycle with the same ID, generation and new
-epoch. An ID that finds no room, or gives way, is marked expired and is
-retried at a later visit of the sweep.
+written in the cycle before, no answer for it is accepted in this cycle, and
+the stream's snoop queue has room. A stream sends one retry a cycle, and
+when both its banks have one the banks take turns. The held answer is
+compared with the registered generation and epoch of the due ID instead of
+the tables, so the check is not on the path into the ID's own epoch and
+expired bits. The ID takes its own epoch plus one (modulo 16) and a new
+issue time, and the retry is queued in the next cycle with the same ID,
+generation and new epoch. An ID that finds no room, or gives way, is marked
+expired and is retried at a later visit of the sweep.
 
 Stage 4 is the expiry cycle. An answer whose check cycle is the expiry cycle
-(taken from unpack one cycle before it) is accepted and no retry is sent.
-An answer to the earlier send checked after the retry has left carries the
-old epoch and is dropped. The
-retry leaves stage 4 exactly T + 1 cycles after the issue when T is at
-least SnpIds/4 + 3, SNP_TIMEOUT has not been written since the issue, the
-snoop queue has room and no other retry of the stream expires in the same
-cycle. Otherwise the ID is retried by the sweep at a visit no earlier than
-that, and answers are accepted until the retry leaves. Two IDs of one bank never share an
-expiry cycle while T is unchanged, because a bank writes at most one
-record a cycle. Each retry counts on the plane of its stream
-(``retry_count_o``) and flags ERR_SNP_TIMEOUT with the retry's epoch.
+(taken from unpack one cycle before it) is accepted and no retry is sent. An
+answer to the earlier send checked after the retry has left carries the old
+epoch and is dropped. The retry leaves stage 4 exactly T + 1 cycles after
+the issue when T is at least SnpIds/4 + 3, SNP_TIMEOUT has not been written
+since the issue, the snoop queue has room and no other retry of the stream
+expires in the same cycle. Otherwise the ID is retried by the sweep at a
+visit no earlier than that, and answers are accepted until the retry leaves.
+Two IDs of one bank never share an expiry cycle while T is unchanged,
+because a bank writes at most one record a cycle. Each retry counts on the
+plane of its stream (``retry_count_o``) and flags ERR_SNP_TIMEOUT with the
+retry's epoch.
 
 A retry never takes ``epoch_i``, which changes only with the stream map and
 would usually repeat the epoch of the first send. The first send's late

@@ -368,7 +368,10 @@ module thc_snp_retry
     end
   end
 
-  // home record reads: answers, or the cleanup walk
+  // Home record reads: answers, or the cleanup walk. Every held answer reads
+  // its ID's record, so the read waits for none of the checks of the accept,
+  // and only an accepted answer uses it. The two held answers name different
+  // banks.
   always_comb begin
     home_re    = '0;
     home_raddr = '0;
@@ -379,7 +382,7 @@ module thc_snp_retry
       end
     end
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (ans_accept[lane]) begin
+      if (held_q[lane] && !cleanup_q) begin
         home_re[ans_bank[lane]]    = 1'b1;
         home_raddr[ans_bank[lane]] = ans_row[lane];
       end
@@ -564,6 +567,7 @@ module thc_snp_retry
   end
   `THC_ASSERT(snp_retry_one_retry_per_stream, !(fire[0] && fire[1]) && !(fire[2] && fire[3]),
               clk_i, rst_ni)
+  `THC_ASSERT(snp_retry_held_banks, &held_q |-> ans_bank[0] != ans_bank[1], clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_retry_valid_known, {peer_lost_i, reject_i}, clk_i, rst_ni)
 
 endmodule

@@ -52,10 +52,14 @@ module thc_snp_retry_sweep
 
   // time
   logic       [     StampW-1:0]                  now_q;
-  logic       [     StampW-1:0]                  due_now_q;
-  logic       [     StampW-1:0]                  window_base_q;
-  logic       [     StampW-1:0]                  window_fwd_q;
+  logic       [     StampW-1:0]                  due_step_q;
+  logic       [      SlotW-1:0]                  slot_step_q;
+  logic       [      SlotW-1:0]                  slot_fwd_q;
+  logic       [SnpBankRows-1:0]                  ring_q;
+  logic       [     StampW-1:0]                  due_base_q;
+  logic                                          due_fwd_q;
   logic       [     StampW-1:0]                  expect_q;
+  logic                                          window_fwd_q;
 
   // sweep
   logic       [SnpBankRowW-1:0]                  sweep_q;
@@ -65,11 +69,13 @@ module thc_snp_retry_sweep
   logic       [   SnpBanks-1:0][SnpBankRowW-1:0] write_row_q;
   sweep_rec_t [   SnpBanks-1:0]                  write_rec_q;
   sweep_rec_t [   SnpBanks-1:0]                  timer_rec;
-  logic       [   SnpBanks-1:0][     StampW-1:0] elapsed;
-  logic       [   SnpBanks-1:0][     StampW-1:0] ahead;
-  logic       [   SnpBanks-1:0][     StampW-1:0] elapsed_q;
+  logic       [   SnpBanks-1:0]                  overdue;
+  logic       [   SnpBanks-1:0][     StampW-1:0] to_due;
+  logic       [   SnpBanks-1:0]                  window;
+  logic       [   SnpBanks-1:0]                  overdue_q;
   logic       [   SnpBanks-1:0]                  window_q;
-  logic       [   SnpBanks-1:0][      SlotW-1:0] offset_q;
+  logic       [   SnpBanks-1:0][      SlotW-1:0] slot_q;
+  logic       [   SnpBanks-1:0][      SlotW-1:0] slot;
   sweep_rec_t [   SnpBanks-1:0]                  check_rec_q;
   logic       [   SnpBanks-1:0]                  hazard_q;
   logic       [   SnpBanks-1:0][SnpBankRowW-1:0] hazard_row_q;
@@ -114,23 +120,33 @@ module thc_snp_retry_sweep
   // Time
   // ===========================================================================
 
-  // At the timer stage due_now_q is the cycle of the due stage D. An ID
-  // issued in cycle A expires in cycle A + T + 1, and is picked from the
-  // wheel in cycle A + T - 1, which is D + 1 + (A - window_base_q) slots
-  // ahead. expect_q is the issue time of an ID whose expiry is the next cycle.
+  // At the timer stage now_q is the cycle before the due stage D, and
+  // due_base_q is D - T. An ID issued in cycle A is T - (D - A) cycles from
+  // being due, which is the stamp less due_base_q. It expires in cycle
+  // A + T + 1 and is picked from the wheel in cycle A + T - 1, so from slot
+  // A + T - 1 of the one-hot pointer ring_q, which follows now_q. expect_q is
+  // the issue time of an ID whose expiry is the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q         <= '0;
-      due_now_q     <= StampW'(1);
-      window_base_q <= '0;
-      window_fwd_q  <= '0;
-      expect_q      <= '0;
+      now_q        <= '0;
+      ring_q       <= SnpBankRows'(1);
+      due_step_q   <= '0;
+      due_base_q   <= '0;
+      expect_q     <= '0;
+      slot_step_q  <= '0;
+      slot_fwd_q   <= '0;
+      due_fwd_q    <= 1'b0;
+      window_fwd_q <= 1'b0;
     end else begin
-      now_q         <= now_q + 1'b1;
-      due_now_q     <= due_now_q + 1'b1;
-      window_base_q <= due_now_q - StampW'(cfg_timeout_i) + StampW'(3);
-      window_fwd_q  <= StampW'(cfg_timeout_i) - StampW'(4);
-      expect_q      <= due_now_q - StampW'(cfg_timeout_i);
+      now_q        <= now_q + 1'b1;
+      ring_q       <= {ring_q[SnpBankRows-2:0], ring_q[SnpBankRows-1]};
+      due_step_q   <= StampW'(2) - StampW'(cfg_timeout_i);
+      due_base_q   <= now_q + due_step_q;
+      expect_q     <= due_base_q;
+      slot_step_q  <= SlotW'(cfg_timeout_i) - 1'b1;
+      slot_fwd_q   <= SlotW'(now_q) + slot_step_q;
+      due_fwd_q    <= cfg_timeout_i <= TimeoutW'(2);
+      window_fwd_q <= cfg_timeout_i >= TimeoutW'(4) && cfg_timeout_i <= TimeoutW'(SnpBankRows + 3);
     end
   end
 
@@ -196,8 +212,9 @@ module thc_snp_retry_sweep
     ) u_wheel (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .now_i       (ring_q),
         .insert_i    (place[bank]),
-        .offset_i    (offset_q[bank]),
+        .slot_i      (slot_q[bank]),
         .row_i       (sweep_row_q),
         .pick_valid_o(pick_valid[bank]),
         .pick_row_o  (pick_row[bank])
@@ -209,17 +226,22 @@ module thc_snp_retry_sweep
   // ===========================================================================
 
   // A write in the cycle of the read is not seen by it, so its record is
-  // forwarded. That stamp is exactly two cycles old at the due stage. The
-  // time is counted here and compared with the timeout at the due stage.
-  // ahead is the distance to the wheel pick less one, in range when it is
-  // below one turn of the wheel.
+  // forwarded. That stamp is exactly two cycles old at the due stage. An ID
+  // is overdue when it is no cycles from being due, which holds while its
+  // time since issue stays below T + 2^20. It is placed in the wheel when its
+  // pick is 1 to SnpIds/4 cycles after the due stage, 2 to SnpIds/4 + 1 from
+  // being due. Both compare to_due with constants only. The slot of a
+  // forwarded record, issued in the cycle before, is formed a cycle ahead.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       logic forward;
       forward = write_q[bank] && write_row_q[bank] == timer_row_q;
       timer_rec[bank] = forward ? write_rec_q[bank] : sweep_rdata[bank];
-      elapsed[bank] = forward ? StampW'(2) : due_now_q - sweep_rdata[bank].stamp;
-      ahead[bank] = forward ? window_fwd_q : sweep_rdata[bank].stamp - window_base_q;
+      to_due[bank] = sweep_rdata[bank].stamp - due_base_q;
+      overdue[bank] = forward ? due_fwd_q : $signed(to_due[bank]) <= 0;
+      slot[bank] = forward ? slot_fwd_q : SlotW'(sweep_rdata[bank].stamp) + slot_step_q;
+      window[bank] = forward ? window_fwd_q :
+          to_due[bank] >= StampW'(2) && to_due[bank] <= StampW'(SnpBankRows + 1);
     end
   end
 
@@ -228,9 +250,9 @@ module thc_snp_retry_sweep
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       write_row_q[bank]  <= sweep_waddr[bank];
       write_rec_q[bank]  <= sweep_wdata[bank];
-      elapsed_q[bank]    <= elapsed[bank];
-      window_q[bank]     <= ahead[bank] < StampW'(SnpBankRows);
-      offset_q[bank]     <= SlotW'(ahead[bank]) + 1'b1;
+      overdue_q[bank]    <= overdue[bank];
+      window_q[bank]     <= window[bank];
+      slot_q[bank]       <= slot[bank];
       check_rec_q[bank]  <= timer_rec[bank];
       hazard_row_q[bank] <= sweep_waddr[bank];
       pick_row_q[bank]   <= pick_row[bank];
@@ -271,8 +293,7 @@ module thc_snp_retry_sweep
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       logic swept;
-      swept = open[bank] &&
-              (expired_i[bank][sweep_row_q] || elapsed_q[bank] >= StampW'(cfg_timeout_i));
+      swept = open[bank] && (expired_i[bank][sweep_row_q] || overdue_q[bank]);
       due[bank] = expiring[bank] || swept;
       due_row[bank] = expiring[bank] ? pick_row_q[bank] : sweep_row_q;
     end
