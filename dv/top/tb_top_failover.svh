@@ -1239,22 +1239,28 @@
                         responses, stale_after - stale_before));
   endtask
 
-  // Sweep the die's answer delay one cycle at a time across the time-out,
-  // so that responses reach the bridge at every offset around the expiry.
-  // The bench cannot see the expiry cycle itself, so every sample must end in
-  // one of the two legal outcomes, and both outcomes must occur.
+  // Pipeline figures of the snoop retry window, Thurso-CCB interface
+  // specification, section 3.5: allocation or retry to the snoop's flit at
+  // the PHY, and response flit at the PHY to its check.
+  localparam int SnpSendFigure  = 11;
+  localparam int SnpCheckFigure = 15;
+
+  // Sweep the die's answer delay one cycle at a time across the end of the
+  // retry window. A response that reaches the bridge's PHY no later than
+  // T + 1 - D_tx - D_rx cycles after the send is accepted and no retry is
+  // sent. One that reaches it later is dropped as stale, and every retry
+  // leaves exactly T + 1 cycles after the send before it.
   task automatic test_snoop_race(input bit dirty);
     int unsigned timeout;
     int unsigned n;
     int retries;
     int round_trip;
+    int last_in;
     int centre;
-    int answered_max;
-    int retried_min;
     int answered_count;
     int retried_count;
-    int retry_first;
-    int retry_last;
+    bit edge_in;
+    bit edge_out;
     line_addr_t addr;
     set_straight_all();
     profile_light();
@@ -1272,45 +1278,56 @@
     round_trip = int'(snooped_rsp_at[addr][0] + Delay - snooped_send_at[addr][0]);
     timeout = round_trip + 80;
     reg_write(0, thc_top_off_snp_timeout(), 32'(timeout));
-    centre = int'(timeout) - round_trip;
-    $display("snoop round trip %0d cycles, time-out %0d, holds from %0d to %0d", round_trip,
-             timeout, centre - 40, centre + 40);
+    last_in = int'(timeout) + 1 - SnpSendFigure - SnpCheckFigure;
+    centre = last_in - round_trip;
+    $display("snoop round trip %0d cycles, time-out %0d, last accepted arrival %0d, holds from %0d to %0d",
+             round_trip, timeout, last_in, centre - 20, centre + 20);
     if (retries != 0) problem("snoop retried without a hold");
 
-    answered_max = -1;
-    retried_min = -1;
     answered_count = 0;
     retried_count = 0;
-    retry_first = -1;
-    retry_last = -1;
-    for (int delay = centre - 40; delay <= centre + 40; delay++) begin
+    edge_in = 1'b0;
+    edge_out = 1'b0;
+    for (int delay = centre - 20; delay <= centre + 20; delay++) begin
       int arrival;
       int retry_at;
+      int previous;
       snoop_sample(n, dirty, delay, timeout, retries);
       arrival = int'(snooped_rsp_at[addr][0] + Delay - snooped_send_at[addr][0]);
       retry_at = -1;
-      for (int k = 1; k < snooped_send_at[addr].size(); k++)
-        if (retry_at < 0 && snooped_send_ep[addr][k] != snooped_send_ep[addr][0])
-          retry_at = int'(snooped_send_at[addr][k] - snooped_send_at[addr][0]);
+      previous = 0;
+      for (int k = 1; k < snooped_send_at[addr].size(); k++) begin
+        if (snooped_send_ep[addr][k] != snooped_send_ep[addr][previous]) begin
+          int gap;
+          gap = int'(snooped_send_at[addr][k] - snooped_send_at[addr][previous]);
+          if (retry_at < 0) retry_at = gap;
+          if (gap != int'(timeout) + 1)
+            problem($sformatf("line %h: retry %0d cycles after the send before it, expected %0d",
+                              addr, gap, timeout + 1));
+          previous = k;
+        end
+      end
       $display("  hold %0d: response at the bridge %0d cycles after the send, retry sent at %0d",
                delay, arrival, retry_at);
-      if (retries == 0) begin
+      if (arrival <= last_in) begin
         answered_count++;
-        if (arrival > answered_max) answered_max = arrival;
+        if (arrival == last_in) edge_in = 1'b1;
+        if (retries != 0)
+          problem($sformatf("line %h: response %0d cycles after the send, inside the window, retried at %0d",
+                            addr, arrival, retry_at));
       end else begin
         retried_count++;
-        if (retried_min < 0 || arrival < retried_min) retried_min = arrival;
-        if (retry_first < 0 || retry_at < retry_first) retry_first = retry_at;
-        if (retry_at > retry_last) retry_last = retry_at;
+        if (arrival == last_in + 1) edge_out = 1'b1;
+        if (retries == 0)
+          problem($sformatf("line %h: response %0d cycles after the send, past the window, accepted",
+                            addr, arrival));
       end
     end
-    $display("%s snoops, time-out %0d: %0d answered (latest response %0d cycles after the send), %0d retried (earliest %0d)",
-             dirty ? "dirty" : "clean", timeout, answered_count, answered_max, retried_count,
-             retried_min);
-    $display("retries sent %0d to %0d cycles after the first send, SNP_TIMEOUT %0d", retry_first,
-             retry_last, timeout);
-    if (answered_count == 0 || retried_count == 0)
-      problem("the sweep did not cross the time-out");
+    $display("%s snoops, time-out %0d: %0d answered, %0d retried, last accepted arrival %0d",
+             dirty ? "dirty" : "clean", timeout, answered_count, retried_count, last_in);
+    if (!edge_in || !edge_out)
+      problem($sformatf("no response reached the bridge %0d or %0d cycles after the send", last_in,
+                        last_in + 1));
     snooped_armed = 1'b0;
     close_failover(32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH);
   endtask
