@@ -20,6 +20,12 @@ TOP_RUNS ?= full:smoke:1 \
             full:even_mix:6 \
             full:even_mix_both:6 \
             full:reset_mid_traffic:7 \
+            full:reset_alone:61 \
+            full:reset_first_access:61 \
+            full:reset_peer_mid:62 \
+            full:retrain_alone:63 \
+            full:retrain_mid:64 \
+            full:plane_disable_mid:69 \
             full:dr1_wb_burst:8 \
             full:dr2_snp_id_reuse:9 \
             reduced:smoke:11 \
@@ -67,7 +73,12 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:ft3b_carrier_down:54 \
                      full:ft5_retry_order:53 \
                      full:both_back_cut0:55 \
-                     full:both_back_cut1:56
+                     full:both_back_cut1:56 \
+                     full:peer_lost_wb_queue:68 \
+                     full:retry_meets_answer:66 \
+                     full:kill_slow_detect:67 \
+                     full:hold_stream1:65 \
+                     full:hold_stream1_slow:65
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
