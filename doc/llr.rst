@@ -682,9 +682,20 @@ room in the replay RAM and the tunnel count of at most 255 flits always
 holds the parked flit. A link-down that cuts a replay short delays the park
 by one cycle, until the replay flag clears. A resume with the parked flit
 still unacknowledged leaves 255 flits outstanding, and the window stays
-closed until acks bring the count below 254. thc_plane ties ``park_i`` high,
-and the unit benches leave it low. A link that starts empty discards a
-parked flit with the rest of the buffer, as after a peer lost.
+closed until acks bring the count below 254. A link that starts empty
+discards a parked flit with the rest of the buffer, as after a peer lost.
+
+Pack must build no further flit for a plane once the plane has parked,
+because a full window leaves room for one park only, and a second flit
+would stay in pack's flit register. Route holds or moves the streams of the
+plane in the cycle after the link-down, and pack applies the change one
+cycle later, so a park in either of the first two cycles of the link-down
+would let pack fill its flit register again. thc_plane therefore drives
+``park_i`` from a register of the inverted ``stream_on_i``, which thc_top
+raises while a released stream maps to the plane in route. The register is
+high in exactly the cycles in which pack's builder of the plane has no
+stream, so the park takes the last flit built for the plane. The unit
+benches leave ``park_i`` low.
 
 10.3 Tunnel sink and freeze
 ---------------------------
@@ -760,6 +771,7 @@ the two planes' tunnel paths crosswise and connects the route ports.
 ==================== ====== ============= ====================================================
 Port                 Dir    Type          Connection
 ==================== ====== ============= ====================================================
+stream_on_i          in     logic         A released stream maps to this plane in route
 rx_freeze_i          in     logic         Route ``rx_freeze_o`` of this plane
 tunnel_valid_i       in     logic         Route ``tunnel_valid_o`` of this plane
 tunnel_from_i        in     seq_t         Route ``tunnel_from_o`` of this plane

@@ -18,6 +18,7 @@ module thc_plane
     input  logic                        tx_valid_i,
     input  slots_t                      tx_slots_i,
     output logic                        tx_ready_o,
+    input  logic                        stream_on_i,
     output logic                        dlv_valid_o,
     output slots_t                      dlv_slots_o,
     // training control
@@ -185,6 +186,26 @@ module thc_plane
   );
 
   // ===========================================================================
+  // Park enable
+  // ===========================================================================
+
+  // Pack registers the stream map and hold of route once more, so this copy
+  // is low exactly while pack's builder of the plane still has a released
+  // stream. A down plane parks only once it is high. An earlier park would
+  // let pack build another flit for the plane in the same cycle, which finds
+  // no room in the replay RAM once the park has filled the window, and is
+  // never sent.
+  logic park_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_q <= 1'b1;
+    end else begin
+      park_q <= !stream_on_i;
+    end
+  end
+
+  // ===========================================================================
   // Link retry
   // ===========================================================================
 
@@ -228,7 +249,7 @@ module thc_plane
       .cnt_corrected_o   (cnt_corrected_o),
       .idle_o            (idle_o),
       .freeze_i          (rx_freeze_i),
-      .park_i            (1'b1),
+      .park_i            (park_q),
       .tunnel_valid_i    (tunnel_valid_i),
       .tunnel_from_i     (tunnel_from_i),
       .tunnel_done_o     (tunnel_done_o),
@@ -255,5 +276,7 @@ module thc_plane
   `THC_ASSERT_INIT(plane_index, Plane < NumPlanes)
   `THC_ASSERT(plane_dlv_needs_up, dlv_wire |-> $past(up_o, 2), clk_i, rst_ni)
   `THC_ASSERT(plane_rx_valid_needs_up, lane_rx_valid |-> up_o, clk_i, rst_ni)
+  // a park empties pack's flit register of the plane
+  `THC_ASSERT(plane_park_last, tx_ready_o && !up_o |=> !tx_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -216,6 +216,18 @@ module thc_top
   logic         [NumPlanes-1:0] tunnel_in_open;
   tunnel_flit_t [NumPlanes-1:0] sink;
 
+  // released streams of each plane, for the park of a plane that is down
+  logic         [NumPlanes-1:0] stream_on;
+
+  always_comb begin
+    stream_on = '0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      if (!stream_hold[stream]) begin
+        stream_on[stream_plane[stream]] = 1'b1;
+      end
+    end
+  end
+
   for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
     thc_plane #(
         .Plane(p)
@@ -227,6 +239,7 @@ module thc_top
         .tx_valid_i        (tx_valid[p]),
         .tx_slots_i        (tx_slots[p]),
         .tx_ready_o        (tx_ready[p]),
+        .stream_on_i       (stream_on[p]),
         .dlv_valid_o       (dlv_valid[p]),
         .dlv_slots_o       (dlv_slots[p]),
         .enable_i          (plane_en[p]),
