@@ -694,8 +694,9 @@ would let pack fill its flit register again. thc_plane therefore drives
 ``park_i`` from a register of the inverted ``stream_on_i``, which thc_top
 raises while a released stream maps to the plane in route. The register is
 high in exactly the cycles in which pack's builder of the plane has no
-stream, so the park takes the last flit built for the plane. The unit
-benches leave ``park_i`` low.
+stream, so the park takes the last flit built for the plane, and an
+assertion of thc_llr_core checks that pack offers no flit to a down link
+after its park. The unit benches leave ``park_i`` low.
 
 10.3 Tunnel sink and freeze
 ---------------------------

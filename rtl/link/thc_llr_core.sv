@@ -257,6 +257,8 @@ module thc_llr_core #(
   `THC_ASSERT(llr_no_accept_when_down,
               tx_ready_o && !(active_q && up_i) |-> park_i && !active_q && tx_valid_i, clk_i,
               rst_ni)
+  // pack offers nothing more to a down link once it has parked
+  `THC_ASSERT(llr_park_last, tx_ready_o && !active_q |=> !tx_valid_i || active_q, clk_i, rst_ni)
   `THC_ASSERT(llr_no_delivery_when_down, dlv_wire_o |-> $past(active_q), clk_i, rst_ni)
   `THC_ASSERT(llr_retrain_is_down, retrain_o |-> link_down_o, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_link_down_known, link_down_o, clk_i, rst_ni)

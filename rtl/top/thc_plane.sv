@@ -276,7 +276,5 @@ module thc_plane
   `THC_ASSERT_INIT(plane_index, Plane < NumPlanes)
   `THC_ASSERT(plane_dlv_needs_up, dlv_wire |-> $past(up_o, 2), clk_i, rst_ni)
   `THC_ASSERT(plane_rx_valid_needs_up, lane_rx_valid |-> up_o, clk_i, rst_ni)
-  // a park empties pack's flit register of the plane
-  `THC_ASSERT(plane_park_last, tx_ready_o && !up_o |=> !tx_valid_i, clk_i, rst_ni)
 
 endmodule
