@@ -259,14 +259,22 @@ Cache answers wait in a queue of eight and SNP_ACK in a queue of four in
 front of the table, and snoops wait in the stream's link input queue. One table operation of the
 half enters the pipeline a cycle, in the order below:
 
-1. The oldest cache answer, whose ID and generation are read from its entry.
+1. The oldest cache answer, whose ID and generation are read from its
+   entry, while the answer queues toward the peer have room for it.
 2. Else the oldest SNP_ACK.
 3. Else the oldest snoop, unless a snoop is in stage 1 or 2, because that
    snoop is still at the head of its queue. A snoop taken in stage 3 in the
    same cycle lets the next snoop enter at once.
 
 The order puts the die's answer ahead of the peer's retry of the same
-snoop when both wait in one cycle.
+snoop when both wait in one cycle. A SNP_ACK goes ahead of a cache answer
+that waits for answer queue room. That room is freed only by the peer's
+response credits, which the peer returns only once its own response queue
+moves, and the head of that queue can be a SNP_ACK waiting for this table.
+The SNP_ACK queue therefore drains on the table alone, and the SNP_ACK
+lanes never wait for the peer. A SNP_ACK (s, g) never needs the cache answer
+it passes, because the peer sends it only after it has accepted the answer
+of (s, g), and a later snoop of s waits for the SNP_ACK.
 
 The pipeline has three stages. These are the stages, tables, stall and
 bypass of the cycle-level model of the snoop table pipeline (``make
@@ -464,9 +472,14 @@ answers taken are held in a register and checked in the next cycle, the
 check cycle. An answer is accepted when its ID is active with the same
 generation and epoch. It frees the ID and goes to the home as rsp SNP_RSP or
 dat SNP_DATA (tag hs, final state) one cycle after the check. SNP_DATA also
-sends SNP_ACK (s, g) to the response queue of its stream. Any other answer
-is dropped, counted on the plane that carries its stream (``stale_count_o``)
-and flagged (ERR_STALE_EPOCH with ID, generation and epoch).
+sends SNP_ACK (s, g) to the SNP_ACK queue of its stream toward pack. Every
+SNP_ACK in that queue holds a retained line of its stream at the peer, so
+the queue has as many entries as the peer has retained lines per stream (32
+in the full build and 4 in the reduced build) and never fills. The answers
+are therefore taken without waiting for the peer's response credits. Any
+other answer is dropped, counted on the plane that carries its stream
+(``stale_count_o``) and flagged (ERR_STALE_EPOCH with ID, generation and
+epoch).
 
 3.3 Timer
 ---------

@@ -229,6 +229,10 @@ module thc_in_trk_snp
   // snoop in stage 1 or 2 is still the head of its queue, so no snoop is
   // picked then. A snoop taken in stage 3 this cycle makes room for the next
   // one at once.
+  //
+  // A SNP_ACK passes a cache answer that waits for answer queue room. That
+  // room waits for the peer's response credits, and the peer may return them
+  // only once this SNP_ACK leaves the head of its response queue.
   assign in_flight = (st1_q.valid && st1_q.kind == OP_SNOOP) ||
                      (st2_q.valid && st2_q.kind == OP_SNOOP);
 
@@ -245,7 +249,7 @@ module thc_in_trk_snp
     resp_pop   = 1'b0;
     ack_pop    = 1'b0;
     entry      = resp_head.hdr.tag[HalfSnpEntW-1:0];
-    if (resp_head_valid) begin
+    if (resp_head_valid && (ans_room || !ack_head_valid)) begin
       pick.valid  = ans_room;
       pick.kind   = OP_RESP;
       pick.known  = resp_head.hdr.tag[FabTagW-1:HalfSnpEntW] == (FabTagW - HalfSnpEntW)'(Stream);

@@ -137,7 +137,6 @@ module thc_snp_retry
 
   // output queues
   logic       [ NumStreams-1:0]                  snp_room;
-  logic                                          ack_room;
   logic                                          die_rsp_room;
   logic                                          die_dat_room;
 
@@ -218,7 +217,7 @@ module thc_snp_retry
       .refuse_msg_o  (refuse_msg)
   );
 
-  assign ans_room = live_q && !cleanup_q && die_rsp_room && die_dat_room && ack_room;
+  assign ans_room = live_q && !cleanup_q && die_rsp_room && die_dat_room;
 
   thc_snp_retry_answer u_answer (
       .clk_i              (clk_i),
@@ -292,7 +291,6 @@ module thc_snp_retry
       .walk_i          (walk_q),
       .home_i          (home_rdata),
       .snp_room_o      (snp_room),
-      .ack_room_o      (ack_room),
       .die_rsp_room_o  (die_rsp_room),
       .die_dat_room_o  (die_dat_room),
       .pack_snp_valid_o(pack_snp_valid_o),

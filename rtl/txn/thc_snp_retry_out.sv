@@ -32,7 +32,6 @@ module thc_snp_retry_out
     input  home_rec_t  [  SnpBanks-1:0]              home_i,
     // room for the next cycle
     output logic       [NumStreams-1:0]              snp_room_o,
-    output logic                                     ack_room_o,
     output logic                                     die_rsp_room_o,
     output logic                                     die_dat_room_o,
     // link, to pack
@@ -56,7 +55,6 @@ module thc_snp_retry_out
   logic     [              NumStreams-1:0][   SnpPush-1:0] snp_push;
   txn_msg_t [              NumStreams-1:0][   SnpPush-1:0] snp_msg;
   logic     [              NumStreams-1:0]                 ack_push;
-  logic     [              NumStreams-1:0]                 ack_room;
   txn_msg_t                                                ack_msg;
   logic     [              DieRspPush-1:0]                 die_rsp_push;
   fab_msg_t [              DieRspPush-1:0]                 die_rsp_msg;
@@ -92,12 +90,8 @@ module thc_snp_retry_out
     ack_msg.body.addr = ans_msg_q_i[0].body.addr;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       ack_push[stream] = accept_q_i[0] && ans_stream_q_i == 1'(stream) && !cleanup_i;
-      ack_room[stream] =
-          room_for(32'(ack_count[stream]), 32'(ack_push[stream]) + 32'(held_i[0]), AckOutDepth, 1);
     end
   end
-
-  assign ack_room_o = &ack_room;
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_link
     logic [TxLanes-1:0] snp_valid;
@@ -228,6 +222,8 @@ module thc_snp_retry_out
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_check
     `THC_ASSERT(snp_out_snp_fits, 32'(snp_count[stream]) + $countones(snp_push[stream]
                 ) <= SnpOutDepth, clk_i, rst_ni)
+    `THC_ASSERT(snp_out_ack_fits, 32'(ack_count[stream]) + 32'(ack_push[stream]) <= AckOutDepth,
+                clk_i, rst_ni)
   end
   `THC_ASSERT(snp_out_rsp_fits, 32'(die_rsp_count) + $countones(die_rsp_push) <= DieRspOutDepth,
               clk_i, rst_ni)

@@ -25,7 +25,9 @@ package thc_snp_retry_pkg;
 
   localparam int unsigned SnpOutDepth = 8;
   localparam int unsigned SnpOutCntW = $clog2(SnpOutDepth + 1);
-  localparam int unsigned AckOutDepth = 4;
+  // An unsent SNP_ACK holds a retained line of its stream at the peer, so a
+  // queue of that many never fills and answers never wait for link credits.
+  localparam int unsigned AckOutDepth = RetainLines / NumStreams;
   localparam int unsigned AckOutCntW = $clog2(AckOutDepth + 1);
 
   // new snoop and retry of one stream
