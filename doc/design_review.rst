@@ -15,7 +15,8 @@ Thurso-CCB interface specification that now states the rule.
 
 The last column names the test or run that covers each finding, with its
 result on the current design. Findings that came later, from the protocol
-models and from the testbenches, are in section 2.
+models and from the testbenches, are in section 2, the failover and release
+findings in section 3, and the review of the split intake in section 4.
 
 1 Findings
 ==========
@@ -354,9 +355,9 @@ a failing case.
        the receive queues at peer loss is lost like any dirty line of a lost
        peer. Draining those queues into the home is not built and is listed
        as a known issue.
-     - Not yet covered. The message models leave out peer lost. A dv/top
-       case of both planes lost with writebacks queued at the home side is
-       needed.
+     - dv/top and dv/mesh runs peer_lost_wb_queue
+       (``make test-top-failover``, ``make test-mesh``) reach the case and
+       fail as listed (F-7).
    * - W-3
      - Plane 0 fails and stream 0 is held until its replay has been sent.
        At about 0.45 writeback lines per cycle the 16 writeback places of
@@ -365,12 +366,13 @@ a failing case.
        request behind it waits too, so the survivor carries no new
        requests for the rest of the hold.
      - Performance, target 2 at risk
-     - Not fixed. The coupling is stated in section 3.5 and listed as a
-       known issue. The proposed fix is a per-stream list in out_trk of
-       writebacks waiting for a place, so the request channel never waits
-       for writeback room.
-     - Not yet covered. dv/top failover runs under writeback traffic
-       measure target 2.
+     - Partly fixed: a 32-entry request queue per stream ahead of
+       out_trk's banks lets the other stream's requests pass a waiting
+       writeback until 32 requests of its stream wait (section 3.8, LR-3).
+     - dv/top runs hold_stream1 and hold_stream1_slow
+       (``make test-top-failover``) check stream 1 during stream 0's hold
+       and pass: in the 550-cycle hold of hold_stream1_slow each socket
+       takes 95 to 97 stream-1 requests per 200 cycles.
    * - W-4
      - Even mix at 1.8 lines per cycle per direction, of which half is
        WB_DATA. A write-data buffer is held from allocation until the home
@@ -384,3 +386,284 @@ a failing case.
        (26 to 54 of 64 on average) and buffers are not their limit.
      - dv/top runs target1_both and even_mix_both (``make test-top``)
        measure the figure.
+
+3 Failover closure and release findings
+=======================================
+
+The findings below came from the link and route testbenches, from the
+top-level tests written from the specification, and from synthesis. Each
+was shown by a failing case or a failing path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F-1
+     - Both planes train in the same cycle while a tunnel of the dead
+       plane is started on the carrier. Route dropped the tunnel and began
+       a new one on the carrier, and the peer counted the new flits
+       against the rest of the old header, so 70 plane-1 flits per side
+       were never delivered.
+     - Data loss
+     - Route keeps a started tunnel when its plane and the carrier train
+       in one cycle (section 5.6).
+     - dv/llr handoff phases 14 to 17 (``make test-llr``), dv/top runs
+       both_back_cut0 and both_back_cut1 (``make test-top-failover``),
+       pass.
+   * - F-2
+     - A plane-down report held on its carrier across 256 link-ups of its
+       plane matches the 8-bit outage count again and takes a running
+       plane down.
+     - Spurious plane-down
+     - Training of a plane is held at its 255th link-up while a report of
+       it may still be on its carrier (section 5.6).
+     - tb_report_hold (``make test-route``), passes.
+   * - F-3
+     - A plane waits for the carrier to acknowledge tunneled copies of its
+       flits (rule R9). The carrier goes down, the plane numbers more than
+       256 - k new flits, and the carrier then resumes on its own link and
+       replays the copies, which the receiver matches by number and
+       delivers a second time.
+     - Data corruption
+     - Not fixed. Holding new numbers deadlocks once 254 copies are open,
+       retiring the copies lets later flits of the carrier overtake, and a
+       guard at the receiver refuses a legitimate new tunnel. Marking the
+       copies already acknowledged on their own plane at replay time needs
+       a change of section 5.6.
+     - dv/llr phase carrier_wrap (``make test-llr``), listed as a known
+       failure.
+   * - F-4
+     - During a change of lane width only one failing flit in 32 reaches
+       link retry, so a plane that dies in the change reaches its
+       undecodable limit 32 times late.
+     - Slow failover
+     - Not changed. Section 5.5 gives the reason (runs under the other map
+       can last a replay round trip) and the bound, 32 times UNDEC_LIMIT
+       failing flits.
+     - dv/link run width_kill (``make test-link``): plane down 2,030
+       cycles after the kill, against 320 on a running link.
+   * - F-5
+     - The snoop time-out fired anywhere up to SnpIds/2 cycles after its
+       deadline, depending on the sweep's position, and answers up to
+       about 100 cycles late were still accepted. The window was not
+       specified.
+     - Specification gap
+     - Expiry wheel per ID bank, so a retry leaves exactly SNP_TIMEOUT + 1
+       cycles after its send under the conditions of section 3.5, which
+       also gives the last accepted answer (SNP_TIMEOUT - 25 cycles after
+       the send, at the PHY).
+     - dv/top runs snoop_race and snoop_race_dirty
+       (``make test-top-failover``) check both ends of the window, and
+       ``make test-intrk`` times every retry; pass.
+   * - F-6
+     - An APB access waiting while ``rst_ni`` is low completed at the fifth
+       rising edge after the release, later than the first cycle after the
+       block leaves reset.
+     - Minor
+     - thc_csr samples an access in its first cycle out of reset, without
+       a further ready register (section 5.10 gives the edge).
+     - dv/top run reset_first_access (``make test-top-failover``) and
+       ``make test-csr``, pass.
+   * - F-7
+     - The peer is lost while WB_DATA of accepted writebacks waits in the
+       home side's receive queues. The queues are discarded at cleanup and
+       32 of 96 lines keep their old value at the home.
+     - Data loss
+     - Not fixed. Section 5.9 states the discard, against the Thurso-CCB
+       requirements' rule that no dirty data is lost. in_trk must hand
+       those lines to their homes during cleanup.
+     - dv/top and dv/mesh runs peer_lost_wb_queue
+       (``make test-top-failover``, ``make test-mesh``), listed as known
+       failures.
+   * - F-8
+     - Route's recovery timer is loaded and enabled from the same-cycle
+       handoff and hold logic, fed from link retry's acknowledged count at
+       full size and from the peer's down count in the reduced build.
+     - Timing
+     - The peer-lost compare ends in a register a cycle ahead. The
+       full-size path through route's timer is not yet pipelined.
+     - ``make synth``: full size -12.9 ps with an ideal clock on
+       u_route.timer_q, measured before the compare change.
+   * - F-9
+     - Plane 0 is killed with 254 flits unacknowledged and UNDEC_LIMIT at
+       255. The park in the link-down cycle let pack build a second flit
+       for the dead plane, which found no room in the replay window and
+       stayed in pack's flit register, so 18 transactions never completed.
+     - Data loss, hang
+     - The park waits until pack's builder of the plane has no released
+       stream, so at most one flit is built for a down plane (section 5.6),
+       with the assertion llr_park_last.
+     - dv/top run kill_slow_detect (``make test-top-failover``) passes.
+
+4 Review of the split intake
+============================
+
+The intake of LR-2 to LR-7 was reviewed before its RTL was merged by a
+reviewer who had only the requirements, the architecture and the changed
+documents, and who worked concrete cases through them (two answers for one
+entry in one cycle, a writeback line with its grant, a retry meeting the
+die's answer, a failover hold, cleanup with answers in flight, reset). The
+LR rows come from the architecture's own review of the change, and the IR
+rows from this one. Rows marked "from the documents" were shown by reasoning
+on the documents and have no failing run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LR-2
+     - in_trk took at most two die answers a cycle for both streams and
+       refused the second when two met in one RAM, and its snoop table took
+       one operation a cycle, while a socket's die offers about 2.5 answers
+       a cycle at 90% of both planes. Target 1 on both planes measured
+       46.2% to 47.1%.
+     - Target missed
+     - in_trk split by stream: each half has its own request entries,
+       write-data buffers, acknowledgement slice and snoop table, and takes
+       two die responses and one line a cycle, with a lookup copy per
+       answer lane and grant and acknowledgement queues in place of refused
+       lanes (Inbound tracker and snoop retry, section 2).
+     - ``make test-intrk`` (two answers to one entry in one cycle, both
+       halves at full rate), mesh run reset_socket:4 (``make test-mesh``),
+       dv/top runs target1_both and even_mix_both (``make test-top``):
+       82.8% to 83.0% on both planes (from 46.2% to 47.1%), still below
+       90% and listed.
+   * - LR-3
+     - out_trk's two banks were fed in order from the die request channel,
+       so a full bank or a held stream held the other stream's requests.
+     - Target missed
+     - A 32-entry queue per stream ahead of out_trk's banks, and one die
+       receive buffer per tracker on the rsp and dat channels (section
+       3.8).
+     - ``make test-outtrk`` held-stream case (stream 1 takes 1,993 of 2,000
+       requests while stream 0 is held); dv/top run hold_stream1
+       (``make test-top-failover``) passes; target1_both prints each bank's
+       occupancy.
+   * - LR-4
+     - 64 snoop IDs carry at most 0.25 snoops a cycle, against the even
+       mix's 0.9.
+     - Target missed
+     - 256 snoop IDs (32 reduced), apart from the 64 snoop entries.
+     - even_mix_both (``make test-top``) prints snoop-ID occupancy.
+   * - LR-5
+     - 64 writeback lines per stream carry 0.32 writebacks a cycle, below
+       the even mix's 0.45.
+     - Target missed
+     - 128 writeback lines per stream with their credits (already in the
+       design).
+     - ``make test-pack`` writeback-pool case; the even-mix runs print the
+       credit wait.
+   * - LR-6
+     - The snoop table could not be split by stream while a peer snoop ID
+       could arrive on either stream.
+     - Design error
+     - snp_retry allocates snoop IDs per stream, the top ID bit naming the
+       stream, and in_trk drops a snoop whose ID bit is not its stream
+       (section 3.5).
+     - ``make test-intrk``; dv/top run dr2_snp_id_reuse
+       (``make test-top``) counts IDs reused within their stream and checks
+       every snoop's ID bit at the PHY, full and reduced builds, pass.
+   * - LR-7
+     - The die's clean answer to a snoop and the peer's retry of it read
+       the snoop entry in one cycle. The answer freed the entry with the old
+       epoch while the retry wrote it active, so the peer dropped the answer
+       as stale and every later retry was suppressed.
+     - Hang
+     - The die's answer enters the snoop table first, and a retry that meets
+       a clean answer in the bypass sends it again with the retry's epoch
+       (section 3.7).
+     - in_trk pipeline model (``make model``) and the collision rounds of
+       ``make test-intrk``. dv/top run retry_meets_answer
+       (``make test-top-failover``) sweeps the retry across the answer one
+       cycle at a time and passes, but the resend path itself was not
+       reached at the top level.
+   * - IR-1
+     - The design note allocated a snoop ID by bank, not by stream, so
+       about half the snoops would carry an ID bit of the other stream and
+       be dropped at the peer, retry after retry.
+     - Hang
+     - Allocation by stream (LR-6).
+     - As LR-6.
+   * - IR-2
+     - SNP_ACK waited in in_trk behind a cache answer that waited for the
+       peer's response credits, and snp_retry took answers only with room
+       in its SNP_ACK queues. Under target-1 traffic on one plane each
+       socket's link response sink waited for the other's and both hung at
+       about cycle 75,000.
+     - Deadlock
+     - A SNP_ACK passes a cache answer that waits for answer queue room,
+       and snp_retry's SNP_ACK queue holds one entry per retained line of
+       the peer, so answers are taken without looking at it (assertion
+       snp_out_ack_fits).
+     - dv/top run target1 (``make test-top``) passes.
+   * - IR-3
+     - A peer-lost pulse in the cycle an answer, a SNP_ACK or a retry is
+       queued toward the link can let that message reach the next session,
+       and an orphan cache answer can release a retained line that the
+       flush already freed.
+     - Data corruption (from the documents)
+     - Not fixed. Pushes in the flush cycle must be flushed, orphan answers
+       must release nothing, and cleanup must end only with the pipelines
+       and link queues empty.
+     - None yet; listed as a known issue.
+   * - IR-4
+     - A COMP_ACK for row 0 taken in the peer-lost pulse cycle and the
+       cleanup walk's first read of row 0 both see the entry owed, so the
+       home gets COMP_ACK twice. snp_retry has the same hazard with an
+       answer in its check cycle.
+     - Protocol error (from the documents)
+     - Not fixed. The lane registers must be cleared with the queues, or the
+       walk must start after they are empty.
+     - None yet; listed as a known issue.
+   * - IR-5
+     - 32 retained lines per stream half, each held from a snoop's
+       allocation to its SNP_ACK, need about 55 lines for the target-1 mix
+       by the review's estimate.
+     - Target missed (estimate)
+     - Not changed. The retained-line occupancy is printed.
+     - target1_both (``make test-top``) prints retained-line occupancy.
+   * - IR-6
+     - One snoop-table operation a cycle per half and one shared release
+       port carry about 0.36 to 0.38 snoops a cycle per half by the
+       review's estimate, against the even mix's 0.45.
+     - Target missed (estimate)
+     - Not changed.
+     - even_mix_both (``make test-top``), listed.
+   * - IR-7
+     - A held stream blocks the other at the die inputs: in_trk's die ready
+       needs room in both halves, and a stream's request queue of 32 fills
+       in about 45 cycles of a hold and then holds the request channel.
+     - Degraded during a hold
+     - Partly: requests of the other stream pass until 32 wait (LR-3). The
+       in_trk coupling is not changed and is listed.
+     - dv/top runs hold_stream1 and hold_stream1_slow
+       (``make test-top-failover``).
+   * - IR-8
+     - The in_trk and fab_port changes each edited the specification, which
+       disagreed on the snoop rate and on which requests a waiting
+       writeback holds.
+     - Specification gap
+     - One merged specification: a writeback without a line place holds its
+       own stream's queue only (sections 3.5 and 3.8).
+     - Reading of the merged sections.
+   * - IR-9 to IR-12
+     - The acknowledgement-table budget row no longer holds now that k is
+       reserved at allocation; the snoop pipeline leaves the outcome of a
+       retry two cycles after the answer, the stage at which the epoch is
+       read and write-to-read forwarding of the retained lines unstated; a
+       second die answer after its handle is reused cannot be dropped; the
+       in_trk unit bench has no access in the first cycle after reset and
+       no random start state.
+     - Minor, specification gaps
+     - Not changed.
+     - None yet.
