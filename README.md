@@ -132,7 +132,7 @@ snoop answers sink without the peer's response credits.
 | Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps; the whole reduced build was not placed (Known issues) | `make pnr PNR_TOP=...` |
 | Equivalence of routed and synthesized netlists with their RTL | proved | routed thc_llr and thc_train, synthesized thc_train, thc_lane and thc_pack equivalent; the whole reduced build ended with no answer after 3,000 s | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | passes smoke, 987 completions matched, control outputs known for 5,853 cycles after reset on each socket, 321 to 350 s | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | MUT_FIG | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 24 killed, 2 proved equivalent (m24, m25), 5 lines gone (m10, m19, m20, m26, m29), 1 waived (m17), of 32, in about 29 minutes at 3 rows at a time on a loaded machine | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 
 ## Known issues
