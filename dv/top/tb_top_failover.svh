@@ -1702,6 +1702,11 @@
     start = cycle;
     while ((resume_p0_at[0] < 0 || resume_p0_at[1] < 0) && cycle - start < TunnelBound) @(posedge clk);
     wait_both(EvTunnel, killed, 0, tunnel);
+
+    // The stream map can come home before the held report is replayed on
+    // plane 1, so wait for the report before judging what it did.
+    start = cycle;
+    while (!report_acked(0, cycle) && cycle - start < TunnelBound) @(posedge clk);
     $display("FT-1: tunnel headers for plane 0 sent on plane 1 by socket 0 at %0d and socket 1 at %0d; socket 0's report acknowledged by socket 1: %0d",
              failover_tunnel_at[0], failover_tunnel_at[1], report_acked(0, cycle));
     if (!report_acked(0, cycle)) problem("FT-1 stimulus: socket 0's report never reached socket 1");
