@@ -373,6 +373,10 @@ def make(tree, target, timeout, variables=()):
 
 def locate(lines, row):
     """Line index of the row's old text: its own line, else the nearest copy."""
+    # A gone line stays gone: another copy of a common text such as
+    # "end else begin" must not stand in for it.
+    if row["status"] == "line gone":
+        return None
     wanted = row["old"]
     number = int(row["line"])
     if number <= len(lines) and strip_comment(lines[number - 1]).strip() == wanted:
@@ -423,9 +427,7 @@ def run(args):
         copy_tree(root, tree)
         path = tree / row["file"]
         lines = path.read_text().splitlines(keepends=True)
-        # A gone line stays gone: another copy of a common text such as
-        # "end else begin" must not stand in for it.
-        index = None if row["status"] == "line gone" else locate(lines, row)
+        index = locate(lines, row)
         if index is None:
             status = "line gone"
         else:
