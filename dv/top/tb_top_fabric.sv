@@ -136,6 +136,20 @@ module tb_top_fabric
       b2d_snp_crd_o   <= '0;
       b2d_rsp_crd_o   <= '0;
       b2d_dat_crd_o   <= '0;
+      if (port != null && port.reset_noise) begin
+        d2b_req_valid_o <= '1;
+        d2b_snp_valid_o <= '1;
+        d2b_rsp_valid_o <= '1;
+        d2b_dat_valid_o <= '1;
+        d2b_req_o       <= {ReqLanes{port.noise[ChReq].hdr}};
+        d2b_snp_o       <= {SnpLanes{port.noise[ChSnp].hdr}};
+        d2b_rsp_o       <= {RspLanes{port.noise[ChRsp].hdr}};
+        d2b_dat_o       <= {DatLanes{port.noise[ChDat]}};
+        b2d_req_crd_o   <= CrdW'(CreditBurst);
+        b2d_snp_crd_o   <= CrdW'(CreditBurst);
+        b2d_rsp_crd_o   <= CrdW'(CreditBurst);
+        b2d_dat_crd_o   <= CrdW'(CreditBurst);
+      end
     end else begin
       cycle++;
       port.now = cycle;

@@ -466,6 +466,10 @@ package tb_top_pkg;
     int unsigned start_delay = 4;
     int unsigned since_reset;
 
+    // driven on the die ports while the socket is in reset
+    bit          reset_noise;
+    fab_dat_t    noise [NumChannels];
+
     longint unsigned sent_per_channel [NumChannels];
     longint unsigned taken_per_channel [NumChannels];
 

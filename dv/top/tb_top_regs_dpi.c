@@ -64,3 +64,10 @@ int thc_top_off_undec_limit(void) { return (int)THC_UNDEC_LIMIT_OFFSET; }
 int thc_top_plane_status_last_good_mask(void) { return (int)THC_P0_STATUS_LAST_GOOD_MASK; }
 int thc_top_plane_status_last_good_shift(void) { return (int)THC_P0_STATUS_LAST_GOOD_SHIFT; }
 int thc_top_off_ack_timeout(void) { return (int)THC_ACK_TIMEOUT_OFFSET; }
+
+/* interrupt enable and the link-up events, for the reset cases */
+int thc_top_off_int_enable(void) { return (int)THC_INT_ENABLE_OFFSET; }
+int thc_top_int_plane_up_mask(void)
+{
+  return (int)(THC_INT_STATUS_PLANE0_UP_MASK | THC_INT_STATUS_PLANE1_UP_MASK);
+}
