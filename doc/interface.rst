@@ -987,6 +987,12 @@ and restore. A link message that arrives when its class has no free space,
 and a credit return that would raise a counter above its initial value, are
 credit overflows.
 
+The credit returns of one stream that arrive in one cycle are added
+together before this check, over all header slots and both planes, and a
+sum above the initial value holds the counter at its initial value. When the
+messages of one class and stream in a flit do not all fit in the free space
+of their queue, all of them are dropped and no credit is returned for them.
+
 5 Behaviour
 ===========
 
@@ -1483,8 +1489,13 @@ Output                   Value in reset
 ``irq_o``                Zero
 =======================  ===================================================
 
-After reset the block holds no credits on the b2d channels and hands out
-its d2b credits as in section 3.2. It sends training blocks on both enabled
+While ``rst_ni`` is low, messages on the d2b channels, credits on the b2d
+channels and flits on ``phy_rx_i`` are ignored, and no error is logged for
+them. After reset the block holds no credits on the b2d channels, whatever
+the die returned during the reset, and hands out its d2b credits as in
+section 3.2. An APB access whose access phase is open when ``rst_ni`` falls
+sees ``pready_o`` low and completes after the reset, like one started in
+it. It sends training blocks on both enabled
 planes with state_kept clear. The first APB access after reset completes
 in the first cycle after the block leaves reset (``pready_o`` is high from
 the third rising edge of ``clk_i`` after ``rst_ni`` rises, for an access

@@ -20,7 +20,8 @@ Item                      Rule
 Wait states               None once the block is out of reset. ``pready_o`` is
                           high in each access phase.
 Mapped address            An address is mapped only if it equals an offset in the
-                          map of section 7.2. ``paddr_i[1:0]`` must be zero.
+                          map of section 7.2, so an address with
+                          ``paddr_i[1:0]`` not zero is unmapped.
 Unmapped address          ``pslverr_o`` is high in the access phase, a read returns
                           zero and a write changes nothing.
 Byte strobes              A write changes only the bytes whose ``pstrb_i`` bit is
@@ -234,9 +235,16 @@ Bits     Field         Access  Reset  Description
 31:28    --            RO      0      Reserved
 =======  ============  ======  =====  ==================================================
 
-P0_LOCK_FAIL and P1_LOCK_FAIL have bit l set for each physical lane l that
-failed block lock or the lane order in the last training of the plane,
-disabled lanes included. Bits 31:18 are reserved.
+P0_LOCK_FAIL and P1_LOCK_FAIL have the fields below.
+
+=======  ============  ======  =====  ==================================================
+Bits     Field         Access  Reset  Description
+=======  ============  ======  =====  ==================================================
+17:0     FAILED        RO      0      Bit l is set for each physical lane l that failed
+                                      block lock or the lane order in the last training
+                                      of the plane, disabled lanes included
+31:18    --            RO      0      Reserved
+=======  ============  ======  =====  ==================================================
 
 7.7 Error log and interrupts
 ----------------------------
@@ -290,7 +298,9 @@ Bits     Field             Event
 ------------
 
 Each counter is 32 bits, counts modulo 2^32, resets to zero and is cleared
-only by reset. The plane counters count the events below.
+only by reset. Every event adds one, also when several events of one
+counter fall in the same cycle (two snoop retries of both streams on one
+plane, for example). The plane counters count the events below.
 
 ==============  ========================================================================
 Counter         Event counted on plane p
