@@ -667,3 +667,94 @@ on the documents and have no failing run.
      - Minor, specification gaps
      - Not changed.
      - None yet.
+
+5 Review of the interface specification
+=======================================
+
+The interface specification was read against every port of thc_top and
+every register and field of the register header, and against the cases in
+which two requests, answers or events meet on one line, entry, counter or
+cycle. Gaps that the other design documents settle were closed in the
+specification. The rows marked open need the designer's answer and were not
+changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SR-1
+     - A peer retry meeting the die's clean answer. With the die's answer
+       held one cycle more in each sample and the retry fixed, the answer is
+       sent again with the retry's epoch in three consecutive samples, while
+       section 3.7 gives two (a retry with the answer or in the next cycle).
+       Every sample still ends with one answer at the home, the right epochs
+       and the same final state. The run retry_meets_answer shows the same
+       three samples, so the path of LR-7 is reached at the top level.
+     - Specification gap, open
+     - Not changed. Either the window in section 3.7 or the design must
+       change.
+     - dv/top run resend_meets_answer (``make test-top-failover``) fails on
+       the window width only, listed.
+   * - SR-2
+     - Pp_LOCK_FAIL had no field table, so the generated header gave all 32
+       bits as fields and the register bench did not check that bits 31:18
+       read as zero.
+     - Specification gap
+     - Field table in section 7.6, header generated again.
+     - ``make test-csr``.
+   * - SR-3
+     - Credit returns of one stream that arrive in one cycle on both planes,
+       or in several header slots, and a flit whose messages of one class
+       fit only in part, had no stated outcome.
+     - Specification gap
+     - Section 4.9: the returns are added before the overflow check, and
+       all messages of the class in that flit are dropped.
+     - None at the top level.
+   * - SR-4
+     - The specification did not say that die messages, die credit returns
+       and PHY flits during a reset are ignored without a log, or that
+       credits the die returns during a reset are not counted.
+     - Specification gap
+     - Section 5.10.
+     - dv/top runs reset_ports_alone, reset_ports_mid and reset_ports_short
+       (``make test-top``).
+   * - SR-5
+     - An APB access whose access phase is open when ``rst_ni`` falls, and
+       an address with ``paddr_i[1:0]`` not zero, had no stated outcome.
+     - Specification gap
+     - Sections 5.10 and 7.1.
+     - None at the top level.
+   * - SR-6
+     - Two events of one counter in one cycle, such as snoop retries of
+       both streams on one plane after a failover, had no stated count.
+     - Specification gap
+     - Section 7.8: each event adds one.
+     - None.
+   * - SR-7
+     - A d2b message offered in the two cycles after ``rst_ni`` rises: the
+       specification says no transfer is accepted but not whether a credit
+       overflow is logged. A b2d credit return in the cycle of a send with
+       the count at 255: whether the send is taken off before the overflow
+       check.
+     - Specification gap, open
+     - Not changed. The reset runs show the message ignored and nothing
+       logged in the first of those cycles.
+     - dv/top runs reset_ports_alone, reset_ports_mid and reset_ports_short
+       (message in the first cycle only).
+   * - SR-8
+     - Not stated: the cycle in which ``irq_o`` follows a change of
+       INT_STATUS or INT_ENABLE; whether a counter read in the cycle of an
+       event returns the old or the new value; ``prdata_o`` and
+       ``pslverr_o`` outside the access phase of a read; a CTRL write that
+       sets RETRAIN and clears PLANE_EN of one plane, and RETRAIN of a plane
+       that is training; Pp_STATUS.TRAINING while training is held for a
+       cleanup or a report on its way, and IDLE while the plane is down;
+       DET_THRESHOLD of zero; the shortest ``rst_ni`` pulse.
+     - Specification gap, open
+     - Not changed.
+     - None.

@@ -24,6 +24,9 @@ TOP_RUNS ?= full:smoke:1 \
             full:reset_alone:61 \
             full:reset_first_access:61 \
             full:reset_peer_mid:62 \
+            full:reset_ports_alone:71 \
+            full:reset_ports_mid:72 \
+            full:reset_ports_short:73 \
             full:retrain_alone:63 \
             full:retrain_mid:64 \
             full:plane_disable_mid:69 \
@@ -79,7 +82,8 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:hold_stream1:65 \
                      full:hold_stream1_slow:65 \
                      full:both_back_cut0:55 \
-                     full:both_back_cut1:56
+                     full:both_back_cut1:56 \
+                     full:resend_meets_answer:66
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
