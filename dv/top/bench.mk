@@ -27,9 +27,12 @@ TOP_RUNS ?= full:smoke:1 \
             full:reset_ports_alone:71 \
             full:reset_ports_mid:72 \
             full:reset_ports_short:73 \
+            full:reset_ports_cut:74 \
+            reduced:reset_ports_mid:75 \
             full:retrain_alone:63 \
             full:retrain_mid:64 \
             full:plane_disable_mid:69 \
+            full:plane_disable_alone:76 \
             full:dr1_wb_burst:8 \
             full:dr2_snp_id_reuse:9 \
             reduced:smoke:11 \

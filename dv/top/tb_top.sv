@@ -1411,9 +1411,11 @@ module tb_top;
           "peer_lost_wb_queue": test_peer_lost_wb_queue();
           "both_back_cut0":    test_both_back_cut(0);
           "both_back_cut1":    test_both_back_cut(1);
-          "reset_ports_alone": test_reset_ports(1'b0, NoiseLength);
-          "reset_ports_mid":   test_reset_ports(1'b1, NoiseLength);
-          "reset_ports_short": test_reset_ports(1'b1, 1);
+          "reset_ports_alone": test_reset_ports(1'b0, NoiseLength, 1'b0);
+          "reset_ports_mid":   test_reset_ports(1'b1, NoiseLength, 1'b0);
+          "reset_ports_short": test_reset_ports(1'b1, 1, 1'b0);
+          "reset_ports_cut":   test_reset_ports(1'b1, NoiseLength, 1'b1);
+          "plane_disable_alone": test_plane_disable_alone();
           "resend_meets_answer": test_resend_meets_answer();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase

@@ -64,38 +64,59 @@
     end
   endtask
 
-  // Reset of socket s for length clock edges. An APB write of INT_ENABLE
-  // opens in the reset, and a read request waits for the first request
-  // credit. The write must complete in the first cycle out of reset (edge 3
-  // or 4 after the rise, as release_with_access counts) and take effect.
-  task automatic reset_with_write(input int unsigned s, input int unsigned length,
-                                  input int unsigned line, input logic [31:0] enable_value,
-                                  output longint rise_at);
-    int apb_at;
-    int credit_at;
-    int send_at;
-    int edge_count;
-    @(negedge clk);
+  function automatic void reset_fall(input int unsigned s, input int unsigned length);
     rst_n[s] = 1'b0;
     $display("socket %0d reset at %0d for %0d edges", s, cycle, length);
     ref_model.reset_socket(s);
     ref_model.cleanup_allowed[1-s] = 1'b1;
     ref_model.cleanup_strict = 1'b1;
     homes[1-s].peer_reset();
+  endfunction
 
-    // setup phase at the first edge in reset, access phase from the second
-    @(posedge clk);
-    psel[s]    <= 1'b1;
-    penable[s] <= 1'b0;
-    pwrite[s]  <= 1'b1;
-    paddr[s]   <= ApbAddrW'(thc_top_off_int_enable());
-    pwdata[s]  <= enable_value;
-    pstrb[s]   <= 4'hF;
-    edge_count = 1;
-    if (length >= 2) begin
+  // Reset of socket s for length clock edges. An APB write of INT_ENABLE
+  // is open in the reset, and a read request waits for the first request
+  // credit. The write must complete in the first cycle out of reset (edge 3
+  // or 4 after the rise, as release_with_access counts) and take effect.
+  // With cut set, the reset falls in the middle of the write's access phase,
+  // before any edge of that phase.
+  task automatic reset_with_write(input int unsigned s, input int unsigned length, input bit cut,
+                                  input int unsigned line, input logic [31:0] enable_value,
+                                  output longint rise_at);
+    int apb_at;
+    int credit_at;
+    int send_at;
+    int edge_count;
+    if (cut) begin
+      @(posedge clk);
+      psel[s]    <= 1'b1;
+      penable[s] <= 1'b0;
+      pwrite[s]  <= 1'b1;
+      paddr[s]   <= ApbAddrW'(thc_top_off_int_enable());
+      pwdata[s]  <= enable_value;
+      pstrb[s]   <= 4'hF;
       @(posedge clk);
       penable[s] <= 1'b1;
-      edge_count++;
+      @(negedge clk);
+      reset_fall(s, length);
+      edge_count = 0;
+    end else begin
+      @(negedge clk);
+      reset_fall(s, length);
+
+      // setup phase at the first edge in reset, access phase from the second
+      @(posedge clk);
+      psel[s]    <= 1'b1;
+      penable[s] <= 1'b0;
+      pwrite[s]  <= 1'b1;
+      paddr[s]   <= ApbAddrW'(thc_top_off_int_enable());
+      pwdata[s]  <= enable_value;
+      pstrb[s]   <= 4'hF;
+      edge_count = 1;
+      if (length >= 2) begin
+        @(posedge clk);
+        penable[s] <= 1'b1;
+        edge_count++;
+      end
     end
     while (edge_count < int'(length)) begin
       @(posedge clk);
@@ -113,7 +134,7 @@
     send_at = -1;
     for (int k = 1; k <= 2_000 && (apb_at < 0 || credit_at < 0 || send_at < 0); k++) begin
       @(posedge clk);
-      if (k == 1 && length < 2) penable[s] <= 1'b1;
+      if (k == 1 && length < 2 && !cut) penable[s] <= 1'b1;
       else if (apb_at < 0 && penable[s] && pready[s] === 1'b1) begin
         apb_at = k;
         if (pslverr[s] !== 1'b0) problem($sformatf("socket %0d: INT_ENABLE write answered an error", s));
@@ -174,8 +195,9 @@
   // what section 5.9 gives, socket 1 logs nothing, both dies hold exactly
   // the initial credits at rest, and the bridge sends no more than the die
   // granted after the reset. The INT_ENABLE write opened in reset takes
-  // effect, so irq_o follows the PLANEn_UP bits of the relink.
-  task automatic test_reset_ports(input bit mid_traffic, input int unsigned length);
+  // effect, so irq_o follows the PLANEn_UP bits of the relink. With cut set
+  // the reset falls in the write's access phase.
+  task automatic test_reset_ports(input bit mid_traffic, input int unsigned length, input bit cut);
     logic [31:0] status;
     logic [31:0] value;
     longint start;
@@ -204,7 +226,7 @@
     line = 3;
     traffic(1'b0);
     watch = 1'b0;
-    reset_with_write(1, length, line, enable_value, rise_at);
+    reset_with_write(1, length, cut, line, enable_value, rise_at);
 
     wait_link(2'b11, LinkBound * 4);
     relink = cycle;
@@ -250,5 +272,78 @@
     repeat (3_000) @(posedge clk);
     traffic(1'b0);
     check_rest_credits("after the reset");
+    close_failover('0);
+  endtask
+
+  // ===========================================================================
+  // One plane disabled with nothing open
+  // ===========================================================================
+
+  // PLANE_EN of plane 0 cleared on socket 0 on an idle link. While it is
+  // clear, socket 0 drives zero on every lane of the plane in every cycle,
+  // ignores the training blocks that socket 1 sends on it (PEER_VALID and
+  // TRAINING clear, plane down), and socket 1 keeps training. After the
+  // enable the plane links, stream 0 comes home, the disabling side logs
+  // nothing and the peer only the plane's loss.
+  task automatic test_plane_disable_alone();
+    logic [31:0] status;
+    logic [31:0] plane_status;
+    longint down_at;
+    longint home_at;
+    longint start;
+    int unsigned driven;
+    profile_light();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    apb_wait_check = 1'b1;
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (3_000) @(posedge clk);
+    traffic(1'b0);
+    wait_idle(DrainLimit, "before the disable");
+    clear_interrupts();
+    reg_write(0, thc_top_off_ctrl(), 32'h2);
+    poll_down(0, 0, cycle + ResumeWait, down_at);
+    $display("plane 0 disabled on socket 0, down in its STATUS at %0d", down_at);
+    if (down_at < 0) problem("plane 0 not shown down after PLANE_EN was cleared");
+
+    // every cycle of the disabled time, after the plane is shown down
+    driven = 0;
+    start = cycle;
+    fork
+      while (cycle - start < 3 * Settle) begin
+        @(posedge clk);
+        if (phy_tx[0][0] != '0) driven++;
+      end
+      repeat (2) begin
+        repeat (Settle) @(posedge clk);
+        reg_read(0, thc_top_off_plane_status(0), plane_status);
+        $display("socket 0 with plane 0 disabled: P0_STATUS %h", plane_status);
+        if (plane_status[2:0] != 3'b000)
+          problem($sformatf("socket 0: P0_STATUS %h with plane 0 disabled, expected UP, TRAINING and PEER_VALID clear",
+                            plane_status));
+        reg_read(1, thc_top_off_plane_status(0), plane_status);
+        $display("socket 1 facing the disabled plane: P0_STATUS %h", plane_status);
+        if (plane_status[0] || !plane_status[1])
+          problem($sformatf("socket 1: P0_STATUS %h facing a disabled plane, expected down and training",
+                            plane_status));
+        read_status(1, status);
+        if (status[1:0] != 2'b10)
+          problem($sformatf("socket 1: STATUS %h, expected plane 1 up alone", status));
+      end
+    join
+    if (driven != 0) problem($sformatf("socket 0 drove plane 0 in %0d cycles while it was disabled", driven));
+
+    reg_write(0, thc_top_off_ctrl(), 32'h3);
+    wait_link(2'b11, LinkBound);
+    wait_map_home(4 * ResumeWait, home_at);
+    if (home_at < 0) problem("stream 0 not back on plane 0 after the enable");
+    check_socket_errors(0, '0, "plane disabled here");
+    check_socket_errors(1, 32'h1 << ERR_LINK_DOWN | ResetErrors, "peer of the disabling side");
+    clear_interrupts();
+    traffic(1'b1);
+    repeat (5_000) @(posedge clk);
+    traffic(1'b0);
+    check_rest_credits("after the plane came back");
     close_failover('0);
   endtask
