@@ -1491,16 +1491,18 @@ Output                   Value in reset
 
 While ``rst_ni`` is low, messages on the d2b channels, credits on the b2d
 channels and flits on ``phy_rx_i`` are ignored, and no error is logged for
-them. After reset the block holds no credits on the b2d channels, whatever
-the die returned during the reset, and hands out its d2b credits as in
-section 3.2. An APB access whose access phase is open when ``rst_ni`` falls
-sees ``pready_o`` low and completes after the reset, like one started in
-it. It sends training blocks on both enabled
-planes with state_kept clear. The first APB access after reset completes
+them.
+
+After reset the block holds no credits on the b2d channels, whatever the
+die returned during the reset, and hands out its d2b credits as in section
+3.2. It sends training blocks on both enabled planes with state_kept
+clear. The first APB access after reset completes
 in the first cycle after the block leaves reset (``pready_o`` is high from
 the third rising edge of ``clk_i`` after ``rst_ni`` rises, for an access
-already waiting). The first die message can
-be sent in the cycle after the first credit for it appears.
+already waiting). An access whose access phase is open when ``rst_ni``
+falls sees ``pready_o`` low, waits in the same way and completes in that
+cycle too. The first die message can be sent in the cycle after the first
+credit for it appears.
 
 A reset of one bridge alone drops its transactions. Transactions open on
 its own die are lost, and the die endpoints of the four channels must be
