@@ -721,14 +721,15 @@ changed.
        credits the die returns during a reset are not counted.
      - Specification gap
      - Section 5.10.
-     - dv/top runs reset_ports_alone, reset_ports_mid and reset_ports_short
-       (``make test-top``).
+     - dv/top runs reset_ports_alone, reset_ports_mid, reset_ports_cut and
+       reduced reset_ports_mid (``make test-top``) pass.
    * - SR-5
      - An APB access whose access phase is open when ``rst_ni`` falls, and
        an address with ``paddr_i[1:0]`` not zero, had no stated outcome.
      - Specification gap
      - Sections 5.10 and 7.1.
-     - None at the top level.
+     - dv/top run reset_ports_cut (``make test-top``) passes for the cut
+       access. None for the address.
    * - SR-6
      - Two events of one counter in one cycle, such as snoop retries of
        both streams on one plane after a failover, had no stated count.
@@ -744,8 +745,8 @@ changed.
      - Specification gap, open
      - Not changed. The reset runs show the message ignored and nothing
        logged in the first of those cycles.
-     - dv/top runs reset_ports_alone, reset_ports_mid and reset_ports_short
-       (message in the first cycle only).
+     - dv/top runs reset_ports_alone and reset_ports_mid (message in the
+       first cycle only).
    * - SR-8
      - Not stated: the cycle in which ``irq_o`` follows a change of
        INT_STATUS or INT_ENABLE; whether a counter read in the cycle of an
@@ -758,3 +759,12 @@ changed.
      - Specification gap, open
      - Not changed.
      - None.
+   * - SR-9
+     - A reset of socket 1 for one clock edge under random traffic fires the
+       assertion lane_rx_full_latency in the lane units of both planes of
+       that socket, about two cycles after ``rst_ni`` falls. The relink,
+       the peer's cleanup, the credits and the APB write made in the reset
+       all pass their checks. The specification gives no shortest reset.
+     - Assertion failure
+     - Not changed.
+     - dv/top run reset_ports_short (``make test-top``) fails, listed.
