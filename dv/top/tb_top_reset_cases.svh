@@ -206,6 +206,7 @@
     longint errs_before;
     int unsigned line;
     logic [31:0] enable_value;
+    bit slverr;
     if (mid_traffic) profile_random();
     else profile_light();
     reset_all();
@@ -260,6 +261,16 @@
     reg_write(1, thc_top_off_int_enable(), '0);
     repeat (2) @(posedge clk);
     if (irq[1] !== 1'b0) problem("socket 1: irq_o still high with every enable cleared");
+
+    // an address off the word grid is unmapped
+    apb(1, 1'b0, thc_top_off_id() + 1, '0, value, slverr);
+    if (!slverr || value != '0)
+      problem($sformatf("socket 1: read at ID + 1 gave %h, error %b, expected zero with an error",
+                        value, slverr));
+    apb(1, 1'b1, thc_top_off_int_enable() + 2, 32'hFFFF_FFFF, value, slverr);
+    if (!slverr) problem("socket 1: write at INT_ENABLE + 2 answered no error");
+    reg_read(1, thc_top_off_int_enable(), value);
+    if (value != '0) problem($sformatf("socket 1: INT_ENABLE %h after a write off the word grid", value));
 
     forget_reset_socket(1, relink);
     start = cycle;
