@@ -728,9 +728,9 @@ changed.
        an address with ``paddr_i[1:0]`` not zero, had no stated outcome.
      - Specification gap
      - Sections 5.10 and 7.1.
-     - dv/top runs reset_ports_cut for the cut access, and every
-       reset_ports run for reads and writes off the word grid
-       (``make test-top``), pass.
+     - dv/top runs reset_ports_cut for the cut access, and
+       reset_ports_alone, reset_ports_mid and reset_ports_cut for reads and
+       writes off the word grid (``make test-top``), pass.
    * - SR-6
      - Two events of one counter in one cycle, such as snoop retries of
        both streams on one plane after a failover, had no stated count.
