@@ -1331,37 +1331,71 @@ flit after the last tunneled flit was taken. The held streams are released
 on plane q in it, and stream p returns to plane p by a restore. A report
 for a plane whose tunnel is being sent is ignored.
 
-A tunnel item of p is open while plane q has sent it and q's ack does not
-yet cover q's sequence number of the last tunnel item (the tunnel header
-counts as an item). While an item of p is open on plane q and p's link runs,
-during the tunnel or after its end, p's transmitter sends idle flits only.
-It sends no new and no replayed sequenced flit, and its ack time-out stands
-still. The idle flits carry acks, NAKs and lane codes as usual, p's receiver
-delivers as usual, and plane q carries new traffic unless a tunnel request
-still holds it (previous paragraph). This copy wait ends in the first cycle
-after q's ack covers the last tunnel item, or when q's link goes down. It
-keeps the new sequence numbers of p from wrapping onto a copy that plane q
-has not yet delivered. Copies are still matched by number alone, so a copy
-that q delivers reaches the stream ahead of every later flit of q.
+A tunnel item of p is open while plane q holds it unacknowledged and q's
+link runs, from the cycle q sends it, or from the cycle q starts a replay
+while holding it, until q's ack covers q's sequence number of the last tunnel
+item (the tunnel header counts as an item). While an item of p is open on
+plane q and p's link runs, during the tunnel or after its end, p's
+transmitter sends idle flits only. It sends no new and no replayed sequenced
+flit, and its ack time-out stands still. The idle flits carry acks, NAKs and
+lane codes as usual, p's receiver delivers as usual, and plane q carries new
+traffic unless a tunnel request still holds it (previous paragraph). This
+copy wait ends in the first cycle after q's ack covers the last tunnel item,
+or when q's link goes down. A replay of q that holds items of p starts one
+cycle late, so the wait is in force before the first item is sent again.
 
 If plane q goes down during a copy wait, the wait ends and p resumes its
-own flits. The k items of p still open on q then reach the receiver in one
-of two ways.
+own flits. p may then number any count of new flits before q comes back, so
+a copy that q sends again cannot be matched by its number alone. The rules
+below keep every copy either redundant and void, or within 255 numbers of
+p's next number.
+
+* Plane p counts the items of its latest tunnel that its own link has had
+  acknowledged (its cover count). The count is zero from the tunnel request
+  until p links, then p's ack minus the last_good of the tunnel, and all
+  items once p's ack has passed tunnel_last. It never falls until the next
+  tunnel request of p.
+* Plane q keeps the largest cover count seen since it took the tunnel
+  header. When a replay of q sends an item whose position after the header
+  is within that count, q sends a void item in its place: a plane-down
+  message of plane p in header slot 0 with tunnel set, last_good and
+  tunnel_last zero and the outage field 0xFF, the other slots zero. A void
+  item is never sent outside a replay.
+* The receiver counts a void item on plane q as the next item of the
+  tunnel (it ends the tunnel if it is the last) and delivers nothing. It
+  looks for a void item only within a tunnel.
+* Plane q takes the header of a new tunnel of p only after its ack covers
+  every item of p's previous tunnel.
+
+A void item replaces a flit that the receiver has already delivered on p,
+because p's ack never runs ahead of the receiver's count. An item sent in
+full was not covered when it was sent, and p numbers nothing new while it
+is open, so the receiver's next expected number on p is at most 255 beyond
+it and a match by number is the flit itself. Items are sent in order on q,
+so every flit of p up to tunnel_last is delivered before any later flit of
+q. The cases are covered as follows.
 
 * Plane q is tunneled over p (step 3 for plane q, or section 5.8). The
-  items travel in q's tunnel behind p's own replay on p. The receiver
-  counts them on q and drops them, as nested copies after a tunnel header
-  or as the rest of a tunnel whose header it has already taken (section
-  5.8). Every flit of p that the receive count of p does not cover is
-  still in p's replay buffer, so nothing is lost or repeated.
+  items travel in q's tunnel behind p's own replay on p, as q read them
+  from its replay buffer. The receiver counts them on q and drops them, as
+  nested copies after a tunnel header or as the rest of a tunnel whose
+  header it has already taken (section 5.8). Every flit of p that the
+  receive count of p does not cover is still in p's replay buffer, so
+  nothing is lost or repeated.
 * Plane q trains before its tunnel is requested, or comes back first after
-  an outage of both planes, and replays the items on its own link. The
-  receiver takes each copy only if its number is p's next expected one,
-  and p's count has then reached the copy's number before any later flit
-  of q arrives, so order holds. The match by number is safe only while p
-  has numbered fewer than 256 - k new flits since q's link went down. The
-  streams that rode q are held in that time, so p sends only its replay
-  and link messages, but this specification does not bound their number.
+  an outage of both planes, and replays the items on its own link. Covered
+  items go as void items and the others in full, with p in the copy wait.
+  This holds for any count of new flits of p while q was down.
+* Both planes link in one cycle. p's cover count starts from the
+  last_good of the training blocks, and q's replay waits for the copy wait
+  as above.
+* Plane p goes down again while q still holds items of its previous
+  tunnel. p's cover count stays as it was until the new request, and the
+  new header waits until q has those items acknowledged. A cover count of
+  the new tunnel also bounds the old items, because its last_good is not
+  below the old one.
+* A copy of p that is itself a tunnel header (a nested copy) is an item
+  like any other and is voided or sent in full by the same rule.
 
 The tunnel header is sent alone in its flit, in header slot 0, with the other
 slots zero, and a receiver looks for it only in header slot 0. Neither the
