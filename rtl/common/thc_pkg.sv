@@ -248,8 +248,10 @@ package thc_pkg;
   // the CRC covers {slots, ctrl}; byte i of the message is bits 8i+7:8i
   typedef logic [CrcMsgBytes*8-1:0] crc_msg_t;
 
-  // tunneled flit, from the survivor's receiver to its own plane's receiver
+  // tunneled flit, from the survivor's receiver to its own plane's receiver,
+  // and the cover count of the plane's own tunnel for the other plane's carrier
   typedef struct packed {
+    seq_t   covered; // items of this plane's tunnel its own link has acknowledged
     logic   valid;   // a tunneled flit
     logic   last;    // end of the tunnel, alone for a tunnel of no flits
     logic   header;  // the flit is itself a tunnel header

@@ -127,6 +127,8 @@ module thc_llr
       .tunnel_in_ready_o (tunnel_in_ready_o),
       .tunnel_in_open_o  (tunnel_in_open_o),
       .tunnel_out_open_i (tunnel_out_open_i),
+      .tunnel_cover_o    (sink_o.covered),
+      .tunnel_in_cover_i (tunnel_rx_i.covered),
       .sink_valid_o      (sink_o.valid),
       .sink_seq_o        (sink_o.seq),
       .sink_header_o     (sink_o.header),

@@ -68,6 +68,8 @@ module thc_llr_core #(
     output logic                                 tunnel_in_ready_o,
     output logic                                 tunnel_in_open_o,
     input  logic                                 tunnel_out_open_i = 1'b0,
+    output logic                 [     SeqW-1:0] tunnel_cover_o,
+    input  logic                 [     SeqW-1:0] tunnel_in_cover_i = '0,
     output logic                                 sink_valid_o,
     output logic                 [     SeqW-1:0] sink_seq_o,
     output logic                                 sink_header_o,
@@ -197,7 +199,9 @@ module thc_llr_core #(
       .tunnel_in_slots_i (tunnel_in_slots_i),
       .tunnel_in_ready_o (tunnel_in_ready_o),
       .tunnel_in_open_o  (tunnel_in_open_o),
-      .tunnel_out_open_i (tunnel_out_open_i)
+      .tunnel_out_open_i (tunnel_out_open_i),
+      .tunnel_cover_o    (tunnel_cover_o),
+      .tunnel_in_cover_i (tunnel_in_cover_i)
   );
 
   thc_llr_rx #(

@@ -78,9 +78,12 @@ module thc_llr_rx #(
   localparam int unsigned GoodLo = 8;
   localparam int unsigned TunnelBit = GoodLo + SeqW;
   localparam int unsigned LastLo = TunnelBit + 1;
-  localparam int unsigned HeaderW = LastLo + SeqW;
-  // slots narrower than a header only occur in the retry proof, which never tunnels
-  localparam int unsigned WideW = (SlotW > HeaderW) ? SlotW : HeaderW;
+  localparam int unsigned VoidLo = LastLo + SeqW;
+  localparam int unsigned OutageW = 8;
+  localparam int unsigned VoidW = VoidLo + OutageW;
+  // Slots narrower than a void item only occur in the proofs, whose carrier
+  // is never told of a cover and so sends none.
+  localparam int unsigned WideW = (SlotW > VoidW) ? SlotW : VoidW;
 
   // flits before and in the cycle of the link start are never used
   logic clear;
@@ -129,6 +132,7 @@ module thc_llr_rx #(
   ctrl_t             r2_ctrl_q;
   logic  [SlotW-1:0] r2_slots_q;
   logic              r2_header_q;
+  logic              r2_void_q;
   seq_t              r2_count_q;
   seq_t              r2_first_q;
   logic  [SlotW-1:0] r1_slots;
@@ -171,11 +175,13 @@ module thc_llr_rx #(
 
   // tunnel header decode, ahead of the delivery decision
   always_ff @(posedge clk_i) begin
-    r2_ctrl_q   <= r1_payload_q.ctrl;
-    r2_slots_q  <= r1_slots;
+    r2_ctrl_q <= r1_payload_q.ctrl;
+    r2_slots_q <= r1_slots;
     r2_header_q <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit];
-    r2_count_q  <= r1_word[LastLo+:SeqW] - r1_word[GoodLo+:SeqW];
-    r2_first_q  <= r1_word[GoodLo+:SeqW] + SeqOne;
+    r2_void_q   <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
+                   && (r1_word[VoidLo+:OutageW] != '0);
+    r2_count_q <= r1_word[LastLo+:SeqW] - r1_word[GoodLo+:SeqW];
+    r2_first_q <= r1_word[GoodLo+:SeqW] + SeqOne;
   end
 
   // ===========================================================================
@@ -188,6 +194,8 @@ module thc_llr_rx #(
   logic in_tunnel;
   logic in_tunnel_q;
   logic forward;
+  logic void_take;
+  logic item_take;
   logic header;
   logic tunnel_take;
   logic nested_header;
@@ -212,7 +220,11 @@ module thc_llr_rx #(
   // next sink_left flits belong to the other plane, numbered from sink_seq.
   // Header and flits are withheld from this plane's delivery.
   assign in_tunnel     = in_tunnel_q;
-  assign forward       = deliver && in_tunnel;
+  assign forward       = deliver && in_tunnel && !r2_void_q;
+  // A void item stands for a copy already delivered on its own plane. It is
+  // counted as the next item and not passed on.
+  assign void_take     = deliver && in_tunnel && r2_void_q;
+  assign item_take     = forward || void_take;
   assign header        = deliver && !in_tunnel && r2_header_q;
   assign local_direct  = deliver && !in_tunnel && !r2_header_q;
 
@@ -232,7 +244,7 @@ module thc_llr_rx #(
     if (header) begin
       sink_left_d = r2_count_q;
       sink_seq_d  = r2_first_q;
-    end else if (forward) begin
+    end else if (item_take) begin
       sink_left_d = sink_left_q - SeqOne;
       sink_seq_d  = sink_seq_q + SeqOne;
     end else if (nested_header) begin
@@ -368,7 +380,7 @@ module thc_llr_rx #(
   // taken a cycle later would meet that flit in the same stream. The output
   // holds no delivery of this plane while the tunnel count is open, so the
   // slot select comes straight from a register.
-  assign sink_last       = (forward && sink_left_q == SeqOne) || (header && r2_count_q == '0);
+  assign sink_last       = (item_take && sink_left_q == SeqOne) || (header && r2_count_q == '0);
   assign dlv_slots_o     = in_tunnel_q ? r2_slots_q : dlv_slots_q;
   assign sink_valid_o    = forward && !start_i;
   assign sink_seq_o      = sink_seq_q;
@@ -412,5 +424,8 @@ module thc_llr_rx #(
                                    (last_good_o), clk_i, rst_ni)
   `THC_ASSERT(llr_rx_sink_not_local, in_tunnel_q |-> !dlv_valid_o, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_tunnel_flag, in_tunnel_q == (sink_left_q != '0), clk_i, rst_ni)
+  // a void item comes only inside a tunnel and is never passed on
+  `THC_ASSERT(llr_rx_void_in_tunnel, deliver && r2_void_q |-> in_tunnel, clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_void_kept, sink_valid_o |-> !r2_void_q, clk_i, rst_ni)
 
 endmodule

@@ -27,7 +27,10 @@ module thc_llr_tsrc #(
     output logic [SlotW-1:0] out_slots_o,
     input  logic             out_ready_i,
     output logic             done_o,
-    output logic [ SeqW-1:0] high_o
+    output logic [ SeqW-1:0] high_o,
+    output logic             start_o,
+    output logic [ SeqW-1:0] from_o,
+    output logic [ SeqW-1:0] last_o
 );
 
   typedef logic [SeqW-1:0] seq_t;
@@ -186,6 +189,9 @@ module thc_llr_tsrc #(
   assign finish      = pop && fifo_out.last;
   assign done_o      = done_q;
   assign high_o      = high_q;
+  assign start_o     = start;
+  assign from_o      = tunnel_from_i;
+  assign last_o      = next_seq_i - SeqOne;
 
   // ===========================================================================
   // Assertions

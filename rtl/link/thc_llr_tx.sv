@@ -57,7 +57,9 @@ module thc_llr_tx #(
     input  logic [    SlotW-1:0] tunnel_in_slots_i,
     output logic                 tunnel_in_ready_o,
     output logic                 tunnel_in_open_o,
-    input  logic                 tunnel_out_open_i
+    input  logic                 tunnel_out_open_i,
+    output logic [     SeqW-1:0] tunnel_cover_o,
+    input  logic [     SeqW-1:0] tunnel_in_cover_i
 );
 
   typedef logic [SeqW-1:0] seq_t;
@@ -160,11 +162,18 @@ module thc_llr_tx #(
 
   assign own_hold = tunnel_busy || tunnel_out_open_i;
 
+  // Carried items of the other plane, declared ahead of the replay control
+  // that waits on them.
+  logic carry_held_q;
+  logic carry_open_q;
+  logic header_next_q;
+  logic header_wait;
+
   assign park = park_i && ran_q && !run_i && !start_i && tx_valid_i && room_q && !replay_q
                 && !tunnel_valid_i;
   assign take_ready = ready_q && run_i && up_i && advance && !own_hold;
   assign tx_ready_o = (take_ready || park) && !tunnel_in_hold_i;
-  assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i;
+  assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i && !header_wait;
   assign accept = (tx_valid_i && tx_ready_o) || (tunnel_in_valid_i && tunnel_in_ready_o);
   assign new_slots = tunnel_in_hold_i ? tunnel_in_slots_i : tx_slots_i;
   assign next_seq_d = clear ? '0 : next_seq_q + seq_t'(accept);
@@ -189,8 +198,9 @@ module thc_llr_tx #(
 
   // While the plane's own tunnel is sent, or its copies wait on the other
   // plane, the link runs with idle flits only, so a replay waits and the ack
-  // timer stands still.
-  assign replaying     = replay_q && run_i && !own_hold;
+  // timer stands still. A replay that holds carried items waits one cycle
+  // more, until their open flag holds the other plane.
+  assign replaying     = replay_q && run_i && !own_hold && (carry_open_q || !carry_held_q);
   assign timer_hit     = !idle_now && (timer_q >= cfg_ack_timeout_i);
   assign trigger       = run_i && (nak_i || timer_hit) && !idle_now && !own_hold;
   assign limit_hit     = trigger && (fail_q >= cfg_replay_limit_i);
@@ -293,34 +303,147 @@ module thc_llr_tx #(
   // Carried tunnel items
   // ===========================================================================
 
-  // The last tunnel item taken is open until the ack passes its number. A
-  // stopped link clears it, because the other plane must then resume to
-  // carry this plane's own tunnel. The items left here are dropped there as
-  // nested copies, or matched by number again on this plane's resume.
+  // The items taken since the last tunnel header are held until the ack
+  // passes the last one, across link-downs, and open only while the link
+  // runs. A stopped link clears the open flag, because the other plane must
+  // then resume to carry this plane's own tunnel. A replay that holds items
+  // sets it again before it sends them.
   seq_t carry_last_q;
+  seq_t carry_hdr_q;
   seq_t carry_dist;
   logic carry_take;
-  logic carry_open_q, carry_open_d;
+  logic carry_header;
+  logic carry_window;
+  logic carry_held_d;
+  logic carry_open_d;
 
   assign carry_take = tunnel_in_valid_i && tunnel_in_ready_o;
+  assign carry_header = carry_take && header_next_q;
   assign carry_dist = carry_last_q - acked_q;
+  assign carry_window = carry_held_q && (carry_dist != '0) && (carry_dist <= outstanding);
+  assign carry_held_d = !clear && (carry_take || carry_window);
   assign carry_open_d = run_i && !start_i
-                        && (carry_take || (carry_open_q && (carry_dist != '0)
-                                           && (carry_dist <= outstanding)));
+                        && (carry_take || (carry_window && (carry_open_q || (replay_q && !own_hold))));
+
+  // the header of a new tunnel waits until the items of the last one are acknowledged
+  assign header_wait = header_next_q && carry_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carry_last_q <= '0;
-      carry_open_q <= 1'b0;
+      carry_last_q  <= '0;
+      carry_hdr_q   <= '0;
+      carry_held_q  <= 1'b0;
+      carry_open_q  <= 1'b0;
+      header_next_q <= 1'b1;
     end else begin
+      carry_held_q <= carry_held_d;
       carry_open_q <= carry_open_d;
       if (carry_take) begin
         carry_last_q <= next_seq_q;
+      end
+      if (carry_header) begin
+        carry_hdr_q <= next_seq_q;
+      end
+      if (!tunnel_in_hold_i) begin
+        header_next_q <= 1'b1;
+      end else if (carry_take) begin
+        header_next_q <= 1'b0;
       end
     end
   end
 
   assign tunnel_in_open_o = carry_open_q;
+
+  // Void items. The other plane's cover count says how many items after the
+  // header its own link has had acknowledged. The largest count seen since
+  // the header is kept, and a replayed item within it goes as a void item.
+  // The item position is formed only for a replay pointer at or before the
+  // last item, both inside the window, so it cannot wrap.
+  seq_t void_upto_q;
+  seq_t void_bound;
+  seq_t item_index;
+  seq_t item_count;
+  seq_t ptr_dist;
+  logic replay_item;
+  logic replay_void;
+
+  assign void_bound = (tunnel_in_cover_i > void_upto_q) ? tunnel_in_cover_i : void_upto_q;
+  assign item_index = replay_ptr_q - carry_hdr_q;
+  assign item_count = carry_last_q - carry_hdr_q;
+  assign ptr_dist = replay_ptr_q - acked_q;
+  assign replay_item = carry_window && (ptr_dist <= carry_dist) && (item_index != '0)
+                       && (item_index <= item_count);
+  assign replay_void = replay_item && (item_index <= void_bound);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      void_upto_q <= '0;
+    end else if (carry_header) begin
+      void_upto_q <= '0;
+    end else begin
+      void_upto_q <= void_bound;
+    end
+  end
+
+  // ===========================================================================
+  // Own tunnel cover
+  // ===========================================================================
+
+  // Items of this plane's latest tunnel that its own link has had
+  // acknowledged. The ack is at or above the tunnel's last_good from the
+  // first link start after the request, because it is then the peer's
+  // receive count, and it stays below tunnel_last, inside the window, until
+  // it passes it, which sets the sticky all.
+  logic tsrc_start;
+  seq_t tsrc_from;
+  seq_t tsrc_last;
+  seq_t cover_from_q;
+  seq_t cover_last_q;
+  logic cover_valid_q;
+  logic cover_ran_q;
+  logic cover_all_q;
+  seq_t cover_q;
+  seq_t cover_left;
+  logic cover_pending;
+
+  assign cover_left    = cover_last_q - acked_q;
+  assign cover_pending = (cover_left != '0) && (cover_left <= outstanding);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_from_q  <= '0;
+      cover_last_q  <= '0;
+      cover_valid_q <= 1'b0;
+      cover_ran_q   <= 1'b0;
+      cover_all_q   <= 1'b0;
+      cover_q       <= '0;
+    end else begin
+      if (clear) begin
+        cover_valid_q <= 1'b0;
+        cover_ran_q   <= 1'b0;
+        cover_all_q   <= 1'b0;
+      end else if (tsrc_start) begin
+        cover_from_q  <= tsrc_from;
+        cover_last_q  <= tsrc_last;
+        cover_valid_q <= 1'b1;
+        cover_ran_q   <= resume;
+        cover_all_q   <= 1'b0;
+      end else if (resume && cover_valid_q) begin
+        cover_ran_q <= 1'b1;
+      end else if (cover_ran_q && !cover_pending) begin
+        cover_all_q <= 1'b1;
+      end
+      if (cover_all_q || (cover_ran_q && !cover_pending)) begin
+        cover_q <= '1;
+      end else if (cover_ran_q) begin
+        cover_q <= acked_q - cover_from_q;
+      end else begin
+        cover_q <= '0;
+      end
+    end
+  end
+
+  assign tunnel_cover_o = cover_q;
 
   // ===========================================================================
   // Replay RAM
@@ -377,7 +500,10 @@ module thc_llr_tx #(
       .out_slots_o   (tunnel_out_slots_o),
       .out_ready_i   (tunnel_out_ready_i),
       .done_o        (tunnel_done_o),
-      .high_o        (tunnel_high_o)
+      .high_o        (tunnel_high_o),
+      .start_o       (tsrc_start),
+      .from_o        (tsrc_from),
+      .last_o        (tsrc_last)
   );
 
   // ===========================================================================
@@ -391,7 +517,8 @@ module thc_llr_tx #(
       .SeqW     (SeqW),
       .SlotW    (SlotW),
       .LaneCodeW(LaneCodeW),
-      .CrcChunks(CrcChunks)
+      .CrcChunks(CrcChunks),
+      .Plane    (Plane)
   ) u_pipe (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -403,6 +530,7 @@ module thc_llr_tx #(
       .advance_i   (advance),
       .accept_i    (accept),
       .replaying_i (replaying),
+      .void_i      (replay_void),
       .replay_ptr_i(replay_ptr_q),
       .next_seq_i  (next_seq_q),
       .new_slots_i (new_slots),
@@ -468,5 +596,18 @@ module thc_llr_tx #(
   `THC_ASSERT(llr_tx_carry_open_unacked, carry_open_q && !$past(ack_take) |-> !idle_now, clk_i,
               rst_ni)
   `THC_ASSERT(llr_tx_no_mutual_hold, !(carry_open_q && tunnel_out_open_i), clk_i, rst_ni)
+  // carried items: open only while held, sent again only under the copy wait
+  `THC_ASSERT(llr_tx_open_is_held, carry_open_q |-> carry_held_q, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_replay_held_open, replaying && carry_held_q |-> carry_open_q, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_header_alone_held, carry_header |-> !carry_held_q, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_void_in_replay, replay_void && replaying |-> carry_open_q && item_index != '0,
+              clk_i, rst_ni)
+  // own cover: the ack stays inside the tunnel range until it passes it
+  `THC_ASSERT(
+      llr_tx_cover_in_range,
+      cover_ran_q && !cover_all_q && cover_pending |-> (acked_q - cover_from_q) < (cover_last_q - cover_from_q),
+      clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_cover_rises, !$past(clear, 2) && !$past(tsrc_start, 2) |-> cover_q >= $past
+                                  (cover_q), clk_i, rst_ni)
 
 endmodule

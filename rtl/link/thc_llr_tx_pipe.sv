@@ -9,6 +9,7 @@ module thc_llr_tx_pipe #(
     parameter  int unsigned SlotW     = 952,
     parameter  int unsigned LaneCodeW = 6,
     parameter  int unsigned CrcChunks = 14,
+    parameter  int unsigned Plane     = 0,
     localparam int unsigned CtrlW     = 2 * SeqW + 2 + LaneCodeW,
     localparam int unsigned CrcW      = 32,
     localparam int unsigned PayloadW  = SlotW + CrcW + CtrlW
@@ -23,6 +24,7 @@ module thc_llr_tx_pipe #(
     input  logic                 advance_i,
     input  logic                 accept_i,
     input  logic                 replaying_i,
+    input  logic                 void_i,
     input  logic [     SeqW-1:0] replay_ptr_i,
     input  logic [     SeqW-1:0] next_seq_i,
     input  logic [    SlotW-1:0] new_slots_i,
@@ -42,6 +44,28 @@ module thc_llr_tx_pipe #(
   localparam logic [31:0] LfsrSeed = 32'h0000_0001;
   localparam logic [31:0] LfsrTaps = 32'h0040_0007;
 
+  // void item: a tunnel header of the other plane with the outage field set
+  localparam int unsigned TypeW = 5;
+  localparam logic [TypeW-1:0] TypePlaneDown = TypeW'(2);
+  localparam int unsigned PlaneBit = 7;
+  localparam int unsigned TunnelBit = 8 + SeqW;
+  localparam int unsigned VoidLo = TunnelBit + 1 + SeqW;
+  localparam int unsigned OutageW = 8;
+  localparam int unsigned VoidW = VoidLo + OutageW;
+  localparam int unsigned WideW = (SlotW > VoidW) ? SlotW : VoidW;
+
+  function automatic logic [SlotW-1:0] void_item();
+    logic [WideW-1:0] word;
+    word                  = '0;
+    word[TypeW-1:0]       = TypePlaneDown;
+    word[PlaneBit]        = 1'(1 - Plane);
+    word[TunnelBit]       = 1'b1;
+    word[VoidLo+:OutageW] = '1;
+    return word[SlotW-1:0];
+  endfunction
+
+  localparam logic [SlotW-1:0] VoidSlots = void_item();
+
   function automatic logic [SlotW-1:0] idle_fill(logic [31:0] lfsr);
     logic [SlotW-1:0] fill;
     for (int unsigned i = 0; i < SlotW; i++) begin
@@ -59,6 +83,7 @@ module thc_llr_tx_pipe #(
   logic             s1_valid_q;
   logic             s1_seqd_q;
   logic             s1_ram_q;
+  logic             s1_void_q;
   seq_t             s1_seq_q;
   logic [SlotW-1:0] s1_slots_q;
 
@@ -67,11 +92,13 @@ module thc_llr_tx_pipe #(
       s1_valid_q <= 1'b0;
       s1_seqd_q  <= 1'b0;
       s1_ram_q   <= 1'b0;
+      s1_void_q  <= 1'b0;
       s1_seq_q   <= '0;
     end else if (advance_i) begin
       s1_valid_q <= 1'b1;
       s1_seqd_q  <= accept_i || replaying_i;
       s1_ram_q   <= replaying_i;
+      s1_void_q  <= replaying_i && void_i;
       s1_seq_q   <= replaying_i ? replay_ptr_i : next_seq_i;
     end
   end
@@ -107,7 +134,11 @@ module thc_llr_tx_pipe #(
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      s2_slots_q <= s1_ram_q ? ram_rdata_i : s1_slots_q;
+      if (s1_void_q) begin
+        s2_slots_q <= VoidSlots;
+      end else begin
+        s2_slots_q <= s1_ram_q ? ram_rdata_i : s1_slots_q;
+      end
     end
   end
 
@@ -250,5 +281,6 @@ module thc_llr_tx_pipe #(
   // ===========================================================================
 
   `THC_ASSERT(llr_tx_crc_aligned, s3_valid_q |-> crc_valid, clk_i, rst_ni)
+  `THC_ASSERT(llr_tx_void_replayed, s1_void_q |-> s1_ram_q && s1_seqd_q, clk_i, rst_ni)
 
 endmodule
