@@ -495,16 +495,30 @@ reset.
     holds the header and part of the tunnel when the carrier dies. The
     phase fails unless side B had taken a tunneled flit by then.
 
-The phase carrier_wrap runs alone (``+phase=carrier_wrap``, seeds 1 and 2
-in ``make test-llr``). As phase 12, plane 1 dies while plane 0 waits for its
-copies, but it stays down while side A numbers new plane-0 flits until side
-B's next expected plane-0 number is that of a copy side B has not received,
-which is more than 256 - k numbers after the copies. Plane 1 then resumes
-and replays the copies on its own link. Side B delivers them by number as
-plane-0 flits in place of the flits that carry those numbers now, so the
-scoreboard and the order checker fail (seed 1: 11 of 159 copies forwarded
-before plane 1 died, 183 new plane-0 numbers). The runs are listed in
-dv/llr/known_failures.
+The phases below run alone (``+phase=NAME``, seeds 1 and 2 of each in
+``make test-llr``). Each starts as phase 12, with plane 1 dying while plane
+0 waits for its copies.
+
+* carrier_wrap. Plane 1 stays down while side A numbers new plane-0 flits
+  until side B's next expected plane-0 number is that of a copy side B has
+  not received, which is more than 256 - k numbers after the copies. Plane
+  1 then resumes and replays the copies on its own link. Without the void
+  items side B delivered them by number in place of the flits that carry
+  those numbers now (seed 1: 11 of 159 copies forwarded before plane 1
+  died, 183 new plane-0 numbers). The phase fails if plane 1 sends no void
+  item.
+* carrier_part. Side A's plane-0 flits are dropped once side B has taken
+  about half of the remaining copies from plane 0 itself, so side A's own
+  ack covers only part of them when plane 1 resumes. The phase fails unless
+  plane 1 sends both void items and copies in full.
+* carrier_both. As carrier_part, and plane 0 goes down as well, so both
+  planes are down with copies held on plane 1, and both train in the same
+  cycle. The same check applies.
+* carrier_again. As carrier_part, and plane 0 goes down again while plane 1
+  is down and holds the copies. Plane 1 comes back first and carries a
+  second tunnel of plane 0, whose header waits until the replayed copies
+  are acknowledged, and plane 0 then resumes. The phase fails unless the
+  second tunnel finishes once on each side.
 
 The checks are listed below.
 
@@ -576,7 +590,9 @@ Make target          Result                                 Conditions
 test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      3 pass. Tunnels of 0 to 254 flits,
                      254 in phase 2 of every seed.
-                     carrier_wrap fails (known failure)
+                     carrier_wrap, carrier_part,
+                     carrier_both and carrier_again pass,
+                     seeds 1 and 2
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
@@ -655,19 +671,43 @@ the first item arrives, and the header and tunneled flits go ahead of all new
 traffic. A tunnel started while the survivor replays waits for the replay to
 end.
 
-The survivor keeps the sequence number of the last tunnel item it took and
-raises ``tunnel_in_open_o`` from the cycle after the take until the cycle
-after its ack covers that number. The flag is cleared when the survivor's
-link stops and is not set again by a resume, because the items of a link
-that went down are carried as nested copies or replayed on the survivor's
-own resume (interface specification, section 5.6). The other plane takes
-the flag as ``tunnel_out_open_i`` and holds its own transmitter as during
-its tunnel: no flit from pack, no replay and the ack timer at zero, while
-idle flits still carry acks and NAKs. This is the copy wait of the
-specification. A plane carries tunnel items only while the other plane is
-down or yields to its own tunnel, and a stopped link clears its flag, so
-the two flags of a side are never high together, which an assertion
-checks.
+The survivor keeps the sequence numbers of the last tunnel header and of
+the last tunnel item it took. The items are held from the take until the
+ack passes the last one, across link-downs, and dropped only by a link that
+starts empty. They are open, and ``tunnel_in_open_o`` is high, from the
+cycle after the take until the cycle after the ack covers the last item
+while the link runs. A stopped link clears the flag. A replay that holds
+items sets it again and starts a cycle late, so the flag is high before the
+first item leaves again. The other plane takes the flag as
+``tunnel_out_open_i`` and holds its own transmitter as during its tunnel:
+no flit from pack, no replay and the ack timer at zero, while idle flits
+still carry acks and NAKs. This is the copy wait of the interface
+specification, section 5.6. A plane carries tunnel items only while the
+other plane is down or yields to its own tunnel, and a replay of the
+carrier waits while the other plane's flag is high, so the two flags of a
+side are never high together, which an assertion checks.
+
+Each plane counts the items of its own latest tunnel that its own ack
+covers, and passes the count to the carrier as ``sink_o.covered``. The count
+is zero from the start of the tunnel source until the plane's link starts
+again, which sets the ack to the peer's receive count and so at or above
+the tunnel's last_good. It is then the ack minus last_good, and all ones
+once the ack leaves the window below tunnel_last, which a sticky flag keeps.
+The carrier keeps the largest count it has seen since it took the tunnel
+header. A replay word whose position after the header is within that count
+leaves as a void item (interface specification, section 5.6), which stage
+1 marks and stage 2 puts in place of the RAM word. The position is formed
+only for a replay pointer at or before the last held item, both inside the
+window, so it cannot wrap. The count crosses the planes from a register, so
+the carrier's decision uses the ack of the cycle before, and the copy wait
+is in force from before the first item is replayed. Every item sent in full
+was therefore above the copied plane's ack when the copied plane stopped
+numbering.
+
+A new tunnel header is not taken while the items of the last tunnel are
+held, so the carrier never holds items of two tunnels. A count of the newer
+tunnel can still reach the kept maximum before that header, which is safe
+because its last_good is not below the older one's.
 
 A flit that pack built for a plane just before the plane went down stays
 in pack's flit register, where neither the tunnel nor the resume would carry
@@ -728,6 +768,11 @@ counted and not delivered, and so are the flits it announces, since the other
 plane has replayed them directly since. The last flit of the enclosing
 tunnel ends such a run. The tunnel count is kept across a resumed link and
 cleared by a link that starts empty.
+
+A void item in the tunnel run (a tunnel header whose outage field is not
+zero) counts as the next item, advances the number on the other plane and
+ends the run if it is the last, but ``sink_o.valid`` stays low for it. An
+assertion checks that no void item arrives outside a tunnel run.
 
 ``freeze_i`` stops deliveries from the wire, so ``last_good_o`` changes only
 with tunneled flits while it is high. A tunneled flit that arrives in the

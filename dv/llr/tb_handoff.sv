@@ -191,6 +191,7 @@ module tb_handoff;
   int unsigned bubbles[2][2];
   int unsigned wire_count[2][2];
   int unsigned forwarded[2][2];
+  int unsigned voided[2][2];
   // side s's plane 0 sends no sequenced flit while plane 1 still runs and
   // the peer has not taken carry_target[s] plane-1 flits in order
   bit watch_copies[2];
@@ -254,6 +255,14 @@ module tb_handoff;
               end
             end
             delivered[s][p]++;
+          end
+
+          // void items on the wire, which only a carrier's replay sends
+          if (out_valid[s][p] && lane_ready[s][p] && out_payload[s][p].ctrl.seqd
+              && out_payload[s][p].slots.hdr[0].mtype == MSG_PLANE_DOWN
+              && out_payload[s][p].slots.hdr[0].body.pdown.tunnel
+              && out_payload[s][p].slots.hdr[0].body.pdown.outage != '0) begin
+            voided[s][p]++;
           end
 
           // every flit on the wire against zlib
@@ -472,6 +481,7 @@ module tb_handoff;
         bubbles[s][p]           = 0;
         wire_count[s][p]        = 0;
         forwarded[s][p]         = 0;
+        voided[s][p]            = 0;
         lane_stop[s][p]         = 1'b0;
         sent[s][p].delete();
         set_channel_errors(s, p, 0);
@@ -643,28 +653,80 @@ module tb_handoff;
     end
   endtask
 
-  // Plane 1 dies while plane 0 waits for its copies, as in carrier_back,
-  // and stays down while side A numbers new plane-0 flits until side B's
-  // next expected plane-0 number is that of a copy side B has not yet
-  // received on plane 1, more than 256 - k numbers after the copies. Plane
-  // 1 then resumes and replays the copies on its own link.
-  task automatic test_carrier_wrap();
-    int unsigned base;
-    int unsigned first_left;
-    int unsigned mid;
-    int unsigned waited;
-    start_phase("carrier_wrap");
+  // Plane 1 dies while plane 0 waits for its copies, as in carrier_back. It
+  // returns first_left, the plane-0 number of the first copy side B has not
+  // received on plane 1, and the count of those copies.
+  task automatic carrier_down(output int unsigned first_left, output int unsigned left);
     copies_held_setup(20);
     repeat (300) @(posedge clk);
     for (int s = 0; s < 2; s++) begin
       watch_copies[s] = 1'b0;
-      up[s][1]     <= 1'b0;
-      freeze[s][1] <= 1'b1;
-      resume[s][1] <= 1'b1;
+      up[s][1]          <= 1'b0;
+      freeze[s][1]      <= 1'b1;
+      resume[s][1]      <= 1'b1;
       offering_on[s][1] <= 1'b0;
     end
     first_left = tunnel_from[0][0] + forwarded[1][1] + 1;
-    mid = (first_left + (tunnel_expect[0][0] - forwarded[1][1]) / 2) % 256;
+    left       = tunnel_expect[0][0] - forwarded[1][1];
+  endtask
+
+  // Plane 0 resumes its own flits once plane 1 is down. Side A's plane-0
+  // flits are dropped from the cycle side B has taken part of the copies
+  // from plane 0 itself, so that side A's own ack covers only some of them.
+  task automatic cut_own_replay(int unsigned first_left, int unsigned left);
+    int unsigned waited = 0;
+    while (((last_good[1][0] + 1 - first_left) % 256) < left / 2 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    set_drop(0, 0, 100);
+    repeat (200) @(posedge clk);
+    if (((last_good[1][0] + 1 - first_left) % 256) >= left) begin
+      $error("%s: side B took every copy on plane 0 itself, wanted part of them", phase_name);
+      errors++;
+    end
+  endtask
+
+  // plane 1 trains again on both sides and carries traffic, then all drains
+  task automatic carrier_return(bit both);
+    set_drop(0, 1, 0);
+    if (both) begin
+      set_drop(0, 0, 0);
+    end
+    for (int s = 0; s < 2; s++) begin
+      up[s][1]     <= 1'b1;
+      freeze[s][1] <= 1'b0;
+      if (both) begin
+        up[s][0]     <= 1'b1;
+        freeze[s][0] <= 1'b0;
+      end
+    end
+    repeat (1500) @(posedge clk);
+    set_drop(0, 0, 0);
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][0] <= 1'b1;
+      offering_on[s][1] <= 1'b1;
+    end
+    repeat (1000) @(posedge clk);
+    drain(20000);
+    $display("%s: side A plane 1 sent %0d void items, side B forwarded %0d copies", phase_name,
+             voided[0][1], forwarded[1][1]);
+    replay_limit = 8'd8;
+  endtask
+
+  // The carrier stays down while side A numbers new plane-0 flits until side
+  // B's next expected plane-0 number is that of a copy side B has not yet
+  // received on plane 1, more than 256 - k numbers after the copies. Plane
+  // 1 then resumes and replays the copies on its own link, as void items.
+  task automatic test_carrier_wrap();
+    int unsigned base;
+    int unsigned first_left;
+    int unsigned left;
+    int unsigned mid;
+    int unsigned waited;
+    start_phase("carrier_wrap");
+    carrier_down(first_left, left);
+    mid  = (first_left + left / 2) % 256;
     base = numbered[0][0];
     $display("%s: %0d of %0d copies forwarded, side A stops plane 0 at number %0d", phase_name,
              forwarded[1][1], tunnel_expect[0][0], mid);
@@ -672,8 +734,7 @@ module tb_handoff;
     while (waited < 20000) begin
       @(posedge clk);
       waited++;
-      if (numbered[0][0] >= base + 256 - (tunnel_expect[0][0] - forwarded[1][1])
-          && numbered[0][0] % 256 == mid) begin
+      if (numbered[0][0] >= base + 256 - left && numbered[0][0] % 256 == mid) begin
         break;
       end
     end
@@ -682,23 +743,107 @@ module tb_handoff;
     repeat (1000) @(posedge clk);
     $display("%s: side A numbered %0d plane-0 flits with plane 1 down, side B expects %0d",
              phase_name, numbered[0][0] - base, (last_good[1][0] + 1) % 256);
-    if (((last_good[1][0] + 1 - first_left) % 256) >= tunnel_expect[0][0] - forwarded[1][1]) begin
+    if (((last_good[1][0] + 1 - first_left) % 256) >= left) begin
       $error("%s: side B expects plane-0 number %0d, outside the copies left from %0d", phase_name,
              (last_good[1][0] + 1) % 256, first_left % 256);
       errors++;
     end
+    carrier_return(1'b0);
+    if (voided[0][1] == 0) begin
+      $error("%s: side A plane 1 replayed no copy as a void item", phase_name);
+      errors++;
+    end
+  endtask
+
+  // As carrier_wrap, with side A's own ack of plane 0 stopped inside the
+  // copies, so that plane 1's replay sends the covered copies as void items
+  // and the rest in full, which side B must deliver by number.
+  task automatic test_carrier_part();
+    int unsigned first_left;
+    int unsigned left;
+    int unsigned earlier;
+    start_phase("carrier_part");
+    carrier_down(first_left, left);
+    earlier = forwarded[1][1];
+    cut_own_replay(first_left, left);
+    carrier_return(1'b0);
+    if (voided[0][1] == 0 || forwarded[1][1] == earlier) begin
+      $error("%s: plane 1 sent %0d void items and %0d copies in full, wanted both", phase_name,
+             voided[0][1], forwarded[1][1] - earlier);
+      errors++;
+    end
+  endtask
+
+  // As carrier_part, and plane 0 goes down as well, so both planes are down
+  // with copies held on plane 1. Both then train in the same cycle.
+  task automatic test_carrier_both();
+    int unsigned first_left;
+    int unsigned left;
+    int unsigned earlier;
+    start_phase("carrier_both");
+    carrier_down(first_left, left);
+    earlier = forwarded[1][1];
+    cut_own_replay(first_left, left);
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][0] <= 1'b0;
+      up[s][0]          <= 1'b0;
+      freeze[s][0]      <= 1'b1;
+      resume[s][0]      <= 1'b1;
+    end
+    repeat (60) @(posedge clk);
+    carrier_return(1'b1);
+    if (voided[0][1] == 0 || forwarded[1][1] == earlier) begin
+      $error("%s: plane 1 sent %0d void items and %0d copies in full, wanted both", phase_name,
+             voided[0][1], forwarded[1][1] - earlier);
+      errors++;
+    end
+  endtask
+
+  // As carrier_part, and plane 0 goes down again while plane 1 is down and
+  // still holds the copies. Plane 1 comes back first and carries a second
+  // tunnel of plane 0, whose header must wait behind the replayed copies,
+  // and plane 0 then resumes.
+  task automatic test_carrier_again();
+    int unsigned first_left;
+    int unsigned left;
+    start_phase("carrier_again");
+    carrier_down(first_left, left);
+    cut_own_replay(first_left, left);
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][0] <= 1'b0;
+      up[s][0]          <= 1'b0;
+      freeze[s][0]      <= 1'b1;
+      resume[s][0]      <= 1'b1;
+    end
+    repeat (60) @(posedge clk);
     set_drop(0, 1, 0);
     for (int s = 0; s < 2; s++) begin
       up[s][1]     <= 1'b1;
       freeze[s][1] <= 1'b0;
     end
-    repeat (1500) @(posedge clk);
+    repeat (10) @(posedge clk);
     for (int s = 0; s < 2; s++) begin
+      tunnels_done[s][0] = 0;
+    end
+    kill_plane(0, 8);
+    wait_done(0);
+    set_drop(0, 0, 0);
+    repeat (20) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      up[s][0]          <= 1'b1;
+      freeze[s][0]      <= 1'b0;
       offering_on[s][0] <= 1'b1;
       offering_on[s][1] <= 1'b1;
     end
-    repeat (1000) @(posedge clk);
+    repeat (1500) @(posedge clk);
     drain(20000);
+    $display("%s: side A plane 1 sent %0d void items, side B forwarded %0d copies", phase_name,
+             voided[0][1], forwarded[1][1]);
+    if (tunnels_done[0][0] != 1 || tunnels_done[1][0] != 1) begin
+      $error("%s: second tunnel of plane 0 finished %0d and %0d times, expected once", phase_name,
+             tunnels_done[0][0], tunnels_done[1][0]);
+      errors++;
+    end
     replay_limit = 8'd8;
   endtask
 
@@ -803,6 +948,9 @@ module tb_handoff;
     if ($value$plusargs("phase=%s", only)) begin
       case (only)
         "carrier_wrap": test_carrier_wrap();
+        "carrier_part": test_carrier_part();
+        "carrier_both": test_carrier_both();
+        "carrier_again": test_carrier_again();
         "both_back_cut0": test_both_back_cut(0, 0);
         "both_back_cut1": test_both_back_cut(1, 0);
         "both_back_cut0_run": test_both_back_cut(0, 20);
