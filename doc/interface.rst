@@ -1361,17 +1361,17 @@ p's next number.
   message of plane p in header slot 0 with tunnel set, last_good and
   tunnel_last zero and the outage field 0xFF, the other slots zero. A void
   item is never sent outside a replay.
-* The receiver counts a void item on plane q as the next item of the
-  tunnel (it ends the tunnel if it is the last) and delivers nothing. It
-  looks for a void item only within a tunnel.
+* Within a tunnel, the receiver takes a tunnel header whose outage field
+  is not zero as a void item. It counts it on plane q as the next item of
+  the tunnel (it ends the tunnel if it is the last) and delivers nothing.
 * Plane q takes the header of a new tunnel of p only after its ack covers
   every item of p's previous tunnel.
 
 A void item replaces a flit that the receiver has already delivered on p,
 because p's ack never runs ahead of the receiver's count. An item sent in
 full was not covered when it was sent, and p numbers nothing new while it
-is open, so the receiver's next expected number on p is at most 255 beyond
-it and a match by number is the flit itself. Items are sent in order on q,
+is open, so the receiver's next expected number on p is less than 256
+beyond it and a match by number is the flit itself. Items are sent in order on q,
 so every flit of p up to tunnel_last is delivered before any later flit of
 q. The cases are covered as follows.
 
