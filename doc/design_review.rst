@@ -430,13 +430,14 @@ was shown by a failing case or a failing path.
        replays the copies, which the receiver matches by number and
        delivers a second time.
      - Data corruption
-     - Not fixed. Holding new numbers deadlocks once 254 copies are open,
-       retiring the copies lets later flits of the carrier overtake, and a
-       guard at the receiver refuses a legitimate new tunnel. Marking the
-       copies already acknowledged on their own plane at replay time needs
-       a change of section 5.6.
-     - dv/llr phase carrier_wrap (``make test-llr``), listed as a known
-       failure.
+     - A replayed copy that the copied plane's own link has had
+       acknowledged goes as a void item, which the receiver counts and
+       drops. The copy wait is armed again before a replay of held copies,
+       so every copy sent in full is within 255 numbers of the copied
+       plane's next number, and a new tunnel header waits until the last
+       tunnel's copies are acknowledged (section 5.6).
+     - dv/llr phases carrier_wrap, carrier_part, carrier_both and
+       carrier_again (``make test-llr``), pass.
    * - F-4
      - During a change of lane width only one failing flit in 32 reaches
        link retry, so a plane that dies in the change reaches its
