@@ -505,12 +505,13 @@ The phases below run alone (``+phase=NAME``, seeds 1 and 2 of each in
   1 then resumes and replays the copies on its own link. Without the void
   items side B delivered them by number in place of the flits that carry
   those numbers now (seed 1: 11 of 159 copies forwarded before plane 1
-  died, 183 new plane-0 numbers). The phase fails if plane 1 sends no void
-  item.
+  died, 183 new plane-0 numbers). Plane 1 now sends the 148 copies left as
+  void items. The phase fails if plane 1 sends no void item.
 * carrier_part. Side A's plane-0 flits are dropped once side B has taken
   about half of the remaining copies from plane 0 itself, so side A's own
   ack covers only part of them when plane 1 resumes. The phase fails unless
-  plane 1 sends both void items and copies in full.
+  plane 1 sends both void items and copies in full (seed 1: 77 void items
+  and 71 copies in full).
 * carrier_both. As carrier_part, and plane 0 goes down as well, so both
   planes are down with copies held on plane 1, and both train in the same
   cycle. The same check applies.
@@ -518,7 +519,14 @@ The phases below run alone (``+phase=NAME``, seeds 1 and 2 of each in
   is down and holds the copies. Plane 1 comes back first and carries a
   second tunnel of plane 0, whose header waits until the replayed copies
   are acknowledged, and plane 0 then resumes. The phase fails unless the
-  second tunnel finishes once on each side.
+  header waited and the second tunnel finishes once on each side (seed 1:
+  77 void items, the header held for 151 cycles).
+
+On the design before the void items, carrier_wrap lost 73 of side A's
+plane-0 flits and failed the scoreboard 1,000 times (seed 1). carrier_part
+and carrier_both failed there only by their check for void items, because
+their numbers do not wrap, and carrier_again passed, so these three check
+the mechanism rather than reproduce a loss.
 
 The checks are listed below.
 

@@ -325,6 +325,16 @@ module tb_handoff;
     end
   end
 
+  // cycles in which side A's plane 1 holds back the header of a new tunnel
+  // of plane 0 behind copies of the last one
+  int unsigned header_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && tunnel_valid[0][0] && g_side[0].g_plane[1].u_llr.u_core.u_tx.header_wait) begin
+      header_waits++;
+    end
+  end
+
   // A copy of plane p and a flit of plane q that followed it on q's wire
   // belong to one stream, so top-level unpack must never see both in one
   // cycle. Adjacent pairs are counted to show that a phase reached the case.
@@ -493,6 +503,7 @@ module tb_handoff;
       early_flits[s]    = 0;
       copy_then_wire[s] = 0;
     end
+    header_waits = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     flush <= 1'b0;
@@ -842,6 +853,12 @@ module tb_handoff;
     if (tunnels_done[0][0] != 1 || tunnels_done[1][0] != 1) begin
       $error("%s: second tunnel of plane 0 finished %0d and %0d times, expected once", phase_name,
              tunnels_done[0][0], tunnels_done[1][0]);
+      errors++;
+    end
+    $display("%s: side A plane 1 held the second header back for %0d cycles", phase_name,
+             header_waits);
+    if (header_waits == 0) begin
+      $error("%s: the second header never waited behind the held copies", phase_name);
       errors++;
     end
     replay_limit = 8'd8;
