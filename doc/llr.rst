@@ -523,7 +523,7 @@ The phases below run alone (``+phase=NAME``, seeds 1 and 2 of each in
   77 void items, the header held for 151 cycles).
 
 On the design before the void items, carrier_wrap lost 73 of side A's
-plane-0 flits and failed the scoreboard 1,000 times (seed 1). carrier_part
+plane-0 flits and reported 1,001 errors (seed 1). carrier_part
 and carrier_both failed there only by their check for void items, because
 their numbers do not wrap, and carrier_again passed, so these three check
 the mechanism rather than reproduce a loss.
