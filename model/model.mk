@@ -16,6 +16,16 @@ RUMUR_FLAGS_thc_msg_failover := --deadlock-detection stuck
 
 MODELS += $(MODEL_NAMES:%=model-%)
 
+# The carrier-loss model is not in the default run, because its run has not
+# ended within 900 s.
+MODEL_EXTRA_NAMES := thc_msg_carrier
+MODEL_EXTRA_LIMIT ?= 900
+RUMUR_FLAGS_thc_msg_carrier := --deadlock-detection stuck
+
+.PHONY: $(MODEL_EXTRA_NAMES:%=model-%)
+$(MODEL_EXTRA_NAMES:%=model-%): model-%: $(MODEL_OUT)/%.bin
+	sh model/run_model.sh $* $(MODEL_OUT) $(MODEL_EXTRA_LIMIT)
+
 # static pattern, because make skips implicit rules for phony targets
 .PHONY: $(MODEL_NAMES:%=model-%)
 $(MODEL_NAMES:%=model-%): model-%: $(MODEL_OUT)/%.bin
