@@ -369,6 +369,15 @@ model found no error and reached both covers in 5,228,031 states
 (22,183,956 rules fired, 337 s at a load average of about 40). The copy is
 not kept, because it differs from the model in those two lines.
 
+``thc_msg_carrier`` is this model with one more failure: plane 1 can go
+down once while copies of plane 0 are open on it, so that it resumes with
+copies that plane 0 has since numbered past (rule R9). Without the void
+items it fails in 21,539 states with a stream message repeated. With them
+(``make model-thc_msg_carrier``) it explored 9.5 million states without an
+error and had not ended when it was stopped at 900 s, at a load average of
+about 40. It is therefore not part of ``make model``, and R9 rests on the
+link bench for the loss of the carrier.
+
 Before rules R8 and R10 were built the model failed with a deadlock (test
 FT-6, section 4.1). The training of a plane before its tunnel header was
 sent stalled the tunnel for good, because route left a handoff only on
@@ -479,12 +488,16 @@ R8     Each plane has an 8-bit outage count, advanced on both sides when the pla
        plane, and a side drops a report whose count is not its current one.            freed from the replay buffer. Test FT-1. The model keeps the count as a
                                                                                        stale mark that never wraps.
 R9     A tunneled flit is never tunneled again. While a tunneled copy of a flit of     Counterexamples in ``thc_msg_failover``: a copy tunneled back onto its own
-       plane p, or p's tunnel header, is unacknowledged on the other plane q, p's      plane met that plane's count (FT-2), and a copy left on the survivor after
-       running link sends no sequenced flit of its own, new or replayed, and its ack   its plane trained matched a later use of its number (FT-3). Dropping a copy
-       time-out stands still, during the tunnel and after its end. The wait ends       whose plane had trained since it was made fixed FT-3 and broke order (FT-5),
-       when q's ack covers the last tunneled item or when q's link goes down.          so copies stay matched by number and p waits instead. Tests FT-2, FT-3 and
-       Copies are matched by number alone.                                             FT-5. Link bench phases late_copy, carrier_lost, carrier_lost_run and
-                                                                                       carrier_back.
+       plane p, or p's tunnel header, is open on the other plane q, p's running link   plane met that plane's count (FT-2), and a copy left on the survivor after
+       sends no sequenced flit of its own, new or replayed, and its ack time-out       its plane trained matched a later use of its number (FT-3). Dropping a copy
+       stands still, during the tunnel and after its end. The wait ends when q's ack   whose plane had trained since it was made fixed FT-3 and broke order
+       covers the last tunneled item or when q's link goes down, and a replay of q     (FT-5), so copies stay matched by number and p waits instead. Tests FT-2,
+       that holds copies opens it again. A copy that q replays after p's own link has  FT-3 and FT-5. Link bench phases late_copy, carrier_lost, carrier_lost_run
+       had it acknowledged goes as a void item, and q takes a new tunnel of p only     and carrier_back. With a loss of the carrier during the wait
+       with no copy of the last one held.                                              (``thc_msg_carrier`` without the void items), a copy replayed by the
+                                                                                       carrier after p had numbered a report met p's count again (17 rules, 21,539
+                                                                                       states). Link bench phases carrier_wrap, carrier_part, carrier_both and
+                                                                                       carrier_again.
 R10    When plane p trains before its side has requested p's tunnel, the handoff       Counterexample FT-6 in ``thc_msg_failover`` with the handoff as built: a
        ends. An unsent report is dropped, no tunnel follows, and the streams held for  tunnel that waited for p's link to stop stalled once p trained, and both
        the handoff move to p and are released at once. A tunnel already requested is   streams stayed held. Model decisions for the rest. Stopping a requested
