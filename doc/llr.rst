@@ -604,7 +604,7 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
-synth (thc_llr)      Slack +158.9 ps ideal clock, +18.2 ps  Slow corner,
+synth (thc_llr)      Slack +193.4 ps ideal clock, +19.5 ps  Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
@@ -619,9 +619,13 @@ ports in the same way, and no path from them is among the 200 worst
 endpoints. That also holds for ``sink_o.valid``, which leaves the
 receiver's decision stage through the sequence compare, for ``dlv_slots_o``
 and for ``tunnel_rx_i``. The path from one plane's compare through the other
-plane's tunnel take is timed here only as these two port halves. The figure
-moves between runs by tens of picoseconds
-(+4.8 ps, +16.4 ps and +29.8 ps by the layout estimate in earlier runs).
+plane's tunnel take is timed here only as these two port halves, and so is
+the cover count of ``tunnel_rx_i``, which leaves the other plane from a
+register and reaches the carrier's void decision, whose result is
+registered in stage 1. None of the void or cover registers is among the 200
+worst endpoints. The figure moves between runs by tens of picoseconds
+(+4.8 ps, +16.4 ps, +29.8 ps and +18.2 ps by the layout estimate in earlier
+runs, the last before the void items).
 
 10 Plane handoff
 ================
