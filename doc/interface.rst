@@ -1444,10 +1444,15 @@ cleanup below, with STATUS.CLEANUP set and training held.
   its completion, drops it and sends COMP_ACK (tag h) to the home. A
   writeback entry holds its line from allocation, so it completes its
   writeback with the home (WB_DATA on the home's WB_GRANT, then COMP or
-  ERR) and sends nothing to the peer. A WB_DATA that is still in the
-  receive queues is discarded with them, and its line is lost like every
-  other dirty line the lost peer holds. A snoop entry waits for the cache
+  ERR) and sends nothing to the peer. A snoop entry waits for the cache
   response and drops it.
+* Every WB_DATA that has reached the side's receive queues before the
+  cleanup starts is kept when the other receive queues are discarded. Each
+  such line allocates a request entry and a write-data buffer as in the
+  writeback flow of section 3.5 and completes its writeback with the home,
+  so the home's memory holds the written value. Its COMP or ERR is dropped
+  and nothing is sent toward the lost peer. The cleanup is not done while
+  such a line waits.
 * Each entry of the acknowledgement table sends COMP_ACK (tag h) to its
   home.
 * Retained snoop lines are freed, link retry on both planes is cleared,
