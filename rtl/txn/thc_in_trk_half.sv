@@ -133,6 +133,7 @@ module thc_in_trk_half
   ack_rec_t   [                 NumBanks-1:0]                         ack_out_rec;
   logic       [     $clog2(GrantDepth+1)-1:0]                         grant_count;
   logic                                                               req_empty;
+  logic                                                               wb_idle;
   logic                                                               snp_empty;
   logic                                                               ack_empty;
   logic                                                               walking;
@@ -263,6 +264,7 @@ module thc_in_trk_half
       .wb_alloc_o       (wb_alloc),
       .wb_bank_o        (wb_bank),
       .wb_line_o        (wb_line),
+      .wb_idle_o        (wb_idle),
       .done_i           (done),
       .done_requester_i (done_requester),
       .die_req_room_i   (die_req_room_q),
@@ -384,7 +386,9 @@ module thc_in_trk_half
   );
 
   assign walking_o    = walking;
-  assign empty_o      = req_empty && snp_empty && ack_empty;
+  // A writeback line still in unpack's queue keeps the half busy, since the
+  // cleanup completes it with the home.
+  assign empty_o      = req_empty && snp_empty && ack_empty && wb_idle && !unpack_wdat_valid_i;
   assign old_o        = {snp_old, req_old};
 
   // ===========================================================================

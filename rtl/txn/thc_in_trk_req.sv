@@ -39,6 +39,7 @@ module thc_in_trk_req
     output logic                                       wb_alloc_o,
     output logic                                       wb_bank_o,
     output wb_line_t                                   wb_line_o,
+    output logic                                       wb_idle_o,
     // entries freed, one cycle after their answer
     input  logic       [AnsLanes-1:0]                  done_i,
     input  logic       [AnsLanes-1:0][     OutIdW-1:0] done_requester_i,
@@ -237,11 +238,14 @@ module thc_in_trk_req
   // own, one a cycle. It waits there for a request entry, a write-data buffer
   // and die request room. Its ID bit is read as it is loaded, with this
   // cycle's allocations forwarded, like the requests.
+  // The peer-lost cleanup keeps allocating writebacks, because a line that has
+  // reached this side is the only copy of its dirty data. It goes to the home
+  // as usual and its COMP is dropped.
   assign wdat_bank = !entry_avail_i[1];
-  assign wdat_dup = wdat_held_q && wdat_dup_q && !cleanup_i;
-  assign wdat_alloc = wdat_held_q && !wdat_dup_q && !cleanup_i && entry_avail_i[wdat_bank] &&
-      buf_avail_i && die_req_room_i;
-  assign wdat_take = wdat_dup || wdat_alloc || (wdat_held_q && cleanup_i);
+  assign wdat_dup = wdat_held_q && wdat_dup_q;
+  assign wdat_alloc = wdat_held_q && !wdat_dup_q && entry_avail_i[wdat_bank] && buf_avail_i &&
+      die_req_room_i;
+  assign wdat_take = wdat_dup || wdat_alloc;
   assign wdat_load = !wdat_held_q || wdat_take;
 
   always_comb begin
@@ -274,6 +278,7 @@ module thc_in_trk_req
   assign wb_alloc_o = wdat_alloc;
   assign wb_bank_o = wdat_bank;
   assign wb_line_o = '{state: wdat.msg.body.state, addr: wdat.msg.body.addr, data: wdat.data};
+  assign wb_idle_o = !wdat_held_q && !wdat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

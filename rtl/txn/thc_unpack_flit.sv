@@ -27,6 +27,7 @@ module thc_unpack_flit
 
   logic         [NumStreams-1:0]                  part_valid_d;
   rx_part_t     [NumStreams-1:0]                  part_d;
+  logic         [NumStreams-1:0]                  part_wb_d;
   logic         [NumStreams-1:0]                  crd_valid_d;
   credit_body_t [NumStreams-1:0][NumHdrSlots-1:0] crd_d;
   logic         [NumStreams-1:0]                  crd_valid_q;
@@ -119,6 +120,15 @@ module thc_unpack_flit
     end
   end
 
+  // A flush keeps the parts that carry a WB_DATA, because the peer-lost
+  // cleanup completes every writeback line that has arrived with its home.
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      part_wb_d[stream] = part_valid_d[stream] && part_d[stream].dat_valid &&
+          part_d[stream].dat_pool == POOL_WDAT;
+    end
+  end
+
   // ===========================================================================
   // Credit sum
   // ===========================================================================
@@ -150,7 +160,7 @@ module thc_unpack_flit
       pdown_valid_o <= 1'b0;
       err_bad_o     <= 1'b0;
     end else if (flush_i) begin
-      part_valid_o  <= '0;
+      part_valid_o  <= part_wb_d;
       crd_valid_q   <= '0;
       crd_valid_o   <= '0;
       pdown_valid_o <= 1'b0;

@@ -115,10 +115,15 @@ module thc_unpack_stream
   // Data store
   // ===========================================================================
 
+  // The writeback pool is never flushed. Its lines drain into in_trk, which
+  // completes them with the home in the peer-lost cleanup.
   for (genvar pool = 0; pool < 2; pool++) begin : g_dat_queue
     localparam int unsigned PoolDepth = int'(CrdSize[QcRdat+pool]);
     logic [$clog2(PoolDepth+1)-1:0] count;
     logic in_valid;
+    logic pool_flush;
+
+    assign pool_flush = (pool == int'(POOL_WDAT)) ? 1'b0 : flush_i;
 
     assign in_valid = part_valid && part.dat_valid && (part.dat_pool == data_pool_e'(pool));
 
@@ -130,7 +135,7 @@ module thc_unpack_stream
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
+        .flush_i    (pool_flush),
         .in_valid_i (in_valid),
         .in_data_i  (part.dat),
         .in_drop_o  (dat_drop[pool]),
