@@ -1230,8 +1230,12 @@ module tb_intrk;
           if (sr_pack_rsp_valid[stream][lane]) begin
             txn_msg_t msg;
             msg = sr_pack_rsp[stream][lane];
-            snp_acks++;
-            if (loop_mode) begin
+            if (lost_mode && !lost_grace) fail("SNP_ACK to the peer during cleanup");
+            else if (lost_mode) begin
+              // taken in the cycle of the loss, dropped with the link
+            end else snp_acks++;
+            if (lost_mode) begin
+            end else if (loop_mode) begin
               if (msg.mtype != MSG_SNP_ACK) fail("snp_retry sent a response other than SNP_ACK");
               loop_ack.push_back(msg);
             end else if (msg.mtype != MSG_SNP_ACK || !data_episodes.exists(
@@ -1939,6 +1943,134 @@ module tb_intrk;
   endtask
 
   // ===========================================================================
+  // Peer lost
+  // ===========================================================================
+
+  // Events that the loss can meet in its pulse cycle, sampled after the bench
+  // drives its inputs. The _NEXT events fall in the cycle after the pulse,
+  // the cycle of the flush and of the first look at the loss.
+  typedef enum int {
+    LOST_ANY,
+    LOST_LINK_ANSWER,
+    LOST_SNOOP_ANSWER,
+    LOST_CACHE_ANSWER_NEXT,
+    LOST_COMP_ACK_ROW0,
+    LOST_SNP_ACK,
+    LOST_SNP_ACK_NEXT,
+    LOST_RETRY,
+    LOST_RETRY_NEXT,
+    LOST_NEW_SNOOP,
+    LOST_CHECK,
+    LOST_CHECK_NEXT
+  } lost_cue_e;
+
+  localparam int LostCueLimit = 30000;
+
+  function automatic bit lost_cue(lost_cue_e cue);
+    unique case (cue)
+      LOST_ANY: return 1'b1;
+      LOST_LINK_ANSWER:
+      return u_in_trk.g_half[0].u_half.link_rsp_push != '0 ||
+          u_in_trk.g_half[0].u_half.link_rdat_push != '0 ||
+          u_in_trk.g_half[1].u_half.link_rsp_push != '0 ||
+          u_in_trk.g_half[1].u_half.link_rdat_push != '0;
+      LOST_SNOOP_ANSWER:
+      return u_in_trk.g_half[0].u_half.u_snp.rsp_push || u_in_trk.g_half[0].u_half.u_snp.rdat_push ||
+          u_in_trk.g_half[1].u_half.u_snp.rsp_push || u_in_trk.g_half[1].u_half.u_snp.rdat_push;
+      // a cache answer of an active entry that reaches stage 3 in the flush cycle
+      LOST_CACHE_ANSWER_NEXT:
+      return (u_in_trk.g_half[0].u_half.u_snp.st2_q.valid &&
+              u_in_trk.g_half[0].u_half.u_snp.st2_q.kind == 2 &&
+              !u_in_trk.g_half[0].u_half.u_snp.stall && !u_in_trk.g_half[0].u_half.u_snp.hold) ||
+          (u_in_trk.g_half[1].u_half.u_snp.st2_q.valid &&
+           u_in_trk.g_half[1].u_half.u_snp.st2_q.kind == 2 &&
+           !u_in_trk.g_half[1].u_half.u_snp.stall && !u_in_trk.g_half[1].u_half.u_snp.hold);
+      LOST_COMP_ACK_ROW0: begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if ((u_in_trk.g_half[0].u_half.u_link.ack_go[bank] &&
+               u_in_trk.g_half[0].u_half.u_link.ack_row[bank] == '0) ||
+              (u_in_trk.g_half[1].u_half.u_link.ack_go[bank] &&
+               u_in_trk.g_half[1].u_half.u_link.ack_row[bank] == '0))
+            return 1'b1;
+        end
+        return 1'b0;
+      end
+      LOST_SNP_ACK: return u_snp_retry.u_out.ack_push != '0;
+      LOST_SNP_ACK_NEXT: return u_snp_retry.ans_accept[0];
+      LOST_RETRY: return u_snp_retry.retry_valid != '0;
+      LOST_RETRY_NEXT: return u_snp_retry.fire != '0;
+      LOST_NEW_SNOOP: return u_snp_retry.bank_alloc != '0;
+      LOST_CHECK: return u_snp_retry.held_q != '0;
+      LOST_CHECK_NEXT: return u_snp_retry.u_answer.ans_take != '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Waits for the event, pulses peer_lost in its cycle, and checks the
+  // cleanup: no link message after the pulse cycle and the next, every owed
+  // COMP_ACK once at its home, every open home snoop closed once, and every
+  // entry, retained line and queue free when cleanup_o falls. Traffic then
+  // runs again.
+  task automatic lose_peer(lost_cue_e cue, int after);
+    int start;
+    start = cycle;
+    @(posedge clk);
+    #2;
+    while (!lost_cue(cue)) begin
+      if (cycle - start > LostCueLimit) begin
+        fail($sformatf("stimulus: %s not seen in %0d cycles", cue.name(), LostCueLimit));
+        break;
+      end
+      @(posedge clk);
+      #2;
+    end
+    peer_lost     = 1'b1;
+    reject        = 1'b1;
+    lost_mode     = 1;
+    err_allowed   = 1;
+    retained_auto = 0;
+    forget_peer();
+    traffic(0, 0, 10);
+    lost_grace = 1;
+    @(posedge clk);
+    #2 peer_lost = 1'b0;
+    if (cue == LOST_CACHE_ANSWER_NEXT && !(
+        (u_in_trk.g_half[0].u_half.u_snp.st3_q.valid &&
+         u_in_trk.g_half[0].u_half.u_snp.st3_q.kind == 2) ||
+        (u_in_trk.g_half[1].u_half.u_snp.st3_q.valid &&
+         u_in_trk.g_half[1].u_half.u_snp.st3_q.kind == 2)))
+      fail("stimulus: no cache answer in stage 3 in the flush cycle");
+    @(posedge clk);
+    #2 lost_grace = 0;
+    foreach (home_due[j]) if (home_due[j] == -1) home_due[j] = cycle + 1;
+    foreach (cache_due[tag]) if (cache_due[tag] == -1) cache_due[tag] = cycle + 1;
+    while (it_cleanup || sr_cleanup) begin
+      @(posedge clk);
+      #2;
+    end
+    if (u_in_trk.empty != '1 || !keep_empty || !sr_empty || it_pack_rsp_valid != '0 ||
+        it_pack_rdat_valid != '0 || sr_pack_snp_valid != '0 || sr_pack_rsp_valid != '0)
+      fail("entries, retained lines or link queues left when the cleanup ended");
+    traffic(0, 0, 0);
+    repeat (400) @(posedge clk);
+    if (owed_h.size() != 0)
+      fail($sformatf("%0d COMP_ACK still owed after the cleanup", owed_h.size()));
+    if (hsnp.size() != 0) fail($sformatf("%0d home snoops open after the cleanup", hsnp.size()));
+    if (!units_empty()) fail("entries left after the cleanup");
+    #2;
+    reject      = 1'b0;
+    lost_mode   = 0;
+    err_allowed = 0;
+    refill_pools();
+    reset_counts();
+    retained_auto = 1;
+    phase = {phase, ", after"};
+    traffic(30, 12, 12);
+    run(after);
+    quiesce();
+  endtask
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
 
@@ -2442,39 +2574,15 @@ module tb_intrk;
     run(1500);
     hold_acks = 0;
     run(300);
-    #2;
-    peer_lost     = 1'b1;
-    reject        = 1'b1;
-    lost_mode     = 1;
-    err_allowed   = 1;
-    retained_auto = 0;
-    forget_peer();
-    traffic(0, 0, 10);
-    lost_grace = 1;
-    @(posedge clk);
-    #2 peer_lost = 1'b0;
-    @(posedge clk);
-    #2 lost_grace = 0;
-    foreach (home_due[j]) if (home_due[j] == -1) home_due[j] = cycle + 1;
-    foreach (cache_due[tag]) if (cache_due[tag] == -1) cache_due[tag] = cycle + 1;
-    while (it_cleanup || sr_cleanup) @(posedge clk);
-    traffic(0, 0, 0);
-    repeat (400) @(posedge clk);
-    if (owed_h.size() != 0)
-      fail($sformatf("%0d COMP_ACK still owed after the cleanup", owed_h.size()));
-    if (hsnp.size() != 0) fail($sformatf("%0d home snoops open after the cleanup", hsnp.size()));
-    if (!units_empty()) fail("entries left after the cleanup");
-    #2;
-    reject      = 1'b0;
-    lost_mode   = 0;
-    err_allowed = 0;
-    refill_pools();
-    reset_counts();
-    retained_auto = 1;
-    phase = "after loss";
-    traffic(30, 12, 12);
-    run(3000);
-    quiesce();
+    lose_peer(LOST_ANY, 3000);
+
+    // the loss in the cycle of each event that meets the flush or the walks
+    for (int cue = LOST_LINK_ANSWER; cue <= LOST_CHECK_NEXT; cue++) begin
+      phase = $sformatf("peer lost at %s", lost_cue_e'(cue).name());
+      traffic(30, 12, 12);
+      run(400);
+      lose_peer(lost_cue_e'(cue), 1000);
+    end
 
     // -------------------------------------------------------------------------
     phase = "reset";

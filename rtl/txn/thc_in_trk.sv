@@ -426,6 +426,8 @@ module thc_in_trk
   // Checks
   // ===========================================================================
 
+  `THC_ASSERT(in_trk_cleanup_ends_empty, $fell(cleanup_q) |-> empty == '1 && walking == '0, clk_i,
+              rst_ni)
   `THC_ASSERT(in_trk_keep_one_write, !(keep_write[0] && keep_write[1]), clk_i, rst_ni)
   `THC_ASSERT(in_trk_keep_one_read, !(keep_read[0] && keep_read[1]), clk_i, rst_ni)
   `THC_ASSERT(in_trk_keep_one_release, !(keep_release[0] && keep_release[1]), clk_i, rst_ni)

@@ -134,6 +134,7 @@ module thc_in_trk_half
   logic       [     $clog2(GrantDepth+1)-1:0]                         grant_count;
   logic                                                               req_empty;
   logic                                                               wb_idle;
+  logic                                                               link_idle;
   logic                                                               snp_empty;
   logic                                                               ack_empty;
   logic                                                               walking;
@@ -388,7 +389,8 @@ module thc_in_trk_half
   assign walking_o    = walking;
   // A writeback line still in unpack's queue keeps the half busy, since the
   // cleanup completes it with the home.
-  assign empty_o      = req_empty && snp_empty && ack_empty && wb_idle && !unpack_wdat_valid_i;
+  assign empty_o      = req_empty && snp_empty && ack_empty && wb_idle && link_idle &&
+      !unpack_wdat_valid_i;
   assign old_o        = {snp_old, req_old};
 
   // ===========================================================================
@@ -433,6 +435,7 @@ module thc_in_trk_half
       .rdat_push_i       (link_rdat_push),
       .rdat_i            (link_rdat),
       .rdat_count_o      (link_rdat_count),
+      .idle_o            (link_idle),
       .snp_rsp_valid_i   (snp_rsp_valid),
       .snp_rsp_i         (snp_rsp),
       .snp_rsp_pop_o     (snp_rsp_pop),

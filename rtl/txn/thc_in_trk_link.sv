@@ -48,6 +48,7 @@ module thc_in_trk_link
     input  logic      [                 AnsLanes-1:0]                  rdat_push_i,
     input  txn_dat_t  [                 AnsLanes-1:0]                  rdat_i,
     output logic      [$clog2(LinkDatOutDepth+1)-1:0]                  rdat_count_o,
+    output logic                                                       idle_o,
     input  logic      [                  TxLanes-1:0]                  snp_rsp_valid_i,
     input  txn_msg_t  [                  TxLanes-1:0]                  snp_rsp_i,
     output logic      [                          1:0]                  snp_rsp_pop_o,
@@ -303,12 +304,20 @@ module thc_in_trk_link
     end
   end
 
+  // nothing in a link queue or in the acknowledgement lanes
+  assign idle_o = req_in_count == '0 && snp_in_count == '0 && ack_in_count == '0 &&
+      rsp_count_o == '0 && rdat_count_o == '0 && ack_go_q == '0 && !snp_ack_valid_q;
+
   // ===========================================================================
   // Checks
   // ===========================================================================
 
   `THC_ASSERT(link_no_traffic_in_cleanup,
               cleanup_i |-> unpack_req_ready_o == '0 && unpack_snp_ready_o == '0, clk_i, rst_ni)
+  `THC_ASSERT(link_no_push_in_cleanup, cleanup_i |-> rsp_push_i == '0 && rdat_push_i == '0, clk_i,
+              rst_ni)
+  `THC_ASSERT(link_flush_empties, cleanup_start_i |=> rsp_count_o == '0 && rdat_count_o == '0 &&
+              req_in_count == '0 && snp_in_count == '0, clk_i, rst_ni)
   `THC_ASSERT(link_rsp_fits, 32'(rsp_count_o) + $countones(rsp_push_i) <= LinkMsgOutDepth, clk_i,
               rst_ni)
   `THC_ASSERT(link_rdat_fits, 32'(rdat_count_o) + $countones(rdat_push_i) <= LinkDatOutDepth,

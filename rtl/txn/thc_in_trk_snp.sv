@@ -384,7 +384,10 @@ module thc_in_trk_snp
           end
         end
         default: begin
-          if (st3_q.known && sne_q[st3_q.entry].state == SNE_ACTIVE) begin
+          // In the cleanup, also in its first cycle while the entry still
+          // reads active, a cache answer only frees its entry. The flush has
+          // freed the retained lines, so it must neither write nor release one.
+          if (st3_q.known && sne_q[st3_q.entry].state == SNE_ACTIVE && !cleanup_i) begin
             decide       = V_REPLY;
             answer_epoch = sne_peer_epoch_q[st3_q.entry];
           end else begin
@@ -689,12 +692,15 @@ module thc_in_trk_snp
     end
   end
 
-  assign empty_o = &entry_empty && !st1_q.valid && !st2_q.valid && !st3_q.valid && !resp_head_valid;
+  assign empty_o = &entry_empty && !st1_q.valid && !st2_q.valid && !st3_q.valid &&
+      !resp_head_valid && ack_count_o == '0 && !ans_q && !snp_q && rsp_count == '0 &&
+      rdat_count == '0;
 
   always_comb begin
     unknown      = st3_q.valid && verdict == V_DROP &&
                    !(st3_q.kind == OP_RESP && st3_q.known &&
-                     sne_q[st3_q.entry].state == SNE_ORPHAN);
+                     (sne_q[st3_q.entry].state == SNE_ORPHAN ||
+                      (cleanup_i && sne_q[st3_q.entry].state == SNE_ACTIVE)));
     unknown_info = '0;
     if (st3_q.kind == OP_RESP) begin
       unknown_info.mtype     = 5'(st3_q.answer.hdr.op);
@@ -726,6 +732,13 @@ module thc_in_trk_snp
       snp_reply_active,
       verdict == V_REPLY |-> st3_q.word.state == SID_ACTIVE && st3_q.word.entry == st3_q.entry,
       clk_i, rst_ni)
+  `THC_ASSERT(snp_cleanup_no_keep,
+              cleanup_i |-> !keep_write_o && !keep_read_o && !keep_release_o && !keep_take_o, clk_i,
+              rst_ni)
+  `THC_ASSERT(snp_cleanup_no_link_push, cleanup_i |-> !rsp_push && !rdat_push, clk_i, rst_ni)
+  `THC_ASSERT(snp_cleanup_no_table_write, cleanup_i |-> !write.valid, clk_i, rst_ni)
+  `THC_ASSERT(snp_flush_empties_answers, cleanup_start_i |=> rsp_count == '0 && rdat_count == '0,
+              clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_valid_known, {link_snp_valid_i, die_valid_i, ack_valid_i}, clk_i, rst_ni)
 
 endmodule

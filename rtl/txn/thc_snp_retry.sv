@@ -91,6 +91,9 @@ module thc_snp_retry
   logic                                          live_q;
   logic                                          peer_lost_q;
   logic                                          cleanup_q;
+  logic                                          walking_q;
+  logic                                          quiet;
+  logic                                          link_empty;
   logic                                          walk_step;
   logic       [SnpBankRowW-1:0]                  walk_row_q;
   logic       [   SnpBanks-1:0]                  walk_q;
@@ -165,20 +168,29 @@ module thc_snp_retry
     end
   end
 
+  // The cleanup ends after the walk once no answer, SNP_ACK, retry or walk
+  // closure is left in the pipeline and the link queues are empty.
+  assign quiet = !walking_q && held_q == '0 && accept_q == '0 && walk_q == '0 &&
+      retry_valid == '0 && new_valid == '0 && link_empty;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cleanup_q  <= 1'b0;
+      walking_q  <= 1'b0;
       walk_row_q <= '0;
       walk_q     <= '0;
     end else begin
       if (peer_lost_q && !cleanup_q) begin
         cleanup_q  <= 1'b1;
+        walking_q  <= 1'b1;
         walk_row_q <= '0;
       end else if (walk_step) begin
         walk_row_q <= walk_row_q + 1'b1;
         if (walk_row_q == SnpBankRowW'(SnpBankRows - 1)) begin
-          cleanup_q <= 1'b0;
+          walking_q <= 1'b0;
         end
+      end else if (cleanup_q && quiet) begin
+        cleanup_q <= 1'b0;
       end
       for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
         walk_q[bank] <= walk_step && active_q[bank][walk_row_q];
@@ -186,7 +198,7 @@ module thc_snp_retry
     end
   end
 
-  assign walk_step = cleanup_q && die_rsp_room;
+  assign walk_step = walking_q && die_rsp_room;
   assign cleanup_o = cleanup_q;
   assign reject    = reject_i || cleanup_q || peer_lost_q;
 
@@ -277,6 +289,7 @@ module thc_snp_retry
       .rst_ni          (rst_ni),
       .flush_i         (peer_lost_q),
       .cleanup_i       (cleanup_q),
+      .link_empty_o    (link_empty),
       .new_valid_i     (new_valid),
       .new_msg_i       (new_msg),
       .retry_valid_i   (retry_valid),
@@ -566,6 +579,10 @@ module thc_snp_retry
   `THC_ASSERT(snp_retry_one_retry_per_stream, !(fire[0] && fire[1]) && !(fire[2] && fire[3]),
               clk_i, rst_ni)
   `THC_ASSERT(snp_retry_held_banks, &held_q |-> ans_bank[0] != ans_bank[1], clk_i, rst_ni)
+  `THC_ASSERT(snp_retry_cleanup_ends_quiet,
+              $fell(cleanup_q) |-> link_empty && held_q == '0 && accept_q == '0 && active_q == '0,
+              clk_i, rst_ni)
+  `THC_ASSERT(snp_retry_no_accept_in_cleanup, cleanup_q |-> ans_accept == '0, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_retry_valid_known, {peer_lost_i, reject_i}, clk_i, rst_ni)
 
 endmodule

@@ -14,6 +14,7 @@ module thc_snp_retry_out
     input  logic                                     rst_ni,
     input  logic                                     flush_i,
     input  logic                                     cleanup_i,
+    output logic                                     link_empty_o,
     // snoops to the peer
     input  logic       [NumStreams-1:0]              new_valid_i,
     input  txn_msg_t   [NumStreams-1:0]              new_msg_i,
@@ -74,8 +75,8 @@ module thc_snp_retry_out
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       snp_msg[stream][0] = new_msg_i[stream];
       snp_msg[stream][1] = retry_msg_i[stream];
-      snp_push[stream][0] = new_valid_i[stream] && !cleanup_i;
-      snp_push[stream][1] = retry_valid_i[stream] && !cleanup_i;
+      snp_push[stream][0] = new_valid_i[stream] && !cleanup_i && !flush_i;
+      snp_push[stream][1] = retry_valid_i[stream] && !cleanup_i && !flush_i;
       snp_room_o[stream] =
           room_for(32'(snp_count[stream]), $countones(snp_push[stream]), SnpOutDepth, SnpPush);
     end
@@ -89,7 +90,7 @@ module thc_snp_retry_out
     ack_msg.body.gen  = ans_msg_q_i[0].body.gen;
     ack_msg.body.addr = ans_msg_q_i[0].body.addr;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      ack_push[stream] = accept_q_i[0] && ans_stream_q_i == 1'(stream) && !cleanup_i;
+      ack_push[stream] = accept_q_i[0] && ans_stream_q_i == 1'(stream) && !cleanup_i && !flush_i;
     end
   end
 
@@ -134,6 +135,8 @@ module thc_snp_retry_out
     assign pack_snp_valid_o[stream] = snp_valid;
     assign pack_rsp_valid_o[stream] = ack_valid;
   end
+
+  assign link_empty_o = snp_count == '0 && ack_count == '0;
 
   // ===========================================================================
   // Answers to the homes
@@ -222,6 +225,11 @@ module thc_snp_retry_out
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_check
     `THC_ASSERT(snp_out_snp_fits, 32'(snp_count[stream]) + $countones(snp_push[stream]
                 ) <= SnpOutDepth, clk_i, rst_ni)
+    `THC_ASSERT(snp_out_no_push_in_cleanup,
+                flush_i || cleanup_i |-> snp_push[stream] == '0 && !ack_push[stream], clk_i,
+                rst_ni)
+    `THC_ASSERT(snp_out_flush_empties, flush_i |=> snp_count[stream] == '0 && ack_count[stream] == '0,
+                clk_i, rst_ni)
     `THC_ASSERT(snp_out_ack_fits, 32'(ack_count[stream]) + 32'(ack_push[stream]) <= AckOutDepth,
                 clk_i, rst_ni)
   end
