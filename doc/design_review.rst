@@ -350,14 +350,12 @@ a failing case.
        so a line that reached the home side is lost. The cache's state
        after ERR for a writeback is not specified.
      - Data loss on peer lost
-     - Partly fixed: a cache that receives COMP or ERR for its writeback
-       ends in I (section 3.6), and section 5.9 states that a line still in
-       the receive queues at peer loss is lost like any dirty line of a lost
-       peer. Draining those queues into the home is not built and is listed
-       as a known issue.
+     - A cache that receives COMP or ERR for its writeback ends in I
+       (section 3.6), and every WB_DATA that has reached bridge B's receive
+       queues completes its writeback with the home in the cleanup
+       (section 5.9, F-7).
      - dv/top and dv/mesh runs peer_lost_wb_queue
-       (``make test-top-failover``, ``make test-mesh``) reach the case and
-       fail as listed (F-7).
+       (``make test-top-failover``, ``make test-mesh``) pass.
    * - W-3
      - Plane 0 fails and stream 0 is held until its replay has been sent.
        At about 0.45 writeback lines per cycle the 16 writeback places of
@@ -474,12 +472,13 @@ was shown by a failing case or a failing path.
        home side's receive queues. The queues are discarded at cleanup and
        32 of 96 lines keep their old value at the home.
      - Data loss
-     - Not fixed. Section 5.9 states the discard, against the Thurso-CCB
-       requirements' rule that no dirty data is lost. in_trk must hand
-       those lines to their homes during cleanup.
+     - unpack keeps its writeback pool and the WB_DATA parts of its flit
+       register through the peer-lost flush, in_trk keeps allocating
+       writebacks in the cleanup and drops only their COMP or ERR, and the
+       cleanup waits for the pool to drain (section 5.9).
      - dv/top and dv/mesh runs peer_lost_wb_queue
-       (``make test-top-failover``, ``make test-mesh``), listed as known
-       failures.
+       (``make test-top-failover``, ``make test-mesh``) pass: 96 of 96
+       lines hold the written value at the home.
    * - F-8
      - Route's recovery timer is loaded and enabled from the same-cycle
        handoff and hold logic, fed from link retry's acknowledged count at
@@ -612,19 +611,45 @@ on the documents and have no failing run.
        and an orphan cache answer can release a retained line that the
        flush already freed.
      - Data corruption (from the documents)
-     - Not fixed. Pushes in the flush cycle must be flushed, orphan answers
-       must release nothing, and cleanup must end only with the pipelines
-       and link queues empty.
-     - None yet; listed as a known issue.
+     - Every link queue of in_trk and snp_retry drops the pushes of its
+       flush cycle, and from that cycle on no answer, snoop, retry or
+       SNP_ACK is pushed toward the link. A cache answer in the cleanup,
+       also in the flush cycle while its entry still reads active, only
+       frees its snoop entry and uses no retained-line port (snp_retry's
+       free list already ignored a release in the flush cycle). in_trk's
+       cleanup ends only once the snoop table pipeline, the acknowledgement
+       lanes, the writeback register and every link and answer queue are
+       empty as well as the entries, and snp_retry's once its walk is done
+       and no answer, SNP_ACK, retry or walk closure is in flight and its
+       link queues are empty (in_trk microarchitecture, section 2.6 and
+       3.5). Assertions snp_cleanup_no_keep, snp_cleanup_no_link_push,
+       link_no_push_in_cleanup, snp_out_no_push_in_cleanup,
+       in_trk_cleanup_ends_empty and snp_retry_cleanup_ends_quiet.
+     - ``make test-intrk`` rounds that pulse the loss in the cycle of an
+       answer, a snoop answer, a SNP_ACK or a retry pushed toward the link,
+       of a SNP_ACK or retry due in the flush cycle, of a new home snoop and
+       of a cache answer reaching the table's decision stage in the flush
+       cycle, pass. With the cache-answer part of the fix taken out, seed1
+       fails on snp_cleanup_no_keep.
    * - IR-4
      - A COMP_ACK for row 0 taken in the peer-lost pulse cycle and the
        cleanup walk's first read of row 0 both see the entry owed, so the
        home gets COMP_ACK twice. snp_retry has the same hazard with an
        answer in its check cycle.
      - Protocol error (from the documents)
-     - Not fixed. The lane registers must be cleared with the queues, or the
-       walk must start after they are empty.
-     - None yet; listed as a known issue.
+     - The design already kept them apart, and this is now asserted. in_trk
+       takes no acknowledgement from the link in the flush cycle, and one
+       taken in the pulse cycle is looked up in the flush cycle, which frees
+       its entry before the walk reads row 0 one cycle later (assertions
+       link_no_ack_after_flush and ack_no_lookup_in_walk). snp_retry accepts
+       an answer checked in the flush cycle and frees its ID at that edge,
+       the walk starts a cycle later, and no answer is accepted during the
+       walk (snp_retry_no_accept_in_cleanup).
+     - ``make test-intrk`` rounds that pulse the loss in the cycle a
+       COMP_ACK for acknowledgement row 0 is taken, and in the cycle of a
+       peer answer's check or the cycle before it, pass: every owed
+       COMP_ACK reaches its home once and every home snoop ends with one
+       answer or ERR.
    * - IR-5
      - 32 retained lines per stream half, each held from a snoop's
        allocation to its SNP_ACK, need about 55 lines for the target-1 mix
@@ -656,14 +681,24 @@ on the documents and have no failing run.
      - One merged specification: a writeback without a line place holds its
        own stream's queue only (sections 3.5 and 3.8).
      - Reading of the merged sections.
-   * - IR-9 to IR-12
+   * - IR-9 to IR-11
      - The acknowledgement-table budget row no longer holds now that k is
        reserved at allocation; the snoop pipeline leaves the outcome of a
        retry two cycles after the answer, the stage at which the epoch is
        read and write-to-read forwarding of the retained lines unstated; a
-       second die answer after its handle is reused cannot be dropped; the
-       in_trk unit bench has no access in the first cycle after reset and
-       no random start state.
+       second die answer after its handle is reused cannot be dropped.
      - Minor, specification gaps
      - Not changed.
      - None yet.
+   * - IR-12
+     - The in_trk unit bench has no access in the first cycle after reset
+       and no random start state.
+     - Minor, verification gap
+     - After the reset in traffic, requests of both streams (reads and
+       writebacks), peer snoops and home snoops are valid in the first
+       cycle out of reset, the bench fails if any input port is ready in
+       that cycle, and the messages are then checked like any other. A run
+       starts both units from random two-state values.
+     - ``make test-intrk`` (runs seed1 to seed3, reduced4, reduced5 and
+       random6).
+

@@ -407,24 +407,38 @@ compare in the cycle of use.
 -------------
 
 A pulse on ``peer_lost_i`` starts the cleanup of both halves one cycle
-later. In that cycle the link input and output queues are flushed, the
-requester ID vectors and the snoop tables are cleared, snoops and SNP_ACK
-in the table pipelines are dropped, active snoop entries become orphans, a
-WB_DATA held in a writeback register is dropped, and ``keep_flush_o`` frees
-every retained line. Link messages are not sent while ``cleanup_o`` is
-high. Then:
+later, in the flush cycle. In that cycle the link input and output queues
+are flushed together with every push of the same cycle, the requester ID
+vectors and the snoop tables are cleared, snoops and SNP_ACK in the table
+pipelines are dropped, active snoop entries become orphans, and
+``keep_flush_o`` frees every retained line. No acknowledgement is taken
+from the link in the flush cycle, and one taken in the pulse cycle is
+looked up in the flush cycle, before the walk below reads its first row.
+From the flush cycle on, no answer is pushed toward the link. Then:
 
 * A read completion from a home is answered with rsp COMP_ACK (tag h) and
   its reserved k is released.
 * A writeback with its line buffered completes with the home as usual.
-* An orphan snoop entry is freed by its cache answer, which is dropped.
+* A WB_DATA held in the writeback register or waiting in unpack's writeback
+  pool is not dropped. It allocates a request entry and a write-data buffer
+  and completes with the home like any writeback, and its COMP or ERR is
+  dropped. unpack keeps its writeback pool, and the WB_DATA parts of its
+  flit register, through its flush.
+* A cache answer is dropped and frees its snoop entry. This holds in the
+  flush cycle as well, in which an entry that is about to become an orphan
+  still reads active, so no cache answer writes, reads or releases a
+  retained line or writes the snoop table after the flush.
 * Once a half's own queues are empty, its walk reads two acknowledgement
   entries a cycle, one per bank, in cycles in which the half's die response
   queue has room, and sends COMP_ACK (tag h) for each owed entry.
 
-``cleanup_o`` falls three cycles after both walks are done and every
-request entry, snoop entry, write-data buffer and acknowledgement entry of
-both halves is free.
+``cleanup_o`` falls three cycles after both walks are done and both halves
+are empty: every request entry, snoop entry, write-data buffer and
+acknowledgement entry is free, the writeback register, the snoop table
+pipeline, the acknowledgement lanes and every link queue and answer queue
+are empty, and unpack shows no WB_DATA. Assertions check that no link push
+happens from the flush cycle on, that no retained-line port is used in the
+cleanup, and that the halves are empty when ``cleanup_o`` falls.
 
 2.7 Entries of older epochs
 ---------------------------
@@ -565,11 +579,16 @@ acknowledges the data answer.
 3.5 Peer lost
 -------------
 
-One cycle after a pulse on ``peer_lost_i``, the link queues are flushed and
-a walk starts that visits one row of all four banks a cycle, in cycles in
-which the die response queue has room. Each active ID is freed and its home gets rsp ERR (tag hs,
-state I). ``cleanup_o`` is high until the walk is done. Answers from the
-peer are not taken during the walk.
+One cycle after a pulse on ``peer_lost_i``, in the flush cycle, the link
+queues are flushed and every snoop, retry or SNP_ACK pushed toward them in
+that cycle is dropped with them. From the next cycle a walk visits one row
+of all four banks a cycle, in cycles in which the die response queue has
+room. Each active ID is freed and its home gets rsp ERR (tag hs, state I).
+An answer checked in the flush cycle is still accepted and frees its ID
+before the walk reads it, and answers taken later are dropped, so each home
+snoop ends with exactly one answer or ERR. ``cleanup_o`` is high until the
+walk is done and no answer, SNP_ACK, retry or walk closure is left in the
+pipeline and the link queues are empty.
 
 4 Ports
 =======
@@ -654,7 +673,8 @@ cycle, one is reported.
 
 The unit testbench in dv/intrk joins thc_in_trk and thc_snp_retry through
 their retained-line ports and runs under ``make test-intrk``, three seeds at
-full size and two at the reduced size. Its die model has homes that answer
+full size, two at the reduced size and one at full size from a random start
+state. Its die model has homes that answer
 requests after random delays with COMP_DATA, COMP, WB_GRANT followed by
 COMP, a stale COMP or ERR, and caches that answer snoops with SNP_RSP or
 SNP_DATA. Its peer model plays the peer's out_trk (sending each writeback
@@ -737,6 +757,18 @@ Peer lost              Cleanup in traffic. No link message after the loss,
                        every owed COMP_ACK reaches its home, every open home
                        snoop ends with ERR, and new snoops get ERR while
                        rejected. Traffic then runs again.
+Peer lost at an event  Eleven more rounds pulse the loss in the cycle of one
+                       event: an answer or a snoop answer pushed toward the
+                       link, a cache answer that reaches stage 3 in the flush
+                       cycle, a COMP_ACK for acknowledgement row 0 taken from
+                       the link, a SNP_ACK pushed or accepted for the flush
+                       cycle, a retry pushed or fired for the flush cycle, a
+                       new home snoop, and a peer answer checked in the pulse
+                       or the flush cycle. The checks of the peer lost case
+                       hold, no SNP_ACK leaves after the pulse cycle and the
+                       next, and every entry, retained line and link queue is
+                       free in the cycle ``cleanup_o`` falls. A round whose
+                       event does not occur within 30,000 cycles fails.
 Two answers to one     A home answers a writeback with WB_GRANT and COMP on
 entry                  lanes 0 and 1 of one cycle, and with COMP followed by
                        WB_GRANT. The first pair sends the line to the home
@@ -753,7 +785,13 @@ Retry meeting a clean  Run within the table collision rounds below. At least
 answer                 one clean round must end with two answers, the second
                        with the retry's epoch, and one snoop at the caches,
                        and the count is printed.
-Reset in traffic       No ready and no valid in reset. Traffic then runs again.
+Reset in traffic       No ready and no valid in reset. Reads and writebacks of
+                       both streams, peer snoops and home snoops are valid in
+                       the first cycle out of reset, and no input port is
+                       ready in that cycle. They are then completed and
+                       checked like any other, and traffic runs again.
+Random start           One run (random6) starts both units from random
+                       two-state values before reset and runs every case.
 =====================  =============================================================
 
 6 Limits
@@ -796,5 +834,5 @@ The limits of this version are listed below.
 * The testbench does not drive unknown die tags, link messages of a wrong
   type or IDs beyond the table sizes, so those error paths are not run.
 * ``make test-intrk`` simulates in four states, every flop unknown until
-  reset. One run with both units started from random two-state values passed
-  by hand, but the make include has no option for such a start yet.
+  reset, except the random6 run, whose two units start from random
+  two-state values. The simulator marks that start as a trial feature.

@@ -29,6 +29,7 @@ module tb_intrk;
   int     errors;
   bit     lost_mode;
   bit     lost_grace;
+  int     first_cycle_checks;
   bit     hit_mode;
   epoch_t epoch;
   logic   peer_lost;
@@ -1943,6 +1944,39 @@ module tb_intrk;
   endtask
 
   // ===========================================================================
+  // First cycle out of reset
+  // ===========================================================================
+
+  // Requests, a writeback and snoops of the peer and home snoops of the die
+  // are valid in the first cycle out of reset. No port may take them in that
+  // cycle, and they are then taken and completed like any other message.
+  task automatic first_cycle_access();
+    issue_request(0, 0);
+    issue_request(20, 1);
+    issue_request(80, 0);
+    issue_request(80, 1);
+    for (int count = 0; count < 2 && sid_pool.size() > 0; count++) begin
+      int sid;
+      sid = sid_pool.pop_front();
+      issue_peer_snoop(sid, sid_stream(sid));
+    end
+    issue_home_snoop(-1, 0);
+    issue_home_snoop(-1, 1);
+    // the writebacks leave at once rather than after their random delay
+    foreach (sched_wb[index]) sched_wb[index] = cycle;
+    drive();
+    #1;
+    if (it_req_valid == '0 || it_wdat_valid == '0 || it_snp_valid == '0 || sr_snp_valid == '0)
+      fail($sformatf("stimulus: an input not offered in the first cycle out of reset (%b %b %b %b)",
+                     it_req_valid, it_wdat_valid, it_snp_valid, sr_snp_valid));
+    if (it_req_ready != '0 || it_snp_ready != '0 || it_rsp_ready != '0 || it_wdat_ready != '0 ||
+        it_die_rsp_ready != '0 || it_die_dat_ready != '0 || sr_snp_ready != '0 ||
+        sr_rsp_ready != '0 || sr_rdat_ready != '0)
+      fail("an input ready in the first cycle out of reset");
+    first_cycle_checks++;
+  endtask
+
+  // ===========================================================================
   // Peer lost
   // ===========================================================================
 
@@ -2605,6 +2639,7 @@ module tb_intrk;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
     phase = "after reset";
+    first_cycle_access();
     traffic(30, 12, 12);
     run(3000);
     quiesce();
@@ -2613,6 +2648,7 @@ module tb_intrk;
     if (dr2_cases == 0) fail("no snoop ID was reused before its SNP_ACK");
     if (both_alloc == 0) fail("the two streams never took snoop IDs in the same cycle");
     if (exact_checks == 0) fail("no retry was timed against the exact expiry");
+    if (first_cycle_checks == 0) fail("no access in the first cycle out of reset");
     $display("snoop IDs taken by both streams in one cycle: %0d cycles", both_alloc);
     $display("retries at the exact expiry %0d, otherwise %0d, of which %0d by the sweep",
              exact_checks, late_checks, sweep_retries);

@@ -318,6 +318,10 @@ module thc_in_trk_link
               rst_ni)
   `THC_ASSERT(link_flush_empties, cleanup_start_i |=> rsp_count_o == '0 && rdat_count_o == '0 &&
               req_in_count == '0 && snp_in_count == '0, clk_i, rst_ni)
+  // An acknowledgement taken in the pulse cycle is looked up in the flush
+  // cycle, and none follows it, so the walk never meets a lookup.
+  `THC_ASSERT(link_no_ack_after_flush, cleanup_i |=> ack_go_q == '0 && !snp_ack_valid_q, clk_i,
+              rst_ni)
   `THC_ASSERT(link_rsp_fits, 32'(rsp_count_o) + $countones(rsp_push_i) <= LinkMsgOutDepth, clk_i,
               rst_ni)
   `THC_ASSERT(link_rdat_fits, 32'(rdat_count_o) + $countones(rdat_push_i) <= LinkDatOutDepth,
