@@ -12,6 +12,11 @@ SIM_TOP  ?= --top
 SIM_SEED ?= --seed
 SIM_DEF  ?= +define+
 
+# a run whose named modules start from random two-state values, seed N:
+# $(SIM_RANDOM_START)N $(SIM_RANDOM_MODULE) MODULE
+SIM_RANDOM_START  ?= --two-state=random:
+SIM_RANDOM_MODULE ?= --two-state-module
+
 # zlib for the CRC reference through DPI-C
 SIM_ZLIB ?= -sv_lib $(basename $(shell $(CC) -print-file-name=libz.so))
 
