@@ -422,8 +422,33 @@ The retry leaves in the expiry cycle when all of the following hold:
   stream expire together only when they were sent in the same cycle.
 
 Otherwise the retry is sent later, at a pass of the timer's sweep, which
-looks at every snoop ID once every SnpIds/4 cycles (64 and 8). Responses
-are accepted until the retry leaves.
+looks at every snoop ID once every SnpIds/4 cycles (64 and 8) and sends a
+retry whose expiry has passed. A pass can be lost only to another retry of
+the same stream in that cycle or to a full snoop queue, and the retry then
+waits for the next pass. The window in which the retry leaves follows from
+this and is listed below, in cycles after the previous send of s at bridge
+A's snoop output, where T is the value of SNP_TIMEOUT.CYCLES at the pass.
+
+=============================================  ==============================
+Case                                           Retry leaves after the send
+=============================================  ==============================
+All four conditions hold                       T + 1
+Only the first or second condition fails, and  T + 1 to T + SnpIds/4
+the first pass after the expiry is not lost    (T + 64, T + 8)
+The expiry cycle is lost to the third or       T + 2 to T + SnpIds/4 + 1
+fourth condition, the next pass is not lost    (T + 65, T + 9)
+Each further pass lost                         SnpIds/4 more
+=============================================  ==============================
+
+When SNP_TIMEOUT is written while s is open to a value that the time since
+the send already exceeds, the retry leaves at the first pass after the
+write instead. A retry never leaves before T + 1 cycles after the send.
+
+The accepted answers follow from the same cycle. A response to any send of
+s is accepted when it is checked no later than the cycle in which the retry
+leaves, and a response checked in that cycle wins, so the retry is not
+sent. A response checked after it carries an earlier epoch and is dropped
+as stale. A response to the last send is accepted whenever it is checked.
 
 At the PHY the window is fixed by two pipeline figures of bridge A, which
 hold while no other message waits ahead of the snoop or the response in its
@@ -437,12 +462,12 @@ D_tx     11      Allocation or retry of s, to the snoop's flit on phy_tx_o
 D_rx     15      Response's flit on phy_rx_i, to its check at bridge A
 =======  ======  ===========================================================
 
-A retry sent in the expiry cycle therefore leaves the PHY exactly T + 1
-cycles after the previous send of s. A response (SNP_RSP or SNP_DATA) that
-reaches bridge A's PHY no more than T + 1 - D_tx - D_rx cycles (T - 25)
-after that send is accepted, and no retry is sent. A response that reaches
-it later is dropped as stale, and the retry leaves T + 1 cycles after the
-send.
+A retry therefore leaves the PHY G cycles after the previous send of s,
+with G the figure of the window above. A response (SNP_RSP or SNP_DATA)
+that reaches bridge A's PHY no more than G - D_tx - D_rx cycles after that
+send is accepted, and no retry is sent. A response that reaches it later is
+dropped as stale, and the retry leaves G cycles after the send. When all
+four conditions hold, G is T + 1 and the last accepted arrival is T - 25.
 
 **Errors.** H may answer a request with rsp ERR (tag j). Bridge B frees j
 (and the write-data buffer of a writeback that still holds one) and sends

@@ -1261,6 +1261,12 @@
     int retried_count;
     bit edge_in;
     bit edge_out;
+    int unsigned sweep_timeout;
+    int gap_low;
+    int gap_high;
+    int gap_min;
+    int gap_max;
+    int gap_count;
     line_addr_t addr;
     set_straight_all();
     profile_light();
@@ -1328,6 +1334,44 @@
     if (!edge_in || !edge_out)
       problem($sformatf("no response reached the bridge %0d or %0d cycles after the send", last_in,
                         last_in + 1));
+
+    // Below SnpIds/4 + 3 cycles the sweep sends every retry whose first pass
+    // after the send does not place it in the wheel, and it leaves between
+    // T + 1 and T + SnpIds/4 cycles after the send before it. The answer is
+    // held past all 15 retries, so the pass phase of each send varies.
+    sweep_timeout = SnpIds / 4 - 24;
+    reg_write(0, thc_top_off_snp_timeout(), 32'(sweep_timeout));
+    gap_low = int'(sweep_timeout) + 1;
+    gap_high = int'(sweep_timeout + SnpIds / 4);
+    gap_min = gap_high + 1;
+    gap_max = 0;
+    gap_count = 0;
+    for (int sample = 0; sample < 4; sample++) begin
+      int previous;
+      snoop_sample(n, dirty, 16 * gap_high + 100, 2 * gap_high, retries);
+      previous = 0;
+      for (int k = 1; k < snooped_send_at[addr].size(); k++) begin
+        if (snooped_send_ep[addr][k] != snooped_send_ep[addr][previous]) begin
+          int gap;
+          gap = int'(snooped_send_at[addr][k] - snooped_send_at[addr][previous]);
+          gap_count++;
+          if (gap < gap_min) gap_min = gap;
+          if (gap > gap_max) gap_max = gap;
+          if (gap < gap_low || gap > gap_high)
+            problem($sformatf("line %h: retry %0d cycles after the send before it, outside %0d to %0d",
+                              addr, gap, gap_low, gap_high));
+          previous = k;
+        end
+      end
+      if (retries != 15)
+        problem($sformatf("line %h: %0d retries with the answer held past every time-out, expected 15",
+                          addr, retries));
+    end
+    $display("%s snoops, time-out %0d: %0d retries from %0d to %0d cycles after the send before them, window %0d to %0d",
+             dirty ? "dirty" : "clean", sweep_timeout, gap_count, gap_min, gap_max, gap_low,
+             gap_high);
+    if (gap_count == 0) problem("no retry at the short time-out");
+    reg_write(0, thc_top_off_snp_timeout(), 32'(timeout));
     snooped_armed = 1'b0;
     close_failover(32'h1 << ERR_SNP_TIMEOUT | 32'h1 << ERR_STALE_EPOCH);
   endtask
