@@ -348,9 +348,10 @@ The design differs from the model in the points below.
 * The model has one half. The halves share no table, and the sharing of the
   retained-line ports only adds stall cycles, which the model's stall
   covers.
-* The waits for die snoop room and answer queue room, the used bits, the
-  peer-lost cleanup and the dropping of snoop IDs beyond SnpIds are not in
-  the model.
+* The waits for die snoop room and answer queue room and the dropping of
+  snoop IDs beyond SnpIds are not in the model. The peer-lost cleanup is
+  modelled from its flush cycle, with the used bits as a clear of the whole
+  table, but not the acknowledgement walk or the request section.
 
 2.5 Queues and room
 -------------------

@@ -408,6 +408,17 @@ Stage 3 takes these decisions:
 A snoop leaves its queue only in stage 3, and the queue head is not picked
 again while it is in the pipeline.
 
+The peer-lost cleanup is modelled from its flush cycle, which the clock
+takes as a choice of its own at most twice per run. In that cycle and
+during the cleanup, stage 3 decides only cache answers, each of which frees
+its snoop entry and nothing else, and stage 1 picks only cache answers. At
+the end of the flush cycle the table, the last-write register, the snoop and
+acknowledgement queues and the snoops and acknowledgements in the stages are
+cleared, open snoop entries become orphans, every retained line is free and
+the peer's snoop retry unit forgets its snoops. The cleanup ends when the
+stages, the cache answer queue and the snoop entries are empty, and a new
+session starts.
+
 3.2 Sizes and checks
 --------------------
 
@@ -425,7 +436,9 @@ Property                          Check
 Same decision                     Stage 3 takes the decision of the reference for every operation
 Same epoch                        Every answer carries the epoch the reference gives
 Table equals the reference        State and generation of every word after every cycle
-No leak, no double allocation     Every snoop entry and retained line is free or held by exactly one word
+No leak, no double allocation     Every snoop entry and retained line is free or held by exactly one word, and an orphan entry only in the cleanup
+No double release                 No retained line is released while free
+Empty cleanup                     During the cleanup every word is free and every retained line is free
 Free lists                        Free counts equal the reference's
 Pipeline drains                   Liveness: every state can reach an empty pipeline and an empty table
 ================================  =======================================================
@@ -438,16 +451,19 @@ The table below gives the result of ``make model`` for this model.
 ==============  ======================================================
 Item            Result
 ==============  ======================================================
-States          774,156
-Rules fired     1,795,116
-Time            11 s
-Outcome         No error, liveness proved, all covers reached
+States          626,400
+Rules fired     1,856,368
+Time            53 s
+Outcome         No error, liveness proved, all covers reached, among
+                them a cache answer of an open entry decided in the
+                flush cycle, an orphan answered in the cleanup and a
+                second session lost
 ==============  ======================================================
 
 Two deliberate test bugs, each applied to a copy of the model and never to
 the model itself, show that both hazard paths are needed. Without the stall,
 and without the last-write merge, stage 3 takes a decision that differs from
-the reference (1,665 and 14,394 states).
+the reference (1,462 and 5,661 states, on the model with the cleanup).
 
 4 Rules and directed tests
 ==========================

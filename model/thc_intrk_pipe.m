@@ -90,6 +90,7 @@ type
 
   SnoopEntry : record
     busy    : boolean;
+    orphan  : boolean;
     id      : Id;
     gen     : boolean;
     epoch   : boolean;
@@ -123,6 +124,9 @@ var
   entries   : array [Entry] of SnoopEntry;
   entryFree : array [Entry] of boolean;
   lineFree  : array [Line] of boolean;
+  cleanup   : boolean;
+  losses    : 0..2;
+  flushResp : boolean;
 
   -- inputs
   snoopIn   : array [Stream] of SnoopQueue;
@@ -367,6 +371,7 @@ begin
         entryFree[n] := false;
         lineFree[r]  := false;
         entries[n].busy    := true;
+        entries[n].orphan  := false;
         entries[n].id      := o.id;
         entries[n].gen     := o.gen;
         entries[n].epoch   := o.epoch;
@@ -399,6 +404,9 @@ begin
 
   case OP_ACK:
     if o.word.state = RETAINED & o.word.gen = o.gen then
+      if lineFree[o.word.line] then
+        error "retained line released while free";
+      end;
       lineFree[o.word.line] := true;
       w.valid := true;
       w.word  := FreeWord();
@@ -409,8 +417,8 @@ begin
 
   case OP_RESP:
     n := o.entry;
-    if !entries[n].busy | entries[n].id != o.id then
-      error "cache answer for a free snoop entry";
+    if !entries[n].busy | entries[n].id != o.id | entries[n].orphan then
+      error "cache answer for a free or orphan snoop entry";
     end;
     epoch := entries[n].epoch;
     w.valid := true;
@@ -421,6 +429,9 @@ begin
       w.word.clean := false;
       v := V_RETAIN;
     else
+      if lineFree[entries[n].line] then
+        error "retained line released while free";
+      end;
       lineFree[entries[n].line] := true;
       w.word := FreeWord();
       w.word.clean := true;
@@ -428,7 +439,8 @@ begin
       v := V_FREE;
     end;
     undefine entries[n];
-    entries[n].busy := false;
+    entries[n].busy   := false;
+    entries[n].orphan := false;
     entryFree[n] := true;
   endswitch;
 end;
@@ -460,11 +472,81 @@ begin
   return o;
 end;
 
+-- In the cleanup, from the flush cycle on, a cache answer only frees its
+-- entry. It uses no retained-line port and writes no word, and every other
+-- operation is dropped undecided.
+procedure CleanupDecide(o : Op);
+var n : Entry;
+begin
+  if o.kind = OP_RESP then
+    n := o.entry;
+    if !entries[n].busy | entries[n].id != o.id then
+      error "cache answer for a free snoop entry in the cleanup";
+    end;
+    undefine entries[n];
+    entries[n].busy   := false;
+    entries[n].orphan := false;
+    entryFree[n] := true;
+    refEntries := refEntries + 1;
+  end;
+end;
+
+function KeepResp(o : Op) : Op;
+begin
+  if o.valid & o.kind = OP_RESP then
+    return o;
+  end;
+  return NoOp();
+end;
+
+-- The flush at the end of the flush cycle: the used bits clear the table,
+-- the input and link queues of the peer empty, snoops and acks in the
+-- stages are dropped, open entries become orphans and every retained line
+-- is free. The peer's snoop retry unit forgets its snoops.
+procedure Flush();
+begin
+  for id : Id do
+    ram[id] := FreeWord();
+    ref[id] := RefFree();
+    undefine home[id];
+    home[id].active := false;
+  end;
+  undefine lastWrite;
+  lastWrite.valid := false;
+  stage1 := KeepResp(stage1);
+  stage2 := KeepResp(stage2);
+  stage3 := KeepResp(stage3);
+  undefine snoopIn;
+  for q : Stream do
+    snoopIn[q].count := 0;
+  end;
+  undefine ackIn;
+  ackIn.count := 0;
+  undefine ackLink;
+  ackLink.count := 0;
+  for n : Entry do
+    if entries[n].busy then
+      entries[n].orphan := true;
+    end;
+  end;
+  for r : Line do
+    lineFree[r] := true;
+  end;
+  refLines := LineCount;
+end;
+
+function CleanupDone() : boolean;
+begin
+  return !stage1.valid & !stage2.valid & !stage3.valid & respIn.count = 0
+       & forall n : Entry do entryFree[n] end;
+end;
+
 -- hold: the other half has the retained-line port that stage 3 needs, so
--- the whole pipeline waits a cycle
-ruleset hold : boolean do
+-- the whole pipeline waits a cycle. lose: the peer-lost pulse came a cycle
+-- earlier, so this is the flush cycle. No port is held in the cleanup.
+ruleset hold : boolean; lose : boolean do
 rule "clock"
-  !hold | NeedsPort(stage3)
+  (!hold | (NeedsPort(stage3) & !cleanup & !lose)) & (!lose | (!cleanup & losses < 2))
 ==>
 var w      : Write;
 var v      : Verdict;
@@ -482,8 +564,12 @@ begin
   undefine v;
   w.valid := false;
 
+  flushResp := lose & stage3.valid & stage3.kind = OP_RESP & !entries[stage3.entry].orphan;
+
   -- stage 3: decide against the reference, then write
-  if stage3.valid & !hold then
+  if stage3.valid & (cleanup | lose) then
+    CleanupDecide(stage3);
+  elsif stage3.valid & !hold then
     rv := RefVerdict(stage3);
     Decide(stage3, w, v, epoch);
     if v = V_RESEND & RefResendAllowed(stage3) then
@@ -564,7 +650,8 @@ begin
       undefine stage2.word;
     end;
 
-    -- stage 1: answers first, then acks, then snoops by stream
+    -- stage 1: answers first, then acks, then snoops by stream, and in the
+    -- cleanup answers only
     pick := NoOp();
     if respIn.count > 0 then
       pick.valid := true;
@@ -574,6 +661,8 @@ begin
       pick.id    := entries[pick.entry].id;
       pick.gen   := entries[pick.entry].gen;
       PopResp();
+    elsif cleanup | lose then
+      -- acks and snoops wait for the flush
     elsif ackIn.count > 0 then
       pick.valid := true;
       pick.kind  := OP_ACK;
@@ -594,6 +683,14 @@ begin
     end;
     stage1 := pick;
   end;
+
+  if lose then
+    Flush();
+    cleanup := true;
+    losses := losses + 1;
+  elsif cleanup & CleanupDone() then
+    cleanup := false;
+  end;
 end;
 endruleset;
 
@@ -603,7 +700,7 @@ endruleset;
 
 ruleset id : Id; q : Stream do
   rule "peer issues snoop"
-    !home[id].active & snoopIn[q].count < InDepth
+    !cleanup & !home[id].active & snoopIn[q].count < InDepth
   ==>
   var s : Snoop;
   begin
@@ -622,7 +719,7 @@ endruleset;
 
 ruleset id : Id do
   rule "peer retries snoop"
-    home[id].active & home[id].tries = 0
+    !cleanup & home[id].active & home[id].tries = 0
     & snoopIn[home[id].stream].count < InDepth
   ==>
   var s : Snoop;
@@ -637,7 +734,7 @@ ruleset id : Id do
 endruleset;
 
 rule "snoop ack arrives"
-  ackLink.count > 0 & ackIn.count < InDepth
+  !cleanup & ackLink.count > 0 & ackIn.count < InDepth
 ==>
 begin
   PushAck(ackIn, ackLink.slot[0]);
@@ -677,9 +774,13 @@ begin
   stage3 := NoOp();
   for n : Entry do
     undefine entries[n];
-    entries[n].busy := false;
+    entries[n].busy   := false;
+    entries[n].orphan := false;
     entryFree[n] := true;
   end;
+  cleanup   := false;
+  losses    := 0;
+  flushResp := false;
   for r : Line do
     lineFree[r] := true;
   end;
@@ -734,13 +835,19 @@ invariant "table equals the reference"
 invariant "every snoop entry free or owned once"
   forall n : Entry do
     (entryFree[n] = !entries[n].busy)
-    & (entries[n].busy ->
+    & (entries[n].orphan -> (entries[n].busy & cleanup))
+    & ((entries[n].busy & !entries[n].orphan) ->
         (ram[entries[n].id].state = ACTIVE & ram[entries[n].id].entry = n))
   end
   & forall id : Id do
     ram[id].state = ACTIVE ->
-      (entries[ram[id].entry].busy & entries[ram[id].entry].id = id)
+      (entries[ram[id].entry].busy & !entries[ram[id].entry].orphan
+       & entries[ram[id].entry].id = id)
   end;
+
+invariant "the cleanup holds no word and no retained line"
+  cleanup -> forall id : Id do ram[id].state = FREE end
+           & forall r : Line do lineFree[r] end;
 
 invariant "every retained line free or owned once"
   forall r : Line do
@@ -790,3 +897,13 @@ cover "retry answered again from a clean answer in the bypass"
 
 cover "stage 3 waits for a retained-line port"
   NeedsPort(stage3) & stage2.valid;
+
+-- the flush cycle meets a cache answer of an open entry at stage 3
+cover "cache answer decided in the flush cycle"
+  flushResp;
+
+cover "orphan entry answered in the cleanup"
+  cleanup & stage3.valid & stage3.kind = OP_RESP & entries[stage3.entry].orphan;
+
+cover "second session lost"
+  losses = 2 & cleanup;
