@@ -442,6 +442,8 @@ module tb_intrk;
   int both_alloc;  // cycles in which both streams took a snoop ID
   int exact_checks;  // retries timed against the exact expiry
   int late_checks;  // retries that expired with another of their stream
+  int clash_over;  // latest such retry, cycles past the time-out
+  int sweep_over;  // latest retry below the wheel's reach, cycles past the time-out
   int stream_sends[longint];  // snoops leaving snp_retry, by 2 * cycle + stream
   int timeout_before = SnpTimeout;  // its value before its last change
   int timeout_changed = -100;  // cycle of that change
@@ -978,12 +980,15 @@ module tb_intrk;
                  ));
           end
           if (delta > high + 1) sweep_retries++;
+          if (entry.sent_cycle > timeout_changed + 4 && delta - snp_timeout > sweep_over)
+            sweep_over = delta - snp_timeout;
           late_checks++;
         end else if (stream_sends[2*longint'(entry.sent_cycle)+stream] > 1) begin
           if (delta < snp_timeout + 1 || delta > snp_timeout + SweepSlack) begin
             fail($sformatf("retry of ID %0d after %0d cycles, time-out %0d", sid, delta, snp_timeout
                  ));
           end
+          if (delta - snp_timeout > clash_over) clash_over = delta - snp_timeout;
           late_checks++;
         end else begin
           exact_checks++;
@@ -2652,6 +2657,8 @@ module tb_intrk;
     $display("snoop IDs taken by both streams in one cycle: %0d cycles", both_alloc);
     $display("retries at the exact expiry %0d, otherwise %0d, of which %0d by the sweep",
              exact_checks, late_checks, sweep_retries);
+    $display("latest retry past the time-out: %0d cycles with another of the stream, %0d below the wheel's reach",
+             clash_over, sweep_over);
     $display("requests %0d, peer snoop answers %0d, reused IDs %0d, timer checks %0d, %s",
              completed, snp_answers, dr2_cases, timeout_checks,
              $sformatf("late retries %0d, retry loop cases %0d", late_seen, loop_cases));
