@@ -748,9 +748,9 @@ Short time-out         SNP_TIMEOUT drops to SnpIds/8 in traffic and returns to
                        smaller and the larger time-out). At least one retry is
                        sent by the sweep later than T+1. The latest retry past
                        the time-out is printed for both kinds (seed1: 65
-                       cycles with another retry of the stream, one lost
-                       pass, and 96 below the wheel's reach, one lost pass
-                       after the sweep's window of SnpIds/4).
+                       cycles with another retry of the stream, the end of
+                       the window for a lost expiry cycle, and 96 below the
+                       wheel's reach, a lost pass after a window of 64).
 Backpressure           Random traffic with ready at 35% and the local snoop
                        queues taken at 5%. At least one retry must wait as
                        expired for a full snoop queue.
