@@ -386,12 +386,13 @@ module thc_in_trk_half
       .err_unknown_info_o (snp_err_unknown_info)
   );
 
-  assign walking_o    = walking;
+  assign walking_o = walking;
+  assign old_o = {snp_old, req_old};
+
   // A writeback line still in unpack's queue keeps the half busy, since the
   // cleanup completes it with the home.
-  assign empty_o      = req_empty && snp_empty && ack_empty && wb_idle && link_idle &&
+  assign empty_o = req_empty && snp_empty && ack_empty && wb_idle && link_idle &&
       !unpack_wdat_valid_i;
-  assign old_o        = {snp_old, req_old};
 
   // ===========================================================================
   // Link queues

@@ -316,8 +316,10 @@ module thc_in_trk_link
               cleanup_i |-> unpack_req_ready_o == '0 && unpack_snp_ready_o == '0, clk_i, rst_ni)
   `THC_ASSERT(link_no_push_in_cleanup, cleanup_i |-> rsp_push_i == '0 && rdat_push_i == '0, clk_i,
               rst_ni)
-  `THC_ASSERT(link_flush_empties, cleanup_start_i |=> rsp_count_o == '0 && rdat_count_o == '0 &&
-              req_in_count == '0 && snp_in_count == '0, clk_i, rst_ni)
+  `THC_ASSERT(link_flush_empties_out, cleanup_start_i |=> rsp_count_o == '0 && rdat_count_o == '0,
+              clk_i, rst_ni)
+  `THC_ASSERT(link_flush_empties_in, cleanup_start_i |=> req_in_count == '0 && snp_in_count == '0,
+              clk_i, rst_ni)
   // An acknowledgement taken in the pulse cycle is looked up in the flush
   // cycle, and none follows it, so the walk never meets a lookup.
   `THC_ASSERT(link_no_ack_after_flush, cleanup_i |=> ack_go_q == '0 && !snp_ack_valid_q, clk_i,

@@ -733,8 +733,8 @@ module thc_in_trk_snp
       verdict == V_REPLY |-> st3_q.word.state == SID_ACTIVE && st3_q.word.entry == st3_q.entry,
       clk_i, rst_ni)
   `THC_ASSERT(snp_cleanup_no_keep,
-              cleanup_i |-> !keep_write_o && !keep_read_o && !keep_release_o && !keep_take_o, clk_i,
-              rst_ni)
+              cleanup_i |-> !keep_write_o && !keep_read_o && !keep_release_o && !keep_take_o,
+              clk_i, rst_ni)
   `THC_ASSERT(snp_cleanup_no_link_push, cleanup_i |-> !rsp_push && !rdat_push, clk_i, rst_ni)
   `THC_ASSERT(snp_cleanup_no_table_write, cleanup_i |-> !write.valid, clk_i, rst_ni)
   `THC_ASSERT(snp_flush_empties_answers, cleanup_start_i |=> rsp_count == '0 && rdat_count == '0,

@@ -226,10 +226,9 @@ module thc_snp_retry_out
     `THC_ASSERT(snp_out_snp_fits, 32'(snp_count[stream]) + $countones(snp_push[stream]
                 ) <= SnpOutDepth, clk_i, rst_ni)
     `THC_ASSERT(snp_out_no_push_in_cleanup,
-                flush_i || cleanup_i |-> snp_push[stream] == '0 && !ack_push[stream], clk_i,
-                rst_ni)
-    `THC_ASSERT(snp_out_flush_empties, flush_i |=> snp_count[stream] == '0 && ack_count[stream] == '0,
-                clk_i, rst_ni)
+                flush_i || cleanup_i |-> snp_push[stream] == '0 && !ack_push[stream], clk_i, rst_ni)
+    `THC_ASSERT(snp_out_flush_empties,
+                flush_i |=> snp_count[stream] == '0 && ack_count[stream] == '0, clk_i, rst_ni)
     `THC_ASSERT(snp_out_ack_fits, 32'(ack_count[stream]) + 32'(ack_push[stream]) <= AckOutDepth,
                 clk_i, rst_ni)
   end

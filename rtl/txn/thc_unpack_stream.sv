@@ -125,7 +125,7 @@ module thc_unpack_stream
 
     assign pool_flush = (pool == int'(POOL_WDAT)) ? 1'b0 : flush_i;
 
-    assign in_valid = part_valid && part.dat_valid && (part.dat_pool == data_pool_e'(pool));
+    assign in_valid   = part_valid && part.dat_valid && (part.dat_pool == data_pool_e'(pool));
 
     thc_unpack_queue #(
         .Depth   (PoolDepth),
