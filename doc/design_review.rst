@@ -621,7 +621,7 @@ on the documents and have no failing run.
        lanes, the writeback register and every link and answer queue are
        empty as well as the entries, and snp_retry's once its walk is done
        and no answer, SNP_ACK, retry or walk closure is in flight and its
-       link queues are empty (in_trk microarchitecture, section 2.6 and
+       link queues are empty (Inbound tracker and snoop retry, sections 2.6 and
        3.5). Assertions snp_cleanup_no_keep, snp_cleanup_no_link_push,
        link_no_push_in_cleanup, snp_out_no_push_in_cleanup,
        in_trk_cleanup_ends_empty and snp_retry_cleanup_ends_quiet.
