@@ -29,6 +29,7 @@ module tb_intrk;
   int     errors;
   bit     lost_mode;
   bit     lost_grace;
+  int     first_cycle_checks;
   bit     hit_mode;
   epoch_t epoch;
   logic   peer_lost;
@@ -441,6 +442,8 @@ module tb_intrk;
   int both_alloc;  // cycles in which both streams took a snoop ID
   int exact_checks;  // retries timed against the exact expiry
   int late_checks;  // retries that expired with another of their stream
+  int clash_over;  // latest such retry, cycles past the time-out
+  int sweep_over;  // latest retry below the wheel's reach, cycles past the time-out
   int stream_sends[longint];  // snoops leaving snp_retry, by 2 * cycle + stream
   int timeout_before = SnpTimeout;  // its value before its last change
   int timeout_changed = -100;  // cycle of that change
@@ -977,12 +980,15 @@ module tb_intrk;
                  ));
           end
           if (delta > high + 1) sweep_retries++;
+          if (entry.sent_cycle > timeout_changed + 4 && delta - snp_timeout > sweep_over)
+            sweep_over = delta - snp_timeout;
           late_checks++;
         end else if (stream_sends[2*longint'(entry.sent_cycle)+stream] > 1) begin
           if (delta < snp_timeout + 1 || delta > snp_timeout + SweepSlack) begin
             fail($sformatf("retry of ID %0d after %0d cycles, time-out %0d", sid, delta, snp_timeout
                  ));
           end
+          if (delta - snp_timeout > clash_over) clash_over = delta - snp_timeout;
           late_checks++;
         end else begin
           exact_checks++;
@@ -1230,8 +1236,12 @@ module tb_intrk;
           if (sr_pack_rsp_valid[stream][lane]) begin
             txn_msg_t msg;
             msg = sr_pack_rsp[stream][lane];
-            snp_acks++;
-            if (loop_mode) begin
+            if (lost_mode && !lost_grace) fail("SNP_ACK to the peer during cleanup");
+            else if (lost_mode) begin
+              // taken in the cycle of the loss, dropped with the link
+            end else snp_acks++;
+            if (lost_mode) begin
+            end else if (loop_mode) begin
               if (msg.mtype != MSG_SNP_ACK) fail("snp_retry sent a response other than SNP_ACK");
               loop_ack.push_back(msg);
             end else if (msg.mtype != MSG_SNP_ACK || !data_episodes.exists(
@@ -1939,6 +1949,167 @@ module tb_intrk;
   endtask
 
   // ===========================================================================
+  // First cycle out of reset
+  // ===========================================================================
+
+  // Requests, a writeback and snoops of the peer and home snoops of the die
+  // are valid in the first cycle out of reset. No port may take them in that
+  // cycle, and they are then taken and completed like any other message.
+  task automatic first_cycle_access();
+    issue_request(0, 0);
+    issue_request(20, 1);
+    issue_request(80, 0);
+    issue_request(80, 1);
+    for (int count = 0; count < 2 && sid_pool.size() > 0; count++) begin
+      int sid;
+      sid = sid_pool.pop_front();
+      issue_peer_snoop(sid, sid_stream(sid));
+    end
+    issue_home_snoop(-1, 0);
+    issue_home_snoop(-1, 1);
+    // the writebacks leave at once rather than after their random delay
+    foreach (sched_wb[index]) sched_wb[index] = cycle;
+    drive();
+    #1;
+    if (it_req_valid == '0 || it_wdat_valid == '0 || it_snp_valid == '0 || sr_snp_valid == '0)
+      fail($sformatf("stimulus: an input not offered in the first cycle out of reset (%b %b %b %b)",
+                     it_req_valid, it_wdat_valid, it_snp_valid, sr_snp_valid));
+    if (it_req_ready != '0 || it_snp_ready != '0 || it_rsp_ready != '0 || it_wdat_ready != '0 ||
+        it_die_rsp_ready != '0 || it_die_dat_ready != '0 || sr_snp_ready != '0 ||
+        sr_rsp_ready != '0 || sr_rdat_ready != '0)
+      fail("an input ready in the first cycle out of reset");
+    first_cycle_checks++;
+  endtask
+
+  // ===========================================================================
+  // Peer lost
+  // ===========================================================================
+
+  // Events that the loss can meet in its pulse cycle, sampled after the bench
+  // drives its inputs. The _NEXT events fall in the cycle after the pulse,
+  // the cycle of the flush and of the first look at the loss.
+  typedef enum int {
+    LOST_ANY,
+    LOST_LINK_ANSWER,
+    LOST_SNOOP_ANSWER,
+    LOST_CACHE_ANSWER_NEXT,
+    LOST_COMP_ACK_ROW0,
+    LOST_SNP_ACK,
+    LOST_SNP_ACK_NEXT,
+    LOST_RETRY,
+    LOST_RETRY_NEXT,
+    LOST_NEW_SNOOP,
+    LOST_CHECK,
+    LOST_CHECK_NEXT
+  } lost_cue_e;
+
+  localparam int LostCueLimit = 30000;
+
+  function automatic bit lost_cue(lost_cue_e cue);
+    unique case (cue)
+      LOST_ANY: return 1'b1;
+      LOST_LINK_ANSWER:
+      return u_in_trk.g_half[0].u_half.link_rsp_push != '0 ||
+          u_in_trk.g_half[0].u_half.link_rdat_push != '0 ||
+          u_in_trk.g_half[1].u_half.link_rsp_push != '0 ||
+          u_in_trk.g_half[1].u_half.link_rdat_push != '0;
+      LOST_SNOOP_ANSWER:
+      return u_in_trk.g_half[0].u_half.u_snp.rsp_push || u_in_trk.g_half[0].u_half.u_snp.rdat_push ||
+          u_in_trk.g_half[1].u_half.u_snp.rsp_push || u_in_trk.g_half[1].u_half.u_snp.rdat_push;
+      // a cache answer of an active entry that reaches stage 3 in the flush cycle
+      LOST_CACHE_ANSWER_NEXT:
+      return (u_in_trk.g_half[0].u_half.u_snp.st2_q.valid &&
+              u_in_trk.g_half[0].u_half.u_snp.st2_q.kind == 2 &&
+              !u_in_trk.g_half[0].u_half.u_snp.stall && !u_in_trk.g_half[0].u_half.u_snp.hold) ||
+          (u_in_trk.g_half[1].u_half.u_snp.st2_q.valid &&
+           u_in_trk.g_half[1].u_half.u_snp.st2_q.kind == 2 &&
+           !u_in_trk.g_half[1].u_half.u_snp.stall && !u_in_trk.g_half[1].u_half.u_snp.hold);
+      LOST_COMP_ACK_ROW0: begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          if ((u_in_trk.g_half[0].u_half.u_link.ack_go[bank] &&
+               u_in_trk.g_half[0].u_half.u_link.ack_row[bank] == '0) ||
+              (u_in_trk.g_half[1].u_half.u_link.ack_go[bank] &&
+               u_in_trk.g_half[1].u_half.u_link.ack_row[bank] == '0))
+            return 1'b1;
+        end
+        return 1'b0;
+      end
+      LOST_SNP_ACK: return u_snp_retry.u_out.ack_push != '0;
+      LOST_SNP_ACK_NEXT: return u_snp_retry.ans_accept[0];
+      LOST_RETRY: return u_snp_retry.retry_valid != '0;
+      LOST_RETRY_NEXT: return u_snp_retry.fire != '0;
+      LOST_NEW_SNOOP: return u_snp_retry.bank_alloc != '0;
+      LOST_CHECK: return u_snp_retry.held_q != '0;
+      LOST_CHECK_NEXT: return u_snp_retry.u_answer.ans_take != '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Waits for the event, pulses peer_lost in its cycle, and checks the
+  // cleanup: no link message after the pulse cycle and the next, every owed
+  // COMP_ACK once at its home, every open home snoop closed once, and every
+  // entry, retained line and queue free when cleanup_o falls. Traffic then
+  // runs again.
+  task automatic lose_peer(lost_cue_e cue, int after);
+    int start;
+    start = cycle;
+    @(posedge clk);
+    #2;
+    while (!lost_cue(cue)) begin
+      if (cycle - start > LostCueLimit) begin
+        fail($sformatf("stimulus: %s not seen in %0d cycles", cue.name(), LostCueLimit));
+        break;
+      end
+      @(posedge clk);
+      #2;
+    end
+    peer_lost     = 1'b1;
+    reject        = 1'b1;
+    lost_mode     = 1;
+    err_allowed   = 1;
+    retained_auto = 0;
+    forget_peer();
+    traffic(0, 0, 10);
+    lost_grace = 1;
+    @(posedge clk);
+    #2 peer_lost = 1'b0;
+    if (cue == LOST_CACHE_ANSWER_NEXT && !(
+        (u_in_trk.g_half[0].u_half.u_snp.st3_q.valid &&
+         u_in_trk.g_half[0].u_half.u_snp.st3_q.kind == 2) ||
+        (u_in_trk.g_half[1].u_half.u_snp.st3_q.valid &&
+         u_in_trk.g_half[1].u_half.u_snp.st3_q.kind == 2)))
+      fail("stimulus: no cache answer in stage 3 in the flush cycle");
+    @(posedge clk);
+    #2 lost_grace = 0;
+    foreach (home_due[j]) if (home_due[j] == -1) home_due[j] = cycle + 1;
+    foreach (cache_due[tag]) if (cache_due[tag] == -1) cache_due[tag] = cycle + 1;
+    while (it_cleanup || sr_cleanup) begin
+      @(posedge clk);
+      #2;
+    end
+    if (u_in_trk.empty != '1 || !keep_empty || !sr_empty || it_pack_rsp_valid != '0 ||
+        it_pack_rdat_valid != '0 || sr_pack_snp_valid != '0 || sr_pack_rsp_valid != '0)
+      fail("entries, retained lines or link queues left when the cleanup ended");
+    traffic(0, 0, 0);
+    repeat (400) @(posedge clk);
+    if (owed_h.size() != 0)
+      fail($sformatf("%0d COMP_ACK still owed after the cleanup", owed_h.size()));
+    if (hsnp.size() != 0) fail($sformatf("%0d home snoops open after the cleanup", hsnp.size()));
+    if (!units_empty()) fail("entries left after the cleanup");
+    #2;
+    reject      = 1'b0;
+    lost_mode   = 0;
+    err_allowed = 0;
+    refill_pools();
+    reset_counts();
+    retained_auto = 1;
+    phase = {phase, ", after"};
+    traffic(30, 12, 12);
+    run(after);
+    quiesce();
+  endtask
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
 
@@ -2442,39 +2613,15 @@ module tb_intrk;
     run(1500);
     hold_acks = 0;
     run(300);
-    #2;
-    peer_lost     = 1'b1;
-    reject        = 1'b1;
-    lost_mode     = 1;
-    err_allowed   = 1;
-    retained_auto = 0;
-    forget_peer();
-    traffic(0, 0, 10);
-    lost_grace = 1;
-    @(posedge clk);
-    #2 peer_lost = 1'b0;
-    @(posedge clk);
-    #2 lost_grace = 0;
-    foreach (home_due[j]) if (home_due[j] == -1) home_due[j] = cycle + 1;
-    foreach (cache_due[tag]) if (cache_due[tag] == -1) cache_due[tag] = cycle + 1;
-    while (it_cleanup || sr_cleanup) @(posedge clk);
-    traffic(0, 0, 0);
-    repeat (400) @(posedge clk);
-    if (owed_h.size() != 0)
-      fail($sformatf("%0d COMP_ACK still owed after the cleanup", owed_h.size()));
-    if (hsnp.size() != 0) fail($sformatf("%0d home snoops open after the cleanup", hsnp.size()));
-    if (!units_empty()) fail("entries left after the cleanup");
-    #2;
-    reject      = 1'b0;
-    lost_mode   = 0;
-    err_allowed = 0;
-    refill_pools();
-    reset_counts();
-    retained_auto = 1;
-    phase = "after loss";
-    traffic(30, 12, 12);
-    run(3000);
-    quiesce();
+    lose_peer(LOST_ANY, 3000);
+
+    // the loss in the cycle of each event that meets the flush or the walks
+    for (int cue = LOST_LINK_ANSWER; cue <= LOST_CHECK_NEXT; cue++) begin
+      phase = $sformatf("peer lost at %s", lost_cue_e'(cue).name());
+      traffic(30, 12, 12);
+      run(400);
+      lose_peer(lost_cue_e'(cue), 1000);
+    end
 
     // -------------------------------------------------------------------------
     phase = "reset";
@@ -2497,6 +2644,7 @@ module tb_intrk;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
     phase = "after reset";
+    first_cycle_access();
     traffic(30, 12, 12);
     run(3000);
     quiesce();
@@ -2505,9 +2653,12 @@ module tb_intrk;
     if (dr2_cases == 0) fail("no snoop ID was reused before its SNP_ACK");
     if (both_alloc == 0) fail("the two streams never took snoop IDs in the same cycle");
     if (exact_checks == 0) fail("no retry was timed against the exact expiry");
+    if (first_cycle_checks == 0) fail("no access in the first cycle out of reset");
     $display("snoop IDs taken by both streams in one cycle: %0d cycles", both_alloc);
     $display("retries at the exact expiry %0d, otherwise %0d, of which %0d by the sweep",
              exact_checks, late_checks, sweep_retries);
+    $display("latest retry past the time-out: %0d cycles with another of the stream, %0d below the wheel's reach",
+             clash_over, sweep_over);
     $display("requests %0d, peer snoop answers %0d, reused IDs %0d, timer checks %0d, %s",
              completed, snp_answers, dr2_cases, timeout_checks,
              $sformatf("late retries %0d, retry loop cases %0d", late_seen, loop_cases));

@@ -133,6 +133,8 @@ module thc_in_trk_half
   ack_rec_t   [                 NumBanks-1:0]                         ack_out_rec;
   logic       [     $clog2(GrantDepth+1)-1:0]                         grant_count;
   logic                                                               req_empty;
+  logic                                                               wb_idle;
+  logic                                                               link_idle;
   logic                                                               snp_empty;
   logic                                                               ack_empty;
   logic                                                               walking;
@@ -263,6 +265,7 @@ module thc_in_trk_half
       .wb_alloc_o       (wb_alloc),
       .wb_bank_o        (wb_bank),
       .wb_line_o        (wb_line),
+      .wb_idle_o        (wb_idle),
       .done_i           (done),
       .done_requester_i (done_requester),
       .die_req_room_i   (die_req_room_q),
@@ -383,9 +386,13 @@ module thc_in_trk_half
       .err_unknown_info_o (snp_err_unknown_info)
   );
 
-  assign walking_o    = walking;
-  assign empty_o      = req_empty && snp_empty && ack_empty;
-  assign old_o        = {snp_old, req_old};
+  assign walking_o = walking;
+  assign old_o = {snp_old, req_old};
+
+  // A writeback line still in unpack's queue keeps the half busy, since the
+  // cleanup completes it with the home.
+  assign empty_o = req_empty && snp_empty && ack_empty && wb_idle && link_idle &&
+      !unpack_wdat_valid_i;
 
   // ===========================================================================
   // Link queues
@@ -429,6 +436,7 @@ module thc_in_trk_half
       .rdat_push_i       (link_rdat_push),
       .rdat_i            (link_rdat),
       .rdat_count_o      (link_rdat_count),
+      .idle_o            (link_idle),
       .snp_rsp_valid_i   (snp_rsp_valid),
       .snp_rsp_i         (snp_rsp),
       .snp_rsp_pop_o     (snp_rsp_pop),
