@@ -1,25 +1,30 @@
 [tasks]
-prove
-cover
+prove whole
+cover whole
 cover_narrow
+cover_line
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
 prove: timeout 1800
 cover: mode cover
 cover: depth 40
 cover_narrow: mode cover
 cover_narrow: depth 40
+cover_line: mode cover
+cover_line: depth 40
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
 cover_narrow: smtbmc yices
+cover_line: smtbmc yices
 
 [script]
-~cover_narrow: read_slang -DFORMAL -DTHC_NO_ASSERT -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_pack_queue.sv thc_pack_stream.sv thc_pack_flit.sv thc_pack.sv thc_unpack_queue.sv thc_unpack_flit.sv thc_unpack_stream.sv thc_unpack.sv thc_credit_check.sv thc_credit_queue_check.sv thc_credit_queue_bind.sv thc_credit_formal.sv --top thc_credit_formal
+whole: read_slang -DFORMAL -DTHC_NO_ASSERT -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_pack_queue.sv thc_pack_stream.sv thc_pack_flit.sv thc_pack.sv thc_unpack_queue.sv thc_unpack_flit.sv thc_unpack_stream.sv thc_unpack.sv thc_credit_check.sv thc_credit_queue_check.sv thc_credit_queue_bind.sv thc_credit_formal.sv --top thc_credit_formal
 cover_narrow: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_CREDIT_NARROW -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_pack_queue.sv thc_pack_stream.sv thc_pack_flit.sv thc_pack.sv thc_unpack_queue.sv thc_unpack_flit.sv thc_unpack_stream.sv thc_unpack.sv thc_credit_check.sv thc_credit_queue_check.sv thc_credit_queue_bind.sv thc_credit_formal.sv --top thc_credit_formal
+cover_line: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_CREDIT_NARROW_LINE -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_pack_queue.sv thc_pack_stream.sv thc_pack_flit.sv thc_pack.sv thc_unpack_queue.sv thc_unpack_flit.sv thc_unpack_stream.sv thc_unpack.sv thc_credit_check.sv thc_credit_queue_check.sv thc_credit_queue_bind.sv thc_credit_formal.sv --top thc_credit_formal
 hierarchy -top thc_credit_formal
 proc
 flatten

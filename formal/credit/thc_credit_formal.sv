@@ -349,6 +349,8 @@ module thc_credit_formal
     if (rst_ni) begin
 `ifdef THC_CREDIT_NARROW
       cover_request_returned : cover (req_back_q);
+`elsif THC_CREDIT_NARROW_LINE
+      cover_line_returned : cover (wdat_sent_q && a_credit[1][QcWdat] == LinkCrdW'(Size));
 `else
       cover_request_returned : cover (req_sent_q && a_credit[0][QcReq] == LinkCrdW'(Size));
       cover_line_returned : cover (wdat_sent_q && a_credit[1][QcWdat] == LinkCrdW'(Size));
@@ -427,6 +429,28 @@ module thc_credit_formal
       for (int unsigned qc = 0; qc < NumHdrQc; qc++) begin
         if (stream != 0 || qc != QcReq) begin
           assume (a_hdr_valid_i[stream][qc] == '0 && b_hdr_take_i[stream][qc] == '0);
+        end
+      end
+    end
+    for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+      assume (ab_hdr_i[plane][0].body == '0);
+      assume (ba_hdr_i[plane][0].body.credit.rsvd == '0);
+      for (int unsigned slot = 1; slot < NumHdrSlots; slot++) begin
+        assume (ab_hdr_i[plane][slot] == '0 && ba_hdr_i[plane][slot] == '0);
+      end
+    end
+  end
+`endif
+
+`ifdef THC_CREDIT_NARROW_LINE
+  // The same narrowing for one write line of stream 1, the line of the second
+  // cover of the full harness.
+  always_comb begin
+    assume (a_hdr_valid_i == '0 && b_hdr_take_i == '0 && hold_i == '0);
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned pool = 0; pool < 2; pool++) begin
+        if (stream != 1 || pool != 1) begin
+          assume (a_dat_valid_i[stream][pool] == '0 && b_dat_take_i[stream][pool] == 1'b0);
         end
       end
     end
