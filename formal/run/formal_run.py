@@ -129,6 +129,8 @@ def main():
     parser.add_argument("--only", nargs="*", default=None)
     options = parser.parse_args()
 
+    # sby runs in the proof's own folder, so a relative work folder would land there
+    options.build = options.build.resolve()
     tasks = read_tasks(options.tasks)
     known = read_known(options.known)
     names = {task["name"] for task in tasks}
