@@ -145,39 +145,39 @@ classes themselves are loops over ``NumQc``.
 2.5 Result
 ----------
 
-The results of the credit tasks of ``make formal`` are given in the table
-below. The induction succeeds at two steps, and the harness runs it at
-depth 4.
+The results of the credit tasks are given in the table below, measured at
+a load average of about 40. The induction succeeds at two steps, and the
+harness runs it at depth 2.
 
 ==============================  ==============================================
 Item                            Value
 ==============================  ==============================================
-Kind                            Unbounded, k-induction of depth 4
-credit-prove                    Proved, 1,162 s, about 5 minutes of it
+Kind                            Unbounded, k-induction of depth 2
+credit-prove                    Proved, 1,325 s, about 5 minutes of it
                                 elaboration
-Cover of the round trip, full   Not reached, stopped at step 11
-harness (task cover)
-Cover of the round trip,        Reached at step 18, 1,013 and 1,140 s in
-                                two runs
-narrowed inputs (task
-cover_narrow)
+cover_narrow                    A request's credit of stream 0 returned,
+                                reached at step 18, 1,376 s
+cover_line                      A write line's credit of stream 1 returned,
+                                reached at step 17, 912 s
+cover                           Both covers on the full harness, not
+                                reached, stopped at step 11 in an earlier
+                                run, not part of ``make formal``
 ==============================  ==============================================
 
-The cover of the full harness is not wrong, only deep. A returned credit
-needs B's initial return to reach A, a request spent against it, its
-delivery, decode and queue write at B, the take by B's consumer, B's
-return and its way back through both credit stages of A. The smtbmc query
-of every step carries all the free header bits of both channels, so the
-search slowed to minutes a step before it got there. abc bmc3 with the
-cover as an assertion was slower still (step 8 after 143 s, each step
-about twice the last). The cover_narrow task therefore narrows the free
-inputs to what one request needs: stream 0 requests alone, the first slot
-of each flit, zero message bodies from A and zero reserved bits in B's
-credit returns. A trace of the narrowed harness is also a trace of the full
-one, because the narrowing only adds assumptions. It shows the request
-round trip only. The return of a write line's credit (the second cover of
-the full harness) is left to the unit testbench. The balance and its
-invariants are proved in the full harness by credit-prove.
+The covers of the full harness (task cover) are not wrong, only deep. A
+returned credit needs B's initial return to reach A, a message spent against
+it, its delivery, decode and queue write at B, the take by B's consumer, B's
+return and its way back through both credit stages of A. The smtbmc query of
+every step carries all the free header bits of both channels, so the search
+slowed to minutes a step and stopped at step 11. abc bmc3 with the cover as
+an assertion was slower still (step 8 after 143 s, each step about twice the
+last). The two narrowed tasks therefore narrow the free inputs to what one
+message needs: the first slot of each flit, no stream hold, zero message
+bodies from A and zero reserved bits in B's credit returns, with stream 0 requests alone
+(cover_narrow) or stream 1 write lines alone (cover_line). A trace of a
+narrowed harness is also a trace of the full one, because the narrowing
+only adds assumptions. The balance and its invariants are proved in the full
+harness by credit-prove.
 
 3 Mutant equivalence
 ====================
@@ -565,25 +565,28 @@ and does not fail the target. A listed task that passes is reported as XPASS
 and fails the target until its line is removed. ``FORMAL_ONLY`` names a
 subset of the tasks, for a rerun of one proof.
 
-The run times in the table below were measured task by task on the shared
-machine, under the load of other work, and not in one run of
-``make formal``.
+The run times in the table below were measured task by task under
+``FORMAL_ONLY`` with one or two tasks at a time, on the shared machine at a
+load average of 30 to 45, so each task had well under one processor. They
+are not from one run of ``make formal``. The once and equivalence rows are
+from earlier runs of those proofs, which sections 3 and 4 describe.
 
 =====================  ======================================  ==========
 Task                   Result                                  Run time
 =====================  ======================================  ==========
-pc-enc                 Passed, bounded, depth 4                17 s
-pc-dec                 Passed, bounded, depth 5                419 s
-pc-enc-cover           Covers reached                          8 s
-pc-dec-cover           Covers reached                          25 s
-llr-prove              Proved, unbounded                       2,286 s
-llr-cover              Covers reached                          151 s
-handoff-bmc            Passed, bounded, depth 25               79 s
-handoff-cover          Covers reached                          38 s
+pc-enc                 Passed, bounded, depth 4                18 s
+pc-dec                 Passed, bounded, depth 5                552 s
+pc-enc-cover           Covers reached                          5 s
+pc-dec-cover           Covers reached                          20 s
+llr-prove              Proved, unbounded                       2,827 s
+llr-cover              Covers reached                          206 s
+handoff-bmc            Passed, bounded, depth 25               68 s
+handoff-cover          Covers reached                          54 s
 route-prove            Proved, unbounded                       12 s
 route-cover            Covers reached                          5 s
-credit-prove           Proved, unbounded                       1,162 s
-credit-cover-narrow    Cover reached at step 18                1,013 s
+credit-prove           Proved, unbounded                       1,325 s
+credit-cover-narrow    Cover reached at step 18                1,376 s
+credit-cover-line      Cover reached at step 17                912 s
 once-link              Proved, unbounded                       107 s
 once-counts            Proved, unbounded                       45 s
 once-epoch             Proved, unbounded                       28 s
@@ -595,27 +598,99 @@ equiv                  Equivalent                              21 s
 equiv-lane             Equivalent                              85 s
 =====================  ======================================  ==========
 
-The tasks add up to about 123 minutes of processor time, so four jobs need
-at least 31 minutes of wall time, and llr-prove alone runs for 38 minutes. ``make formal`` therefore does not meet the budget of about 25
-minutes. llr-prove is the one task above it, and it runs in full all the
-same. credit-prove, credit-cover-narrow and once-wait take about 20 minutes
-each and set the wall time of the rest. A split of llr-prove by direction
-was tried, and the proof of the A-to-B checker alone took 2,228 s, about as
-long as both together, so the split was not taken. About 5 minutes of each
-credit task is the elaboration of the 512-bit data paths, which play no
-part in the credits. once-wait is a known failure and stops at its own
-limit.
+``make formal FORMAL_JOBS=3`` without the once tasks should finish in
+about 20 minutes of wall time, its share of the half hour that CI aims at,
+and it does not. llr-prove alone ran for
+47 minutes here and for 38 minutes in an earlier run on a lighter load, and
+it runs in full all the same. The other tasks without the once group add up
+to about 78 minutes, so two jobs finish them while llr-prove runs, and
+the wall time of the whole run is that of llr-prove.
 
-The handoff proof stays bounded at 25 cycles. Its task bmc_nowait, which
-runs a copy of the harness with the copy wait cut (a deliberate test bug),
-also finds no failure within 25 cycles, in 335 s. 25 cycles therefore do
-not reach a stale copy after a wrap of the 3-bit sequence numbers, which
-the handoff testbench covers (test FT-3 in its phase 9). On that copy each
-further cycle roughly doubled the run time of abc bmc3 (163 s at depth 24,
-335 s at 25). A depth that holds a wrap on both planes, 8 flits or more on
-each before the failover and the copies after it, is therefore out of reach
-of the bounded proof, and the unbounded proof has no invariants. The
-harness keeps plane 1 up, so a nested copy (plane 1 failing while it
-carries plane 0's copies) is not in it either. The proof was run against
-the link transmitter as it is in this design, with the copy wait of rule R9
-as section 10.2 of "Link-level retry (thc_llr)" describes it.
+llr-prove is proved by abc pdr without invariants. A split by direction was
+tried, and the proof of the A-to-B checker alone took 2,228 s, about as long
+as both together, so the split was not taken. The invariants that
+k-induction would need relate the replay buffer, the acknowledged and next
+sequence numbers and the pipeline of the transmitter to the expected number
+of the receiver on the other side, and they are not written. abc pdr with
+its schedule for several outputs turned off was tried and ran slower (frame
+34 after 760 s of solver time, against 489 s), so it was stopped. credit-prove closes by 2-induction, and most of its time is that
+step. About 5 minutes of each credit task is the elaboration of the 512-bit
+data paths, which play no part in the credits. once-wait is a known failure
+and stops at its own limit.
+
+6 Cross-plane handoff
+=====================
+
+6.1 Harness
+-----------
+
+The harness joins two sides, each with one link-retry core per plane, and a
+stand-in for route on side A. Side A sends on both planes and side B only
+acknowledges. Each plane's source stamps its flits with a running count. The
+checker at B requires every delivery of plane p, direct or tunneled, to carry
+the count of plane-p flits delivered before it, so every plane-p flit arrives
+once and in order, and a tunnel header is never delivered.
+
+The harness is written against the failover rules of the Thurso-CCB
+interface specification, section 5.6, and not against the copy handling of
+the transmitter. It reads only the ports of the retry core and cuts the CRC
+match and scrambler state by name, so a change inside the transmitter that
+keeps those needs no edit of the harness. It assumes what is
+listed in the table below.
+
+==================================  ==========================================
+Assumption                          Case of section 5.6 it stands for, or
+                                    leaves out
+==================================  ==========================================
+One reset at the start, both        Link-up with empty sides
+planes link empty after it
+Plane 0 goes down at most once,     Failover of plane 0 onto plane 1. A
+in any cycle, and plane 1 stays up  failure of plane 1 during a copy wait
+                                    (a nested copy) is left out
+B's report reaches A any number     Steps 1 and 3, with g taken from B's
+of cycles later                     frozen receive count of plane 0
+A requests the tunnel from the      Steps 3 to 5, the request falls at the
+report on and keeps it until the    handoff
+link reports it done
+Plane 0 may train again once, in    A tunnel already requested is sent in
+any cycle from the request on,      full while plane 0 runs. Training before
+and resumes with its receivers      the request (the handoff that ends
+open                                without a tunnel) is left out
+The copy wait of plane 0 is the     The copy wait, p sends idle flits while
+link's own open-copy flag of        an item of p is open on q
+plane 1
+Any flit may be dropped, or         Link retry on both planes
+replaced by any value and flagged
+as uncorrectable, in both
+directions
+Full width, no lane hold, no lane   Covered by the link retry proof
+code, the lane unit always ready,
+CRC match and scrambler state free
+==================================  ==========================================
+
+The sizes are those of the link retry proof: 3-bit sequence numbers, a
+4-flit replay buffer, at most 4 flits outstanding, an ack time-out of 6
+cycles and retry limits of 3.
+
+6.2 Result
+----------
+
+The proof is bounded at 25 cycles (task bmc, abc bmc3). The bound does not
+reach a wrap of the sequence space. A stale copy needs plane 0 to number 8
+flits after a copy of the same number was left open on plane 1, so a trace
+must hold at least 8 plane-0 flits before the failover, the tunnel, and 8
+new plane-0 flits after it. The task bmc_nowait runs a copy of the harness
+with the copy wait cut, a deliberate test bug, and also finds no failure
+within 25 cycles, which confirms that 25 cycles do not reach a stale copy.
+On that copy each further cycle roughly doubles the run time of abc bmc3
+(163 s at depth 24, 335 s at depth 25), so a depth of 40 cycles or more is
+out of reach of the bounded proof.
+
+An unbounded proof by k-induction needs invariants of the retry core that
+relate the replay buffer, the acknowledged and next sequence numbers, the
+receiver's expected number and the open copies on the carrier. Those
+invariants are not written, and the unbounded task prove (abc pdr) did not
+finish within the time limit of its earlier runs. In simulation the handoff
+testbench drives a late copy after a wrap (phase late_copy, test FT-3) and a
+failure of the carrier during a copy wait (phases carrier_lost,
+carrier_lost_run and carrier_back). No proof covers either case.
