@@ -689,8 +689,9 @@ out of reach of the bounded proof.
 An unbounded proof by k-induction needs invariants of the retry core that
 relate the replay buffer, the acknowledged and next sequence numbers, the
 receiver's expected number and the open copies on the carrier. Those
-invariants are not written, and the unbounded task prove (abc pdr) did not
-finish within the time limit of its earlier runs. In simulation the handoff
+invariants are not written, and the unbounded task prove (abc pdr) was
+stopped after 38 minutes at a load average of about 40, at frame 16 and
+without a result. In simulation the handoff
 testbench drives a late copy after a wrap (phase late_copy, test FT-3) and a
 failure of the carrier during a copy wait (phases carrier_lost,
 carrier_lost_run and carrier_back). No proof covers either case.

@@ -7,7 +7,8 @@
 HANDOFF_PROOF_DIR := $(THC_ROOT)/build/formal/handoff
 HANDOFF_DEPTH     := $(shell sed -n 's/^bmc: depth //p' $(THC_ROOT)/formal/handoff/handoff.sby)
 
-# Bounded: the unbounded task (prove) did not finish within the time limit.
+# Bounded: the unbounded task (prove) has no invariants, and abc pdr alone
+# was stopped after 38 minutes at frame 16 without a result.
 .PHONY: formal-handoff
 formal-handoff:
 	@rm -rf $(HANDOFF_PROOF_DIR) && mkdir -p $(HANDOFF_PROOF_DIR)
