@@ -43,5 +43,5 @@ bind thc_top thc_top_cover u_cover (
     .cnt_stale       (cnt_stale),
     .err_snp_timeout (err_snp_timeout),
     .err_snp_stale   (err_snp_stale),
-    .pack_credit     (pack_credit)
+    .pack_credit     (u_txn.pack_credit)
 );

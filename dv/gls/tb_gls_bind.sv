@@ -21,7 +21,4 @@ bind thc_top tb_gls_xcheck u_gls_xcheck (
     .phy_tx_i (phy_tx_o)
 );
 
-bind thc_top tb_gls_out_trk_probe u_out_trk ();
-bind thc_top tb_gls_in_trk_probe u_in_trk ();
-bind thc_top tb_gls_pack_probe u_pack ();
-bind thc_top tb_gls_snp_retry_probe u_snp_retry ();
+bind thc_top tb_gls_txn_probe u_txn ();

@@ -3,9 +3,10 @@
 // =============================================================================
 
 // The top bench samples the occupancy of out_trk, in_trk, pack and snp_retry
-// through hierarchical references for its throughput report. The gate netlist
-// has no such scopes, so these modules are bound into it with every count held
-// at zero, and occupancy is not measured at gate level.
+// under the transaction layer through hierarchical references for its
+// throughput report. The gate netlist has no such scopes, so these modules are
+// bound into it with every count held at zero, and occupancy is not measured
+// at gate level.
 
 module tb_gls_out_trk_probe
   import thc_pkg::*;
@@ -46,5 +47,14 @@ module tb_gls_snp_retry_probe
 ();
 
   logic [NumBanks-1:0][SnpIdRows-1:0] active_q = '0;
+
+endmodule
+
+module tb_gls_txn_probe ();
+
+  tb_gls_out_trk_probe u_out_trk ();
+  tb_gls_in_trk_probe u_in_trk ();
+  tb_gls_pack_probe u_pack ();
+  tb_gls_snp_retry_probe u_snp_retry ();
 
 endmodule

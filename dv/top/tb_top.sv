@@ -382,47 +382,47 @@ module tb_top;
   always @(posedge clk) begin
     if (measuring) begin
       int unsigned value[OccItems];
-      value[0] = u_dut0.u_out_trk.open_count_o;
+      value[0] = u_dut0.u_txn.u_out_trk.open_count_o;
       value[1] = 0;
       value[2] = 0;
-      foreach (u_dut0.u_in_trk.g_half[0].u_half.u_ans.state_q[b, r]) begin
-        if (u_dut0.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] != 0) value[1]++;
-        if (u_dut0.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+      foreach (u_dut0.u_txn.u_in_trk.g_half[0].u_half.u_ans.state_q[b, r]) begin
+        if (u_dut0.u_txn.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut0.u_txn.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
           value[2]++;
-        if (u_dut0.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] != 0) value[1]++;
-        if (u_dut0.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+        if (u_dut0.u_txn.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut0.u_txn.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
           value[2]++;
       end
       value[3] = 0;
       value[5] = 0;
       value[6] = 0;
       for (int st = 0; st < NumStreams; st++) begin
-        value[3] += u_dut0.u_out_trk.wb_pending_q[st] + u_dut0.u_out_trk.link_wb_count[st];
-        value[5] += u_dut0.u_pack.credit_o[st][thc_txn_pkg::QcWdat];
-        value[6] += u_dut0.u_pack.credit_o[st][thc_txn_pkg::QcRdat];
+        value[3] += u_dut0.u_txn.u_out_trk.wb_pending_q[st] + u_dut0.u_txn.u_out_trk.link_wb_count[st];
+        value[5] += u_dut0.u_txn.u_pack.credit_o[st][thc_txn_pkg::QcWdat];
+        value[6] += u_dut0.u_txn.u_pack.credit_o[st][thc_txn_pkg::QcRdat];
       end
-      value[4] = $countones(u_dut0.u_snp_retry.active_q);
+      value[4] = $countones(u_dut0.u_txn.u_snp_retry.active_q);
       occ_sample(0, value);
-      value[0] = u_dut1.u_out_trk.open_count_o;
+      value[0] = u_dut1.u_txn.u_out_trk.open_count_o;
       value[1] = 0;
       value[2] = 0;
-      foreach (u_dut1.u_in_trk.g_half[0].u_half.u_ans.state_q[b, r]) begin
-        if (u_dut1.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] != 0) value[1]++;
-        if (u_dut1.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+      foreach (u_dut1.u_txn.u_in_trk.g_half[0].u_half.u_ans.state_q[b, r]) begin
+        if (u_dut1.u_txn.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut1.u_txn.u_in_trk.g_half[0].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
           value[2]++;
-        if (u_dut1.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] != 0) value[1]++;
-        if (u_dut1.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
+        if (u_dut1.u_txn.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] != 0) value[1]++;
+        if (u_dut1.u_txn.u_in_trk.g_half[1].u_half.u_ans.state_q[b][r] == thc_in_trk_pkg::REQ_WB_HOME)
           value[2]++;
       end
       value[3] = 0;
       value[5] = 0;
       value[6] = 0;
       for (int st = 0; st < NumStreams; st++) begin
-        value[3] += u_dut1.u_out_trk.wb_pending_q[st] + u_dut1.u_out_trk.link_wb_count[st];
-        value[5] += u_dut1.u_pack.credit_o[st][thc_txn_pkg::QcWdat];
-        value[6] += u_dut1.u_pack.credit_o[st][thc_txn_pkg::QcRdat];
+        value[3] += u_dut1.u_txn.u_out_trk.wb_pending_q[st] + u_dut1.u_txn.u_out_trk.link_wb_count[st];
+        value[5] += u_dut1.u_txn.u_pack.credit_o[st][thc_txn_pkg::QcWdat];
+        value[6] += u_dut1.u_txn.u_pack.credit_o[st][thc_txn_pkg::QcRdat];
       end
-      value[4] = $countones(u_dut1.u_snp_retry.active_q);
+      value[4] = $countones(u_dut1.u_txn.u_snp_retry.active_q);
       occ_sample(1, value);
       occ_samples++;
     end

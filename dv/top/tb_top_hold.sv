@@ -2,12 +2,12 @@
 // tb_top_hold.sv : tracker hold times and occupancy of one bridge
 // =============================================================================
 
-// Bound into every thc_top of the two-socket bench. It watches the ports of
-// the fab_port, out_trk, in_trk, snp_retry and pack instances (and the ports
-// of out_trk's banks), follows each transaction by its line address, and
-// prints at the end of the throughput runs. It prints only and checks
-// nothing. The window is the bench's measuring window, or the whole run with
-// +hold_report.
+// Bound into the transaction layer of every thc_top of the two-socket bench.
+// It watches the ports of the fab_port, out_trk, in_trk, snp_retry and pack
+// instances (and the ports of out_trk's banks), follows each transaction by
+// its line address, and prints at the end of the throughput runs. It prints
+// only and checks nothing. The window is the bench's measuring window, or the
+// whole run with +hold_report.
 module tb_top_hold
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -507,7 +507,7 @@ module tb_top_hold
 
 endmodule
 
-bind thc_top tb_top_hold u_hold (
+bind thc_txn tb_top_hold u_hold (
     .clk_i (clk_i),
-    .rst_ni(rst_n)
+    .rst_ni(rst_ni)
 );
