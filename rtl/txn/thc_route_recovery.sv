@@ -32,6 +32,9 @@ module thc_route_recovery
   logic [       23:0] timer_q;
   logic               timer_run_q;
   logic               handoff;
+  logic               handoff_q;
+  logic               expire;
+  logic [       23:0] timer_load;
   logic               rec_done;
   logic               rec_timeout;
   logic               done_q;
@@ -42,13 +45,22 @@ module thc_route_recovery
   // a zero count is trusted only OpenSettle cycles after it.
   assign handoff = (rec_active_q || advance_i) && (hold_next_i == '0) && (hold_i != '0 || advance_i);
   assign rec_done = rec_active_q && !advance_i && hold_i == '0 && settle_q == '0 && !old_open_i;
-  assign rec_timeout = rec_active_q && timer_run_q && timer_q == TimerOne && !rec_done;
   assign rec_active_d = ((rec_active_q && !rec_done) || advance_i) && !peer_lost_i;
+
+  // The timer is loaded in the cycle after the handoff, one count lower, so
+  // that the handoff and hold logic ends in a single register. The time-out
+  // still falls RECOVERY_TIMEOUT cycles after the handoff, and a timer of one
+  // expires in the loading cycle itself.
+  assign timer_load = (cfg_recovery_tmo_i != '0) ? cfg_recovery_tmo_i - TimerOne : '0;
+  assign expire = rec_active_q && (handoff_q ? cfg_recovery_tmo_i == TimerOne :
+                                               timer_run_q && timer_q == TimerOne);
+  assign rec_timeout = expire && !rec_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_active_q <= 1'b0;
       settle_q     <= '0;
+      handoff_q    <= 1'b0;
       timer_q      <= '0;
       timer_run_q  <= 1'b0;
       done_q       <= 1'b0;
@@ -60,10 +72,11 @@ module thc_route_recovery
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
-      if (handoff) begin
-        timer_q     <= cfg_recovery_tmo_i;
-        timer_run_q <= 1'b1;
-      end else if (!rec_active_d || rec_timeout) begin
+      handoff_q <= handoff;
+      if (handoff_q) begin
+        timer_q     <= timer_load;
+        timer_run_q <= rec_active_q && !expire;
+      end else if (!rec_active_q || expire) begin
         timer_run_q <= 1'b0;
       end else if (timer_q != '0) begin
         timer_q <= timer_q - 1'b1;
