@@ -111,6 +111,7 @@ report_estimate                          > $out_dir/estimate.rpt
 report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10             > $out_dir/timing.rpt
 report_cell_usage                        > $out_dir/cells.rpt
+report_checks -slack_max 0 -path_count 1000000 -format end > $out_dir/violations.rpt
 
 # Gate on the lower of the ideal-clock slack and the layout estimate.
 set ideal_slack [worst_slack -max]
@@ -121,8 +122,12 @@ if {![regexp {slack (-?[0-9.]+)} $estimate_text -> estimate_slack]} {
   error "no slack found in $out_dir/estimate.rpt"
 }
 set period [get_property [get_clocks clk] period]
+set channel [open $out_dir/violations.rpt r]
+set violations [regexp -all -line {^Endpoint } [read $channel]]
+close $channel
 puts [format "period %.1f ps, worst setup slack %.1f ps (ideal clock), %.1f ps (layout estimate)" \
   $period $ideal_slack $estimate_slack]
+puts "endpoints with negative slack (ideal clock): $violations"
 set slack_gate [expr {[info exists ::env(SYN_SLACK_GATE)] ? $::env(SYN_SLACK_GATE) : 1}]
 if {$ideal_slack < 0 || $estimate_slack < 0} {
   puts "setup slack is negative"
