@@ -48,9 +48,8 @@ set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# The cell libraries' transition limit, given on the design so that wide nets
-# are buffered in synthesis and its timing report is not left with slews the
-# libraries do not allow.
+# The cell libraries' transition limit, given on the design so that synthesis
+# and layout repair buffer against it.
 set max_transition 320
 set_max_transition $max_transition [current_design]
 
