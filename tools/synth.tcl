@@ -103,6 +103,10 @@ read_sdc $sdc_file
 # -----------------------------------------------------------------------------
 
 set_thread_count [expr {[info exists ::env(SYN_THREADS)] ? $::env(SYN_THREADS) : 2}]
+
+# Nets into four or more register and macro data pins get their buffers here
+# rather than in layout, so the ideal-clock timing sees them.
+set_layout_estimate -figures {pin_trees 4}
 synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
@@ -111,6 +115,7 @@ report_estimate                          > $out_dir/estimate.rpt
 report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10             > $out_dir/timing.rpt
 report_cell_usage                        > $out_dir/cells.rpt
+report_checks -slack_max 0 -path_count 1000000 -format end > $out_dir/violations.rpt
 
 # Gate on the lower of the ideal-clock slack and the layout estimate.
 set ideal_slack [worst_slack -max]
@@ -121,8 +126,12 @@ if {![regexp {slack (-?[0-9.]+)} $estimate_text -> estimate_slack]} {
   error "no slack found in $out_dir/estimate.rpt"
 }
 set period [get_property [get_clocks clk] period]
+set channel [open $out_dir/violations.rpt r]
+set violations [regexp -all -line {^Endpoint } [read $channel]]
+close $channel
 puts [format "period %.1f ps, worst setup slack %.1f ps (ideal clock), %.1f ps (layout estimate)" \
   $period $ideal_slack $estimate_slack]
+puts "endpoints with negative slack (ideal clock): $violations"
 set slack_gate [expr {[info exists ::env(SYN_SLACK_GATE)] ? $::env(SYN_SLACK_GATE) : 1}]
 if {$ideal_slack < 0 || $estimate_slack < 0} {
   puts "setup slack is negative"
