@@ -3,7 +3,7 @@
 // =============================================================================
 
 // The watched tag sits in exactly one place while the checker has it open,
-// and in none otherwise. A place is a request queue slot, an open entry, a
+// and in none otherwise. A place is a slot of a stream's request queue, an open entry, a
 // result stage or a completion in a die queue. Each place agrees with the
 // checker's record of the tag. Grants and lines in flight are tied to their
 // entries for every index, because the die names a line by entry and the
@@ -45,11 +45,12 @@ module thc_once_inv_tags
     input logic line_i,
     input logic [Entries-1:0] grant_i,
     input fab_tag_t [Entries-1:0] grant_tag_i,
-    // request queue
-    input logic [ReqBits-1:0] req_mem_i[InReqDepth],
-    input logic [ReqPtrW-1:0] req_rd_i,
-    input logic [ReqPtrW-1:0] req_wr_i,
-    input logic [ReqCntW-1:0] req_count_i,
+    // request queues per stream
+    input logic [ReqBits-1:0] req0_mem_i[InReqDepth],
+    input logic [ReqBits-1:0] req1_mem_i[InReqDepth],
+    input logic [NumStreams-1:0][ReqPtrW-1:0] req_rd_i,
+    input logic [NumStreams-1:0][ReqPtrW-1:0] req_wr_i,
+    input logic [NumStreams-1:0][ReqCntW-1:0] req_count_i,
     // writeback line queue
     input logic [DatBits-1:0] wb_mem_i[InWbDepth],
     input logic [WbPtrW-1:0] wb_rd_i,
@@ -175,27 +176,29 @@ module thc_once_inv_tags
   // Queue slots
   // ===========================================================================
 
-  req_in_t  [ InReqDepth-1:0] req_slot;
-  logic     [ InReqDepth-1:0] req_valid;
-  fab_dat_t [  InWbDepth-1:0] wb_slot;
-  logic     [  InWbDepth-1:0] wb_valid;
-  fab_msg_t [DieRspDepth-1:0] rsp_slot;
-  logic     [DieRspDepth-1:0] rsp_valid;
-  fab_dat_t [DatBufDepth-1:0] buf_slot;
-  logic     [DatBufDepth-1:0] buf_valid;
-  fab_dat_t [   DatLanes-1:0] flight_slot;
-  logic     [   DatLanes-1:0] flight_valid;
-  fab_dat_t [DieDatDepth-1:0] ram_slot;
-  logic     [DieDatDepth-1:0] ram_valid;
+  req_in_t  [ NumStreams-1:0][InReqDepth-1:0] req_slot;
+  logic     [ NumStreams-1:0][InReqDepth-1:0] req_valid;
+  fab_dat_t [  InWbDepth-1:0]                 wb_slot;
+  logic     [  InWbDepth-1:0]                 wb_valid;
+  fab_msg_t [DieRspDepth-1:0]                 rsp_slot;
+  logic     [DieRspDepth-1:0]                 rsp_valid;
+  fab_dat_t [DatBufDepth-1:0]                 buf_slot;
+  logic     [DatBufDepth-1:0]                 buf_valid;
+  fab_dat_t [   DatLanes-1:0]                 flight_slot;
+  logic     [   DatLanes-1:0]                 flight_valid;
+  fab_dat_t [DieDatDepth-1:0]                 ram_slot;
+  logic     [DieDatDepth-1:0]                 ram_valid;
 
   // Slots are taken where they sit and counted when they lie between the
   // read pointer and the count, which keeps the pointers off the data.
   always_comb begin
-    for (int unsigned slot = 0; slot < InReqDepth; slot++) begin
-      logic [ReqPtrW-1:0] offset;
-      offset          = ReqPtrW'(slot) - req_rd_i;
-      req_slot[slot]  = req_in_t'(req_mem_i[slot]);
-      req_valid[slot] = ReqCntW'(offset) < req_count_i;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned slot = 0; slot < InReqDepth; slot++) begin
+        logic [ReqPtrW-1:0] offset;
+        offset = ReqPtrW'(slot) - req_rd_i[stream];
+        req_slot[stream][slot] = req_in_t'((stream == 0) ? req0_mem_i[slot] : req1_mem_i[slot]);
+        req_valid[stream][slot] = ReqCntW'(offset) < req_count_i[stream];
+      end
     end
     for (int unsigned slot = 0; slot < InWbDepth; slot++) begin
       logic [WbPtrW-1:0] offset;
@@ -266,11 +269,13 @@ module thc_once_inv_tags
     grants_watched = '0;
     places_agree   = kind_i != 2'd3 && (kind_i == KindWb || (!granted_i && !line_i));
 
-    for (int unsigned slot = 0; slot < InReqDepth; slot++) begin
-      if (req_valid[slot] && req_slot[slot].msg.tag == watch_i) begin
-        places = places + 1'b1;
-        if (kind_of_op(req_slot[slot].msg.op[1:0]) != kind_i || granted_i || line_i) begin
-          places_agree = 1'b0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned slot = 0; slot < InReqDepth; slot++) begin
+        if (req_valid[stream][slot] && req_slot[stream][slot].msg.tag == watch_i) begin
+          places = places + 1'b1;
+          if (kind_of_op(req_slot[stream][slot].msg.op[1:0]) != kind_i || granted_i || line_i) begin
+            places_agree = 1'b0;
+          end
         end
       end
     end
@@ -422,9 +427,7 @@ module thc_once_inv_tags
         rsp_due = rsp_due + 1'b1;
       end
     end
-    queues_whole = req_count_i <= ReqCntW'(InReqDepth)
-        && req_wr_i == req_rd_i + ReqPtrW'(req_count_i)
-        && wb_count_i <= WbCntW'(InWbDepth)
+    queues_whole = wb_count_i <= WbCntW'(InWbDepth)
         && wb_wr_i == wb_rd_i + WbPtrW'(wb_count_i)
         && SumW'(rsp_count_i) + rsp_due <= SumW'(DieRspDepth)
         && rsp_wr_i == rsp_rd_i + RspPtrW'(rsp_count_i)
@@ -444,9 +447,13 @@ module thc_once_inv_tags
         end
       end
     end
-    for (int unsigned slot = 0; slot < InReqDepth; slot++) begin
-      if (req_valid[slot] && req_slot[slot].msg.op > FOP_WB) begin
-        queues_whole = 1'b0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      queues_whole &= req_count_i[stream] <= ReqCntW'(InReqDepth)
+          && req_wr_i[stream] == req_rd_i[stream] + ReqPtrW'(req_count_i[stream]);
+      for (int unsigned slot = 0; slot < InReqDepth; slot++) begin
+        if (req_valid[stream][slot] && req_slot[stream][slot].msg.op > FOP_WB) begin
+          queues_whole = 1'b0;
+        end
       end
     end
 
