@@ -1,8 +1,8 @@
 [tasks]
-link   induct_task
-counts induct_task
+link   induct_task split_task
+counts induct_task split_task
 epoch  induct_task
-tags   induct_task
+tags   induct_task split_task
 wait   pdr_task
 wait_reach
 cover
@@ -56,16 +56,16 @@ opt -fast
 opt_clean
 # The induction reads every register bit, so the write muxes of the queues
 # are taken apart to the bit and the line data falls away with them.
-tags: bmuxmap
-tags: demuxmap
-tags: simplemap t:$bwmux
-tags: opt_clean
-tags: splitcells
-tags: opt_clean
-tags: splitcells
-tags: opt_clean
-tags: splitcells
-tags: opt_clean
+split_task: bmuxmap
+split_task: demuxmap
+split_task: simplemap t:$bwmux
+split_task: opt_clean
+split_task: splitcells
+split_task: opt_clean
+split_task: splitcells
+split_task: opt_clean
+split_task: splitcells
+split_task: opt_clean
 
 [files]
 common/thc_assert.svh ../../rtl/common/thc_assert.svh

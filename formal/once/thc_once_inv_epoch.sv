@@ -28,7 +28,7 @@ module thc_once_inv_epoch
     input logic         [           1:0]                         armed_i,
     input epoch_t       [           1:0]                         epoch_hist_i,
     // counters
-    input logic         [           1:0]                         added_i,
+    input logic         [           2:0]                         added_i,
     input epoch_t                                                added_epoch_i,
     input logic         [ NumEpochs-1:0][OpenCntW-1:0]           epoch_open_i,
     input logic         [  OpenCntW-1:0]                         open_i,
