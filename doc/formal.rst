@@ -299,21 +299,43 @@ D           The die takes the head of each die queue (response and data)
             D cycles of its grant
 ==========  ==================================================================
 
-The bound is built from the life of one entry. Its request or line waits
-behind at most the E entries in a link queue, the peer answers within P, and
-a grant and the completion each wait behind at most a full die response
-queue of Q = 16 places. A request waits behind at most the I = 4 requests of
-the request queue and the E open entries. The bound stated for the proof is
+The bound is built from the life of one entry and from the stall of a die
+queue over its issue limit, which stops every issue in out_trk until the
+queue has drained. The sizes it uses are given in the table below.
 
-T = E * (L + D) + P + 2 * Q * D + 32
+======  ====================================================  =====
+Symbol  Size                                                  Value
+======  ====================================================  =====
+E       Tracker entries, half of them per stream              4
+I       Places of each stream's request queue                 32
+Q       Places of the die response queue                      32
+Qi      Issue limit of the die response queue                 20
+Qd      Places of the die data queue                          8
+Qdi     Issue limit of the die data queue                     4
+======  ====================================================  =====
 
-B = (I + E) * T
+Every head of a die queue leaves within D + 1 cycles, and while a queue is
+over its limit at most 2E messages already in flight join the two queues.
+A stall therefore lasts at most S cycles. An entry's grant and its
+completion each wait behind a full die response queue, and its line comes
+within D + 1 cycles of the grant. Its message waits behind the other
+entries at pack, the peer answers within P cycles, and the line, the answer
+and the lookup each wait behind the other entries and one stall. A request
+waits behind the other requests of its stream's queue, each of which takes
+an entry as soon as one of its stream is free and no stall runs. The bound
+stated for the proof is
 
-The proof uses L = P = D = 2 and E = 4, so T = 114 and B = 912. The top-level
-bench uses L = P = D = 1024 with the full build, and there the wait also
-starts again in any cycle in which a neighbour is later than its bound, as
-seen at the ports of out_trk, because the neighbours of the bench are not
-held to these bounds. A late answer seen at the port may also be
+S = (Q - Qi + Qd - Qdi + 2 * E) * (D + 1)
+
+T = (2 * Q + 1) * (D + 1) + E * (L + 1) + P + 1 + 3 * E * (S + 1) + 8
+
+B = (I + E) * (T + S)
+
+The proof uses L = P = D = 2, so S = 72, T = 1,094 and B = 41,976. The
+top-level bench uses L = P = D = 1024 with the full build, and there the
+wait also starts again in any cycle in which a neighbour is later than its
+bound, as seen at the ports of out_trk, because the neighbours of the bench
+are not held to these bounds. A late answer seen at the port may also be
 out_trk's own stall, so the proof never restarts the wait on it.
 
 4.3 Invariants
@@ -389,9 +411,9 @@ A free in a bank's result stage and its push  epoch, epoch group      None
 to the free-row queue name the same row
 The watched tag sits in exactly one place     tags, tags task (given  None
 while the checker has it open and in none     in the wait task)
-otherwise: a request queue slot, an open
-entry, a result stage or a completion in a
-die queue
+otherwise: a slot of a stream's request
+queue, an open entry, a result stage or a
+completion in a die queue
 Every place of the watched tag agrees with    tags, tags task         None
 the checker's record of it (kind, grant,
 line sent, completions the record allows)
@@ -399,9 +421,9 @@ An entry waiting for its line has exactly     tags, tags task         None
 one of a WB_GRANT in the die response queue,
 a grant taken by the die, or its line on its
 way, and the grant carries the entry's tag
-The request queue holds only reads, upgrades  tags, tags task         None
-and writebacks, and both payload copies of
-an open entry hold the same tag
+Both request queues hold only reads,         tags, tags task         None
+upgrades and writebacks, and both payload
+copies of an open entry hold the same tag
 ============================================  ======================  ==============
 
 An entry is not owed an answer whenever its state waits for one. A message
@@ -486,9 +508,9 @@ wait     wait_bounded                          Link group, tag
 =======  ====================================  ==================
 
 The row invariants read whole queue arrays, which are then no longer taken
-as memories, so the line data stays in the link and counts models. For the
-tags task the write multiplexers of the queues are split to the bit, and the
-data bits then drop out.
+as memories. For the link, counts and tags tasks the write multiplexers of
+the queues are split to the bit, so most of the line data drops out of the
+models.
 
 4.5 Result
 ----------
@@ -531,14 +553,18 @@ its base case.
 
 The wait task does not close. wait_bounded is bounded liveness written as a
 safety counter, and k-induction needs every open request's wait bounded by
-its progress: its place in the request queue, the ages of the messages and
-answers ahead of it in the link and peer queues and the fill of the die
-queues. Those invariants are not written. In the timed environment no other
-traffic can pass the watched request without limit. The request queue, the
-link queues, the peer's answer queues, the die queues and the die's lines
-are all served in order, and each bank takes responses and data in turns
-when both wait. No change to the arbitration of out_trk was therefore
-made. This is argued from the design, because the proof is undecided.
+its progress: its place in its stream's request queue, the ages of the
+entries of its stream, of the messages and answers ahead of it in the link
+and peer queues, and the fill of the die queues. Those invariants are not
+written. In the timed environment no other traffic can pass the watched
+request without limit. Each stream's request queue is served in order and
+allocates only in its own stream's bank, so the other stream never takes
+its entries. The link queues, the peer's answer queues, the die queues and
+the die's lines are all served in order, the two streams push into the die
+response queue in the same cycle without arbitration, and each bank takes
+responses and data in turns when both wait. No change to the arbitration of
+out_trk was therefore made. This is argued from the design, because the
+proof is undecided.
 
 The concurrent assertions of the checker are compiled into the top-level
 bench from ``formal/once/once_sim.f``, where the real link and peer must

@@ -40,14 +40,19 @@ module thc_once_check
     localparam int unsigned Kept = WatchOne ? 1 : Tags,
     localparam int unsigned SlotW = WatchOne ? 1 : TagW,
     localparam int unsigned Entries = OutTrkEntries,
-    localparam int unsigned Open = (Tags < Entries + InReqDepth) ? Tags : Entries + InReqDepth,
-    // An entry lives at most EntryLife cycles: its message or line waits behind
-    // the other entries in a link queue, the peer answers, and a grant and the
-    // completion each wait behind a full die response queue. A request waits
-    // for at most the requests ahead of it and the open entries to finish.
-    localparam int unsigned EntryLife = Entries * (LinkBound + DieBound) + PeerBound
-        + 2 * DieRspDepth * DieBound + 32,
-    localparam int unsigned WaitBound = (InReqDepth + Entries) * EntryLife,
+    // A die queue over its issue limit stops every issue until it has drained,
+    // which takes at most RoomStall cycles. An entry lives at most EntryLife
+    // cycles: a grant and the completion each wait behind a full die response
+    // queue, the line comes within DieBound of the grant, the message waits
+    // behind the other entries at pack, the peer answers, and the line, the
+    // answer and the lookup each wait behind the other entries and a stall.
+    // The request waits behind the requests of its stream's queue, and each
+    // of them for one entry to finish and one stall.
+    localparam int unsigned RoomStall = (DieRspDepth - DieRspIssueMax + DieDatDepth - DieDatIssueMax
+        + 2 * Entries) * (DieBound + 1),
+    localparam int unsigned EntryLife = (2 * DieRspDepth + 1) * (DieBound + 1)
+        + Entries * (LinkBound + 1) + PeerBound + 1 + 3 * Entries * (RoomStall + 1) + 8,
+    localparam int unsigned WaitBound = (InReqDepth + Entries) * (EntryLife + RoomStall),
     localparam int unsigned AgeW = $clog2(LinkBound + PeerBound + DieBound + 2),
     localparam int unsigned WaitW = $clog2(WaitBound + 2)
 ) (
