@@ -25,9 +25,10 @@ Link delivery exactly once  3-bit sequence, 4-flit replay       Unbounded       
 and in order                buffer
 Credits conserved           4-entry receive pools, both         Unbounded            ``make formal-credit``
                             streams and all five classes
-Every accepted request      4-entry out_trk, one watched die    Not proved (wait     ``make formal-once``
-completed once, within a    tag                                 bound undecided,
-bound after recovery                                            rest unbounded)
+Every accepted request      4-entry out_trk, one watched die    Not proved (link,    ``make formal-once``
+completed once, within a    tag                                 tags and wait
+bound after recovery                                            undecided, epoch
+                                                                group unbounded)
 Cross-plane handoff keeps   Two link-retry cores per side,      Bounded, 25 cycles   ``make formal-handoff``
 each plane's order, every   3-bit sequence, 4-flit replay
 flit delivered once         buffer
@@ -515,32 +516,40 @@ models.
 4.5 Result
 ----------
 
-The results of the once tasks of ``make formal`` are given in the table
-below, each from its own run on the shared machine.
+The results of the once tasks on the current design, with a request queue
+per stream, are given in the table below. Each is from its own run of the
+task in once.sby, as ``make formal-once`` runs it, on the shared machine at
+a load of about 40 on 8 cores.
 
 ==============================  ==============================================
 Task                            Result
 ==============================  ==============================================
-link                            Proved, k-induction of depth 1, bitwuzla,
-                                107 s
+link                            Undecided, the induction step of depth 1 did
+                                not end within 1,200 s (bitwuzla) or
+                                3,000 s (yices), and abc pdr proved 9 of
+                                its 36 outputs in 1,500 s
 counts                          Proved, k-induction of depth 2, bitwuzla,
-                                45 s
-epoch                           Proved, k-induction of depth 2, yices, 28 s
-tags                            Proved, k-induction of depth 1, bitwuzla,
-                                306 s (1,274 s in an earlier run)
+                                197 s
+epoch                           Proved, k-induction of depth 2, yices, 76 s
+tags                            Undecided, base case passed, the induction
+                                step of depth 1 did not end within 1,800 s
+                                (bitwuzla) or 2,400 s (yices)
 wait                            Undecided, abc pdr stopped by its 1,200 s
-                                limit at frame 16, no counterexample
-wait_reach                      Reached, a watched writeback completes after
-                                a wait of 8 cycles or more, 14 steps
-                                (abc bmc3), 165 s
-Cover of a read answered        Both reached, 55 s
+                                limit at frame 9, no counterexample
+wait_reach                      Not run on the current design
+Cover of a read answered        Not run on the current design
 across an epoch change, and
 of an ERR completion after a
 peer loss
 ==============================  ==============================================
 
-The wait task is listed in formal/known_failures, so ``make formal`` reports
-it as XFAIL. The bound is therefore stated and argued, not proved.
+On the design with one request queue of 4 places and a die response queue
+of 16, the link, counts, epoch and tags tasks were proved in 107, 45, 28 and
+306 s. The request queues now hold 64 requests in all, the die response
+queue 32 messages and each line queue 16 lines, and every place is free
+state in the induction step. The tasks that fail are listed in
+formal/known_failures, so ``make formal`` reports them as XFAIL. The bound
+is therefore stated and argued, not proved.
 
 The invariants can fail. With a copy of the bank that also returns the row
 of a writeback marked lost to the free-row queue, a deliberate test bug, the
@@ -548,8 +557,11 @@ induction step of the link task fails on the free-row invariant. With
 old_count_exact strengthened in a copy, the epoch task fails its step. At 4
 entries the induction step of the link task first failed on a row register
 holding row 1, which no run reaches, and the tags task on the same state.
-The range part of the row invariants now excludes it. No invariant failed
-its base case.
+The range part of the row invariants now excludes it. With a request queue
+per stream, up to four entries are allocated in a cycle, and the counts step
+first failed on inv_epoch_count and inv_open_count, because the invariants
+read the three-bit allocation count through a two-bit port. No invariant
+failed its base case.
 
 The wait task does not close. wait_bounded is bounded liveness written as a
 safety counter, and k-induction needs every open request's wait bounded by
