@@ -581,9 +581,11 @@ proof is undecided.
 The concurrent assertions of the checker are compiled into the top-level
 bench from ``formal/once/once_sim.f``, where the real link and peer must
 keep the rules that the proof assumes. wait_bounded runs there with
-L = P = D = 1024 and the restart on a late neighbour. The checker passes in
-the runs smoke (``make test-top-quick``), t2_kill_p0 and peer_lost
-(``make test-top-failover``).
+L = P = D = 1024 and the restart on a late neighbour. With the bound of
+section 4.2 the checker passes in the runs smoke (85 s) and target1 (469 s),
+each run alone through ``make test-top-quick``. It passed in t2_kill_p0 and
+peer_lost (``make test-top-failover``) with the earlier bound, which was not
+rerun.
 
 5 Proof runs
 ============
