@@ -94,23 +94,15 @@ module thc_top_cover
     RESET_PEER_KEPT
   } reset_event_e;
 
-  logic            plane;
-  logic            stream;
-  msg_type_e       mtype;
-  msg_class_e      mclass;
-  link_event_e     link_event;
-  map_change_e     map_change;
-  logic            map_rx;
-  failover_event_e failover_event;
-  int unsigned     credit_class;
-  logic [1:0]      retries;
-  reset_event_e    reset_event;
+  // Every covergroup takes its values as sample arguments. A covergroup that
+  // reads module variables samples the first instance's variables in every
+  // instance under the coverage simulator.
 
   // ===========================================================================
   // Flit kinds
   // ===========================================================================
 
-  covergroup cg_flit_kinds;
+  covergroup cg_flit_kinds with function sample (logic plane, msg_class_e mclass, msg_type_e mtype);
     plane_cp: coverpoint plane {bins p0 = {1'b0}; bins p1 = {1'b1};}
     class_cp: coverpoint mclass {
       bins link = {CLS_LINK};
@@ -143,7 +135,7 @@ module thc_top_cover
   // NAK, replay and link events
   // ===========================================================================
 
-  covergroup cg_link_events;
+  covergroup cg_link_events with function sample (logic plane, link_event_e link_event);
     plane_cp: coverpoint plane {bins p0 = {1'b0}; bins p1 = {1'b1};}
     event_cp: coverpoint link_event {
       bins nak = {LINK_NAK};
@@ -165,7 +157,7 @@ module thc_top_cover
   // Lane map changes
   // ===========================================================================
 
-  covergroup cg_lane_map;
+  covergroup cg_lane_map with function sample (logic plane, logic map_rx, map_change_e map_change);
     plane_cp: coverpoint plane {bins p0 = {1'b0}; bins p1 = {1'b1};}
     direction_cp: coverpoint map_rx {bins tx = {1'b0}; bins rx = {1'b1};}
     change_cp: coverpoint map_change {
@@ -181,20 +173,29 @@ module thc_top_cover
   // Failover states
   // ===========================================================================
 
-  covergroup cg_failover_states;
-    stream0_cp: coverpoint stream_plane[0] {bins p0 = {1'b0}; bins p1 = {1'b1};}
-    stream1_cp: coverpoint stream_plane[1] {bins p0 = {1'b0}; bins p1 = {1'b1};}
+  covergroup cg_failover_states with function sample (
+      logic stream0_plane,
+      logic stream1_plane,
+      logic plane0_up,
+      logic plane1_up,
+      logic is_held,
+      logic is_recovering,
+      logic is_done,
+      logic is_timeout
+  );
+    stream0_cp: coverpoint stream0_plane {bins p0 = {1'b0}; bins p1 = {1'b1};}
+    stream1_cp: coverpoint stream1_plane {bins p0 = {1'b0}; bins p1 = {1'b1};}
     streams: cross stream0_cp, stream1_cp;
-    up0_cp: coverpoint plane_up[0] {bins down = {1'b0}; bins up = {1'b1};}
-    up1_cp: coverpoint plane_up[1] {bins down = {1'b0}; bins up = {1'b1};}
+    up0_cp: coverpoint plane0_up {bins down = {1'b0}; bins up = {1'b1};}
+    up1_cp: coverpoint plane1_up {bins down = {1'b0}; bins up = {1'b1};}
     planes: cross up0_cp, up1_cp;
-    hold_cp: coverpoint (|stream_hold) {bins held = {1'b1};}
-    recovering_cp: coverpoint recovering {bins on = {1'b1};}
-    recovery_done_cp: coverpoint recovery_done {bins done = {1'b1};}
-    recovery_timeout_cp: coverpoint err_recovery_tmo {bins timeout = {1'b1};}
+    hold_cp: coverpoint is_held {bins held = {1'b1};}
+    recovering_cp: coverpoint is_recovering {bins on = {1'b1};}
+    recovery_done_cp: coverpoint is_done {bins done = {1'b1};}
+    recovery_timeout_cp: coverpoint is_timeout {bins timeout = {1'b1};}
   endgroup
 
-  covergroup cg_failover_events;
+  covergroup cg_failover_events with function sample (logic plane, failover_event_e failover_event);
     plane_cp: coverpoint plane {bins p0 = {1'b0}; bins p1 = {1'b1};}
     event_cp: coverpoint failover_event {
       bins freeze = {FAILOVER_FREEZE};
@@ -211,22 +212,22 @@ module thc_top_cover
   // Snoop retry and time-out
   // ===========================================================================
 
-  covergroup cg_snoop_retry;
+  covergroup cg_snoop_retry with function sample (logic plane, logic [1:0] retries);
     plane_cp: coverpoint plane {bins p0 = {1'b0}; bins p1 = {1'b1};}
     retries_cp: coverpoint retries {bins one = {2'd1}; bins two = {2'd2};}
     plane_x_retries: cross plane_cp, retries_cp;
   endgroup
 
-  covergroup cg_snoop_end;
-    timeout_cp: coverpoint err_snp_timeout {bins timeout = {1'b1};}
-    stale_cp: coverpoint err_snp_stale {bins stale = {1'b1};}
+  covergroup cg_snoop_end with function sample (logic is_timeout, logic is_stale);
+    timeout_cp: coverpoint is_timeout {bins timeout = {1'b1};}
+    stale_cp: coverpoint is_stale {bins stale = {1'b1};}
   endgroup
 
   // ===========================================================================
   // Credit exhaustion per class
   // ===========================================================================
 
-  covergroup cg_credit_exhausted;
+  covergroup cg_credit_exhausted with function sample (logic stream, int unsigned credit_class);
     stream_cp: coverpoint stream {bins s0 = {1'b0}; bins s1 = {1'b1};}
     class_cp: coverpoint credit_class {
       bins request = {QcReq};
@@ -242,22 +243,29 @@ module thc_top_cover
   // Peer lost and resets
   // ===========================================================================
 
-  covergroup cg_peer;
-    state_cp: coverpoint peer_state {
+  covergroup cg_peer with function sample (
+      logic [1:0] state,
+      logic       is_lost,
+      logic       is_by_report,
+      logic       is_cleanup,
+      logic       is_flush,
+      logic       is_reject
+  );
+    state_cp: coverpoint state {
       bins none = {2'd0};
       bins empty = {2'd1};
       bins kept = {2'd2};
       bins lost = {2'd3};
     }
-    lost_cp: coverpoint err_peer_lost {bins lost = {1'b1};}
-    lost_by_report_cp: coverpoint (err_peer_lost && err_by_report) {bins by_report = {1'b1};}
-    lost_by_timeout_cp: coverpoint (err_peer_lost && !err_by_report) {bins by_timeout = {1'b1};}
-    cleanup_cp: coverpoint hold {bins cleanup = {1'b1};}
-    flush_cp: coverpoint flush {bins flush = {1'b1};}
-    reject_cp: coverpoint reject {bins reject = {1'b1};}
+    lost_cp: coverpoint is_lost {bins lost = {1'b1};}
+    lost_by_report_cp: coverpoint (is_lost && is_by_report) {bins by_report = {1'b1};}
+    lost_by_timeout_cp: coverpoint (is_lost && !is_by_report) {bins by_timeout = {1'b1};}
+    cleanup_cp: coverpoint is_cleanup {bins cleanup = {1'b1};}
+    flush_cp: coverpoint is_flush {bins flush = {1'b1};}
+    reject_cp: coverpoint is_reject {bins reject = {1'b1};}
   endgroup
 
-  covergroup cg_resets;
+  covergroup cg_resets with function sample (reset_event_e reset_event);
     event_cp: coverpoint reset_event {
       bins cold = {RESET_COLD};
       bins after_link = {RESET_AFTER_LINK};
@@ -291,52 +299,28 @@ module thc_top_cover
   logic      [           1:0]              peer_state_last = 2'd0;
 
   task automatic sample_map(logic p, logic rx, lane_map_t previous, lane_map_t current);
-    plane  = p;
-    map_rx = rx;
-    if (current.spare_used && !previous.spare_used) begin
-      map_change = MAP_SPARE_ON;
-      lane_map.sample();
-    end
-    if (!current.spare_used && previous.spare_used) begin
-      map_change = MAP_SPARE_OFF;
-      lane_map.sample();
-    end
-    if (current.half && !previous.half) begin
-      map_change = MAP_HALF_ON;
-      lane_map.sample();
-    end
-    if (!current.half && previous.half) begin
-      map_change = MAP_HALF_OFF;
-      lane_map.sample();
-    end
+    if (current.spare_used && !previous.spare_used) lane_map.sample(p, rx, MAP_SPARE_ON);
+    if (!current.spare_used && previous.spare_used) lane_map.sample(p, rx, MAP_SPARE_OFF);
+    if (current.half && !previous.half) lane_map.sample(p, rx, MAP_HALF_ON);
+    if (!current.half && previous.half) lane_map.sample(p, rx, MAP_HALF_OFF);
   endtask
 
   task automatic sample_link(logic p, link_event_e kind);
-    plane = p;
-    link_event = kind;
-    link_events.sample();
+    link_events.sample(p, kind);
   endtask
 
   task automatic sample_failover(logic p, failover_event_e kind);
-    plane = p;
-    failover_event = kind;
-    failover_events.sample();
+    failover_events.sample(p, kind);
   endtask
 
   always @(posedge clk_i) begin
     if (!rst_n) begin
-      if (!in_reset || link_seen) begin
-        reset_event = link_seen ? RESET_AFTER_LINK : RESET_COLD;
-        resets.sample();
-      end
+      if (!in_reset || link_seen) resets.sample(link_seen ? RESET_AFTER_LINK : RESET_COLD);
       in_reset  <= 1'b1;
       link_seen <= 1'b0;
     end else begin
       in_reset <= 1'b0;
-      if (in_reset && !link_seen) begin
-        reset_event = RESET_COLD;
-        resets.sample();
-      end
+      if (in_reset && !link_seen) resets.sample(RESET_COLD);
       if (|plane_up) begin
         link_seen <= 1'b1;
       end
@@ -346,10 +330,7 @@ module thc_top_cover
         if (tx_valid[p] && tx_ready[p]) begin
           for (int h = 0; h < NumHdrSlots; h++) begin
             if (tx_slots[p].hdr[h].mtype != MSG_NONE) begin
-              plane  = 1'(p);
-              mtype  = tx_slots[p].hdr[h].mtype;
-              mclass = msg_class(mtype);
-              flit_kinds.sample();
+              flit_kinds.sample(1'(p), msg_class(tx_slots[p].hdr[h].mtype), tx_slots[p].hdr[h].mtype);
             end
           end
         end
@@ -381,7 +362,8 @@ module thc_top_cover
       end
 
       // failover
-      failover_states.sample();
+      failover_states.sample(stream_plane[0], stream_plane[1], plane_up[0], plane_up[1], |stream_hold,
+                             recovering, recovery_done, err_recovery_tmo);
       for (int p = 0; p < NumPlanes; p++) begin
         if (rx_freeze[p]) sample_failover(1'(p), FAILOVER_FREEZE);
         if (tunnel_valid[p]) sample_failover(1'(p), FAILOVER_TUNNEL);
@@ -393,36 +375,24 @@ module thc_top_cover
 
       // snoop retry and time-out
       for (int p = 0; p < NumPlanes; p++) begin
-        if (cnt_snp_retry[p] != 2'd0) begin
-          plane   = 1'(p);
-          retries = cnt_snp_retry[p];
-          snoop_retry.sample();
-        end
+        if (cnt_snp_retry[p] != 2'd0) snoop_retry.sample(1'(p), cnt_snp_retry[p]);
       end
-      snoop_end.sample();
+      snoop_end.sample(err_snp_timeout, err_snp_stale);
 
       // a class's credits used up after some were granted
       for (int s = 0; s < NumStreams; s++) begin
         for (int c = 0; c < NumQc; c++) begin
           if (credit_last[s][c] != '0 && pack_credit[s][c] == '0 && !flush) begin
-            stream = 1'(s);
-            credit_class = c;
-            credit_exhausted.sample();
+            credit_exhausted.sample(1'(s), c);
           end
         end
       end
 
       // peer state, and how a peer came back
-      peer.sample();
+      peer.sample(peer_state, err_peer_lost, err_by_report, hold, flush, reject);
       if (peer_state != peer_state_last) begin
-        if (peer_state == 2'd1 && peer_state_last != 2'd0) begin
-          reset_event = RESET_PEER_EMPTY;
-          resets.sample();
-        end
-        if (peer_state == 2'd2 && peer_state_last != 2'd0) begin
-          reset_event = RESET_PEER_KEPT;
-          resets.sample();
-        end
+        if (peer_state == 2'd1 && peer_state_last != 2'd0) resets.sample(RESET_PEER_EMPTY);
+        if (peer_state == 2'd2 && peer_state_last != 2'd0) resets.sample(RESET_PEER_KEPT);
       end
     end
     rx_map_last     <= plane_rx_map;
