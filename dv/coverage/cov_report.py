@@ -62,6 +62,25 @@ def excluded(rows, relative, line, kind, used):
     return False
 
 
+def declared_points(path):
+    """Names group.point of every coverpoint and cross declared in a source."""
+    names = []
+    group = None
+    for line in Path(path).read_text().splitlines():
+        text = line.split("//")[0]
+        start = re.match(r"\s*covergroup\s+(\w+)", text)
+        if start:
+            group = start.group(1)
+            continue
+        if re.match(r"\s*endgroup\b", text):
+            group = None
+            continue
+        point = re.match(r"\s*(\w+)\s*:\s*(coverpoint|cross)\b", text)
+        if group and point:
+            names.append(f"{group}.{point.group(1)}")
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -73,6 +92,9 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--line-min", type=float, default=90.0)
     parser.add_argument("--branch-min", type=float, default=90.0)
+    parser.add_argument("--cover-source", action="append", default=[],
+                        help="source whose coverpoints and crosses must all be in the data")
+    parser.add_argument("--note", action="append", default=[], help="line for the report header")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -109,7 +131,9 @@ def main():
     if not counts:
         sys.exit("coverage: no line or branch point of rtl/ in the data")
 
-    lines = []
+    lines = [f"note: {note}" for note in args.note]
+    if lines:
+        lines.append("")
     lines.append(f"{'file':<40} {'lines':>15} {'branches':>15} {'excluded':>9}")
     total = {"line": [0, 0, 0], "branch": [0, 0, 0]}
     for relative in sorted(counts):
@@ -134,6 +158,8 @@ def main():
     # cover points by name
     bins = sorted((key[1], count) for key, count in points.items() if key[0] == "covergroup")
     shortfalls = [name for name, count in bins if count == 0]
+    present = {name.rsplit(".", 1)[0] for name, _ in bins}
+    missing = [name for source in args.cover_source for name in declared_points(source) if name not in present]
     lines.append("")
     lines.append("cover points")
     for name, count in bins:
@@ -150,7 +176,10 @@ def main():
         lines.append(f"exclusion {row[5]} ({row[0]} {row[1]}) matches no point")
 
     Path(args.out).write_text("\n".join(lines) + "\n")
-    summary = [line for line in lines if not line.startswith("  ")][: len(counts) + 2]
+    for name in missing:
+        lines.append(f"cover point {name} declared but not in the data")
+
+    summary = [line for line in lines if not line.startswith("  ")][: len(counts) + 2 + (len(args.note) + 1 if args.note else 0)]
     print("\n".join(summary))
     print(f"cover points: {len(bins) - len(shortfalls)} of {len(bins)} hit")
     for name in shortfalls:
@@ -168,6 +197,9 @@ def main():
         failed = True
     if shortfalls:
         print(f"FAIL {len(shortfalls)} cover points not hit")
+        failed = True
+    if missing:
+        print(f"FAIL {len(missing)} declared cover points not in the data")
         failed = True
     if unused:
         print(f"FAIL {len(unused)} exclusions match no point")
