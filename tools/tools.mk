@@ -26,7 +26,7 @@ SIM_COMPILE ?= poppy sim --lint-only --timescale 1ns/1ps
 # ENUMVALUE is kept a warning, because testbenches clear structs with enum
 # fields by a plain '0.
 COV_BUILD ?= verilator --binary --timing --assert --coverage-line --coverage-user \
-             -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE --build-jobs 2 -CFLAGS -O1
+             -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
 COV_DEF   ?= +define+
 COV_LIBZ  ?= -LDFLAGS -lz
 
