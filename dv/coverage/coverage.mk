@@ -8,34 +8,51 @@ COV_EXCLUSIONS := $(THC_ROOT)/dv/coverage/exclusions
 COV_KNOWN      := $(THC_ROOT)/dv/coverage/known_failures
 COV_LINE_MIN   ?= 90
 COV_BRANCH_MIN ?= 90
+COVERAGE_JOBS  ?= $(TEST_JOBS)
+
+# Each build runs its own compiler jobs beside the COVERAGE_JOBS slots.
+# Module inlining is turned off, so that every module is compiled once
+# however often it is instantiated, and the C++ is compiled with little
+# optimization, because the build time saved is far more than the run time
+# lost. The top-level and mesh testbenches also keep their tasks as
+# functions, which read module variables (IMPURE); inlined, every call of
+# a register access is copied into one function of 200,000 lines.
+COV_BUILD_JOBS ?= 2
+COV_BUILD_OPTS ?= --verilate-jobs $(COV_BUILD_JOBS) --build-jobs $(COV_BUILD_JOBS) -fno-inline \
+                  --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
+                  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+COV_TASK_OPTS  ?= -fno-inline-funcs -Wno-IMPURE
+COV_REDUCED_NOTE := the top-level and mesh runs and so every cover point are on the reduced build \
+                    (THC_REDUCED, smaller trackers), not the full build
 
 # -----------------------------------------------------------------------------
 # Builds: top, sources and defines of each testbench
 # -----------------------------------------------------------------------------
 
-# The in_trk bench is left out: Verilator 5.052 writes C++ for it that does
-# not compile (a struct holding a queue, cleared by '{default: 0}), so in_trk
-# and snp_retry are counted through the top-level and mesh benches alone.
-COV_BUILDS ?= top top_reduced mesh link lane lane_pair llr handoff train \
-              pack pack_reduced outtrk outtrk_reduced route csr ram ram_macros
+# The top-level and mesh benches are built on the reduced build only: with
+# the cover points bound in, the full build does not finish compiling within
+# the CI time, and the reduced build is the same RTL with smaller trackers.
+# Their runs are named in COV_TOP_RUNS and COV_MESH_RUNS below.
+COV_BUILDS ?= top_reduced mesh_reduced link lane lane_pair llr handoff train \
+              intrk intrk_reduced pack pack_reduced outtrk outtrk_reduced route csr ram ram_macros
 
 # The coverage build compiles C harnesses as C++, so each one is also
 # compiled through a wrapper that gives its functions the C linkage of their
 # imports. The wrappers are written into the build folder.
 cov_c_top         := $(THC_ROOT)/dv/top/tb_top_regs_dpi.c
 cov_c_top_reduced := $(cov_c_top)
-cov_c_mesh        := $(cov_c_top) $(THC_ROOT)/dv/mesh/tb_mesh_regs_dpi.c
+cov_c_mesh_reduced := $(cov_c_top) $(THC_ROOT)/dv/mesh/tb_mesh_regs_dpi.c
 cov_c_link        := $(THC_ROOT)/dv/common/crc_dpi.c
 cov_c_llr         := $(THC_ROOT)/dv/llr/crc_dpi.c
 cov_c_handoff     := $(cov_c_llr)
 cov_c_csr         := $(THC_ROOT)/dv/csr/csr_regs_dpi.c
 
 cov_top_top            := tb_top
-cov_src_top            := -f $(TOP_FULL_F) $(COV_BIND)
+cov_src_top            := -f $(TOP_FULL_F) $(COV_BIND) $(COV_TASK_OPTS)
 cov_top_top_reduced    := tb_top
-cov_src_top_reduced    := -f $(TOP_REDUCED_F) $(COV_BIND) $(COV_DEF)THC_REDUCED
-cov_top_mesh           := tb_mesh
-cov_src_mesh           := -f $(MESH_F) $(COV_BIND)
+cov_src_top_reduced    := -f $(TOP_REDUCED_F) $(COV_BIND) $(COV_DEF)THC_REDUCED $(COV_TASK_OPTS)
+cov_top_mesh_reduced   := tb_mesh
+cov_src_mesh_reduced   := -f $(MESH_F) $(COV_BIND) $(COV_DEF)THC_REDUCED $(COV_TASK_OPTS)
 cov_top_link           := tb_link
 cov_src_link           := -f $(THC_ROOT)/dv/link/tb_link.f $(COV_LIBZ)
 cov_top_lane           := tb_lane
@@ -75,14 +92,30 @@ cov_src_ram_macros     := -f $(THC_ROOT)/dv/macros/thc_ram_tb.f $(COV_DEF)THC_AS
 
 cov_field = $(word $2,$(subst :, ,$1))
 
+# Coverage runs a share of make test's runs, so that the whole target fits
+# in the CI time: every top-level run named below (test:seed, from the full
+# and failover lists of make test, on the reduced build), the mesh runs
+# named (test:seed[:plusargs], on the reduced build), the link runs named
+# (test:seed[:plusargs]) and every run of the other benches. The top-level
+# and mesh runs are those that reach cover points the others do not.
+COV_TOP_RUNS ?= smoke:1 random:2 latency:4 target1:5 reset_mid_traffic:7 reset_peer_mid:62 \
+                retrain_mid:64 plane_disable_mid:69 dr1_wb_burst:8 dr2_snp_id_reuse:9 \
+                t2_kill_p0:31 t2_kill_one_way:33 restore:34 snoop_race_failover:36 replay_full:37 \
+                wb_snoop_failover:38 retrain_replay:39 both_down_report:40 peer_lost:44 \
+                recovery_timeout:45 prelink:46 ft4_snoop_retry:50 ft3_stale_copy:52 \
+                ft3b_carrier_down:54 ft5_retry_order:53 hold_stream1:65 retry_meets_answer:66 \
+                kill_slow_detect:67 both_back_cut0:55
+COV_MESH_RUNS ?= lane_faults:3:+fault_ppm=100000 random:1 plane_kill:2 reset_socket:4
+COV_LINK_RUNS ?= clean:1 flips:2 heavy:4 wrap:6 ones1:7 ones100:8 trans:9 reverse:10 reset:11 first:13 \
+                 kill:14 killzero:15 nak:21 masked:23:+lane=9 masked_rows:25:+lane=3 stuck:37:+lane=0 \
+                 trans100:40:+lane=7 width_s1:46 width_ack:47 width_kill:48 twolane:1001
+
 COV_RUNS := \
-  $(foreach run,$(filter full:%,$(TOP_RUNS) $(TOP_FAILOVER_RUNS)),\
-    top:$(call cov_field,$(run),2).$(call cov_field,$(run),3):$(call cov_field,$(run),3):+test=$(call cov_field,$(run),2)) \
-  $(foreach run,$(filter reduced:%,$(TOP_RUNS) $(TOP_FAILOVER_RUNS)),\
-    top_reduced:$(call cov_field,$(run),2).$(call cov_field,$(run),3):$(call cov_field,$(run),3):+test=$(call cov_field,$(run),2)) \
-  $(foreach run,$(MESH_RUNS),\
-    mesh:$(call cov_field,$(run),2).$(call cov_field,$(run),3):$(call cov_field,$(run),3):+test=$(call cov_field,$(run),2):$(subst $(eval) ,:,$(MESH_ARGS)):$(subst $(eval) ,:,$(wordlist 4,9,$(subst :, ,$(run))))) \
-  $(foreach run,$(filter-out backplane:%,$(LINK_RUNS)),\
+  $(foreach run,$(COV_TOP_RUNS),\
+    top_reduced:$(call cov_field,$(run),1).$(call cov_field,$(run),2):$(call cov_field,$(run),2):+test=$(call cov_field,$(run),1)) \
+  $(foreach run,$(COV_MESH_RUNS),\
+    mesh_reduced:$(call cov_field,$(run),1).$(call cov_field,$(run),2):$(call cov_field,$(run),2):+test=$(call cov_field,$(run),1):$(subst $(eval) ,:,$(MESH_ARGS)):$(subst $(eval) ,:,$(wordlist 3,9,$(subst :, ,$(run))))) \
+  $(foreach run,$(COV_LINK_RUNS),\
     link:$(call cov_field,$(run),1).$(call cov_field,$(run),2):$(call cov_field,$(run),2):+test=$(call cov_field,$(run),1):$(subst $(eval) ,:,$(wordlist 3,9,$(subst :, ,$(run))))) \
   $(foreach seed,$(LANE_SEEDS),lane:seed$(seed):$(seed) lane_pair:seed$(seed):$(seed)) \
   $(foreach seed,$(LLR_SEEDS),llr:seed$(seed):$(seed) handoff:seed$(seed):$(seed)) \
@@ -106,16 +139,19 @@ cov_run = $(firstword $(foreach run,$(COV_RUNS),$(if $(filter $1,\
 # Targets
 # -----------------------------------------------------------------------------
 
-.PHONY: coverage cov-check cov-builds
+.PHONY: coverage cov-check cov-builds cov-runs cov-report
 
 $(COV_DIR)/%/obj/sim:
 	@mkdir -p $(COV_DIR)/$*
 	@for file in $(cov_c_$*); do \
 	  printf 'extern "C" {\n#include "%s"\n}\n' $$file > $(COV_DIR)/$*/c_$$(basename $$file .c).cpp; \
 	done
-	@cd $(COV_DIR)/$* && $(COV_BUILD) --top-module $(cov_top_$*) $(cov_src_$*) \
+	@cd $(COV_DIR)/$* && start=$$(date +%s); TIMEFORMAT='%3U %3S'; \
+	{ time $(COV_BUILD) $(COV_BUILD_OPTS) --top-module $(cov_top_$*) $(cov_src_$*) \
 	  $(foreach file,$(cov_c_$*),c_$(basename $(notdir $(file))).cpp) --Mdir obj -o sim \
-	  > build.log 2>&1 || { echo "FAIL coverage build $*, see $(COV_DIR)/$*/build.log"; exit 1; }
+	  > build.log 2>&1; } 2> build.cpu; \
+	echo "$$? $$(( $$(date +%s) - start )) $$(awk '{ print $$1 + $$2 }' build.cpu)" > build.rc; \
+	test -x obj/sim || echo "FAIL coverage build $*, see $(COV_DIR)/$*/build.log"
 
 # a run waits for its build; $(COV_DIR)/BUILD/NAME.rc
 .SECONDEXPANSION:
@@ -126,8 +162,14 @@ $(COV_DIR)/%.rc: $$(COV_DIR)/$$(firstword $$(subst /, ,$$*))/obj/sim FORCE
 
 cov-builds: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/obj/sim)
 
-cov-check: $(call cov_rc,$(COV_RUNS_SELECTED))
+cov-runs: $(call cov_rc,$(COV_RUNS_SELECTED))
+
+# judges the runs of a finished cov-runs and writes the report
+cov-report:
 	@status=0; \
+	for build in $(COV_BUILDS); do \
+	  test -x $(COV_DIR)/$$build/obj/sim || { echo "FAIL coverage build $$build, see $(COV_DIR)/$$build/build.log"; status=1; }; \
+	done; \
 	for run in $(COV_RUNS_SELECTED); do \
 	  build=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; \
 	  log=$(COV_DIR)/$$build/$$name.log; \
@@ -146,11 +188,27 @@ cov-check: $(call cov_rc,$(COV_RUNS_SELECTED))
 	$(COV_MERGE) --write $(COV_DIR)/merged.dat $$dats || exit 1; \
 	python3 $(THC_ROOT)/dv/coverage/cov_report.py --root $(THC_ROOT) --data $(COV_DIR)/merged.dat \
 	  --exclusions $(COV_EXCLUSIONS) --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) \
+	  --cover-source $(THC_ROOT)/dv/coverage/thc_top_cover.sv \
+	  --note "builds: $(COV_BUILDS)" \
+	  $(if $(filter top_reduced mesh_reduced,$(COV_BUILDS)),--note "$(COV_REDUCED_NOTE)") \
 	  --out $(COV_DIR)/report.txt || status=1; \
-	echo "$$(ls $(COV_DIR)/*/*.rc | wc -l) runs on $(words $(COV_BUILDS)) builds, report in $(COV_DIR)/report.txt"; \
+	for build in $(COV_BUILDS); do \
+	  printf 'build %-16s %s\n' $$build "$$(awk '{ printf "%d s, %.0f processor s", $$2, $$3 }' $(COV_DIR)/$$build/build.rc 2>/dev/null)"; \
+	done; \
+	awk 'FNR == 1 { cpu += $$4; if (first == "" || $$2 < first) first = $$2; if ($$3 > last) last = $$3 } \
+	  END { printf "runs: %.0f processor s, %.0f s from the first start to the last end\n", cpu, (last - first) / 1000 }' \
+	  $(call cov_rc,$(COV_RUNS_SELECTED)); \
+	echo "$(words $(COV_RUNS_SELECTED)) runs on $(words $(COV_BUILDS)) builds, report in $(COV_DIR)/report.txt"; \
 	if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; fi; \
 	exit $$status
 
+cov-check: cov-runs
+	@$(MAKE) --no-print-directory cov-report
+
 coverage:
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
-	@$(MAKE) --no-print-directory $(RUN_JOBS) cov-check
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(COVERAGE_JOBS)) cov-runs; \
+	$(MAKE) --no-print-directory cov-report; status=$$?; \
+	echo "coverage wall time $$(( $$(date +%s) - start )) s, $(COVERAGE_JOBS) jobs"; \
+	exit $$status
