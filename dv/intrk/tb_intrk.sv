@@ -714,7 +714,7 @@ module tb_intrk;
   task automatic issue_peer_snoop(int sid, int stream, bit keep_old = 0);
     psnp_t    entry;
     txn_msg_t msg;
-    entry = '{default: 0};
+    entry = '{epochs: '{}, default: 0};
     entry.phase  = S_WAIT;
     entry.gen    = sid_gen.exists(sid) ? !sid_gen[sid] : 1'b0;
     entry.addr   = fresh_addr(stream);
