@@ -197,7 +197,7 @@ cov-report:
 	done; \
 	awk 'FNR == 1 { cpu += $$4; if (first == "" || $$2 < first) first = $$2; if ($$3 > last) last = $$3 } \
 	  END { printf "runs: %.0f processor s, %.0f s from the first start to the last end\n", cpu, (last - first) / 1000 }' \
-	  $(call cov_rc,$(COV_RUNS_SELECTED)); \
+	  $(wildcard $(call cov_rc,$(COV_RUNS_SELECTED))) /dev/null; \
 	echo "$(words $(COV_RUNS_SELECTED)) runs on $(words $(COV_BUILDS)) builds, report in $(COV_DIR)/report.txt"; \
 	if [ $$status -eq 0 ]; then echo "PASS coverage"; else echo "FAIL coverage"; fi; \
 	exit $$status
