@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import fnmatch
 import os
 import random
 import re
@@ -14,6 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 AREAS = ["rtl/link", "rtl/txn", "rtl/top"]
+BUILD_LIST = "rtl/thc_full.f"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "status"]
 HEADING = [
     "# Deliberate test bugs. Each row is applied to a copy of the tree under",
@@ -38,20 +40,41 @@ def list_sources(root, list_file):
     return sources
 
 
+# Files that form a unit of their own inside a larger list, first prefix wins.
+# A file named only by the build list belongs to no unit unless listed here.
+UNIT_OF_FILE = [
+    ("rtl/txn/thc_route", "thc_route"),
+    ("rtl/top/thc_report_hold", "thc_report_hold"),
+    ("rtl/txn/thc_out_trk", "thc_out_trk"),
+    ("rtl/txn/thc_snp_retry", "thc_snp_retry"),
+    ("rtl/txn/thc_unpack", "thc_unpack"),
+]
+
+
+def unit_of(relative, list_unit):
+    for prefix, unit in UNIT_OF_FILE:
+        if relative.startswith(prefix):
+            return unit
+    return list_unit
+
+
 def unit_files(root, areas):
-    """Map each RTL file of the areas to the unit whose list names it."""
+    """Map each RTL file of the areas to its unit."""
+    lists = [(list_file, list_file.stem) for area in areas for list_file in sorted((root / area).glob("*.f"))]
+    if (root / BUILD_LIST).exists():
+        lists.append((root / BUILD_LIST, None))
     owner = {}
-    for area in areas:
-        for list_file in sorted((root / area).glob("*.f")):
-            unit = list_file.stem
-            if unit.endswith("_pkg"):
+    for list_file, list_unit in lists:
+        if list_unit and list_unit.endswith("_pkg"):
+            continue
+        for source in list_sources(root, list_file):
+            relative = source.relative_to(root) if source.is_relative_to(root) else None
+            if relative is None or not any(str(relative).startswith(a + "/") for a in areas):
                 continue
-            for source in list_sources(root, list_file):
-                relative = source.relative_to(root) if source.is_relative_to(root) else None
-                if relative is None or not any(str(relative).startswith(a + "/") for a in areas):
-                    continue
-                if source.name.endswith("_pkg.sv") or source.suffix != ".sv":
-                    continue
+            if source.name.endswith("_pkg.sv") or source.suffix != ".sv":
+                continue
+            unit = unit_of(str(relative), list_unit)
+            if unit:
                 owner.setdefault(str(relative), unit)
     return owner
 
@@ -65,7 +88,14 @@ def unit_list(root, unit):
 
 
 # units whose bench target is not named after their file list
-TEST_OF_UNIT = {"thc_fab": "test-outtrk", "thc_top": "test-top-quick"}
+TEST_OF_UNIT = {
+    "thc_fab": "test-outtrk",
+    "thc_out_trk": "test-outtrk",
+    "thc_report_hold": "test-route",
+    "thc_snp_retry": "test-intrk",
+    "thc_top": "test-top-quick",
+    "thc_unpack": "test-pack",
+}
 
 
 def test_of(unit):
@@ -266,6 +296,13 @@ def operators_for(text):
 # -----------------------------------------------------------------------------
 
 
+def read_notes(path):
+    """Comment lines of the table below its fixed heading."""
+    if not path.exists():
+        return []
+    return [line for line in path.read_text().splitlines() if line.startswith("#") and line not in HEADING]
+
+
 def read_table(path):
     rows = []
     if not path.exists():
@@ -277,8 +314,9 @@ def read_table(path):
     return rows
 
 
-def write_table(path, rows):
-    lines = HEADING + ["\t".join(COLUMNS)]
+def write_table(path, rows, notes=None):
+    notes = read_notes(path) if notes is None else notes
+    lines = HEADING + notes + ["\t".join(COLUMNS)]
     lines += ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
     path.write_text("\n".join(lines) + "\n")
 
@@ -297,17 +335,34 @@ def shuf(items, count):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def within(relative, number, regions):
+    """True when a line lies in one of the regions, each GLOB or GLOB:FIRST-LAST."""
+    if not regions:
+        return True
+    for region in regions:
+        pattern, _, span = region.partition(":")
+        if not fnmatch.fnmatch(relative, pattern):
+            continue
+        if not span:
+            return True
+        first, _, last = span.partition("-")
+        if int(first) <= number <= int(last or first):
+            return True
+    return False
+
+
 def draw(args):
     root = Path(args.root).resolve()
     table = Path(args.table)
     rows = read_table(table)
+    notes = read_notes(table)
     taken = {(row["file"], row["line"]) for row in rows}
 
     control, other = [], []
     texts = {}
     for relative, unit in sorted(unit_files(root, args.areas).items()):
         for number, text, is_control in candidate_lines(root / relative):
-            if (relative, str(number)) in taken:
+            if (relative, str(number)) in taken or not within(relative, number, args.within):
                 continue
             key = f"{relative}:{number}"
             texts[key] = (text, unit)
@@ -324,6 +379,7 @@ def draw(args):
 
     chooser = random.Random(args.seed)
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    first_id = next_id
     for key in picked:
         relative, number = key.rsplit(":", 1)
         text, unit = texts[key]
@@ -342,8 +398,15 @@ def draw(args):
         )
         next_id += 1
 
-    write_table(table, rows)
-    print(f"mutants: {len(picked)} rows added to {table}, {len(rows)} in all")
+    # each draw leaves a note of its arguments, so a restricted draw is seen as one
+    control_picked = sum(1 for key in picked if key in control)
+    drawn = f"m{first_id:02d}" if len(picked) == 1 else f"m{first_id:02d} to m{next_id - 1:02d}"
+    note = f"# {drawn}: draw --count {args.count} --seed {args.seed}"
+    if args.within:
+        note += " --within " + " ".join(args.within)
+    note += f", {control_picked} in control logic"
+    write_table(table, rows, notes + [note])
+    print(f"mutants: {len(picked)} rows added to {table}, {len(rows)} in all, {control_picked} in control logic")
 
 
 # -----------------------------------------------------------------------------
@@ -530,6 +593,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1, help="operator choice")
     draw_parser.add_argument("--areas", nargs="+", default=AREAS)
+    draw_parser.add_argument("--within", nargs="+", help="draw only from these GLOB or GLOB:FIRST-LAST regions")
     draw_parser.set_defaults(handler=draw)
 
     run_parser = commands.add_parser("run")

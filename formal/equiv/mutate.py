@@ -8,6 +8,10 @@ import re
 import sys
 from pathlib import Path
 
+# the mutant runner's own table reader and line search
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "dv" / "mutants"))
+from mutants import locate, read_table  # noqa: E402
+
 
 def expand(root, list_file, defines, sources):
     for line in list_file.read_text().splitlines():
@@ -38,25 +42,18 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 
-    row = None
-    for line in Path(args.table).read_text().splitlines():
-        fields = line.split("\t")
-        if fields and fields[0] == args.id:
-            row = fields
-    if row is None:
+    rows = {row["id"]: row for row in read_table(Path(args.table))}
+    if args.id not in rows:
         sys.exit(f"mutate: no row {args.id}")
-    file_name, number, old, new = row[1], int(row[2]), row[3], row[4]
+    row = rows[args.id]
 
-    # the row's own line, else the nearest copy of its text, as the mutant
-    # runner finds it
-    original = (root / file_name).resolve()
+    original = (root / row["file"]).resolve()
     lines = original.read_text().splitlines(keepends=True)
-    places = [index for index, line in enumerate(lines) if re.sub(r"//.*", "", line).strip() == old]
-    if not places:
-        sys.exit(f"mutate: the line of {args.id} is gone from {file_name}")
-    index = min(places, key=lambda place: abs(place + 1 - number))
+    index = locate(lines, row)
+    if index is None:
+        sys.exit(f"mutate: the line of {args.id} is gone from {row['file']}")
     indent = re.match(r"\s*", lines[index]).group(0)
-    lines[index] = indent + new + "\n"
+    lines[index] = indent + row["new"] + "\n"
     mutant = out / original.name
     mutant.write_text("".join(lines))
 
@@ -64,7 +61,7 @@ def main():
     sources = []
     expand(root, root / args.list, options, sources)
     if original not in sources:
-        sys.exit(f"mutate: {file_name} is not in {args.list}")
+        sys.exit(f"mutate: {row['file']} is not in {args.list}")
     gold = options + [str(source) for source in sources]
     gate = options + [str(mutant.resolve()) if source == original else str(source) for source in sources]
     (out / "gold.f").write_text("\n".join(gold) + "\n")
