@@ -11,6 +11,7 @@ LLR_RTL   := -f $(THC_ROOT)/rtl/common/common.f \
              -f $(THC_ROOT)/rtl/link/thc_llr.f
 LLR_BENCH := tb_llr:llr:$(THC_ROOT)/dv/llr/llr_tb.f \
              tb_handoff:handoff:$(THC_ROOT)/dv/llr/handoff_tb.f
+LLR_BENCH += tb_tsrc:tsrc:$(THC_ROOT)/dv/llr/tsrc_tb.f
 
 # runs are named NAME.SEED after the bench's second field
 llr_bench = $(firstword $(foreach bench,$(LLR_BENCH),$(if $(filter $1,$(word 2,$(subst :, ,$(bench)))),$(bench))))
