@@ -474,9 +474,14 @@ def run(args):
     work.mkdir(parents=True, exist_ok=True)
     variables = [f"TEST_JOBS={args.test_jobs}"]
 
-    # every test must pass on the unchanged tree, or a failure proves nothing
+    # every test must pass on the unchanged tree, or a failure proves nothing,
+    # and the tree must build, or a build error says nothing of a row
     base = work / "base"
     copy_tree(root, base)
+    code, output = make(base, "compile-full", args.timeout, variables)
+    (work / "base.compile.log").write_text(output)
+    if code != 0:
+        sys.exit(f"mutants: the unchanged tree does not build, see {work}/base.compile.log")
     tests = sorted({row["test"] for row in selected})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda test: make(base, test, args.timeout, variables), tests))
@@ -499,7 +504,9 @@ def run(args):
             path.write_text("".join(lines))
             code, output = make(tree, "compile-full", args.timeout, variables)
             (tree / "compile.log").write_text(output)
-            if code != 0:
+            if code is None:
+                status = "timeout"
+            elif code != 0:
                 status = "build error"
             else:
                 code, output = make(tree, row["test"], args.timeout, variables)
@@ -541,13 +548,15 @@ def run(args):
         "id\tunit\ttest\tresult\n" + "".join(f"{r['id']}\t{r['unit']}\t{r['test']}\t{s}\n" for r, s, _ in results)
     )
     killed = sum(1 for _, status, _ in results if status == "killed")
+    # a row whose line is gone or that does not build leaves the live rows
     gone = sum(1 for _, status, _ in results if status == "line gone")
+    unbuilt = sum(1 for _, status, _ in results if status == "build error")
     waived = sum(1 for _, status, kept in results if status == "survived" and kept == "waived")
     equivalent = sum(1 for _, status, kept in results if status == "survived" and kept == "equivalent")
-    failed = len(results) - killed - gone - waived - equivalent
+    failed = len(results) - killed - gone - unbuilt - waived - equivalent
     print(
         f"{killed} killed, {equivalent} equivalent, {waived} waived, {gone} line gone, "
-        f"{failed} not killed, of {len(results)}"
+        f"{unbuilt} build error, {failed} not killed, of {len(results)}"
     )
     sys.exit(1 if failed else 0)
 
