@@ -871,7 +871,8 @@ Bits      Field             Meaning
 24:17     ``tunnel_last``   Tunnel header: sequence number of the last
                             tunneled flit
 32:25     ``outage``        Report: outage count of the plane (section
-                            5.6). Tunnel header: zero.
+                            5.6). Tunnel header: zero, or 0xFF for a void
+                            item (section 5.6).
 109:33    ``rsvd``          Zero
 ========  ================  =============================================
 
@@ -1470,8 +1471,10 @@ again before that tunnel ends, the tunnel is finished and acknowledged as
 section 5.6 states for a requested tunnel, also when both planes link in
 the same cycle. The copy wait of section 5.6 applies to a plane that links
 while items of its own tunnel are open on the other plane, whichever plane
-came back first. Items sent on a link that has since gone down are not
-open.
+came back first. Items held by a link that has gone down are not open while
+that link is down. They are open again from the cycle in which the carrying
+plane starts the replay that holds them, as section 5.6 defines, and the
+replay sends the covered ones as void items.
 
 A tunnel that the outage interrupted continues where it stopped when its
 carrying plane comes back first or in the same cycle as the tunneled plane.
