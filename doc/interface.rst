@@ -1542,6 +1542,11 @@ lost after a long outage, both are empty and link at once.
 5.10 Reset
 ----------
 
+``rst_ni`` is asserted asynchronously and must stay low across at least one
+rising edge of ``clk_i``, so the shortest allowed pulse holds one edge. Such
+a pulse resets the block as fully as a longer one. A pulse that holds no
+edge is not allowed.
+
 While ``rst_ni`` is low, and for two cycles after it rises, the outputs hold
 the values below and the block accepts no transfer.
 

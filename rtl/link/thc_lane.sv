@@ -176,12 +176,28 @@ module thc_lane
   // Assertions
   // ===========================================================================
 
+`ifdef THC_ASSERTS_ON
+  // Edges out of reset. The edge that releases rst_ni is not disabled, and a
+  // $past of three edges or more reaches from it back across a short reset
+  // to a flit that the reset has flushed. Such a property stays disabled
+  // until four edges after the release.
+  logic [3:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[2:0], 1'b1};
+    end
+  end
+`endif
+
   `THC_ASSERT(lane_tx_valid_follows, $past(tx_ready, 2) |-> tx_lane_valid == $past(tx_valid_i, 2),
               clk_i, rst_ni)
   `THC_ASSERT(lane_ready_low_once, !tx_ready |=> tx_ready, clk_i, rst_ni)
   `THC_ASSERT(lane_rx_latency, rx_valid_o |-> $past(lane_rx_valid_i, 3), clk_i, rst_ni)
   `THC_ASSERT(lane_rx_full_latency, $past(lane_rx_valid_i, 3) && !$past(dec_map.half, 4)
-                                    |-> dec_valid, clk_i, rst_ni)
+                                    |-> dec_valid, clk_i, rst_ni && settled_q[3])
   `THC_ASSERT(lane_drop_only_bad, rx_drop |-> dec_valid && dec_bad, clk_i, rst_ni)
   `THC_ASSERT(lane_flags_with_valid, (rx_corrected_o || rx_uncorrectable_o) |-> rx_valid_o, clk_i,
               rst_ni)
