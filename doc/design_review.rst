@@ -587,8 +587,9 @@ on the documents and have no failing run.
      - in_trk pipeline model (``make model``) and the collision rounds of
        ``make test-intrk``. dv/top run retry_meets_answer
        (``make test-top-failover``) sweeps the retry across the answer one
-       cycle at a time and passes, but the resend path itself was not
-       reached at the top level.
+       cycle at a time and passes. dv/top run resend_meets_answer
+       (``make test-top-failover``) reaches the resend in three consecutive
+       samples, the window of section 3.7 (SR-1), and passes.
    * - IR-1
      - The design note allocated a snoop ID by bank, not by stream, so
        about half the snoops would carry an ID bit of the other stream and
@@ -732,11 +733,15 @@ changed.
        Every sample still ends with one answer at the home, the right epochs
        and the same final state. The run retry_meets_answer shows the same
        three samples, so the path of LR-7 is reached at the top level.
-     - Specification gap, open
-     - Not changed. Either the window in section 3.7 or the design must
-       change.
-     - dv/top run resend_meets_answer (``make test-top-failover``) fails on
-       the window width only, listed.
+     - Specification error
+     - The design is right. The table takes the answer ahead of a retry
+       waiting in the same cycle, and passes the answer's write to the
+       operations taken in the two cycles after it, so a retry that reaches
+       the table with the answer or in either of the next two cycles is
+       answered again. Section 3.7 now gives that window of three cycles
+       and its reason, and the run checks three consecutive samples.
+     - dv/top runs resend_meets_answer (answer sent again at holds 196 to
+       198) and retry_meets_answer (``make test-top-failover``) pass.
    * - SR-2
      - Pp_LOCK_FAIL had no field table, so the generated header gave all 32
        bits as fields and the register bench did not check that bits 31:18

@@ -598,11 +598,17 @@ one cycle                        followed by COMP or ERR for one j completes the
                                  home gets WB_DATA and the peer COMP or ERR_RSP. A second answer
                                  to a handle already answered, in the same cycle or later, is
                                  dropped and logged (ERR_UNKNOWN_ID).
-Retry meeting a clean answer     A retry of (s, g) that reaches the bridge's snoop table with
-                                 the die's SNP_RSP for (s, g), or in the next cycle, is answered
-                                 again with SNP_RSP, the same final state and the retry's epoch,
-                                 and the caches are not snooped again. A later retry is taken as
-                                 a new snoop, as for an ID answered without data.
+Retry meeting a clean answer     A retry of (s, g) that reaches the bridge's snoop table in the
+                                 cycle in which the die's SNP_RSP for (s, g) reaches it, or in
+                                 either of the next two cycles, is answered again with SNP_RSP,
+                                 the same final state and the retry's epoch, and the caches are
+                                 not snooped again. The window is three cycles wide because the
+                                 table takes the answer ahead of a retry that waits in the same
+                                 cycle, and the answer's write of the freed word is passed to
+                                 the operations taken in the two cycles after the answer. A
+                                 later retry is taken as a new snoop, as for an ID answered
+                                 without data. Other table operations taken between the answer
+                                 and the retry can delay the retry beyond the window.
 Snoop ID of the other stream     A SNP_ACK whose ID top bit (bit SnpIdW-1) is not the stream it
                                  arrived in, and a COMP_ACK whose k names the other stream, is
                                  dropped and logged (ERR_UNKNOWN_ID). A snoop with such an ID is

@@ -9,7 +9,7 @@
   localparam int ResendMargin = 40;
   localparam int ResendBelow  = 4;
   localparam int ResendAbove  = 20;
-  localparam int ResendWidth  = 2;
+  localparam int ResendWidth  = 3;
 
   // ===========================================================================
   // Observation
@@ -89,12 +89,13 @@
   // every offset around its arrival. Section 3.7 of the Thurso-CCB interface
   // specification gives three outcomes, in this order as the hold grows: the
   // retry after the answer is a new snoop (die 1 snooped twice), the retry
-  // with the answer or in the cycle after it is answered again with SNP_RSP,
-  // the same final state and the retry's epoch (die 1 snooped once, two
-  // responses on the wire), and an earlier retry is suppressed (one
-  // response, with the retry's epoch). The answer that is sent again must
-  // appear in exactly two samples, and in every sample home 0 must get
-  // exactly one answer.
+  // with the answer or in either of the two cycles after it is answered
+  // again with SNP_RSP, the same final state and the retry's epoch (die 1
+  // snooped once, two responses on the wire), and an earlier retry is
+  // suppressed (one response, with the retry's epoch). The bench adds no
+  // other table operation near the meeting, so the answer that is sent
+  // again must appear in exactly three consecutive samples, and in every
+  // sample home 0 must get exactly one answer.
   task automatic test_resend_meets_answer();
     int unsigned timeout;
     int unsigned n;
