@@ -436,8 +436,8 @@ was shown by a failing case or a failing path.
        tunnel's copies are acknowledged (section 5.6).
      - dv/llr phases carrier_wrap, carrier_part, carrier_both and
        carrier_again (``make test-llr``), pass. The carrier-loss protocol
-       model finds the case without the void items and had no verdict with
-       them after 900 s, so it is outside ``make model``.
+       model, cut to snoop traffic, finds the case without the void items
+       and passes with them (``make model``).
    * - F-4
      - During a change of lane width only one failing flit in 32 reaches
        link retry, so a plane that dies in the change reaches its

@@ -9,8 +9,8 @@ Thurso-CCB protocol models
 1 Overview
 ==========
 
-Five rumur models check the coherence and snoop retry protocol before the
-tracker RTL is written. Four of them work at message level across both
+Six rumur models check the coherence and snoop retry protocol before the
+tracker RTL is written. Five of them work at message level across both
 sockets, each on a part of the protocol, and ``thc_intrk_pipe`` works cycle
 by cycle on the in_trk snoop table pipeline. ``make model`` generates each
 verifier, compiles it with ``-O2 -mcx16``, runs it for at most 300 s and
@@ -158,6 +158,7 @@ Model                 States      Rules fired  Time    Outcome
 ``thc_msg_retry``     2,050,706   8,776,356    68 s    No error, liveness proved, all covers reached
 ``thc_msg_wb``        2,526,824   10,692,952   71 s    No error, liveness proved, all covers reached
 ``thc_msg_failover``  312,356     1,090,194    21 s    No error, no deadlock, all covers reached
+``thc_msg_carrier``   1,023,447   3,067,345    44 s    No error, no deadlock, all covers reached
 ====================  ==========  ===========  ======  =============================================
 
 The times were taken with 8 threads on a machine shared with other work,
@@ -168,7 +169,8 @@ it and ``thc_msg_plane`` must be cut further if a run exceeds 300 s. The
 at a load average of about 25, after the copy wait of rule R9 was added.
 Before it, with rules R8 and R10
 and the read of line 1 cut (section 2.6), the model explored 323,874
-states in 14 s.
+states in 14 s. The ``thc_msg_carrier`` figure is from a ``make
+model-thc_msg_carrier`` run on two threads at a load average of about 30.
 
 The latest-value-at-rest property cannot fail before the no-lost-dirty-data
 property does, because a state with nothing open holds no message, retained
@@ -371,12 +373,17 @@ not kept, because it differs from the model in those two lines.
 
 ``thc_msg_carrier`` is this model with one more failure: plane 1 can go
 down once while copies of plane 0 are open on it, so that it resumes with
-copies that plane 0 has since numbered past (rule R9). Without the void
-items it fails in 21,539 states with a stream message repeated. With them
-(``make model-thc_msg_carrier``) it explored 9.5 million states without an
+copies that plane 0 has since numbered past (rule R9). With the coherence
+flows of ``thc_msg_failover`` it explored 9.5 million states without an
 error and had not ended when it was stopped at 900 s, at a load average of
-about 40. It is therefore not part of ``make model``, and R9 rests on the
-link bench for the loss of the carrier.
+about 40. It is therefore cut further: line 0 starts in M at the remote
+cache, with the written value, and the remote cache neither sends a request
+nor writes. The only traffic is then the snoop of the local read unique,
+its retry and their answers (SNP_INV, SNP_DATA and SNP_ACK), and each of
+them can be tunneled, voided or replayed as before. The cut model reaches
+every cover and is part of ``make model``. A copy of it without the void
+items, a deliberate test bug, fails in 12,724 states with a stream message
+lost, repeated or out of order, so the cut keeps the case that R9 needs.
 
 Before rules R8 and R10 were built the model failed with a deadlock (test
 FT-6, section 4.1). The training of a plane before its tunnel header was
@@ -664,6 +671,18 @@ The message models leave out the following:
 * The loss of plane 1 and more than one plane failure, so that an outage of both planes and a second outage, which FT-2 to FT-5 need, are out of reach of the model as it stands. The rules for the first plane back after an outage are in the model but not reached.
 * The restore's second drain round and give-up, the settle times, RECOVERY_TIMEOUT and the recovery count of route.
 * Liveness. Deadlock is checked on stuck states only (section 2.6).
+
+``thc_msg_carrier`` leaves out everything that ``thc_msg_failover`` leaves
+out except the loss of plane 1 and the outage of both planes, and also the
+following, cut to finish within 300 s:
+
+* The read unique of the remote cache and its write. Line 0 starts written
+  at the remote cache, so RD_UNIQUE, COMP_DATA and COMP_ACK never cross the
+  link. A tunnel, void item or carrier loss therefore meets only snoop
+  traffic (SNP_INV, its retry, SNP_DATA and SNP_ACK). The request flow
+  across a plane loss is left to ``thc_msg_failover``.
+* A request of line 0 after the snoop has taken the line back to socket A,
+  so the run ends once the snoop is done.
 
 Deadlock detection is on in every model. It cannot fire in
 ``thc_msg_plane`` (plane events) or in ``thc_intrk_pipe`` (the clock),

@@ -3,7 +3,8 @@
 # =============================================================================
 
 MODEL_OUT     := build/model
-MODEL_NAMES   := thc_msg_plane thc_msg_retry thc_msg_wb thc_msg_failover thc_intrk_pipe
+MODEL_NAMES   := thc_msg_plane thc_msg_retry thc_msg_wb thc_msg_failover thc_msg_carrier \
+                 thc_intrk_pipe
 MODEL_LIMIT   ?= 300
 RUMUR         ?= rumur
 MODEL_CC      ?= cc
@@ -11,20 +12,12 @@ MODEL_CC      ?= cc
 # generated C must not be built with -march=native
 MODEL_CFLAGS  := -O2 -mcx16
 
-# the failover model ends every run at rest, so only a stuck state is a deadlock
+# The failover models end every run at rest, so only a stuck state is a
+# deadlock. The carrier-loss model runs on two threads.
 RUMUR_FLAGS_thc_msg_failover := --deadlock-detection stuck
+RUMUR_FLAGS_thc_msg_carrier  := --deadlock-detection stuck --threads 2
 
 MODELS += $(MODEL_NAMES:%=model-%)
-
-# The carrier-loss model is not in the default run, because its run has not
-# ended within 900 s.
-MODEL_EXTRA_NAMES := thc_msg_carrier
-MODEL_EXTRA_LIMIT ?= 900
-RUMUR_FLAGS_thc_msg_carrier := --deadlock-detection stuck
-
-.PHONY: $(MODEL_EXTRA_NAMES:%=model-%)
-$(MODEL_EXTRA_NAMES:%=model-%): model-%: $(MODEL_OUT)/%.bin
-	sh model/run_model.sh $* $(MODEL_OUT) $(MODEL_EXTRA_LIMIT)
 
 # static pattern, because make skips implicit rules for phony targets
 .PHONY: $(MODEL_NAMES:%=model-%)

@@ -6,7 +6,9 @@
 -- while copies of plane 0 are open on it (R9). The carrier then replays
 -- each copy that plane 0's own link has had acknowledged as a void item,
 -- its replay of held copies opens the copy wait again, and a new tunnel
--- waits until the carrier holds no copy of the last one.
+-- waits until the carrier holds no copy of the last one. To finish within
+-- 300 s, line 0 starts written at the remote cache, so the only traffic is
+-- the snoop of the local read unique, its retry and their answers.
 
 -- Socket A holds the home of both lines and the snoop retry unit. Socket B
 -- holds the remote cache of each line and the in_trk snoop table. Line l
@@ -1069,27 +1071,8 @@ ruleset l : Line do
     end;
   end;
 
-  -- remote cache
-  -- A request waits while answers of its stream are queued. Line 1 sends no
-  -- request, which keeps the run within 300 s.
-  rule "remote read unique"
-    l = 0 & remote[l].state = ST_I & remote[l].pend = PEND_NONE
-    & txq[TIdx(TO_HOME, l)].count = 0
-  ==>
-  begin
-    remote[l].pend := PEND_RDU;
-    remote[l].done := false;
-    Send(TO_HOME, l, REQ, NewMsg(RD_UNIQUE));
-  end;
-
-  rule "remote write"
-    l = 0 & (remote[l].state = ST_E | remote[l].state = ST_M) & latest[l] < ValueMax
-  ==>
-  begin
-    latest[l] := latest[l] + 1;
-    remote[l].state := ST_M;
-    remote[l].value := latest[l];
-  end;
+  -- The remote cache sends no request and does not write (see the start
+  -- state).
 
   -- in_trk snoop table at socket B
   rule "in_trk takes snoop"
@@ -1416,6 +1399,12 @@ begin
     home[l].busy   := HOME_IDLE;
     home[l].remote := DIR_I;
   end;
+
+  -- line 0 written at the remote cache
+  latest[0]       := ValueMax;
+  remote[0].state := ST_M;
+  remote[0].value := ValueMax;
+  home[0].remote  := DIR_X;
 
   undefine retry;
   retry.state := RETRY_FREE;
