@@ -436,8 +436,8 @@ was shown by a failing case or a failing path.
        tunnel's copies are acknowledged (section 5.6).
      - dv/llr phases carrier_wrap, carrier_part, carrier_both and
        carrier_again (``make test-llr``), pass. The carrier-loss protocol
-       model finds the case without the void items and had no verdict with
-       them after 900 s, so it is outside ``make model``.
+       model, cut to snoop traffic, finds the case without the void items
+       and passes with them (``make model``).
    * - F-4
      - During a change of lane width only one failing flit in 32 reaches
        link retry, so a plane that dies in the change reaches its
@@ -587,8 +587,9 @@ on the documents and have no failing run.
      - in_trk pipeline model (``make model``) and the collision rounds of
        ``make test-intrk``. dv/top run retry_meets_answer
        (``make test-top-failover``) sweeps the retry across the answer one
-       cycle at a time and passes, but the resend path itself was not
-       reached at the top level.
+       cycle at a time and passes. dv/top run resend_meets_answer
+       (``make test-top-failover``) reaches the resend in three consecutive
+       samples, the window of section 3.7 (SR-1), and passes.
    * - IR-1
      - The design note allocated a snoop ID by bank, not by stream, so
        about half the snoops would carry an ID bit of the other stream and
@@ -732,11 +733,15 @@ changed.
        Every sample still ends with one answer at the home, the right epochs
        and the same final state. The run retry_meets_answer shows the same
        three samples, so the path of LR-7 is reached at the top level.
-     - Specification gap, open
-     - Not changed. Either the window in section 3.7 or the design must
-       change.
-     - dv/top run resend_meets_answer (``make test-top-failover``) fails on
-       the window width only, listed.
+     - Specification error
+     - The design is right. The table takes the answer ahead of a retry
+       waiting in the same cycle, and passes the answer's write to the
+       operations taken in the two cycles after it, so a retry that reaches
+       the table with the answer or in either of the next two cycles is
+       answered again. Section 3.7 now gives that window of three cycles
+       and its reason, and the run checks three consecutive samples.
+     - dv/top runs resend_meets_answer (answer sent again at holds 196 to
+       198) and retry_meets_answer (``make test-top-failover``) pass.
    * - SR-2
      - Pp_LOCK_FAIL had no field table, so the generated header gave all 32
        bits as fields and the register bench did not check that bits 31:18
@@ -803,6 +808,13 @@ changed.
        that socket, about two cycles after ``rst_ni`` falls. The relink,
        the peer's cleanup, the credits and the APB write made in the reset
        all pass their checks. The specification gives no shortest reset.
-     - Assertion failure
-     - Not changed.
-     - dv/top run reset_ports_short (``make test-top``) fails, listed.
+     - Assertion error
+     - The logic is right and the assertion was wrong. The edge that
+       releases the lane unit's reset is not disabled, and the property's
+       $past of three and four edges reached back across the short reset
+       to flits that the reset had flushed. The property is now disabled
+       until four edges after the release. lane_rx_latency, which fires on
+       a flit kept across a reset, is unchanged. Section 5.10 gives the
+       shortest pulse, one rising edge of ``clk_i``.
+     - dv/top runs reset_ports_short, reset_mid_traffic and smoke
+       (``make test-top``) and ``make test-lane`` pass.

@@ -598,11 +598,17 @@ one cycle                        followed by COMP or ERR for one j completes the
                                  home gets WB_DATA and the peer COMP or ERR_RSP. A second answer
                                  to a handle already answered, in the same cycle or later, is
                                  dropped and logged (ERR_UNKNOWN_ID).
-Retry meeting a clean answer     A retry of (s, g) that reaches the bridge's snoop table with
-                                 the die's SNP_RSP for (s, g), or in the next cycle, is answered
-                                 again with SNP_RSP, the same final state and the retry's epoch,
-                                 and the caches are not snooped again. A later retry is taken as
-                                 a new snoop, as for an ID answered without data.
+Retry meeting a clean answer     A retry of (s, g) that reaches the bridge's snoop table in the
+                                 cycle in which the die's SNP_RSP for (s, g) reaches it, or in
+                                 either of the next two cycles, is answered again with SNP_RSP,
+                                 the same final state and the retry's epoch, and the caches are
+                                 not snooped again. The window is three cycles wide because the
+                                 table takes the answer ahead of a retry that waits in the same
+                                 cycle, and the answer's write of the freed word is passed to
+                                 the operations taken in the two cycles after the answer. A
+                                 later retry is taken as a new snoop, as for an ID answered
+                                 without data. Other table operations taken between the answer
+                                 and the retry can delay the retry beyond the window.
 Snoop ID of the other stream     A SNP_ACK whose ID top bit (bit SnpIdW-1) is not the stream it
                                  arrived in, and a COMP_ACK whose k names the other stream, is
                                  dropped and logged (ERR_UNKNOWN_ID). A snoop with such an ID is
@@ -871,7 +877,8 @@ Bits      Field             Meaning
 24:17     ``tunnel_last``   Tunnel header: sequence number of the last
                             tunneled flit
 32:25     ``outage``        Report: outage count of the plane (section
-                            5.6). Tunnel header: zero.
+                            5.6). Tunnel header: zero, or 0xFF for a void
+                            item (section 5.6).
 109:33    ``rsvd``          Zero
 ========  ================  =============================================
 
@@ -1470,8 +1477,10 @@ again before that tunnel ends, the tunnel is finished and acknowledged as
 section 5.6 states for a requested tunnel, also when both planes link in
 the same cycle. The copy wait of section 5.6 applies to a plane that links
 while items of its own tunnel are open on the other plane, whichever plane
-came back first. Items sent on a link that has since gone down are not
-open.
+came back first. Items held by a link that has gone down are not open while
+that link is down. They are open again from the cycle in which the carrying
+plane starts the replay that holds them, as section 5.6 defines, and the
+replay sends the covered ones as void items.
 
 A tunnel that the outage interrupted continues where it stopped when its
 carrying plane comes back first or in the same cycle as the tunneled plane.
@@ -1538,6 +1547,11 @@ lost after a long outage, both are empty and link at once.
 
 5.10 Reset
 ----------
+
+``rst_ni`` is asserted asynchronously and must stay low across at least one
+rising edge of ``clk_i``, so the shortest allowed pulse holds one edge. Such
+a pulse resets the block as fully as a longer one. A pulse that holds no
+edge is not allowed.
 
 While ``rst_ni`` is low, and for two cycles after it rises, the outputs hold
 the values below and the block accepts no transfer.
