@@ -34,8 +34,8 @@ The items below are built and covered by the tests named.
 | Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send | `make test-intrk` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
-| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
-| Three sockets in a full mesh (six bridges) with a fabric model per socket and one reference model of every line's value and holders: snoops to both peers, die backpressure, socket reset with peer-lost cleanup | `make test-mesh` |
+| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
+| Three sockets in a full mesh (six bridges) with a fabric model per socket and one reference model of every line's value and holders: snoops to both peers, die backpressure, socket reset with peer-lost cleanup, writebacks already in the receive queues completed with the home | `make test-mesh` |
 
 Plane failover, restore and the outage of both planes run end to end at the
 top level (route's failover machine, the link's tunnel source and sink, and
@@ -101,6 +101,10 @@ snoop answers sink without the peer's response credits.
 | Data slots busy, even read, writeback and snoop mix | at least 90% | 68.4% and 68.4% on one plane, 53.0% to 53.3% on both | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 320 and 316 cycles (plane 0), 320 and 310 (plane 1), 350 and 449 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) (before the SNP_ACK fix) |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
+| Rule R9: tunneled copies replayed by the carrier after more than 256 - k new numbers of the copied plane | every flit once, in order | passes: 148 of 159 copies sent as void items after 183 new plane-0 numbers (carrier_wrap); 77 void items and 71 full copies (carrier_part), 78 and 70 with both planes back in one cycle (carrier_both), a second tunnel header held 151 cycles behind held copies (carrier_again); before the fix carrier_wrap lost 73 flits | `make test-llr` |
+| Peer lost with 96 writeback lines in the home side's receive queues | the home's memory holds each written value | 96 of 96 (both the two-socket bench and the mesh) | `make test-top-failover`, `make test-mesh` (peer_lost_wb_queue) |
+| Reset of the bridge alone, in mid-traffic, cut into an APB access, for one clock edge, and a first access in the cycle after it ends, with die messages and credits driven during the reset | no transfer accepted in reset, the specification's outcome after it | passes (reset_alone, reset_mid_traffic, reset_first_access, reset_peer_mid, reset_ports_alone, reset_ports_mid, reset_ports_cut, reset_ports_short, reduced reset_ports_mid) | `make test-top-failover` |
+| Peer retry meeting the die's clean snoop answer, swept one cycle at a time | the answer sent again with the retry's epoch in exactly the three cycles of specification section 3.7, one answer at the home | passes: resent at 3 consecutive offsets | `make test-top-failover` (resend_meets_answer) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check (earlier design) |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) (earlier design) |
 | Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 passes, checked by the copy wait of rule R9 (specification section 5.6): with 132 copies and the tunnel header left open on plane 0 and 132 plane-1 flits owed when plane 1 retrained, socket 0 sent idle flits only on plane 1 for the 4,804 cycles until plane 0's ack covered the copies, then socket 1 delivered the copies and 400 new plane-1 numbers in 2,000 cycles, every plane-1 number once; FT-3b (plane 0 killed in that wait, 2,127 cycles in) passes: the wait ended at plane 0's link-down, the copies went as nested copies in plane 0's tunnel, and the plane-0 flit that pack had built with 254 plane-0 flits unacknowledged was parked, so that tunnel carried 255 flits (last_good 56, tunnel_last 55) and socket 1 delivered every plane-0 and plane-1 number in order; FT-5 passes (socket 1 answers the retries with epoch 5 and logs no error) | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft3b_carrier_down, ft5_retry_order) (earlier design) |
@@ -112,10 +116,10 @@ snoop answers sink without the peer's response credits.
 | Fault-free plane, single flips on one flit in 1,000 per lane | full width, no lane confirmed | 62 lanes isolated and returned per run of 150,000 flits (both directions, two seeds), none confirmed | `make test-link` (noise) (earlier design) |
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) (earlier design) |
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts), 13 minutes a run (decoder 709 s, encoder 34 s, covers 22 s) | `make formal-pc` |
-| Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,286 s), on the transmitter before its split into two modules | `make formal-llr` |
-| Credit conservation, 4-entry pools | proved | proved unbounded (k-induction, 1,162 s); a narrowed cover (stream 0 requests, first header slot) shows a request credit returned at step 18 | `make formal-credit`, `make formal-credit-cover` |
-| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag) | proved | not proved: on out_trk before its per-stream request queues the link, counts, epoch and tags tasks were proved by k-induction (107, 45, 28 and 306 s) and the wait bound ended undecided after 1,200 s; on the current out_trk the tasks do not elaborate (Known issues) | `make formal-once` |
-| Protocol models | pass | the in_trk pipeline model of the split intake passes (198,288 states, 6 s) and the failover model passes (312,356 states, 24 s); the three message models were not rerun | `make model` |
+| Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,827 s on a loaded machine), on the link retry before the void items of rule R9 | `make formal-llr` |
+| Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,325 s); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
+| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (197 s, 76 s); link and tags time out and the wait bound is undecided (Known issues) | `make formal-once` |
+| Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); the failover model passes (312,356 states, 24 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 44 s) and without the void items fails (12,724 states, a stream message repeated or lost); the three message models were not rerun | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -12.9 ps with an ideal clock on 20 endpoints of route's recovery timer (from link retry's acknowledged count), +22.5 ps by the layout estimate; 1,005,226 cells; run before the split intake was merged | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | +90.3 ps with an ideal clock, +51.0 ps by the layout estimate, after the peer-lost compare was registered and before the split intake was merged; the layout settings' own synthesis of the same design without that change gave -190.2 ps | `make synth SYN_F=rtl/thc_reduced.f`, `make pnr-synth` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
@@ -134,8 +138,9 @@ snoop answers sink without the peer's response credits.
 | Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps; the whole reduced build was not placed (Known issues) | `make pnr PNR_TOP=...` |
 | Equivalence of routed and synthesized netlists with their RTL | proved | routed thc_llr and thc_train, synthesized thc_train, thc_lane and thc_pack equivalent; the whole reduced build ended with no answer after 3,000 s | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | passes smoke, 987 completions matched, control outputs known for 5,853 cycles after reset on each socket, 321 to 350 s | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 24 killed, 2 proved equivalent (m24, m25), 5 lines gone (m10, m19, m20, m26, m29), 1 waived (m17), of 32, in about 29 minutes at 3 rows at a time on a loaded machine | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 5 lines gone (m10, m19, m20, m26, m29), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; about 60 minutes at 2 rows at a time on a loaded machine | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
+| Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
 
 ## Known issues
 
@@ -145,24 +150,19 @@ and are reported as XFAIL (`dv/llr/known_failures`, `dv/link/known_failures`,
 
 Data loss and hangs, which a release must not have:
 
-- Rule R9 of the protocol models document: a plane that waits for the other
-  plane to acknowledge tunneled copies of its flits stops waiting when that
-  plane goes down. If the carrier then resumes on its own link after the
-  waiting plane has numbered more than 256 - k new flits (k copies left),
-  its replay of the copies is matched by number and delivered a second time
-  (`make test-llr`, phase carrier_wrap). Holding new numbers, retiring the
-  copies and a guard at the receiver were each shown wrong (design review
-  F-3); marking the copies already acknowledged on their own plane needs a
-  change of specification section 5.6.
-- A writeback line that has reached the home side's receive queues when the
-  peer is declared lost is discarded with those queues (specification
-  section 5.9), so the home keeps the old value: 32 of 96 lines in
-  `make test-top-failover` and `make test-mesh` (peer_lost_wb_queue).
-- The review of the split intake (design review IR-3 and IR-4) found, from
-  the documents, that a peer-lost pulse can let a message queued in the
-  same cycle reach the next session, release a retained line twice, or send
-  one COMP_ACK twice when a COMP_ACK for the first row is taken in the pulse
-  cycle. No run reaches these cases and they are not fixed.
+- At a peer loss the requesting side's writebacks that have not yet left
+  for the lost home (lines in out_trk's outbound queue, and flits in flight
+  on the dead planes) are completed toward the die as the specification's
+  peer-lost section states, so their values do not reach the lost home.
+  The home is unreachable, so no bridge can deliver them; the lines that
+  had reached the home side's receive queues are completed with the home
+  (`make test-top-failover` and `make test-mesh`, peer_lost_wb_queue).
+- Five top-level runs of the reduced build stop on the exactly-once
+  checker's assertion no_unknown_id under the coverage simulator
+  (`dv/coverage/known_failures`), while the same tests pass on the reduced
+  build in the simulator of `make test`. Until the cause is placed in the
+  design or in the coverage simulator this counts as a possible lost or
+  repeated answer.
 
 Targets and other items:
 
@@ -175,8 +175,11 @@ Targets and other items:
   for a writeback against the 350-cycle budget, most of it between the link
   send and the peer's answer (268 to 349 cycles against 256), while the
   peer's in_trk holds a read 80 cycles against its 90.
-- The even mix on both planes is bounded near 75% by the 64 write-data
-  buffers (Thurso-CCB architecture, section 7); the run is listed against
+- The even mix on both planes is bounded at 75.3% by the 64 write-data
+  buffers (Thurso-CCB architecture, section 7): each is held about 85
+  cycles with the bench's 64-cycle home, so they carry 64 / 85 = 0.753
+  writebacks a cycle against the 0.9 a cycle that the mix needs at 90% of
+  both planes, and 90% x 0.753 / 0.9 = 75.3%. The run is listed against
   that bound and prints its limiting resource.
 - A stream whose requests wait (full bank, no writeback line place,
   failover hold) holds the die request channel once 32 of its requests are
@@ -187,26 +190,32 @@ Targets and other items:
   receive buffers in fab_port, so while in_trk's buffer holds all 16 dat
   credits the die cannot send WB_DATA to out_trk.
 - The exactly-once completion proof (`make formal-once`) runs at 4 out_trk
-  entries with per-message link, peer and die bounds. Its row and tag
-  invariants still read out_trk's single request queue, which the per-stream
-  request queues replaced, so its tasks do not elaborate on the current
-  design. On the design before that change the link, counts, epoch and tags
-  tasks were proved by k-induction, and the wait bound B = (I+E)·T (doc
-  Proofs and equivalence, section 4) stayed undecided after 1,200 s of abc
-  pdr (listed in `formal/known_failures`). The properties run as concurrent
-  assertions in the top-level runs.
+  entries with per-entry link, peer and die bounds and the per-stream
+  request queues. Its counts and epoch tasks are proved by k-induction
+  (197 s and 76 s). The link and tags tasks time out (induction step open
+  after 1,200 s to 3,000 s with two solvers) and the wait bound
+  B = (I+E)(T+S) (Proofs and equivalence, section 4.2) stays undecided after
+  1,200 s of abc pdr, because the age invariants that k-induction needs are
+  not written; the three are listed in `formal/known_failures`. The
+  properties run as concurrent assertions in the top-level runs.
 - The cross-plane handoff proof (`make formal-handoff`) is bounded at 25
-  cycles, which reaches neither a wrap of the sequence space nor a stale
-  copy. No proof harness shows a write line's credit coming back; the
-  narrowed credit cover shows a request credit's round trip.
-- `make formal` takes about 38 minutes at 4 jobs (link retry alone about
-  38), over the half-hour CI aim, and has not been run as a whole.
-- Coverage (`make coverage`) has been measured on 9 of its 18 builds only:
-  97.2% of lines and 94.7% of branches over the 36 rtl files they compile.
-  The top-level and mesh builds, and so every cover point, did not finish
-  compiling in Verilator here, and the in_trk bench's generated C++ does
-  not compile in Verilator 5.052. Coverage and the proofs are therefore not
-  in the default CI parts.
+  cycles, which reaches neither a wrap of the sequence space nor a nested
+  copy (plane 0 goes down once, plane 1 stays up); abc pdr on it was
+  stopped after 38 minutes without an answer.
+- `make formal` has not been run as a whole on the current design, and it
+  is not in the default CI parts: link retry's proof alone took 2,827 s on
+  a loaded machine (limit 3,000 s), the credit tasks 912 s to 1,376 s each,
+  and the three open once tasks run to their limits.
+- Coverage (`make coverage`) has not been run as a whole and is not in the
+  default CI parts. Over partial data (14 top-level runs of the reduced
+  build, 4 mesh runs and the in_trk, out_trk, route, csr and RAM benches)
+  it measured 96.3% of lines and 93.6% of branches over 74 rtl files and
+  hit 114 of the 147 cover points; the link, lane, train, llr and pack
+  builds were not reached, and the missed points (credit exhaustion per
+  class, tunnel headers, error responses, half width, the replay limit,
+  training errors, snoop retries on plane 1) have no run yet. Six
+  top-level runs fail under the coverage simulator
+  (`dv/coverage/known_failures`).
 - Place and route of the reduced build has not been completed: it is
   904,137 cells after synthesis, and macro placement did not finish. Two
   units, thc_llr and thc_train, were placed and routed from the same
@@ -250,9 +259,9 @@ Targets and other items:
   lane testbench, without training, spares it.
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
-- Mutants: 27 of the 32 rows are live, below the 30 asked for, because the
-  lines of m10, m19, m20, m26 and m29 are gone; no new rows were drawn on
-  the current design. m31 and m32 were chosen by hand in the place of gone
-  rows, not drawn. m17 is waived, and m24 and m25 are proved equivalent.
-- thc_top.sv has 886 lines of logic and is not split, because the benches
-  reach its units by their instance paths.
+- Mutants: m31 and m32 were chosen by hand in the place of gone rows and
+  are not counted among the drawn rows. m17 is waived, because it is
+  equivalent only at the level of thc_llr, where run_i follows start_i.
+  m39 is proved equivalent at 32 slot bits of the tunnel source, not at the
+  full 952, with the argument for the narrowing in its proof file; the
+  full-width proof did not converge in 20 minutes. m34 does not build.
