@@ -215,9 +215,9 @@ same way, by keeping its credits.
 
 A writeback is granted in the cycle it is allocated. In place of room in
 the link request queue it needs a free place for its line and room in the
-die response queue, and rsp WB_GRANT (tag t, ack_id i) is pushed into the
-die response queue in that cycle. Each stream has 16 places, one per line
-of its link writeback queue. A place is held from the grant until the bank
+die response queue, and rsp WB_GRANT (tag t, ack_id i) is placed in a
+register in that cycle and pushed into the die response queue in the next.
+Each stream has 16 places, one per line of its link writeback queue. A place is held from the grant until the bank
 passes the line to that queue or discards it, and then for as long as the
 line waits there. The die's WB_DATA therefore always finds room and never
 waits for link credits, so the snoop data behind it on the die data
@@ -225,7 +225,13 @@ channel does not wait either. A writeback without a free place waits at
 the head of its stream's queue like a request whose bank is full.
 
 While ``reject_i``, ``peer_lost_i`` or the peer-lost walk is active, a
-request is not allocated. It is answered at once with ERR (tag t).
+request is not allocated. It is answered at once with ERR (tag t), which
+passes through the same register as a grant.
+
+The grants and refusals of both streams, up to four a cycle, wait in that
+register so that the allocation logic does not reach the write side of the
+die response queue. The issue rules of section 3.5 count them as held in
+the queue, so the room left for messages in flight is unchanged.
 
 3.3 Answers from the peer
 -------------------------
@@ -286,7 +292,8 @@ Requests in            32 per 2            Ready for lane k with room for it
 COMP_ACK in            8      4            Ready for lane k with k+1 free
 WB_DATA in             4      2            Ready for lane k with k+1 free
 Die responses          32     8            Lookups and allocation issue at
-                                           20 or fewer
+                                           20 or fewer held, registered
+                                           grants and refusals included
 Die data               8      2            Lookups issue at 4 or fewer
 Link requests          8      2 per        Allocation at 6 or fewer
                               stream
