@@ -120,8 +120,8 @@ snoop answers sink without the peer's response credits.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,325 s); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (197 s, 76 s); link and tags time out and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); the failover model passes (312,356 states, 24 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 44 s) and without the void items fails (12,724 states, a stream message repeated or lost); the three message models were not rerun | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -12.9 ps with an ideal clock on 20 endpoints of route's recovery timer (from link retry's acknowledged count), +22.5 ps by the layout estimate; 1,005,226 cells; run before the split intake was merged | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | +90.3 ps with an ideal clock, +51.0 ps by the layout estimate, after the peer-lost compare was registered and before the split intake was merged; the layout settings' own synthesis of the same design without that change gave -190.2 ps | `make synth SYN_F=rtl/thc_reduced.f`, `make pnr-synth` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +0.5 ps with an ideal clock, no negative endpoint, +7.3 ps by the layout estimate; 1,239,295 cells | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | +28.9 ps with an ideal clock, no negative endpoint, +1.4 ps by the layout estimate; 1,071,380 cells; measured before the last in_trk lane change, which the full-size run includes | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) (earlier design) |
@@ -222,13 +222,12 @@ Targets and other items:
   settings with every net routed, no DRC violation and positive setup and
   hold slack at both corners, and are proved equal to their RTL. Whole-block
   equivalence of the reduced build ends with no answer after 3,000 s.
-- Synthesis was not run on the merged design. Before the merge, full size
-  missed 480 MHz by 12.9 ps with an ideal clock on route's recovery timer,
-  loaded from the same-cycle handoff and hold logic (design review F-8), and
-  the reduced build met it by 90.3 ps once the peer-lost compare was
-  registered. snp_retry alone meets it by 14.4 ps. The SNP_ACK queue of the
-  final fix is 32 entries per stream in flops, whose output multiplexer was
-  not timed.
+- Full-size synthesis meets 480 MHz by only 0.5 ps with an ideal clock,
+  and its figures move by tens of picoseconds from run to run; the worst
+  endpoint is in_trk's grant count, reached from the lane register through
+  the answer lookup. The reduced build was synthesized one change earlier
+  (+28.9 ps), and the layout settings' own synthesis (`make pnr-synth`) was
+  not run on the current design.
 - Equivalence runs treat X in the reference as any value, because of reads
   past the end of arrays whose size is not a power of two (thc_csr,
   thc_rsp_merge, thc_rsp_dispatch, thc_fab_port_tx, in_trk, thc_lane_ctl).
