@@ -142,13 +142,19 @@ module thc_out_trk_bank
     end
   end
 
-  function automatic entry_state_e with_alloc(logic [BankIdxW-1:0] entry, entry_state_e stored);
+  // The allocation registers reach the function only as arguments. A
+  // simulator that keeps a function out of line does not see its reads of
+  // module variables and may evaluate the caller before they update.
+  function automatic entry_state_e with_alloc(
+      logic [BankIdxW-1:0] entry, entry_state_e stored, logic [1:0] valid, logic [RowW-1:0] row0,
+      logic [RowW-1:0] row1, entry_state_e state0, entry_state_e state1);
     entry_state_e result;
     result = stored;
-    for (int unsigned parity = 0; parity < 2; parity++) begin
-      if (alloc_q[parity] && entry == bank_index(alloc_row_q[parity], 1'(parity))) begin
-        result = alloc_state_q[parity];
-      end
+    if (valid[0] && entry == bank_index(row0, 1'b0)) begin
+      result = state0;
+    end
+    if (valid[1] && entry == bank_index(row1, 1'b1)) begin
+      result = state1;
     end
     return result;
   endfunction
@@ -203,7 +209,14 @@ module thc_out_trk_bank
   // the walk flag off the select lines of the large mux.
   always_comb begin
     state = with_alloc(
-        index, walk_valid_i ? state_q[walk_index_i] : state_q[link_msg_q.body.id_a[BankIdxW-1:0]]);
+      index,
+      walk_valid_i ? state_q[walk_index_i] : state_q[link_msg_q.body.id_a[BankIdxW-1:0]],
+      alloc_q,
+      alloc_row_q[0],
+      alloc_row_q[1],
+      alloc_state_q[0],
+      alloc_state_q[1]
+    );
   end
 
   always_comb begin
@@ -301,7 +314,15 @@ module thc_out_trk_bank
   assign wb_index = wb_in_q.hdr.tag[BankIdxW-1:0];
   assign wb_index_ok = (wb_in_q.hdr.tag[FabTagW-1:OutIdW] == '0) && (wb_in_q.hdr.tag[OutIdW-1] == Bank);
   always_comb begin
-    wb_state = with_alloc(wb_index, state_q[wb_index]);
+    wb_state = with_alloc(
+      wb_index,
+      state_q[wb_index],
+      alloc_q,
+      alloc_row_q[0],
+      alloc_row_q[1],
+      alloc_state_q[0],
+      alloc_state_q[1]
+    );
   end
 
   assign wb_forward = wb_go && wb_index_ok && (wb_state == ENT_WB_DATA) && !cleanup_i;
