@@ -157,12 +157,6 @@ Data loss and hangs, which a release must not have:
   The home is unreachable, so no bridge can deliver them; the lines that
   had reached the home side's receive queues are completed with the home
   (`make test-top-failover` and `make test-mesh`, peer_lost_wb_queue).
-- Five top-level runs of the reduced build stop on the exactly-once
-  checker's assertion no_unknown_id under the coverage simulator
-  (`dv/coverage/known_failures`), while the same tests pass on the reduced
-  build in the simulator of `make test`. Until the cause is placed in the
-  design or in the coverage simulator this counts as a possible lost or
-  repeated answer.
 
 Targets and other items:
 
@@ -213,9 +207,14 @@ Targets and other items:
   hit 114 of the 147 cover points; the link, lane, train, llr and pack
   builds were not reached, and the missed points (credit exhaustion per
   class, tunnel headers, error responses, half width, the replay limit,
-  training errors, snoop retries on plane 1) have no run yet. Six
+  training errors, snoop retries on plane 1) have no run yet. Three
   top-level runs fail under the coverage simulator
-  (`dv/coverage/known_failures`).
+  (`dv/coverage/known_failures`): ft3_stale_copy on the reduced build, and
+  target1 and dr1_wb_burst, whose checks hold the full build's figures and
+  fail on the reduced build in either simulator. The coverage build keeps
+  RTL functions apart and was seen to order a function that read module
+  registers wrongly (out_trk's bank lookup, now written with arguments), so
+  an RTL function must read only its arguments.
 - Place and route of the reduced build has not been completed: it is
   904,137 cells after synthesis, and macro placement did not finish. Two
   units, thc_llr and thc_train, were placed and routed from the same
