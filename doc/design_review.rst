@@ -487,10 +487,15 @@ was shown by a failing case or a failing path.
        handoff and hold logic, fed from link retry's acknowledged count at
        full size and from the peer's down count in the reduced build.
      - Timing
-     - The peer-lost compare ends in a register a cycle ahead. The
-       full-size path through route's timer is not yet pipelined.
-     - ``make synth``: full size -12.9 ps with an ideal clock on
-       u_route.timer_q, measured before the compare change.
+     - The peer-lost compare ends in a register a cycle ahead, and the
+       recovery timer loads in the cycle after the handoff, one count
+       lower, so that the time-out still falls exactly RECOVERY_TIMEOUT
+       cycles after the handoff. The out_trk intake's grants, fab_port's
+       stream bit and in_trk's unknown-ID sources were registered for the
+       paths that synthesis then showed.
+     - ``make test-route`` (time-out 201 cycles after the handoff);
+       ``make synth``: full size +0.5 ps with an ideal clock, no negative
+       endpoint; reduced build +28.9 ps.
    * - F-9
      - Plane 0 is killed with 254 flits unacknowledged and UNDEC_LIMIT at
        255. The park in the link-down cycle let pack build a second flit
