@@ -490,12 +490,11 @@ was shown by a failing case or a failing path.
      - The peer-lost compare ends in a register a cycle ahead, and the
        recovery timer loads in the cycle after the handoff, one count
        lower, so that the time-out still falls exactly RECOVERY_TIMEOUT
-       cycles after the handoff. The out_trk intake's grants, fab_port's
-       stream bit and in_trk's unknown-ID sources were registered for the
-       paths that synthesis then showed.
+       cycles after the handoff.
      - ``make test-route`` (time-out 201 cycles after the handoff);
-       ``make synth``: full size +0.5 ps with an ideal clock, no negative
-       endpoint; reduced build +28.9 ps.
+       ``make synth``: u_route.timer_q no longer among the negative
+       endpoints; the design still misses 480 MHz on out_trk and in_trk
+       paths (full size -101.9 ps, reduced -139.7 ps), listed.
    * - F-9
      - Plane 0 is killed with 254 flits unacknowledged and UNDEC_LIMIT at
        255. The park in the link-down cycle let pack build a second flit

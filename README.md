@@ -120,8 +120,8 @@ snoop answers sink without the peer's response credits.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,325 s); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (197 s, 76 s); link and tags time out and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); the failover model passes (312,356 states, 24 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 44 s) and without the void items fails (12,724 states, a stream message repeated or lost); the three message models were not rerun | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | +0.5 ps with an ideal clock, no negative endpoint, +7.3 ps by the layout estimate; 1,239,295 cells | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | +28.9 ps with an ideal clock, no negative endpoint, +1.4 ps by the layout estimate; 1,071,380 cells; measured before the last in_trk lane change, which the full-size run includes | `make synth SYN_F=rtl/thc_reduced.f` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | -139.7 ps with an ideal clock on 396 endpoints (TNS -22,520 ps), +49.2 ps by the layout estimate; 1,072,177 cells | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) (earlier design) |
@@ -221,12 +221,18 @@ Targets and other items:
   settings with every net routed, no DRC violation and positive setup and
   hold slack at both corners, and are proved equal to their RTL. Whole-block
   equivalence of the reduced build ends with no answer after 3,000 s.
-- Full-size synthesis meets 480 MHz by only 0.5 ps with an ideal clock,
-  and its figures move by tens of picoseconds from run to run; the worst
-  endpoint is in_trk's grant count, reached from the lane register through
-  the answer lookup. The reduced build was synthesized one change earlier
-  (+28.9 ps), and the layout settings' own synthesis (`make pnr-synth`) was
-  not run on the current design.
+- Synthesis misses 480 MHz with an ideal clock: full size by 101.9 ps on
+  8 endpoints and the reduced build by 139.7 ps on 396, after two attempts
+  on the merged design. Route's recovery timer (design review F-8) is
+  closed. The remaining paths run from out_trk's intake queue through its
+  grants into the die response queue, from fab_port's request queue
+  through the stream hash into the intake, and through in_trk's
+  unknown-ID error sources. Registering the intake's grants, carrying the
+  stream bit from fab_port and registering the error sources closed both
+  builds (+0.5 ps full size), but that change hung the top-level run
+  ft2_nested_copy on three seeds (a request or snoops never delivered after
+  the nested failover), so it was taken out; the cause of the hang was not
+  found.
 - Equivalence runs treat X in the reference as any value, because of reads
   past the end of arrays whose size is not a power of two (thc_csr,
   thc_rsp_merge, thc_rsp_dispatch, thc_fab_port_tx, in_trk, thc_lane_ctl).
