@@ -90,16 +90,14 @@ settings (`syn/config.mk`, `syn/thc_top.sdc`).
 The figures below were measured by the make target named. The targets are those
 of the Thurso-CCB requirements. Rows marked (earlier design) were measured
 before the split intake and the failover fixes described here and were not
-run again; rows marked (before the SNP_ACK fix) were measured on the merged
-design before its last in_trk and snp_retry change, which lets SNP_ACK and
-snoop answers sink without the peer's response credits.
+run again.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 99.9% and 93.8% (the two directions) | `make test-top` (target1) |
 | Data slots busy, both planes | at least 90% each | 82.8% to 83.0% | `make test-top` (target1_both) |
 | Data slots busy, even read, writeback and snoop mix | at least 90% | 68.4% and 68.4% on one plane, 53.0% to 53.3% on both | `make test-top` (even_mix, even_mix_both) |
-| Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 320 and 316 cycles (plane 0), 320 and 310 (plane 1), 350 and 449 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) (before the SNP_ACK fix) |
+| Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 314 and 318 cycles (plane 0), 314 and 306 (plane 1), 350 and 450 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Rule R9: tunneled copies replayed by the carrier after more than 256 - k new numbers of the copied plane | every flit once, in order | passes: 148 of 159 copies sent as void items after 183 new plane-0 numbers (carrier_wrap); 77 void items and 71 full copies (carrier_part), 78 and 70 with both planes back in one cycle (carrier_both), a second tunnel header held 151 cycles behind held copies (carrier_again); before the fix carrier_wrap lost 73 flits | `make test-llr` |
 | Peer lost with 96 writeback lines in the home side's receive queues | the home's memory holds each written value | 96 of 96 (both the two-socket bench and the mesh) | `make test-top-failover`, `make test-mesh` (peer_lost_wb_queue) |
