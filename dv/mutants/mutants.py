@@ -415,9 +415,20 @@ def draw(args):
 
 
 def copy_tree(root, target):
+    # Only the tracked files are copied. A simulator compiling in the tree
+    # at the same time leaves temporary files there that can vanish during
+    # a whole-folder copy and stop it.
     if target.exists():
         shutil.rmtree(target)
-    shutil.copytree(root, target, symlinks=True, ignore=shutil.ignore_patterns(".git", "build"))
+    listing = subprocess.run(["git", "-C", str(root), "ls-files", "-z"],
+                             capture_output=True, check=True).stdout
+    for name in listing.decode().split("\0"):
+        source = root / name
+        if not name or not (source.exists() or source.is_symlink()):
+            continue
+        destination = target / name
+        destination.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(source, destination, follow_symlinks=False)
 
 
 def make(tree, target, timeout, variables=()):
