@@ -51,9 +51,11 @@ run's limiting resource.
 packages it needs and runs lint, the tests, the elaboration check and the
 mutants side by side on an 8-core machine, each part with its log in
 `build/ci/`. It ends with one line, `N passed, N failed`, over the parts and
-fails if any part fails. On the current design it took about 32 minutes
-with an empty HOME (lint 709 s, tests 1,508 s, elaboration 15 s and mutants
-856 s, side by side). Coverage and the proofs are parts of the same
+fails if any part fails. On the current design, with an empty HOME, lint
+took 759 s, the tests 1,949 s and elaboration 14 s, side by side; the
+mutant part of that run stopped when its tree copy met a compiler's
+temporary file, and the copy now takes the tracked files only, so the
+whole script has not yet been timed on this design. Coverage and the proofs are parts of the same
 script (`CI_PARTS="lint test elab coverage formal mutants"`), but are not in
 its default parts yet, because neither passes on the current design (Known
 issues). The tools and their versions are listed in `tools/README.rst`.
