@@ -138,7 +138,7 @@ run again.
 | Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps; the whole reduced build was not placed (Known issues) | `make pnr PNR_TOP=...` |
 | Equivalence of routed and synthesized netlists with their RTL | proved | routed thc_llr and thc_train, synthesized thc_train, thc_lane and thc_pack equivalent; the whole reduced build ended with no answer after 3,000 s | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | passes smoke, 987 completions matched, control outputs known for 5,853 cycles after reset on each socket, 321 to 350 s | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 5 lines gone (m10, m19, m20, m26, m29), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; about 60 minutes at 2 rows at a time on a loaded machine | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 5 lines gone (m10, m19, m20, m26, m29), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 13.5 minutes at 4 rows at a time | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 | Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
 
