@@ -174,8 +174,16 @@ module thc_unpack_flit
     end
   end
 
+  // A part kept through a flush for its WB_DATA must not carry the headers
+  // of its flit into the next session.
   always_ff @(posedge clk_i) begin
-    part_o  <= part_d;
+    part_o <= part_d;
+    if (flush_i) begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        part_o[stream].mask  <= '0;
+        part_o[stream].count <= '0;
+      end
+    end
     crd_q   <= crd_d;
     crd_o   <= crd_sum;
     pdown_o <= pdown_d;
