@@ -12,10 +12,12 @@ MODEL_CC      ?= cc
 # generated C must not be built with -march=native
 MODEL_CFLAGS  := -O2 -mcx16
 
-# The failover models end every run at rest, so only a stuck state is a
-# deadlock. The carrier-loss model runs on two threads.
+# Every verifier runs on MODEL_THREADS threads, because rumur takes every
+# processor of the machine by default. The failover models end every run at
+# rest, so only a stuck state is a deadlock.
+MODEL_THREADS ?= 2
 RUMUR_FLAGS_thc_msg_failover := --deadlock-detection stuck
-RUMUR_FLAGS_thc_msg_carrier  := --deadlock-detection stuck --threads 2
+RUMUR_FLAGS_thc_msg_carrier  := --deadlock-detection stuck
 
 MODELS += $(MODEL_NAMES:%=model-%)
 
@@ -26,7 +28,7 @@ $(MODEL_NAMES:%=model-%): model-%: $(MODEL_OUT)/%.bin
 
 $(MODEL_OUT)/%.c: model/%.m
 	@mkdir -p $(MODEL_OUT)
-	$(RUMUR) --pack-state off $(RUMUR_FLAGS_$*) --output $@ $<
+	$(RUMUR) --pack-state off --threads $(MODEL_THREADS) $(RUMUR_FLAGS_$*) --output $@ $<
 
 $(MODEL_OUT)/%.bin: $(MODEL_OUT)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
