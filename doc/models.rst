@@ -157,20 +157,27 @@ Model                 States      Rules fired  Time    Outcome
 ``thc_msg_plane``     4,789,190   26,925,204   136 s   No error, liveness proved, all covers reached
 ``thc_msg_retry``     2,050,706   8,776,356    68 s    No error, liveness proved, all covers reached
 ``thc_msg_wb``        2,526,824   10,692,952   71 s    No error, liveness proved, all covers reached
-``thc_msg_failover``  312,356     1,090,194    21 s    No error, no deadlock, all covers reached
-``thc_msg_carrier``   1,023,447   3,067,345    44 s    No error, no deadlock, all covers reached
+``thc_msg_failover``  312,356     1,090,194    56 s    No error, no deadlock, all covers reached
+``thc_msg_carrier``   1,023,447   3,067,345    161 s   No error, no deadlock, all covers reached
 ====================  ==========  ===========  ======  =============================================
 
-The times were taken with 8 threads on a machine shared with other work,
-in one ``make model`` run at a load average of about 6 to 15.
-``thc_msg_wb`` took 232 s in an earlier run at a load average above 40, so
-it and ``thc_msg_plane`` must be cut further if a run exceeds 300 s. The
-``thc_msg_failover`` figure is from a ``make model-thc_msg_failover`` run
-at a load average of about 25, after the copy wait of rule R9 was added.
-Before it, with rules R8 and R10
-and the read of line 1 cut (section 2.6), the model explored 323,874
-states in 14 s. The ``thc_msg_carrier`` figure is from a ``make
-model-thc_msg_carrier`` run on two threads at a load average of about 30.
+The times of the three message models were taken with 8 threads on a
+machine shared with other work, in one ``make model`` run at a load average
+of about 6 to 15. ``thc_msg_wb`` took 232 s in an earlier run at a load
+average above 40, so it and ``thc_msg_plane`` must be cut further if a run
+exceeds 300 s. A later ``make model`` run on 8 threads, at a load average
+of about 20, stopped ``thc_msg_plane`` at that limit in its liveness
+check after about 4,780,000 states, and the other message models were not
+rerun after it. Every verifier now runs on ``MODEL_THREADS`` threads, 2 by
+default.
+
+The ``thc_msg_failover`` and ``thc_msg_carrier`` figures are from one
+``make model-thc_msg_failover model-thc_msg_carrier`` run on two threads
+each, at a load average of about 20 to 40, on the design with the void
+items of rule R9. Earlier runs on lighter load gave the same state counts
+in 21 s and 44 s. Before the copy wait of rule R9 was added, with rules R8
+and R10 and the read of line 1 cut (section 2.6), ``thc_msg_failover``
+explored 323,874 states in 14 s.
 
 The latest-value-at-rest property cannot fail before the no-lost-dirty-data
 property does, because a state with nothing open holds no message, retained
