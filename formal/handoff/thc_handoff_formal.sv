@@ -5,7 +5,7 @@
 module thc_handoff_formal #(
     parameter  int unsigned SeqW           = 3,
     parameter  int unsigned TagW           = 3,
-    parameter  int unsigned SlotW          = 15,
+    parameter  int unsigned SlotW          = 23,
     parameter  int unsigned ReplayDepth    = 4,
     parameter  int unsigned MaxOutstanding = 4,
     parameter  int unsigned TimerW         = 4,
@@ -20,9 +20,9 @@ module thc_handoff_formal #(
     input logic [1:0][1:0]               drop_i,
     input logic [1:0][1:0]               bad_i,
     input logic [1:0][1:0][PayloadW-1:0] garbage_i,
-    input logic                          kill_i,
-    input logic                          report_i,
-    input logic                          back_i
+    input logic [1:0]                    kill_i,
+    input logic [1:0]                    report_i,
+    input logic [1:0]                    back_i
 );
 
   localparam logic [TimerW-1:0] AckTimeout = TimerW'(6);
@@ -36,53 +36,65 @@ module thc_handoff_formal #(
   // ===========================================================================
 
   // Both planes link empty after reset and run in full width, without lane
-  // holds, which the retry proof covers. Plane 0 can die in any cycle, while
-  // plane 1 stays up. The report of side B reaches side A any number of
-  // cycles later, with B's frozen last good number of plane 0, and A then
-  // tunnels plane 0 over plane 1 until done. Plane 0 may train again in any
-  // cycle from the request on, during the tunnel or after it, and then
-  // resumes with its receivers open. The request falls at done in either
-  // case, so only the link's own wait for plane 1's acknowledgement of the
-  // copies keeps plane 0's numbers off them.
+  // holds, which the retry proof covers. Each plane can go down once, in
+  // any cycle in which the other plane is up and its tunnel is not
+  // requested. A carrier therefore never dies during a tunnel request, but
+  // it can die while it still holds copies of the other plane's tunnel (a
+  // nested copy). The report of side B reaches side A any number
+  // of cycles later, with B's frozen last good number of the plane, and A
+  // then tunnels the plane over the other one until done. A plane may train
+  // again in any cycle after it went down. Before the report, that ends its
+  // handoff without a tunnel. From the request on, the tunnel is still sent
+  // in full while the plane runs, and the request falls at done, so only the
+  // link's own copy wait keeps a plane's numbers off its copies.
   logic       up_q;
-  logic       dead_q;
-  logic       back_q;
-  logic       report_q;
-  logic       done_q;
-  seq_t       from_q;
+  logic [1:0] dead_q;
+  logic [1:0] back_q;
+  logic [1:0] report_q;
+  logic [1:0] done_q;
+  seq_t [1:0] from_q;
   logic [1:0] up;
-  logic       tunnel_valid;
-  logic       tunnel_done;
-  seq_t       b0_last_good;
+  logic [1:0] settled;
+  logic [1:0] kill;
+  logic [1:0] tunnel_valid;
+  logic [1:0] tunnel_done;
+  seq_t [1:0] b_last_good;
+
+  assign up           = {up_q && (!dead_q[1] || back_q[1]), up_q && (!dead_q[0] || back_q[0])};
+  assign tunnel_valid = report_q & ~done_q;
+  assign settled      = up & ~tunnel_valid;
+
+  // one plane down at a time, plane 0 first when both are asked in one cycle
+  assign kill[0]      = kill_i[0] && up_q && !dead_q[0] && settled[1];
+  assign kill[1]      = kill_i[1] && up_q && !dead_q[1] && settled[0] && !kill[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       up_q     <= 1'b0;
-      dead_q   <= 1'b0;
-      back_q   <= 1'b0;
-      report_q <= 1'b0;
-      done_q   <= 1'b0;
+      dead_q   <= '0;
+      back_q   <= '0;
+      report_q <= '0;
+      done_q   <= '0;
       from_q   <= '0;
     end else begin
       up_q <= 1'b1;
-      if (up_q && kill_i) begin
-        dead_q <= 1'b1;
-      end
-      if (dead_q && report_i && !report_q) begin
-        report_q <= 1'b1;
-        from_q   <= b0_last_good;
-      end
-      if (tunnel_done) begin
-        done_q <= 1'b1;
-      end
-      if (report_q && back_i) begin
-        back_q <= 1'b1;
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (kill[p]) begin
+          dead_q[p] <= 1'b1;
+        end
+        if (dead_q[p] && !back_q[p] && report_i[p] && !report_q[p]) begin
+          report_q[p] <= 1'b1;
+          from_q[p]   <= b_last_good[p];
+        end
+        if (tunnel_done[p]) begin
+          done_q[p] <= 1'b1;
+        end
+        if (dead_q[p] && back_i[p]) begin
+          back_q[p] <= 1'b1;
+        end
       end
     end
   end
-
-  assign up           = {up_q, up_q && (!dead_q || back_q)};
-  assign tunnel_valid = report_q && !done_q;
 
   // ===========================================================================
   // Sources and checker
@@ -127,6 +139,7 @@ module thc_handoff_formal #(
   seq_t [1:0][1:0]               sink_seq;
   seq_t [1:0][1:0]               sink_count;
   seq_t [1:0][1:0]               last_good;
+  seq_t [1:0][1:0]               covered;
   logic [1:0][1:0]               done;
   logic [1:0][1:0]               idle;
 
@@ -137,6 +150,16 @@ module thc_handoff_formal #(
   assign copy_wait = '0;
 `else
   assign copy_wait = copies_open;
+`endif
+
+  // A deliberate test bug: THC_HANDOFF_HEADER_LOST hides from each receiver
+  // that a tunneled copy is itself a tunnel header, so a nested copy is
+  // delivered as a flit of its plane.
+  logic [1:0][1:0] header_in;
+`ifdef THC_HANDOFF_HEADER_LOST
+  assign header_in = '0;
+`else
+  assign header_in = sink_header;
 `endif
 
   for (genvar s = 0; s < 2; s++) begin : g_side
@@ -181,7 +204,7 @@ module thc_handoff_formal #(
           .lc_rx_valid_o     (),
           .lc_rx_o           (),
           .up_i              (up[p]),
-          .resume_i          (p == 0 && dead_q),
+          .resume_i          (dead_q[p]),
           .peer_last_good_i  (last_good[1-s][p]),
           .link_down_o       (),
           .down_cause_o      (),
@@ -196,20 +219,22 @@ module thc_handoff_formal #(
           .cnt_nak_o         (),
           .cnt_corrected_o   (),
           .idle_o            (idle[s][p]),
-          .freeze_i          (p == 0 && dead_q && !back_q),
-          .tunnel_valid_i    (s == 0 && p == 0 && tunnel_valid),
-          .tunnel_from_i     (from_q),
+          .freeze_i          (dead_q[p] && !back_q[p]),
+          .tunnel_valid_i    (s == 0 && tunnel_valid[p]),
+          .tunnel_from_i     (from_q[p]),
           .tunnel_done_o     (done[s][p]),
           .tunnel_high_o     (),
           .tunnel_out_valid_o(out_valid[s][p]),
           .tunnel_out_slots_o(out_slots[s][p]),
           .tunnel_out_ready_i(in_ready[s][1-p]),
-          .tunnel_in_hold_i  (s == 0 && p == 1 && tunnel_valid),
+          .tunnel_in_hold_i  (s == 0 && tunnel_valid[1-p]),
           .tunnel_in_valid_i (out_valid[s][1-p]),
           .tunnel_in_slots_i (out_slots[s][1-p]),
           .tunnel_in_ready_o (in_ready[s][p]),
           .tunnel_in_open_o  (copies_open[s][p]),
           .tunnel_out_open_i (copy_wait[s][1-p]),
+          .tunnel_cover_o    (covered[s][p]),
+          .tunnel_in_cover_i (covered[s][1-p]),
           .sink_valid_o      (sink_valid[s][p]),
           .sink_seq_o        (sink_seq[s][p]),
           .sink_header_o     (sink_header[s][p]),
@@ -218,18 +243,18 @@ module thc_handoff_formal #(
           .tunnel_rx_valid_i (sink_valid[s][1-p]),
           .tunnel_rx_slots_i (dlv_slots[s][1-p]),
           .tunnel_rx_seq_i   (sink_seq[s][1-p]),
-          .tunnel_rx_header_i(sink_header[s][1-p]),
+          .tunnel_rx_header_i(header_in[s][1-p]),
           .tunnel_rx_count_i (sink_count[s][1-p]),
           .tunnel_rx_end_i   (sink_end[s][1-p])
       );
     end
   end
 
-  assign a_ready      = tx_ready[0];
-  assign tunnel_done  = done[0][0];
-  assign b0_last_good = last_good[1][0];
-  assign b_dlv_valid  = dlv_valid[1];
-  assign b_dlv_slots  = dlv_slots[1];
+  assign a_ready     = tx_ready[0];
+  assign tunnel_done = done[0];
+  assign b_last_good = last_good[1];
+  assign b_dlv_valid = dlv_valid[1];
+  assign b_dlv_slots = dlv_slots[1];
 
 `ifdef FORMAL
   // reset once at the start, then never again
@@ -239,26 +264,125 @@ module thc_handoff_formal #(
     assume (rst_ni == !init_q);
   end
 
-  // a tunnel that carries flits delivers one of them, and plane 0 finishes
-  logic [2:0] tunneled_q = '0;
-  logic       back_early_q = 1'b0;
-  logic       back_open_q = 1'b0;
+  // The deep covers run one trace of the full environment each. No flit is
+  // dropped or corrupted, plane 1's source always offers, and every report
+  // and every training comes in the first cycle the rules allow. In the
+  // first trace plane 1 goes down as soon as allowed, which is at once, and
+  // plane 0 once it has taken 3 flits. In the nested trace plane 0's source
+  // stops at 3 flits and the plane goes down once they are acknowledged, so
+  // that its tunnel is the header alone, and plane 1 goes down in the cycle
+  // after that tunnel is done, with the header still on its way.
+`ifdef THC_HANDOFF_DEEP
+  always_ff @(posedge clk_i) begin
+    assume (offer_i[1]);
+    assume (drop_i == '0);
+    assume (bad_i == '0);
+    assume (report_i == 2'b11);
+    assume (back_i == 2'b11);
+`ifdef THC_HANDOFF_NESTED
+    assume (offer_i[0] == !(tag[0] == TagW'(3) && !dead_q[0]));
+    assume (kill_i[0] == (tag[0] == TagW'(3) && idle[0][0]));
+    assume (kill_i[1] == done_q[0]);
+`else
+    assume (offer_i[0]);
+    assume (kill_i[0] == (tag[0] == TagW'(3)));
+    assume (kill_i[1]);
+`endif
+  end
+`endif
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // tunnel header fields in the slots, as on the wire
+  localparam int unsigned TypeW = 5;
+  localparam logic [TypeW-1:0] TypePlaneDown = TypeW'(2);
+  localparam int unsigned TunnelBit = 8 + SeqW;
+  localparam int unsigned VoidLo = TunnelBit + 1 + SeqW;
+  localparam int unsigned OutageW = 8;
+  localparam int unsigned SeqdBit = 2 * SeqW;
+
+  logic [1:0]           void_seen;
+  logic [1:0]           nested_seen;
+  logic [1:0]           accept;
+  logic [1:0][TagW-1:0] dlv_tag;
+  logic [2:0]           tunneled_q = '0;
+  logic                 back_early_q = 1'b0;
+  logic                 back_open_q = 1'b0;
+  logic [1:0]           waited_q = '0;
+  logic [1:0]           void_q = '0;
+  logic [1:0]           nested_q = '0;
+  logic [1:0]           wrap_q = '0;
+  logic [1:0][TagW-1:0] req_tag_q = '0;
+  logic [1:0][     3:0] fresh_q = '0;
+
+  assign accept = offer_i & a_ready;
+
+  for (genvar p = 0; p < 2; p++) begin : g_cover
+    logic [SlotW-1:0] wire_slots;
+
+    // A void item on plane p reaches B intact, and a copy of the other plane
+    // that is itself a tunnel header leaves B's plane-p tunnel sink.
+    assign wire_slots = tx_payload[0][p][PayloadW-1-:SlotW];
+    assign void_seen[p] = tx_valid[0][p] && !drop_i[0][p] && !bad_i[0][p]
+                          && tx_payload[0][p][SeqdBit] && (wire_slots[TypeW-1:0] == TypePlaneDown)
+                          && wire_slots[TunnelBit] && (wire_slots[VoidLo+:OutageW] != '0);
+    assign nested_seen[p] = sink_valid[1][p] && sink_header[1][p];
+    assign dlv_tag[p] = b_dlv_slots[p][SlotW-1-:TagW];
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      if (back_q && tunnel_valid && tunneled_q != '0) begin
+      if (back_q[0] && tunnel_valid[0] && tunneled_q != '0) begin
         back_early_q <= 1'b1;
       end
-      if (back_q && done_q && copies_open[0][1]) begin
+      if (back_q[0] && done_q[0] && copies_open[0][1]) begin
         back_open_q <= 1'b1;
       end
       if (sink_valid[1][1] && tunneled_q != 3'd7) begin
         tunneled_q <= tunneled_q + 1'b1;
       end
-      cover_tunneled : cover (tunneled_q == 3'd2 && done_q && b_dlv_valid[0]);
-      cover_plane1_after : cover (done_q && tunneled_q != '0 && b_dlv_valid[1]);
-      cover_empty_tunnel : cover (done_q && tunneled_q == '0 && dead_q);
-      cover_back_in_tunnel : cover (back_early_q && done_q && b_dlv_valid[0]);
+      for (int unsigned p = 0; p < 2; p++) begin
+        // A wrap: from its tunnel request on, plane p takes 8 new flits, so
+        // its numbers pass every copy, and B delivers the eighth.
+        if (dead_q[p] && !back_q[p] && report_i[p] && !report_q[p]) begin
+          req_tag_q[p] <= tag[p];
+        end
+        if (report_q[p] && accept[p] && fresh_q[p] != 4'd15) begin
+          fresh_q[p] <= fresh_q[p] + 1'b1;
+        end
+        if (fresh_q[p] >= 4'd8 && b_dlv_valid[p] && dlv_tag[p] == req_tag_q[p] + TagW'(7)) begin
+          wrap_q[p] <= 1'b1;
+        end
+        if (back_q[p] && up[p] && copies_open[0][1-p]) begin
+          waited_q[p] <= 1'b1;
+        end
+        if (void_seen[p]) begin
+          void_q[p] <= 1'b1;
+        end
+        if (nested_seen[p]) begin
+          nested_q[p] <= 1'b1;
+        end
+      end
+
+`ifndef THC_HANDOFF_DEEP
+      cover_tunneled : cover (tunneled_q == 3'd2 && done_q[0] && b_dlv_valid[0]);
+      cover_plane1_after : cover (done_q[0] && tunneled_q != '0 && b_dlv_valid[1]);
+      cover_empty_tunnel : cover (done_q[0] && tunneled_q == '0 && dead_q[0]);
+      cover_back_in_tunnel : cover (back_early_q && done_q[0] && b_dlv_valid[0]);
       cover_back_copies_open : cover (back_open_q && !copies_open[0][1] && b_dlv_valid[0]);
+      cover_no_tunnel : cover (dead_q[0] && back_q[0] && !report_q[0] && b_dlv_valid[0]);
+      cover_void : cover (void_q != '0 && (b_dlv_valid[0] || b_dlv_valid[1]));
+      cover_nested : cover ((nested_q[0] && b_dlv_valid[0]) || (nested_q[1] && b_dlv_valid[1]));
+`elsif THC_HANDOFF_NESTED
+      cover_nested : cover ((nested_q[0] && b_dlv_valid[0]) || (nested_q[1] && b_dlv_valid[1]));
+      cover_wrap_both_nested : cover (wrap_q == 2'b11 && nested_q != '0);
+`else
+      cover_void : cover (void_q != '0 && (b_dlv_valid[0] || b_dlv_valid[1]));
+      cover_wrap_0 : cover (wrap_q[0] && waited_q[0]);
+      cover_wrap_1 : cover (wrap_q[1] && waited_q[1]);
+`endif
     end
   end
 `endif
