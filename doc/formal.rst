@@ -29,7 +29,7 @@ Every accepted request      4-entry out_trk, one watched die    Not proved (link
 completed once, within a    tag                                 tags and wait
 bound after recovery                                            undecided, epoch
                                                                 group unbounded)
-Cross-plane handoff keeps   Two link-retry cores per side,      Bounded, 25 cycles   ``make formal-handoff``
+Cross-plane handoff keeps   Two link-retry cores per side,      Bounded, 26 cycles   ``make formal-handoff``
 each plane's order, every   3-bit sequence, 4-flit replay
 flit delivered once         buffer
 A stream returns to a       thc_route with free inputs,         Unbounded            ``make formal-route``
@@ -609,7 +609,9 @@ The run times in the table below were measured task by task under
 ``FORMAL_ONLY`` with one or two tasks at a time, on the shared machine at a
 load average of 30 to 45, so each task had well under one processor. They
 are not from one run of ``make formal``. The once and equivalence rows are
-from earlier runs of those proofs, which sections 3 and 4 describe.
+from earlier runs of those proofs, which sections 3 and 4 describe. The
+handoff rows were measured with each task run alone in SymbiYosys, at most
+two at a time, at a load average of 40 to 60.
 
 =====================  ======================================  ==========
 Task                   Result                                  Run time
@@ -620,8 +622,10 @@ pc-enc-cover           Covers reached                          5 s
 pc-dec-cover           Covers reached                          20 s
 llr-prove              Proved, unbounded                       2,827 s
 llr-cover              Covers reached                          206 s
-handoff-bmc            Passed, bounded, depth 25               68 s
-handoff-cover          Covers reached                          54 s
+handoff-bmc            Passed, bounded, depth 26               749 s
+handoff-cover          Covers reached                          131 s
+handoff-cover-deep     Covers reached                          128 s
+handoff-cover-nested   Covers reached                          191 s
 route-prove            Proved, unbounded                       12 s
 route-cover            Covers reached                          5 s
 credit-prove           Proved, unbounded                       1,325 s
@@ -643,8 +647,9 @@ about 20 minutes of wall time, its share of the half hour that CI aims at,
 and it does not. llr-prove alone ran for
 47 minutes here and for 38 minutes in an earlier run on a lighter load, and
 it runs in full all the same. The other tasks without the once group add up
-to about 78 minutes, so two jobs finish them while llr-prove runs, and
-the wall time of the whole run is that of llr-prove.
+to about 96 minutes, so two jobs take about as long for them as llr-prove
+takes alone, and the wall time of the whole run is about that of
+llr-prove.
 
 llr-prove is proved by abc pdr without invariants. A split by direction was
 tried, and the proof of the A-to-B checker alone took 2,228 s, about as long
@@ -684,25 +689,37 @@ Assumption                          Case of section 5.6 it stands for, or
 ==================================  ==========================================
 One reset at the start, both        Link-up with empty sides
 planes link empty after it
-Plane 0 goes down at most once,     Failover of plane 0 onto plane 1. A
-in any cycle, and plane 1 stays up  failure of plane 1 during a copy wait
-                                    (a nested copy) is left out
+Each plane goes down at most once,  Failover of either plane onto the other,
+in any cycle in which the other     and the loss of a carrier that still
+plane is up and its tunnel is not   holds copies of the other plane's tunnel
+requested                           (a nested copy). An outage of both planes
+                                    (section 5.8), a carrier lost while a
+                                    tunnel is requested and a second outage
+                                    of one plane are left out
 B's report reaches A any number     Steps 1 and 3, with g taken from B's
-of cycles later                     frozen receive count of plane 0
+of cycles later, while the plane    frozen receive count of the plane
+is still down
 A requests the tunnel from the      Steps 3 to 5, the request falls at the
 report on and keeps it until the    handoff
 link reports it done
-Plane 0 may train again once, in    A tunnel already requested is sent in
-any cycle from the request on,      full while plane 0 runs. Training before
-and resumes with its receivers      the request (the handoff that ends
-open                                without a tunnel) is left out
-The copy wait of plane 0 is the     The copy wait, p sends idle flits while
-link's own open-copy flag of        an item of p is open on q
-plane 1
+A plane may train again once, in    Training before the report ends the
+any cycle after it went down, and   handoff without a tunnel. A tunnel
+resumes with its receivers open     already requested is sent in full while
+                                    the plane runs
+The copy wait of each plane is the  The copy wait, p sends idle flits while
+link's own open-copy flag of the    an item of p is open on q
+other plane
+Each plane's cover count reaches    Void items in place of copies that
+the other plane's transmitter       their own plane has had acknowledged
+Side B requests no tunnel           B sends no sequenced flit, so its tunnel
+                                    would hold a header alone
 Any flit may be dropped, or         Link retry on both planes
 replaced by any value and flagged
 as uncorrectable, in both
 directions
+A link that stops at a retry limit  The retraining that follows a retry
+stays stopped, unless its plane's   limit is left out
+outage is still to come
 Full width, no lane hold, no lane   Covered by the link retry proof
 code, the lane unit always ready,
 CRC match and scrambler state free
@@ -710,28 +727,100 @@ CRC match and scrambler state free
 
 The sizes are those of the link retry proof: 3-bit sequence numbers, a
 4-flit replay buffer, at most 4 flits outstanding, an ack time-out of 6
-cycles and retry limits of 3.
+cycles and retry limits of 3. The slots are 23 bits wide, so that a void
+item carries its whole outage field. The source's count sits in the top 3
+bits, which overlap the outage field only in flits that are not plane-down
+messages.
 
-6.2 Result
+6.2 Covers
 ----------
 
-The proof is bounded at 25 cycles (task bmc, abc bmc3). The bound does not
-reach a wrap of the sequence space. A stale copy needs plane 0 to number 8
-flits after a copy of the same number was left open on plane 1, so a trace
-must hold at least 8 plane-0 flits before the failover, the tunnel, and 8
-new plane-0 flits after it. The task bmc_nowait runs a copy of the harness
-with the copy wait cut, a deliberate test bug, and also finds no failure
-within 25 cycles, which confirms that 25 cycles do not reach a stale copy.
-On that copy each further cycle roughly doubles the run time of abc bmc3
-(163 s at depth 24, 335 s at depth 25), so a depth of 40 cycles or more is
-out of reach of the bounded proof.
+A cover task fails unless it reaches every one of its covers within its
+depth. The task cover searches the whole environment. The tasks cover_deep
+and cover_nested each follow a single trace of it, which the harness fixes
+by assumptions, because a search of the whole environment slows down too
+fast to reach the wraps. In both no flit is dropped or corrupted, plane 1's
+source always offers, every report and every training comes in the first
+cycle the rules allow, and every register and RAM word without a reset
+starts at zero. In cover_deep plane 1 goes down at once and plane 0 once it
+has taken 3 flits. In cover_nested plane 0's source stops at 3 flits, plane
+0 goes down when they are all acknowledged, so that its tunnel is the header
+alone, and plane 1 goes down in the cycle after that tunnel is done, with
+the header still on its way to B. Such a trace is also a trace of the whole
+environment, so its step is an upper bound on the first step at which the
+cover can be reached.
+
+The covers and the steps at which they were reached are listed below.
+
+==========================  ============================================  ============  ====
+Cover                       Reached when                                  Task          Step
+==========================  ============================================  ============  ====
+cover_empty_tunnel          Plane 0's tunnel is done with no flit in it   cover         9
+cover_no_tunnel             Plane 0 trained before the report and         cover         11
+                            delivers again without a tunnel
+cover_back_copies_open      Plane 0 trained while its copies were open    cover         16
+                            on plane 1, and delivers after the wait
+cover_tunneled              Two flits tunneled, then a plane-0 delivery   cover         18
+cover_plane1_after          A plane-1 delivery after a tunnel with flits  cover         18
+cover_void                  A void item reaches B intact, then a          cover         22
+                            delivery follows                              cover_deep    40
+cover_back_in_tunnel        Plane 0 trained during its tunnel             cover         23
+cover_nested                B's tunnel sink passes a copy that is itself  cover         23
+                            a tunnel header, then that copy's carrier     cover_nested  53
+                            delivers
+cover_wrap_1                From its tunnel request on, plane 1 takes 8   cover_deep    66
+                            new flits and B delivers the eighth, after a
+                            copy wait of plane 1
+cover_wrap_0                The same for plane 0                          cover_deep    69
+cover_wrap_both_nested      Both wraps and a nested copy in one trace     cover_nested  84
+==========================  ============================================  ============  ====
+
+6.3 Result
+----------
+
+The proof is bounded at 26 cycles (task bmc, abc bmc3). It passed in 749 s
+run alone, and in 857 s within ``make formal-handoff``, which ran its four
+tasks two at a time in 1,115 s, both at a load average of 40 to 60. The
+bound reaches a void item (step 22) and a nested copy (step 23), but not a
+wrap of the sequence space, so it falls short of the requirement, which
+asks for a wrap on both planes with a nested copy within the bound. The
+earliest wrap found is at step 66, and a trace with both wraps and a nested
+copy at step 84. A stale copy needs a plane to number 8 flits after a copy
+of the same number was left open on the other plane, which takes a wrap.
+
+Each further cycle roughly doubles the run time of abc bmc3, as the table
+below shows for the bmc task. A depth of 66 is therefore far out of reach.
+
+=====  =========================
+Depth  Time to pass, cumulative
+=====  =========================
+22     27 s
+23     56 s
+24     123 s
+25     312 s
+26     734 s
+=====  =========================
+
+The two deliberate test bugs below are applied by a define to a copy of
+the harness, never to the design, and are not part of ``make formal``. The
+second shows that the bound reaches a mistake in the handling of nested
+copies, and the first that it does not reach one that needs a wrap.
+
+===============  ==========================================  =====================================
+Task             Deliberate test bug                         Result
+===============  ==========================================  =====================================
+bmc_nowait       The copy wait is cut                        No failure within 25 cycles (230 s)
+bmc_header_lost  Each receiver is not told that a tunneled   Fails at step 21 on no_header and
+                 copy is itself a tunnel header              order_ahead (30 s)
+===============  ==========================================  =====================================
 
 An unbounded proof by k-induction needs invariants of the retry core that
 relate the replay buffer, the acknowledged and next sequence numbers, the
-receiver's expected number and the open copies on the carrier. Those
-invariants are not written, and the unbounded task prove (abc pdr) was
-stopped after 38 minutes at a load average of about 40, at frame 16 and
-without a result. In simulation the handoff
-testbench drives a late copy after a wrap (phase late_copy, test FT-3) and a
-failure of the carrier during a copy wait (phases carrier_lost,
-carrier_lost_run and carrier_back). No proof covers either case.
+receiver's expected number, the open copies on the carrier and the cover
+counts. Those invariants are not written. The unbounded task prove (abc
+pdr) was stopped after 38 minutes at frame 16, without a result, on the
+earlier harness in which plane 1 never went down, and it was not run on
+this one. In simulation the handoff testbench drives a late copy after a
+wrap (phase late_copy, test FT-3) and a failure of the carrier during a
+copy wait (phases carrier_lost, carrier_lost_run and carrier_back). No
+proof covers the late copy.
