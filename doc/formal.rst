@@ -748,7 +748,10 @@ has taken 3 flits. In cover_nested plane 0's source stops at 3 flits, plane
 alone, and plane 1 goes down in the cycle after that tunnel is done, with
 the header still on its way to B. Such a trace is also a trace of the whole
 environment, so its step is an upper bound on the first step at which the
-cover can be reached.
+cover can be reached. Every cover trace is also checked against the
+assertions, so the traces of cover_deep and cover_nested each run through
+wraps of both planes, and the second through a nested copy as well, without
+a failure. That is a result for two traces and no proof.
 
 The covers and the steps at which they were reached are listed below.
 
