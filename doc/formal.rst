@@ -821,9 +821,11 @@ An unbounded proof by k-induction needs invariants of the retry core that
 relate the replay buffer, the acknowledged and next sequence numbers, the
 receiver's expected number, the open copies on the carrier and the cover
 counts. Those invariants are not written. The unbounded task prove (abc
-pdr) was stopped after 38 minutes at frame 16, without a result, on the
-earlier harness in which plane 1 never went down, and it was not run on
-this one. In simulation the handoff testbench drives a late copy after a
+pdr) was stopped after 42 minutes on this harness, at a load average of 50
+to 60. It proved the two no_header assertions, one per plane, in frame 7,
+so a tunnel header is never delivered at any depth, and the six order
+assertions were still open at frame 17. The task is not part of ``make
+formal``. In simulation the handoff testbench drives a late copy after a
 wrap (phase late_copy, test FT-3) and a failure of the carrier during a
 copy wait (phases carrier_lost, carrier_lost_run and carrier_back). No
 proof covers the late copy.
