@@ -561,9 +561,16 @@ module tb_top;
   // APB
   // ===========================================================================
 
+  // Background checks read registers beside the test's own accesses, so one
+  // access at a time holds each socket's bus. The flag is tested and set with
+  // no wait between, so two processes woken in one step cannot both take it.
+  bit apb_busy [NumSockets];
+
   task automatic apb(input int unsigned s, input bit write, input int unsigned addr,
                      input logic [31:0] wdata, output logic [31:0] rdata, output bit slverr);
     longint waited;
+    while (apb_busy[s]) @(posedge clk);
+    apb_busy[s] = 1'b1;
     @(posedge clk);
     psel[s]    <= 1'b1;
     penable[s] <= 1'b0;
@@ -583,6 +590,7 @@ module tb_top;
     if (pready[s] !== 1'b1) ref_model.error($sformatf("APB %0d: no pready at %h", s, addr));
     psel[s]    <= 1'b0;
     penable[s] <= 1'b0;
+    apb_busy[s] = 1'b0;
   endtask
 
   task automatic reg_read(input int unsigned s, input int unsigned addr, output logic [31:0] data);
