@@ -2451,6 +2451,12 @@
   localparam longint Ft3bHold = 2_048;
   localparam longint Ft3After = 2_000;
 
+  // Stream 1's restore after the wait may hold it for 2,048 cycles and then
+  // both streams for 2,048 more (specification section 5.7), then back off
+  // 2,048 and try again, so the first new plane-1 number is waited for over
+  // two such rounds before the traffic window starts.
+  localparam longint Ft3Restore = 8_192;
+
   // times shared by FT-3 and FT-3b
   longint ft3_killed;
   longint ft3_revived;
@@ -2613,6 +2619,9 @@
     if (caught_up < 0)
       problem($sformatf("FT-3: socket 1's plane-1 receive count stayed at %0d after the copies were acknowledged, not %0d",
                         count_last[1], copy_tunnel_last));
+    start = cycle;
+    while (number_total[1] == numbers_at_wait && cycle - start < Ft3Restore) @(posedge clk);
+    $display("FT-3: first new plane-1 number %0d cycles after the copies were acknowledged", cycle - acked);
     repeat (Ft3After) @(posedge clk);
     resent = 0;
     after_wait.at = -1;
@@ -2621,7 +2630,7 @@
       if (after_wait.at < 0) after_wait = plane1_log[k];
       if (!plane1_log[k].fresh) resent++;
     end
-    $display("FT-3: socket 1's plane-1 receive count reached %0d at %0d; after the wait socket 0 sent its first sequenced plane-1 flit at %0d (seq %0d), then %0d new plane-1 numbers and %0d flits again in %0d cycles",
+    $display("FT-3: socket 1's plane-1 receive count reached %0d at %0d; after the wait socket 0 sent its first sequenced plane-1 flit at %0d (seq %0d), then %0d new plane-1 numbers and %0d flits again by %0d cycles after the first",
              copy_tunnel_last, caught_up, after_wait.at, after_wait.seq,
              number_total[1] - numbers_at_wait, resent, Ft3After);
     if (number_total[1] == numbers_at_wait)
