@@ -1340,6 +1340,7 @@ module tb_top;
 `include "tb_top_cases.svh"
 `include "tb_top_reset_cases.svh"
 `include "tb_top_resend_cases.svh"
+`include "tb_top_cover_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1417,6 +1418,19 @@ module tb_top;
           "reset_ports_cut":   test_reset_ports(1'b1, NoiseLength, 1'b1);
           "plane_disable_alone": test_plane_disable_alone();
           "resend_meets_answer": test_resend_meets_answer();
+          "credit_req":        test_credit_exhaust(0);
+          "credit_snp":        test_credit_exhaust(1);
+          "credit_rsp":        test_credit_exhaust(2);
+          "credit_rdat":       test_credit_exhaust(3);
+          "credit_wdat":       test_credit_exhaust(4);
+          "err_rsp":           test_err_rsp();
+          "replay_limit":      test_replay_limit();
+          "lane_train":        test_lane_train();
+          "lane_detect":       test_lane_detect();
+          "snoop_retry_planes": test_snoop_retry_planes();
+          "tunnel_p1":         test_tunnel_p1();
+          "sr8_apb":           test_sr8_apb();
+          "sr8_det_zero":      test_sr8_det_zero();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

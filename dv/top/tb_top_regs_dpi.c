@@ -71,3 +71,16 @@ int thc_top_int_plane_up_mask(void)
 {
   return (int)(THC_INT_STATUS_PLANE0_UP_MASK | THC_INT_STATUS_PLANE1_UP_MASK);
 }
+
+/* lane enables, detector settings and lock failures, for the cover cases */
+int thc_top_off_lane_en(int plane)
+{
+  return (int)(plane ? THC_LANE_EN1_OFFSET : THC_LANE_EN0_OFFSET);
+}
+int thc_top_off_det_window(void) { return (int)THC_DET_WINDOW_OFFSET; }
+int thc_top_off_det_threshold(void) { return (int)THC_DET_THRESHOLD_OFFSET; }
+int thc_top_off_check_len(void) { return (int)THC_CHECK_LEN_OFFSET; }
+int thc_top_off_lock_fail(int plane)
+{
+  return (int)(plane ? THC_P1_LOCK_FAIL_OFFSET : THC_P0_LOCK_FAIL_OFFSET);
+}
