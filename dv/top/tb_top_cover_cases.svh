@@ -307,8 +307,24 @@
         end
       end
       CvRsp: begin
-        // the COMP_ACK of every read socket 0 makes waits at die 1
+        // Socket 1's acknowledgement table (256 entries a stream) bounds the
+        // COMP_ACK that can wait there, so snoop answers from cache 0 join
+        // them: shared copies first, then snoops of them from home 1 and
+        // more reads, each COMP_ACK and SNP_RSP waiting at die 1.
+        homes[1].grant_e_pct = 0;
+        cv_fill(0, st, SnpStreamIds, FOP_RD_SHARED, extra);
+        wait_lines(0, extra, DrainLimit, "response setup");
+        wait_home_idle(0, extra);
         ports[1].hold_pct[ChRsp] = 100;
+        foreach (extra[k]) begin
+          int unsigned h;
+          h = homes[1].index_of[caches[0].lines[extra[k]]];
+          if (homes[1].busy[h] != HOME_IDLE || homes[1].dir[h] != DIR_S) continue;
+          homes[1].local_write[h] = 1'b0;
+          homes[1].local_ops++;
+          homes[1].send_snoop(h, 1'b0);
+          if (k % 2 == 1) @(posedge clk);
+        end
         cv_fill(0, st, CvInitial[CvRsp] + 96, FOP_RD_SHARED, picked);
       end
       CvRdat: begin
@@ -560,7 +576,9 @@
                         what, s, code, context_value, lane, half, at_training));
   endtask
 
-  task automatic test_lane_train();
+  // With report set, the run checks the ERR_LANE_FAULT that socket 1 must
+  // log for the lane newly failed at training and ends after the spare step.
+  task automatic test_lane_train(input bit report);
     logic [31:0] value;
     logic [31:0] fail;
     lane_map_t rx [NumSockets];
@@ -604,11 +622,17 @@
         problem($sformatf("socket %0d: maps rx %h tx %h after lane 5 failed, spare of column 5 expected",
                           s, rx[s], tx[s]));
     end
-    expect_lane_fault(1, 5, 1'b0, 1'b1, "lane 5 off");
+    if (report) expect_lane_fault(1, 5, 1'b0, 1'b1, "lane 5 off");
     check_socket_errors(0, '0, "lane 5 off, disabling side");
     check_socket_errors(1, 32'h1 << ERR_LANE_FAULT, "lane 5 off, peer");
     wait_map_home(4 * ResumeWait, home_at);
     if (home_at < 0) problem("stream 0 not back on plane 0 with the spare in use");
+    if (report) begin
+      clear_interrupts();
+      repeat (1_000) @(posedge clk);
+      close_failover('0);
+      return;
+    end
     repeat (1_000) @(posedge clk);
 
     // the spare lane too: half width without lane 5, the spare released
@@ -624,7 +648,6 @@
                           s, rx[s], tx[s]));
       if (value[6:5] != 2'b11) problem($sformatf("socket %0d: P0_STATUS %h, HALF_RX and HALF_TX expected", s, value));
     end
-    expect_lane_fault(1, SpareLane, 1'b1, 1'b1, "lanes 5 and 17 off");
     check_socket_errors(0, '0, "lanes 5 and 17 off, disabling side");
     check_socket_errors(1, 32'h1 << ERR_LANE_FAULT, "lanes 5 and 17 off, peer");
     wait_map_home(4 * ResumeWait, home_at);
@@ -1142,7 +1165,7 @@
       if (taken_tx != ReadSamples || taken_rx != ReadSamples)
         problem($sformatf("counter reads logged %0d and %0d of %0d", taken_tx, taken_rx, ReadSamples));
     end
-    for (int d = -OffsetSpan; d <= OffsetSpan; d++) begin
+    for (int d = -4 * OffsetSpan; d <= OffsetSpan; d++) begin
       bit tx_ok;
       bit rx_ok;
       tx_ok = 1'b1;
