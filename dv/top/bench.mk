@@ -37,7 +37,19 @@ TOP_RUNS ?= full:smoke:1 \
             full:dr2_snp_id_reuse:9 \
             reduced:smoke:11 \
             reduced:random:12 \
-            reduced:dr2_snp_id_reuse:13
+            reduced:dr2_snp_id_reuse:13 \
+            full:credit_req:81 \
+            full:credit_snp:82 \
+            full:credit_rsp:83 \
+            full:credit_rdat:84 \
+            full:credit_wdat:85 \
+            reduced:credit_snp:82 \
+            full:err_rsp:86 \
+            full:lane_train:88 \
+            full:lane_train_report:88 \
+            full:lane_detect:89 \
+            full:sr8_apb:92 \
+            full:sr8_det_zero:93
 
 # Runs that fail on the current design, each with its reason. They still run;
 # a listed run that passes fails the target until it is taken off the list.
@@ -86,7 +98,10 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:hold_stream1_slow:65 \
                      full:both_back_cut0:55 \
                      full:both_back_cut1:56 \
-                     full:resend_meets_answer:66
+                     full:resend_meets_answer:66 \
+                     full:replay_limit:87 \
+                     full:snoop_retry_planes:90 \
+                     full:tunnel_p1:91
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
