@@ -328,8 +328,23 @@
         cv_fill(0, st, CvInitial[CvRsp] + 96, FOP_RD_SHARED, picked);
       end
       CvRdat: begin
+        // Reads of one stream fill at most 256 out_trk entries at socket 1,
+        // so snoop data from dirty lines of cache 0 joins the COMP_DATA.
+        cv_fill(0, st, SnpStreamIds, FOP_RD_UNIQUE, extra);
+        wait_lines(0, extra, DrainLimit, "response data setup");
+        wait_home_idle(0, extra);
+        foreach (extra[k]) caches[0].store(extra[k]);
         ports[1].hold_pct[ChDat] = 100;
-        cv_fill(1, st, CvInitial[CvRdat] + 96, FOP_RD_SHARED, picked);
+        foreach (extra[k]) begin
+          int unsigned h;
+          h = homes[1].index_of[caches[0].lines[extra[k]]];
+          if (homes[1].busy[h] != HOME_IDLE) continue;
+          homes[1].local_write[h] = 1'b1;
+          homes[1].local_ops++;
+          homes[1].send_snoop(h, 1'b1);
+          if (k % 2 == 1) @(posedge clk);
+        end
+        cv_fill(1, st, CvInitial[CvRdat], FOP_RD_SHARED, picked);
       end
       default: begin
         // dirty lines of socket 0, written back to a home that holds each WB
@@ -1292,12 +1307,26 @@
       end
       repeat (8) @(posedge clk);
     end
-    reg_write(1, thc_top_off_det_threshold(), 4);
+    $display("SR-8 DET_THRESHOLD 0: clean plane, %0d map changes, %0d to the spare, %0d to half width",
+             changes, spared, halved);
+    if (changes != 0) problem("a lane was isolated on a clean plane with DET_THRESHOLD 0");
+
+    // a rare fault on lane 7, about one failing flit in each window
+    u_bp_p0_ab.set_fault(FaultOnes, 7, 1_000);
+    start = cycle;
+    do read_map(1, 0, rx, tx); while (!rx.spare_used && cycle - start < LaneBound);
+    u_bp_p0_ab.set_fault(0, 0, 0);
+    $display("SR-8 DET_THRESHOLD 0: rare fault on lane 7 from %0d, rx %s at %0d", start,
+             map_text(rx), cycle);
+    if (!rx.spare_used || rx.spare_col != 7)
+      problem($sformatf("rare fault on lane 7 with DET_THRESHOLD 0: rx map %h", rx));
     start = cycle;
     do read_map(1, 0, rx, tx); while (rx != '0 && cycle - start < LaneBound);
+    $display("SR-8 DET_THRESHOLD 0: rx %s at %0d after the fault stopped", map_text(rx), cycle);
+    if (rx != '0) problem("lane 7 not returned after the fault stopped");
+    reg_write(1, thc_top_off_det_threshold(), 4);
     reg_read(1, thc_top_off_int_status(), value);
-    $display("SR-8 DET_THRESHOLD 0: %0d map changes, %0d to the spare, %0d to half width; rx %s after the threshold is set back, INT_STATUS %h",
-             changes, spared, halved, map_text(rx), value);
+    $display("SR-8 DET_THRESHOLD 0: INT_STATUS %h", value);
     check_socket_errors(0, '0, "DET_THRESHOLD 0, transmitting side");
     check_socket_errors(1, '0, "DET_THRESHOLD 0, receiving side");
     repeat (1_000) @(posedge clk);
