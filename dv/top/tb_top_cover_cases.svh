@@ -1149,7 +1149,12 @@
     irq_after_write(thc_top_off_int_enable(), 1'b0, "INT_ENABLE clear", delay[3]);
     reg_read(0, thc_top_off_err_log(), value);
     $display("SR-8 irq: ERR_LOG %h", value);
-    foreach (delay[k]) if (delay[k] < 0) problem($sformatf("SR-8 irq case %0d: irq_o did not follow", k));
+    // section 7.7: the cycle after a write's access phase, the second after a bad die opcode
+    foreach (delay[k]) begin
+      if (delay[k] != ((k == 2) ? 2 : 1))
+        problem($sformatf("SR-8 irq case %0d: irq_o followed after %0d edges, %0d expected", k,
+                          delay[k], (k == 2) ? 2 : 1));
+    end
     clear_interrupts();
 
     // counters read back to back under traffic
@@ -1209,8 +1214,11 @@
       $display("SR-8 counters: RX_FLITS read %0d at edge %0d, bench counts from edge -6 to +6:%s",
                reads_rx[k], reads_rx_at[k], text);
     end
-    if (tx_fit.size() != 1) problem($sformatf("TX_FLITS reads fit %0d offsets", tx_fit.size()));
-    if (rx_fit.size() != 1) problem($sformatf("RX_FLITS reads fit %0d offsets", rx_fit.size()));
+    // section 7.8: four cycles ahead of phy_tx_o, fourteen behind phy_rx_i
+    if (tx_fit.size() != 1 || tx_fit[0] != 4)
+      problem($sformatf("TX_FLITS reads fit offsets %p, only +4 expected", tx_fit));
+    if (rx_fit.size() != 1 || rx_fit[0] != -14)
+      problem($sformatf("RX_FLITS reads fit offsets %p, only -14 expected", rx_fit));
 
     // read data and error outside a read
     begin
@@ -1225,6 +1233,19 @@
       $display("SR-8 APB: %s, %0d cycles: prdata nonzero %0d (last read value %0d), pslverr %0d, pready %0d",
                ApbKindName[k], sr_kind_cycles[k], sr_kind_nonzero[k], sr_kind_held[k],
                sr_kind_slverr[k], sr_kind_ready[k]);
+
+    // section 7.1: outside an access phase nothing is driven, and a write reads zero
+    for (int k = 0; k < ApbKinds; k++) begin
+      if (k != 2 && sr_kind_nonzero[k] != 0)
+        problem($sformatf("SR-8 APB: prdata_o nonzero in %0d %s cycles", sr_kind_nonzero[k], ApbKindName[k]));
+      if (k != 2 && sr_kind_slverr[k] != 0)
+        problem($sformatf("SR-8 APB: pslverr_o high in %0d %s cycles", sr_kind_slverr[k], ApbKindName[k]));
+      if (k < 2 && sr_kind_ready[k] != 0)
+        problem($sformatf("SR-8 APB: pready_o high in %0d %s cycles", sr_kind_ready[k], ApbKindName[k]));
+      if (k >= 2 && sr_kind_ready[k] != sr_kind_cycles[k])
+        problem($sformatf("SR-8 APB: a wait state in %0d %s cycles", sr_kind_cycles[k] - sr_kind_ready[k],
+                          ApbKindName[k]));
+    end
 
     // RETRAIN with PLANE_EN clear in one write: down, and kept down
     clear_interrupts();
