@@ -803,9 +803,17 @@ changed.
        that is training; Pp_STATUS.TRAINING while training is held for a
        cleanup or a report on its way, and IDLE while the plane is down;
        DET_THRESHOLD of zero; the shortest ``rst_ni`` pulse.
-     - Specification gap, open
-     - Not changed.
-     - None.
+     - Specification gap, partly open
+     - The outcomes seen at the ports are now given: section 7.7 for
+       ``irq_o`` after a write of INT_STATUS or INT_ENABLE and after a bad
+       die opcode, section 7.8 for the flits a TX_FLITS or RX_FLITS read
+       includes, section 7.1 for ``prdata_o``, ``pslverr_o`` and
+       ``pready_o`` outside an access phase, section 7.4 for RETRAIN with
+       PLANE_EN clear and RETRAIN of a training plane, and section 5.4 for
+       DET_THRESHOLD of zero. The shortest pulse is given in section 5.10
+       (SR-9). Pp_STATUS.TRAINING while training is held and IDLE while the
+       plane is down stay open.
+     - dv/top runs sr8_apb and sr8_det_zero (``make test-top``).
    * - SR-9
      - A reset of socket 1 for one clock edge under random traffic fires the
        assertion lane_rx_full_latency in the lane units of both planes of

@@ -1179,9 +1179,10 @@ two columns differ, one is added to each of them. This finds a lane that
 flips each one it carries, whose column check does not fail.
 
 At the end of a window, lanes with a count of at least DET_THRESHOLD are
-suspects. The suspect with the highest count (the lowest lane on a tie) is
-isolated. In full width with the spare free, the receiver asks LC_SPARE for
-its column. With the spare already taken, it asks LC_HALF for its lane. In
+suspects. A lane whose count is zero is never a suspect, so a DET_THRESHOLD
+of zero acts as one, and a clean plane isolates no lane. The suspect with
+the highest count (the lowest lane on a tie) is isolated. In full width
+with the spare free, the receiver asks LC_SPARE for its column. With the spare already taken, it asks LC_HALF for its lane. In
 half width no further lane is isolated. The detector and the check pause
 from request to acknowledgement.
 

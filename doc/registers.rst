@@ -33,6 +33,11 @@ During reset              ``pready_o`` is low while ``rst_ni`` is low and for
                           two cycles after it rises (section 5.10). An access
                           started in that time waits and completes in the first
                           cycle after the reset ends.
+Outside an access phase   ``pready_o`` and ``pslverr_o`` are low and
+                          ``prdata_o`` is zero in every cycle that is not an
+                          access phase, the setup phase included.
+                          ``prdata_o`` is also zero in the access phase of a
+                          write.
 ========================  ========================================================
 
 The access types used in the field tables are listed below.
@@ -140,6 +145,12 @@ Bits     Field       Access  Reset  Description
                                     plane is enabled
 31:6     --          RO      0      Reserved
 =======  ==========  ======  =====  ===================================================
+
+RETRAIN acts only on a plane that stays enabled after the write. A write
+that clears PLANE_EN bit p and sets RETRAIN bit 4+p takes plane p down and
+keeps it down, as the clear alone does, and plane p drives zero until it is
+enabled again. RETRAIN of an enabled plane that is already training leaves
+it training (Pp_STATUS.TRAINING stays set), and neither case logs an error.
 
 LANE_EN0 and LANE_EN1 have the fields below.
 
@@ -280,7 +291,10 @@ the error table of section 6.
 INT_STATUS (W1C) and INT_ENABLE (RW) share the bit layout below, and both
 reset to zero. A status bit is set by its event whether or not it is
 enabled. ``irq_o`` is high while any bit is set
-in both registers.
+in both registers. A write that changes INT_STATUS or INT_ENABLE changes
+``irq_o`` from the first cycle after its access phase. A die message with
+a bad opcode raises an enabled ERR_BAD_OPCODE on ``irq_o`` in the second
+cycle after the cycle in which the message is on its d2b port.
 
 =======  ================  ==============================================
 Bits     Field             Event
@@ -300,7 +314,13 @@ Bits     Field             Event
 Each counter is 32 bits, counts modulo 2^32, resets to zero and is cleared
 only by reset. Every event adds one, also when several events of one
 counter fall in the same cycle (two snoop retries of both streams on one
-plane, for example). The plane counters count the events below.
+plane, for example). A read returns the count as it stands in its access
+phase. At the ports, a flit that leaves on ``phy_tx_o`` in cycle c is
+included in TX_FLITS by every read whose access phase is in cycle c - 4 or
+later, and a flit that arrives on ``phy_rx_i`` in cycle c and is delivered
+in order is included in RX_FLITS by every read whose access phase is in
+cycle c + 14 or later. The second figure holds for a plane in full width
+with no skew between its lanes. The plane counters count the events below.
 
 ==============  ========================================================================
 Counter         Event counted on plane p
