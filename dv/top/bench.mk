@@ -10,7 +10,10 @@ TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
 TOP_REDUCED_F := $(THC_ROOT)/dv/top/tb_top_reduced.f
 TOP_MODEL_F  := $(THC_ROOT)/dv/top/tb_top_model_check.f
 
-# build:test:seed, one log each
+# build:test:seed, one log each. The credit runs use up one link credit
+# class of each stream, lane_train and lane_detect move lanes to the spare
+# and to half width, and the sr8 runs measure the outcomes of design review
+# SR-8 at the ports.
 TOP_RUNS ?= full:smoke:1 \
             full:smoke_one_plane:1 \
             full:random:2 \
@@ -66,6 +69,8 @@ TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
 # plane failover, restore, outages of both planes and peer lost; the
 # control, snoop_race and prelink runs need no failover. The ft runs are the
 # directed tests of the failover model (Thurso-CCB protocol models, section 4.1).
+# replay_limit takes a plane down by its replay limit, snoop_retry_planes
+# retries snoops on each plane and two in one cycle, tunnel_p1 kills plane 1.
 TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_kill_p0:31 \
                      full:t2_kill_p1:32 \
