@@ -51,6 +51,7 @@ TOP_RUNS ?= full:smoke:1 \
             full:lane_train:88 \
             full:lane_train_report:88 \
             full:lane_detect:89 \
+            full:lane_detect_w512:89 \
             full:sr8_apb:92 \
             full:sr8_det_zero:93
 

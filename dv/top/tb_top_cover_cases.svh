@@ -696,7 +696,8 @@
       problem($sformatf("%s: rx map %h after %0d cycles", what, map, LaneBound));
   endtask
 
-  task automatic test_lane_detect();
+  // window is socket 1's DET_WINDOW in flits
+  task automatic test_lane_detect(input int unsigned window);
     lane_map_t map;
     lane_map_t tx_map;
     int unsigned code;
@@ -705,7 +706,7 @@
     for (int s = 0; s < NumSockets; s++) caches[s].issue_pct = 20;
     reset_all();
     wait_link(2'b11, LinkBound);
-    reg_write(1, thc_top_off_det_window(), 1024);
+    reg_write(1, thc_top_off_det_window(), window);
     reg_write(1, thc_top_off_check_len(), 512);
     watch = 1'b1;
     traffic(1'b1);
@@ -716,6 +717,10 @@
     u_bp_p0_ab.set_fault(FaultOnes, 5, LaneFaultPpm);
     wait_rx_map(1'b1, 1'b0, "lane 5 fault, spare", map);
     u_bp_p0_ab.set_fault(0, 0, 0);
+    if (!map.spare_used) begin
+      close_failover('0);
+      return;
+    end
     if (map.spare_col != 5) problem($sformatf("column %0d spared, 5 expected", map.spare_col));
     wait_rx_map(1'b0, 1'b0, "lane 5 fault gone, spare returned", map);
     first_error(1, code, context_value);
