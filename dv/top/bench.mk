@@ -10,7 +10,10 @@ TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
 TOP_REDUCED_F := $(THC_ROOT)/dv/top/tb_top_reduced.f
 TOP_MODEL_F  := $(THC_ROOT)/dv/top/tb_top_model_check.f
 
-# build:test:seed, one log each
+# build:test:seed, one log each. The credit runs use up one link credit
+# class of each stream, lane_train and lane_detect move lanes to the spare
+# and to half width, and the sr8 runs measure the outcomes of design review
+# SR-8 at the ports.
 TOP_RUNS ?= full:smoke:1 \
             full:smoke_one_plane:1 \
             full:random:2 \
@@ -37,7 +40,20 @@ TOP_RUNS ?= full:smoke:1 \
             full:dr2_snp_id_reuse:9 \
             reduced:smoke:11 \
             reduced:random:12 \
-            reduced:dr2_snp_id_reuse:13
+            reduced:dr2_snp_id_reuse:13 \
+            full:credit_req:81 \
+            full:credit_snp:82 \
+            full:credit_rsp:83 \
+            full:credit_rdat:84 \
+            full:credit_wdat:85 \
+            reduced:credit_snp:82 \
+            full:err_rsp:86 \
+            full:lane_train:88 \
+            full:lane_train_report:88 \
+            full:lane_detect:89 \
+            full:lane_detect_w512:89 \
+            full:sr8_apb:92 \
+            full:sr8_det_zero:93
 
 # Runs that fail on the current design, each with its reason. They still run;
 # a listed run that passes fails the target until it is taken off the list.
@@ -54,6 +70,8 @@ TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
 # plane failover, restore, outages of both planes and peer lost; the
 # control, snoop_race and prelink runs need no failover. The ft runs are the
 # directed tests of the failover model (Thurso-CCB protocol models, section 4.1).
+# replay_limit takes a plane down by its replay limit, snoop_retry_planes
+# retries snoops on each plane and two in one cycle, tunnel_p1 kills plane 1.
 TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_kill_p0:31 \
                      full:t2_kill_p1:32 \
@@ -86,7 +104,10 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:hold_stream1_slow:65 \
                      full:both_back_cut0:55 \
                      full:both_back_cut1:56 \
-                     full:resend_meets_answer:66
+                     full:resend_meets_answer:66 \
+                     full:replay_limit:87 \
+                     full:snoop_retry_planes:90 \
+                     full:tunnel_p1:91
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
