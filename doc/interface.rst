@@ -66,6 +66,7 @@ below. All other figures in this document hold for both builds.
 Item                                        Full build  Reduced build
 ==========================================  ==========  =============
 out_trk entries (local requests)            512         64
+out_trk entries per stream (one bank each)  256         32
 in_trk entries                              256         32
 in_trk snoop entries, retained lines        64          8
 in_trk request entries (the rest)           192         24
@@ -1013,9 +1014,12 @@ writeback pool is sized for the link round trip, because a WB_DATA holds its
 credit from its send until bridge B takes it for allocation. Bridge A never
 sends a WB_DATA without a writeback credit, and a line waiting for a credit
 waits in its writeback line queue (section 3.5), never on the die data
-channel. A sender sets its counters to these values when a plane links with
-both sides empty (section 5.3), and keeps them across retraining, failover
-and restore. A link message that arrives when its class has no free space,
+channel. A sender's counters start at zero after reset and after a peer
+loss, and the receiver starts with its whole receive space owed as credit
+returns, so its first credit messages once a plane links with both sides
+empty (section 5.3) grant the values above. A count field carries at most
+255, so a class of 256 is granted in two messages. The counters are kept
+across retraining, failover and restore. A link message that arrives when its class has no free space,
 and a credit return that would raise a counter above its initial value, are
 credit overflows.
 
