@@ -40,6 +40,9 @@
 `ifndef THC_ONCE_ASSUME_REST
 `define THC_ONCE_ASSUME_REST 0
 `endif
+`ifndef THC_ONCE_HELD_REST
+`define THC_ONCE_HELD_REST 0
+`endif
 
 bind thc_out_trk thc_once_check #(
     .TagW       (`THC_ONCE_TAG_W),
@@ -52,7 +55,8 @@ bind thc_out_trk thc_once_check #(
     .CheckLink  (`THC_ONCE_CHECK_LINK),
     .CheckEpoch (`THC_ONCE_CHECK_EPOCH),
     .CheckWait  (`THC_ONCE_CHECK_WAIT),
-    .AssumeRest (`THC_ONCE_ASSUME_REST)
+    .AssumeRest (`THC_ONCE_ASSUME_REST),
+    .HeldRest   (`THC_ONCE_HELD_REST)
 ) u_once_check (
     .clk_i(clk_i),
     .rst_ni(rst_ni),

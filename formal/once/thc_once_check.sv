@@ -35,6 +35,9 @@ module thc_once_check
     parameter bit CheckEpoch = 1'b1,
     parameter bit CheckWait = 1'b1,
     parameter bit AssumeRest = 1'b0,
+    // With AssumeRest, the link group holds in the cycle before only, for the
+    // tasks of the link group itself, which read no tag.
+    parameter bit HeldRest = 1'b0,
     // tags of the die are limited to TagW bits, so at most Tags are open
     localparam int unsigned Tags = 2 ** TagW,
     localparam int unsigned Kept = WatchOne ? 1 : Tags,
@@ -573,9 +576,9 @@ module thc_once_check
 
   // Each property is evaluated once here. A proof task asserts its own group
   // and, with AssumeRest, assumes the tag and link groups where another task
-  // proves them. The link group is proved without that help, so no proof
-  // rests on a circle. The epoch group is never assumed, because it would
-  // pull the epoch counters into every task.
+  // proves them. With HeldRest it assumes them only for the cycle before,
+  // which lets the tasks of one group rest on each other. The epoch group is
+  // never assumed, because it would pull the epoch counters into every task.
   logic [RspLanes+DatLanes-1:0] ok_open;
   logic [RspLanes+DatLanes-1:0] ok_fits;
   logic [RspLanes+DatLanes-1:0] ok_after_line;
@@ -637,13 +640,23 @@ module thc_once_check
     link_hold = &{ok_op_known, ok_grant_free, ok_data_op, ok_send, ok_line, ok_known_id, ok_good_msg};
   end
 
+  logic link_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_held_q <= 1'b1;
+    end else begin
+      link_held_q <= link_hold;
+    end
+  end
+
   always_comb begin
     if (AssumeRest && rst_ni) begin
-      if (!CheckOnce) begin
+      if (!CheckOnce && !HeldRest) begin
         tags_given : assume (tags_hold);
       end
       if (!CheckLink) begin
-        link_given : assume (link_hold);
+        link_given : assume (HeldRest ? link_held_q : link_hold);
       end
     end
   end

@@ -14,6 +14,12 @@ module thc_once_inv_rows
   import thc_txn_pkg::*;
   import thc_out_trk_pkg::*;
 #(
+    // Invariants a proof task asserts, one bit each in the order of the list
+    // below. The others are held from the cycle before, or with Given all of
+    // them are taken as proved elsewhere.
+    parameter logic [15:0] Prove = '1,
+    parameter bit Given = 1'b0,
+    localparam logic [15:0] Asserted = Given ? '0 : Prove,
     localparam int unsigned Entries = OutTrkEntries,
     // the free-row queue keeps a one-bit pointer at one row, held at zero
     localparam int unsigned RowPtrW = (Rows > 1) ? $clog2(Rows) : 1,
@@ -37,8 +43,10 @@ module thc_once_inv_rows
     localparam int unsigned DatBufCntW = DatPopW + 1,
     // place counts never wrap
     localparam int unsigned RowSumW = $clog2(Rows + 4),
-    localparam int unsigned MsgSumW = $clog2(LinkReqDepth + LinkWbDepth + 4),
-    localparam int unsigned GrantSumW = $clog2(DieRspDepth + InWbDepth + 4)
+    // places an entry's message or grant can take
+    localparam int unsigned MsgPlaces = LinkReqDepth + LinkWbDepth + 3,
+    localparam int unsigned GrantPlaces = DieRspDepth + InWbDepth + 2,
+    localparam int unsigned MaxPlaces = (MsgPlaces > GrantPlaces) ? MsgPlaces : GrantPlaces
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -161,6 +169,24 @@ module thc_once_inv_rows
       2'b10:   return bank1_rows0_i[slot];
       default: return bank1_rows1_i[slot];
     endcase
+  endfunction
+
+  // Each place sets its own bit, and no bit may follow a set one, instead
+  // of a sum of the places. A sum over a queue with free pointers is hard
+  // for the induction step, while two set bits point back to two slots of
+  // the cycle before.
+  function automatic logic one_at_most(logic [MaxPlaces-1:0] has);
+    logic result;
+    logic later;
+    result = 1'b1;
+    later  = 1'b0;
+    for (int place = MaxPlaces - 1; place >= 0; place--) begin
+      if (has[place] && later) begin
+        result = 1'b0;
+      end
+      later = later || has[place];
+    end
+    return result;
   endfunction
 
   function automatic txn_msg_t req_slot(logic bank, int unsigned slot);
@@ -306,13 +332,14 @@ module thc_once_inv_rows
   // refused, or dropped by a peer loss, leave the entry waiting with none.
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      logic                bank;
-      logic [BankIdxW-1:0] row;
-      logic [ MsgSumW-1:0] places;
-      logic                fits;
+      logic                 bank;
+      logic [ BankIdxW-1:0] row;
+      logic [MaxPlaces-1:0] has;
+      logic                 fits;
       bank   = index_t'(entry) >= index_t'(BankEntries);
       row    = BankIdxW'(entry);
-      places = MsgSumW'(owed_i[entry]);
+      has    = '0;
+      has[0] = owed_i[entry];
       fits   = !owed_i[entry] || kind_fits(view[entry], owed_kind_i[entry]);
       for (int unsigned slot = 0; slot < LinkReqDepth; slot++) begin
         logic [ReqPtrW-1:0] offset;
@@ -320,13 +347,13 @@ module thc_once_inv_rows
         if (ReqCntW'(offset) < req_count_i[bank] && req_slot(
                 bank, slot
             ).body.id_a == msg_id_t'(entry)) begin
-          places = places + 1'b1;
-          fits   = fits && request_fits(view[entry], req_slot(bank, slot).mtype);
+          has[1+slot] = 1'b1;
+          fits        = fits && request_fits(view[entry], req_slot(bank, slot).mtype);
         end
       end
       if (result_valid_i[bank] && !result_discard_i[bank] && result_index_i[bank] == row) begin
-        places = places + 1'b1;
-        fits   = fits && view[entry] == ENT_WB_COMP;
+        has[1+LinkReqDepth] = 1'b1;
+        fits                = fits && view[entry] == ENT_WB_COMP;
       end
       for (int unsigned slot = 0; slot < LinkWbDepth; slot++) begin
         logic [LinePtrW-1:0] offset;
@@ -334,15 +361,15 @@ module thc_once_inv_rows
         if (LineCntW'(offset) < line_count_i[bank] && line_slot(
                 bank, slot
             ).body.id_a == msg_id_t'(entry)) begin
-          places = places + 1'b1;
-          fits   = fits && view[entry] == ENT_WB_COMP;
+          has[2+LinkReqDepth+slot] = 1'b1;
+          fits                     = fits && view[entry] == ENT_WB_COMP;
         end
       end
       if (link_valid_i[bank] && link_msg_i[bank].body.id_a == msg_id_t'(entry)) begin
-        places = places + 1'b1;
-        fits   = fits && answer_fits(view[entry], link_msg_i[bank].mtype);
+        has[2+LinkReqDepth+LinkWbDepth] = 1'b1;
+        fits = fits && answer_fits(view[entry], link_msg_i[bank].mtype);
       end
-      message_once[entry] = places <= MsgSumW'(1);
+      message_once[entry] = one_at_most(has);
       message_fits[entry] = fits;
       state_known[entry]  = known(state[entry]);
     end
@@ -395,9 +422,10 @@ module thc_once_inv_rows
     held = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       logic                 bank;
-      logic [GrantSumW-1:0] places;
+      logic [MaxPlaces-1:0] has;
       bank   = index_t'(entry) >= index_t'(BankEntries);
-      places = GrantSumW'(grant_i[entry]);
+      has    = '0;
+      has[0] = grant_i[entry];
       if (granted(view[entry])) begin
         held[bank] = held[bank] + 1'b1;
       end
@@ -406,20 +434,20 @@ module thc_once_inv_rows
         offset = DiePtrW'(slot) - die_read_i;
         if (DieCntW'(offset) < die_count_i && die_rsp_i[slot].op == FOP_WB_GRANT
             && die_rsp_i[slot].ack_id == fab_tag_t'(entry)) begin
-          places = places + 1'b1;
+          has[1+slot] = 1'b1;
         end
       end
       for (int unsigned slot = 0; slot < InWbDepth; slot++) begin
         logic [WbPtrW-1:0] offset;
         offset = WbPtrW'(slot) - wb_read_i;
         if (WbCntW'(offset) < wb_count_i && wb_line_i[slot].hdr.tag == fab_tag_t'(entry)) begin
-          places = places + 1'b1;
+          has[1+DieRspDepth+slot] = 1'b1;
         end
       end
       if (bank_wb_valid_i[bank] && bank_wb_tag_i[bank] == fab_tag_t'(entry)) begin
-        places = places + 1'b1;
+        has[1+DieRspDepth+InWbDepth] = 1'b1;
       end
-      grant_once[entry] = places == GrantSumW'(granted(view[entry]));
+      grant_once[entry] = (has != '0) == granted(view[entry]) && one_at_most(has);
     end
     for (int unsigned bank = 0; bank < NumStreams; bank++) begin
       pending_ok[bank] = line_pending_i[bank] == held[bank] + LineCntW'(result_valid_i[bank]);
@@ -549,26 +577,64 @@ module thc_once_inv_rows
   // ===========================================================================
 
 `ifdef FORMAL
+  logic [15:0] holds;
+  logic [15:0] held_q;
+
+  assign holds = {
+    !err_unknown_id_i && !err_bad_msg_i,
+    lost_ok,
+    dat_ok,
+    die_ok,
+    wb_ok,
+    &pending_ok,
+    &grant_once,
+    &link_ok,
+    &queue_banks,
+    &queues_bounded,
+    &message_fits,
+    &message_once,
+    &state_known,
+    &alloc_ok,
+    &rows_bounded,
+    &rows_ok
+  };
+
+  // A task that proves some of the invariants takes the others from the
+  // cycle before, where another task proves them. No invariant can then
+  // fail first, so the tasks together prove all of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '1;
+    end else begin
+      held_q <= holds;
+    end
+  end
+
   // Unclocked, so that the induction assumes each invariant in the state it
   // starts from.
   always_comb begin
     if (rst_ni) begin
-      inv_rows_once : assert (&rows_ok);
-      inv_rows_bounded : assert (&rows_bounded);
-      inv_alloc_free : assert (&alloc_ok);
-      inv_state_known : assert (&state_known);
-      inv_message_once : assert (&message_once);
-      inv_message_fits : assert (&message_fits);
-      inv_queue_bounded : assert (&queues_bounded);
-      inv_queue_bank : assert (&queue_banks);
-      inv_link_input : assert (&link_ok);
-      inv_grant_once : assert (&grant_once);
-      inv_line_places : assert (&pending_ok);
-      inv_line_tags : assert (wb_ok);
-      inv_die_rsp : assert (die_ok);
-      inv_die_dat : assert (dat_ok);
-      inv_peer_lost : assert (lost_ok);
-      inv_no_error : assert (!err_unknown_id_i && !err_bad_msg_i);
+      if (Asserted[0]) inv_rows_once : assert (holds[0]);
+      if (Asserted[1]) inv_rows_bounded : assert (holds[1]);
+      if (Asserted[2]) inv_alloc_free : assert (holds[2]);
+      if (Asserted[3]) inv_state_known : assert (holds[3]);
+      if (Asserted[4]) inv_message_once : assert (holds[4]);
+      if (Asserted[5]) inv_message_fits : assert (holds[5]);
+      if (Asserted[6]) inv_queue_bounded : assert (holds[6]);
+      if (Asserted[7]) inv_queue_bank : assert (holds[7]);
+      if (Asserted[8]) inv_link_input : assert (holds[8]);
+      if (Asserted[9]) inv_grant_once : assert (holds[9]);
+      if (Asserted[10]) inv_line_places : assert (holds[10]);
+      if (Asserted[11]) inv_line_tags : assert (holds[11]);
+      if (Asserted[12]) inv_die_rsp : assert (holds[12]);
+      if (Asserted[13]) inv_die_dat : assert (holds[13]);
+      if (Asserted[14]) inv_peer_lost : assert (holds[14]);
+      if (Asserted[15]) inv_no_error : assert (holds[15]);
+      if (Given) begin
+        rows_given : assume ((holds | Asserted) == '1);
+      end else begin
+        rows_held : assume ((held_q | Asserted) == '1);
+      end
     end
   end
 `else

@@ -20,7 +20,17 @@
 `endif
 `endif
 
-bind thc_out_trk thc_once_inv_rows u_once_inv_rows (
+`ifndef THC_ONCE_ROWS_PROVE
+`define THC_ONCE_ROWS_PROVE '1
+`endif
+`ifndef THC_ONCE_ROWS_GIVEN
+`define THC_ONCE_ROWS_GIVEN 0
+`endif
+
+bind thc_out_trk thc_once_inv_rows #(
+    .Prove(`THC_ONCE_ROWS_PROVE),
+    .Given(`THC_ONCE_ROWS_GIVEN)
+) u_once_inv_rows (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .fresh_i({

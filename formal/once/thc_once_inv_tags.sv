@@ -13,8 +13,12 @@ module thc_once_inv_tags
   import thc_pkg::*;
   import thc_out_trk_pkg::*;
 #(
-    // taken as given by a task that rests on the tags task
+    // Invariants a proof task asserts, one bit each in the order of the list
+    // below. The others are held from the cycle before, or with Given all of
+    // them are taken as proved elsewhere.
+    parameter logic [5:0] Prove = '1,
     parameter bit Given = 1'b0,
+    localparam logic [5:0] Asserted = Given ? '0 : Prove,
     localparam int unsigned Entries = OutTrkEntries,
     localparam int unsigned ReqPtrW = $clog2(InReqDepth),
     localparam int unsigned ReqCntW = $clog2(InReqDepth + 1),
@@ -260,9 +264,55 @@ module thc_once_inv_tags
     endcase
   endfunction
 
-  logic [SumW-1:0] places;
-  logic            places_agree;
-  logic [SumW-1:0] grants_watched;
+  // Each place sets its own bit, and no bit may follow a set one, instead
+  // of a sum of the places. A sum over a queue with free pointers is hard
+  // for the induction step, while two set bits point back to two slots of
+  // the cycle before.
+  localparam int unsigned AtReq = 0;
+  localparam int unsigned AtEntry = AtReq + NumStreams * InReqDepth;
+  localparam int unsigned AtLook = AtEntry + Entries;
+  localparam int unsigned AtDiscard = AtLook + NumStreams;
+  localparam int unsigned AtRsp = AtDiscard + NumStreams;
+  localparam int unsigned AtBuf = AtRsp + DieRspDepth;
+  localparam int unsigned AtFlight = AtBuf + DatBufDepth;
+  localparam int unsigned AtRam = AtFlight + DatLanes;
+  localparam int unsigned TagPlaces = AtRam + DieDatDepth;
+  localparam int unsigned LineAtWb = DieRspDepth;
+  localparam int unsigned LineAtBank = LineAtWb + InWbDepth;
+  localparam int unsigned LineAtGrant = LineAtBank + NumStreams;
+  localparam int unsigned LinePlaces = LineAtGrant + 1;
+
+  function automatic logic tag_one_at_most(logic [TagPlaces-1:0] has);
+    logic result;
+    logic later;
+    result = 1'b1;
+    later  = 1'b0;
+    for (int place = TagPlaces - 1; place >= 0; place--) begin
+      if (has[place] && later) begin
+        result = 1'b0;
+      end
+      later = later || has[place];
+    end
+    return result;
+  endfunction
+
+  function automatic logic line_one_at_most(logic [LinePlaces-1:0] has);
+    logic result;
+    logic later;
+    result = 1'b1;
+    later  = 1'b0;
+    for (int place = LinePlaces - 1; place >= 0; place--) begin
+      if (has[place] && later) begin
+        result = 1'b0;
+      end
+      later = later || has[place];
+    end
+    return result;
+  endfunction
+
+  logic [  TagPlaces-1:0] places;
+  logic                   places_agree;
+  logic [DieRspDepth-1:0] grants_watched;
 
   always_comb begin
     places         = '0;
@@ -272,7 +322,7 @@ module thc_once_inv_tags
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       for (int unsigned slot = 0; slot < InReqDepth; slot++) begin
         if (req_valid[stream][slot] && req_slot[stream][slot].msg.tag == watch_i) begin
-          places = places + 1'b1;
+          places[AtReq+stream*InReqDepth+slot] = 1'b1;
           if (kind_of_op(req_slot[stream][slot].msg.op[1:0]) != kind_i || granted_i || line_i) begin
             places_agree = 1'b0;
           end
@@ -282,7 +332,7 @@ module thc_once_inv_tags
 
     for (int unsigned index = 0; index < Entries; index++) begin
       if (open[index] && payload[index].tag == watch_i) begin
-        places = places + 1'b1;
+        places[AtEntry+index] = 1'b1;
         unique case (state[index])
           ENT_READ: places_agree &= kind_i == KindRead && !granted_i && !line_i;
           ENT_UPGRADE: places_agree &= kind_i == KindUpgrade && !granted_i && !line_i;
@@ -298,7 +348,7 @@ module thc_once_inv_tags
       looked    = look_rdata_i[bank][look_parity_i[bank]];
       discarded = wb_rdata_i[bank][wbs_index_i[bank][0]];
       if (look_valid_i[bank] && looked.tag == watch_i) begin
-        places = places + 1'b1;
+        places[AtLook+bank] = 1'b1;
         unique case (lookup_act_e'(look_act_i[bank]))
           ACT_COMP_DATA: places_agree &= kind_i == KindRead || kind_i == KindUpgrade;
           ACT_COMP: places_agree &= kind_i == KindUpgrade;
@@ -307,7 +357,7 @@ module thc_once_inv_tags
         endcase
       end
       if (wbs_valid_i[bank] && wbs_discard_i[bank] && discarded.tag == watch_i) begin
-        places = places + 1'b1;
+        places[AtDiscard+bank] = 1'b1;
         places_agree &= kind_i == KindWb && line_i;
       end
     end
@@ -315,31 +365,47 @@ module thc_once_inv_tags
     for (int unsigned slot = 0; slot < DieRspDepth; slot++) begin
       if (rsp_valid[slot] && rsp_slot[slot].tag == watch_i) begin
         if (is_done(rsp_slot[slot].op)) begin
-          places = places + 1'b1;
+          places[AtRsp+slot] = 1'b1;
           places_agree &= done_fits(kind_i, granted_i, line_i, rsp_slot[slot].op);
         end else begin
-          grants_watched = grants_watched + 1'b1;
+          grants_watched[slot] = 1'b1;
         end
       end
     end
 
     for (int unsigned slot = 0; slot < DatBufDepth; slot++) begin
       if (buf_valid[slot] && buf_slot[slot].hdr.tag == watch_i) begin
-        places = places + 1'b1;
+        places[AtBuf+slot] = 1'b1;
         places_agree &= kind_i == KindRead || kind_i == KindUpgrade;
       end
     end
     for (int unsigned lane = 0; lane < DatLanes; lane++) begin
       if (flight_valid[lane] && flight_slot[lane].hdr.tag == watch_i) begin
-        places = places + 1'b1;
+        places[AtFlight+lane] = 1'b1;
         places_agree &= kind_i == KindRead || kind_i == KindUpgrade;
       end
     end
     for (int unsigned slot = 0; slot < DieDatDepth; slot++) begin
       if (ram_valid[slot] && ram_slot[slot].hdr.tag == watch_i) begin
-        places = places + 1'b1;
+        places[AtRam+slot] = 1'b1;
         places_agree &= kind_i == KindRead || kind_i == KindUpgrade;
       end
+    end
+  end
+
+  logic places_one;
+  logic grant_one;
+
+  always_comb begin
+    logic later;
+    places_one = (places != '0) == open_i && tag_one_at_most(places);
+    grant_one  = 1'b1;
+    later      = 1'b0;
+    for (int slot = DieRspDepth - 1; slot >= 0; slot--) begin
+      if (grants_watched[slot] && later) begin
+        grant_one = 1'b0;
+      end
+      later = later || grants_watched[slot];
     end
   end
 
@@ -349,13 +415,11 @@ module thc_once_inv_tags
 
   // An entry that waits for its line has exactly one of: a WB_GRANT in the
   // die queue, a grant taken by the die, or its line on the way in.
-  logic [Entries-1:0][SumW-1:0] grant_msgs;
-  logic [Entries-1:0][SumW-1:0] lines;
-  logic                         grants_agree;
+  logic [Entries-1:0][LinePlaces-1:0] stages;
+  logic                               grants_agree;
 
   always_comb begin
-    grant_msgs   = '0;
-    lines        = '0;
+    stages       = '0;
     grants_agree = 1'b1;
     for (int unsigned slot = 0; slot < DieRspDepth; slot++) begin
       if (rsp_valid[slot]) begin
@@ -366,7 +430,7 @@ module thc_once_inv_tags
             grants_agree &= (rsp_slot[slot].ack_id >> OutIdW) == '0;
             grants_agree &= rsp_slot[slot].tag == payload[index].tag;
             grants_agree &= waits_line[index];
-            grant_msgs[index] = grant_msgs[index] + 1'b1;
+            stages[index][slot] = 1'b1;
             // the die sees the grant before any WB_DATA
             if (rsp_slot[slot].tag == watch_i) begin
               grants_agree &= open_i && kind_i == KindWb && !granted_i && !line_i;
@@ -380,26 +444,26 @@ module thc_once_inv_tags
     for (int unsigned slot = 0; slot < InWbDepth; slot++) begin
       if (wb_valid[slot]) begin
         grants_agree &= (wb_slot[slot].hdr.tag >> OutIdW) == '0;
-        lines[index_t'(wb_slot[slot].hdr.tag)] = lines[index_t'(wb_slot[slot].hdr.tag)] + 1'b1;
+        stages[index_t'(wb_slot[slot].hdr.tag)][LineAtWb+slot] = 1'b1;
       end
     end
     for (int unsigned bank = 0; bank < NumStreams; bank++) begin
       if (wb_in_valid_i[bank]) begin
         grants_agree &= (wb_in_tag_i[bank] >> OutIdW) == '0;
         grants_agree &= wb_in_tag_i[bank][OutIdW-1] == bank[0];
-        lines[index_t'(wb_in_tag_i[bank])] = lines[index_t'(wb_in_tag_i[bank])] + 1'b1;
+        stages[index_t'(wb_in_tag_i[bank])][LineAtBank+bank] = 1'b1;
       end
     end
     for (int unsigned index = 0; index < Entries; index++) begin
-      logic [SumW-1:0] stages;
-      stages = grant_msgs[index] + lines[index] + SumW'(grant_i[index]);
-      grants_agree &= stages == SumW'(waits_line[index]);
+      stages[index][LineAtGrant] = grant_i[index];
+      grants_agree &= (stages[index] != '0) == waits_line[index];
+      grants_agree &= line_one_at_most(stages[index]);
       if (grant_i[index]) begin
         grants_agree &= grant_tag_i[index] == payload[index].tag;
       end
       if (waits_line[index] && payload[index].tag == watch_i) begin
-        grants_agree &= granted_i == (grant_msgs[index] == '0);
-        grants_agree &= line_i == (lines[index] != '0);
+        grants_agree &= granted_i == (stages[index][LineAtWb-1:0] == '0);
+        grants_agree &= line_i == (stages[index][LineAtGrant-1:LineAtWb] != '0);
       end
     end
   end
@@ -489,19 +553,32 @@ module thc_once_inv_tags
   // ===========================================================================
 
 `ifdef FORMAL
-  always_comb begin
-    if (rst_ni && !Given) begin
-      tag_places_one : assert (places == SumW'(open_i));
-      tag_places_agree : assert (places_agree);
-      tag_grant_one : assert (grants_watched <= 1);
-      tag_grants_agree : assert (grants_agree);
-      tag_queues_whole : assert (queues_whole);
-      tag_banks_whole : assert (banks_whole);
+  logic [5:0] holds;
+  logic [5:0] held_q;
+
+  assign holds = {banks_whole, queues_whole, grants_agree, grant_one, places_agree, places_one};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '1;
+    end else begin
+      held_q <= holds;
     end
-    if (rst_ni && Given) begin
-      tag_places_given :
-      assume (places == SumW'(open_i) && places_agree && grants_watched <= 1 && grants_agree
-              && queues_whole && banks_whole);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (Asserted[0]) tag_places_one : assert (holds[0]);
+      if (Asserted[1]) tag_places_agree : assert (holds[1]);
+      if (Asserted[2]) tag_grant_one : assert (holds[2]);
+      if (Asserted[3]) tag_grants_agree : assert (holds[3]);
+      if (Asserted[4]) tag_queues_whole : assert (holds[4]);
+      if (Asserted[5]) tag_banks_whole : assert (holds[5]);
+      if (Given) begin
+        tag_places_given : assume ((holds | Asserted) == '1);
+      end else begin
+        tag_places_held : assume ((held_q | Asserted) == '1);
+      end
     end
   end
 `endif

@@ -2,11 +2,15 @@
 // thc_once_inv_tags_bind.sv : watched tag invariants on out_trk
 // =============================================================================
 
+`ifndef THC_ONCE_TAGS_PROVE
+`define THC_ONCE_TAGS_PROVE '1
+`endif
 `ifndef THC_ONCE_TAGS_GIVEN
 `define THC_ONCE_TAGS_GIVEN 0
 `endif
 
 bind thc_out_trk thc_once_inv_tags #(
+    .Prove(`THC_ONCE_TAGS_PROVE),
     .Given(`THC_ONCE_TAGS_GIVEN)
 ) u_once_inv_tags (
     .clk_i(clk_i),
