@@ -17,20 +17,22 @@ $(ONCE_PROOF_DIR)/src/thc_pkg.sv: $(THC_ROOT)/rtl/common/thc_pkg.sv $(THC_ROOT)/
 	@test $$(grep -c 'OutTrkEntries = $(ONCE_ENTRIES);' $@) -eq 2 || \
 	  { echo "FAIL formal-once (OutTrkEntries not found in the package)"; rm -f $@; exit 1; }
 
-# The properties are proved in five tasks, each cutting away the state it
-# does not need (Proofs and equivalence, section 4.4). The link and tags
-# tasks are k-induction strengthened by the invariants of section 4.3. The
-# epoch group takes two tasks: counts proves its invariants and epoch proves
-# the properties with them as given, both by k-induction. The wait task is
-# abc pdr. Only a PASS is a proof, and an unbounded one. The target passes
-# only when all five pass. A failed property, a time-out or an engine error
-# fails it. The tasks run one after the other, each under its own limit in
+# The properties are proved in nine tasks, each cutting away the state it
+# does not need (Proofs and equivalence, section 4.4). The link group takes
+# five tasks (link_window, link_out, link_rows, link_die and link_grant),
+# each of which takes the others as held in the cycle before. They and the
+# tags task are k-induction strengthened by the invariants of section 4.3.
+# The epoch group takes two tasks: counts proves its invariants and epoch
+# proves the properties with them as given, both by k-induction. The wait
+# task is abc pdr. Only a PASS is a proof, and an unbounded one. The target passes only
+# when all nine pass. A failed property, a time-out or an engine error fails
+# it. The tasks run one after the other, each under its own limit in
 # seconds. The wait task runs in the timed environment of the harness, and
 # its reach task shows a writeback completed there. The cover task shows a
 # read answered across a failover and a request completed with ERR after a
 # peer loss.
-ONCE_TASKS  := link counts epoch tags wait
-ONCE_LIMITS := link:1200 counts:900 epoch:600 tags:1800 wait:1300
+ONCE_TASKS  := link_window link_out link_rows link_die link_grant counts epoch tags wait
+ONCE_LIMITS := link_window:900 link_out:900 link_rows:900 link_die:900 link_grant:900 counts:900 epoch:600 tags:900 wait:1300
 
 .PHONY: formal-once formal-once-cover
 formal-once: $(ONCE_PROOF_DIR)/src/thc_pkg.sv
