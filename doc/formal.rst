@@ -25,9 +25,10 @@ Link delivery exactly once  3-bit sequence, 4-flit replay       Unbounded       
 and in order                buffer
 Credits conserved           4-entry receive pools, both         Unbounded            ``make formal-credit``
                             streams and all five classes
-Every accepted request      4-entry out_trk, one watched die    Not proved (link,    ``make formal-once``
-completed once, within a    tag                                 tags and wait
-bound after recovery                                            undecided, epoch
+Every accepted request      4-entry out_trk, one watched die    Not proved           ``make formal-once``
+completed once, within a    tag                                 (link_grant, tags
+bound after recovery                                            and wait
+                                                                undecided, epoch
                                                                 group unbounded)
 Cross-plane handoff keeps   Two link-retry cores per side,      Bounded, 25 cycles   ``make formal-handoff``
 each plane's order, every   3-bit sequence, 4-flit replay
@@ -346,13 +347,24 @@ The properties alone are not inductive. A state that no run reaches, such as
 a row in the free-row queue while its entry is open, can hand an entry out
 twice and break a property many cycles later. The invariants in the table
 below close the link, counts, epoch and tags tasks by k-induction. They are
-written in three modules bound into out_trk (``thc_once_inv_rows``,
-``thc_once_inv_epoch`` and ``thc_once_inv_tags``), which read its queues,
-bank states and payload RAMs and the records of the checker. Their loops
-run over the package sizes. An entry counts as live from the cycle after
-its allocation, while the bank still holds its state write, to the cycle its
-free sits in the result stage, so it keeps one place in every sum while it
-moves between the bank state, the free and the counters.
+written in four modules bound into out_trk and its queues
+(``thc_once_inv_rows``, ``thc_once_inv_epoch``, ``thc_once_inv_tags`` and
+``thc_once_window``), which read its queues, bank states and payload RAMs
+and the records of the checker. Their loops run over the package sizes. An
+entry counts as live from the cycle after its allocation, while the bank
+still holds its state write, to the cycle its free sits in the result stage,
+so it keeps one place in every sum while it moves between the bank state,
+the free and the counters.
+
+Where an invariant puts a message, a grant or the watched tag in at most
+one place, each place sets its own bit and no set bit may follow another,
+instead of the places being summed. A sum over a queue of 32 slots with free
+pointers was the part of the induction step that did not end, while two set
+bits lead the solver back to two slots of the cycle before. For the same
+reason every flop queue carries the window invariant, which states the
+slots the queue holds in the next cycle from its pointers, its pushes and its
+pops. It follows from the queue's lane placement alone whenever the pushes
+fit.
 
 ============================================  ======================  ==============
 Invariant                                     Module, needed by       In simulation
@@ -365,34 +377,34 @@ for its state write, or open
 Every bank state is one of the six states,    rows, every task        None
 and a pending allocation writes a waiting
 state into a free entry
-An entry has at most one of its request in a  rows, link task         None
+An entry has at most one of its request in a  rows, link tasks        None
 link request queue, its line in the result
 stage or a line queue, an answer in the
 bank's link register, or an answer owed by
 the peer, and its state fits that one
-Every message in the link queues and the      rows, link task         None
+Every message in the link queues and the      rows, link tasks        None
 bank's link register names an entry of its
 own stream, and the link register holds
 COMP_DATA with data or COMP or ERR_RSP
 without
-A granted writeback has exactly one of its    rows, link task         None
+A granted writeback has exactly one of its    rows, link tasks        None
 grant in the die response queue, a grant
 held by the die, or its line in the input
 queue or the bank's line register
-The writeback places held equal the granted   rows, link task         None
+The writeback places held equal the granted   rows, link tasks        None
 entries plus the line in the result stage,
 and the line queue leaves room for them
-The die response and data queues hold only    rows, link task         None
+The die response and data queues hold only    rows, link tasks        None
 completions and grants of the right kind and
 have room for every result looked up
-From a peer loss to the end of the walk       rows, link task         None
+From a peer loss to the end of the walk       rows, link tasks        None
 requests are refused, nothing is owed, and
 the walk finds the link queues and the link
 register empty
 Every queue read has its write pointer at     rows, every task        None
 its read pointer plus its count, and no more
 entries than places
-err_unknown_id_o and err_bad_msg_o are low    rows, link task         None
+err_unknown_id_o and err_bad_msg_o are low    rows, link tasks        None
 The counter of every epoch, plus the          epoch, epoch group      None
 allocations of the last cycle of that epoch,
 equals the live entries of that epoch
@@ -425,6 +437,11 @@ way, and the grant carries the entry's tag
 Both request queues hold only reads,         tags, tags task         None
 upgrades and writebacks, and both payload
 copies of an open entry hold the same tag
+In the next cycle a flop queue holds exactly  window, every once     None
+the slots it writes now and the slots it      task but counts and
+holds now that are not popped, whenever the   epoch
+pushes fit, and the pushes of a cycle fill
+the slots from the write pointer on
 ============================================  ======================  ==============
 
 An entry is not owed an answer whenever its state waits for one. A message
@@ -435,8 +452,9 @@ nothing owed.
 
 No invariant runs in simulation. The epoch invariants name the array inside
 the RAM wrapper, which the macro build replaces, the tag invariants follow
-one watched tag where a bench keeps every tag, and the row invariants have a
-concurrent form that the top-level bench does not compile.
+one watched tag where a bench keeps every tag, and the row and window
+invariants have a concurrent form that the top-level bench does not
+compile.
 
 4.4 Abstraction
 ---------------
@@ -456,16 +474,31 @@ request is free. Following one watched tag loses nothing, because the tag is
 free and out_trk treats every tag alike. The peer answers carry state I and
 k = 0, which out_trk passes to the die without reading them.
 
-The properties are proved in five tasks, listed in the table below. A task
+The properties are proved in nine tasks, listed in the table below. A task
 asserts one group of properties and leaves out the state that the group
 does not read. The link and epoch groups read no die tag, so their tasks
 drop the two die tag rules. Dropping a rule of the neighbours only adds
-behaviour, so a property proved without it also holds with it. The tags and
-wait tasks keep the tag rules and assume the link group, which the link task
-proves without assuming anything. The wait task also takes the tag
-invariants as given, which the tags task proves without assuming
-wait_bounded. No proof therefore rests on a circle. The covers are removed
-from the prove tasks.
+behaviour, so a property proved without it also holds with it.
+
+The link group, with the row and window invariants, is proved in five
+tasks. link_window asserts the window invariants, link_out the link
+properties, link_rows the invariants of the rows, the link messages and the
+peer loss, link_die those of the line places, the line tags and the die
+queues, and link_grant the invariant of the granted writebacks. Each task
+takes what the others assert, but only for the cycle before, from a
+register that holds it. The window invariants are also taken in the same
+cycle, because they follow from the queue's inputs and pointers in that
+cycle alone, and link_window takes nothing of that cycle. In the first cycle
+in which any of them failed, all of them held in every cycle before, and
+the window invariants in that cycle too, so the task that asserts it would
+have a counterexample. The five tasks together therefore prove the whole
+group.
+
+The tags task keeps the tag rules and takes the link group and the row
+invariants as given, which the link tasks prove without assuming anything
+of the tags. The wait task also takes the tag invariants as given, which the
+tags task proves without assuming wait_bounded. No proof therefore rests on
+a circle in one cycle. The covers are removed from the prove tasks.
 
 The wait task alone runs in the timed environment of the harness, which
 keeps the bounds of section 4.2. The peer there holds one answer queue per
@@ -487,55 +520,85 @@ because the counter of an epoch moves only with allocations and frees of
 that epoch. The epoch task then takes the epoch invariants for every epoch
 as given and proves old_counted, recovery_done_empty and old_count_exact.
 
-=======  ====================================  ==================
-Task     Asserted                              Also assumed
-=======  ====================================  ==================
-link     die_op_known, grant_free,             None, die tag
-         die_data_op, send_once, line_once,    rules dropped
-         no_unknown_id, no_bad_msg, row
-         invariants
-counts   Epoch invariants for one free epoch,  None, die tag
-         free-row invariants                   rules dropped
-epoch    old_counted, recovery_done_empty,     Epoch invariants,
-         old_count_exact                       die tag rules
-                                               dropped
-tags     complete_open, complete_once,         Link group
-         complete_fits, complete_after_line,
-         complete_wb_sent, grant_open, row
-         and tag invariants
-wait     wait_bounded                          Link group, tag
-                                               invariants, timed
-                                               environment
-=======  ====================================  ==================
+===========  ====================================  ====================
+Task         Asserted                              Also assumed
+===========  ====================================  ====================
+link_window  Window invariants                     Link properties and
+                                                   row invariants held
+                                                   from the cycle
+                                                   before, die tag
+                                                   rules dropped
+link_out     die_op_known, grant_free,             Row invariants held
+             die_data_op, send_once, line_once,    from the cycle
+             no_unknown_id, no_bad_msg             before, window
+                                                   invariants, die tag
+                                                   rules dropped
+link_rows    Invariants of the rows, states, link  As for link_out,
+             messages, queue bounds and peer       and the link
+             loss                                  properties held
+link_die     Invariants of the line places, line   As for link_rows
+             tags and die queues
+link_grant   Invariant of the granted writebacks   As for link_rows
+counts       Epoch invariants for one free epoch,  None, die tag
+             free-row invariants                   rules dropped
+epoch        old_counted, recovery_done_empty,     Epoch invariants,
+             old_count_exact                       die tag rules
+                                                   dropped
+tags         complete_open, complete_once,         Link group, row and
+             complete_fits, complete_after_line,   window invariants
+             complete_wb_sent, grant_open, tag
+             invariants
+wait         wait_bounded                          Link group, tag and
+                                                   window invariants,
+                                                   timed environment
+===========  ====================================  ====================
 
 The row invariants read whole queue arrays, which are then no longer taken
 as memories. For the link, counts and tags tasks the write multiplexers of
 the queues are split to the bit, so most of the line data drops out of the
-models.
+models. link_out and link_rows use yices, and the other link tasks and the tags
+task bitwuzla, which ended the step of the die response invariant where
+yices did not within 240 s.
 
 4.5 Result
 ----------
 
 The results of the once tasks on the current design, with a request queue
 per stream, are given in the table below. Each is from its own run of the
-task in once.sby, as ``make formal-once`` runs it, on the shared machine at
-a load of about 40 on 8 cores.
+task in once.sby, as ``make formal-once`` runs it, with one or two tasks at
+a time on the shared machine at a load of 50 to 60 on 8 cores. A time is the
+clock time of the whole task, elaboration included, with its processor time
+in parentheses. Most of it is the elaboration of the model, and the
+induction step of each link task ended within 40 s.
 
 ==============================  ==============================================
 Task                            Result
 ==============================  ==============================================
-link                            Undecided, the induction step of depth 1 did
-                                not end within 1,200 s (bitwuzla) or
-                                3,000 s (yices), and abc pdr proved 9 of
-                                its 36 outputs in 1,500 s
+link_window                     Proved, k-induction of depth 1, bitwuzla,
+                                316 s (150 s)
+link_out                        Proved, k-induction of depth 1, yices,
+                                217 s (106 s)
+link_rows                       Proved, k-induction of depth 1, yices,
+                                296 s (127 s)
+link_die                        Proved, k-induction of depth 1, bitwuzla,
+                                312 s (126 s)
+link_grant                      Undecided, base case passed, the induction
+                                step of depth 1 (bitwuzla) did not end
+                                within the 900 s limit
 counts                          Proved, k-induction of depth 2, bitwuzla,
-                                197 s
-epoch                           Proved, k-induction of depth 2, yices, 76 s
+                                197 s, not rerun since the link tasks were
+                                split
+epoch                           Proved, k-induction of depth 2, yices, 76 s,
+                                not rerun since the link tasks were split
 tags                            Undecided, base case passed, the induction
-                                step of depth 1 did not end within 1,800 s
-                                (bitwuzla) or 2,400 s (yices)
+                                step of depth 1 (bitwuzla) did not end
+                                within the 900 s limit. Alone, the steps of
+                                tag_places_one, tag_grants_agree and
+                                tag_places_agree each did not end within
+                                200 s
 wait                            Undecided, abc pdr stopped by its 1,200 s
-                                limit at frame 9, no counterexample
+                                limit at frame 9, no counterexample, before
+                                the invariants were rewritten, and not rerun
 wait_reach                      Not run on the current design
 Cover of a read answered        Not run on the current design
 across an epoch change, and
@@ -543,13 +606,20 @@ of an ERR completion after a
 peer loss
 ==============================  ==============================================
 
-On the design with one request queue of 4 places and a die response queue
-of 16, the link, counts, epoch and tags tasks were proved in 107, 45, 28 and
-306 s. The request queues now hold 64 requests in all, the die response
-queue 32 messages and each line queue 16 lines, and every place is free
-state in the induction step. The tasks that fail are listed in
-formal/known_failures, so ``make formal`` reports them as XFAIL. The bound
-is therefore stated and argued, not proved.
+With the places summed, the link task as one task and the tags task did not
+end their induction steps within 1,200 s to 3,000 s with either solver. The
+request queues hold 64 requests in all, the die response queue 32 messages
+from 8 push lanes and each line queue 16 lines, and every place is free
+state in the induction step. With the place bits, the window invariants and
+the link group split in five, every link task but link_grant ends. The
+other four hold the invariant of the granted writebacks from the cycle
+before, so the link group is not proved until link_grant is. The die data
+queue has no window invariant like the flop queues, and the grants that the
+die takes from the response queue, up to four in a cycle, meet the
+checker's grant records only in the places of each entry. Those are the
+likely missing invariants of link_grant and tags. The tasks that fail are
+listed in formal/known_failures, so ``make formal`` reports them as XFAIL.
+The bound is therefore stated and argued, not proved.
 
 The invariants can fail. With a copy of the bank that also returns the row
 of a writeback marked lost to the free-row queue, a deliberate test bug, the
@@ -627,10 +697,14 @@ route-cover            Covers reached                          5 s
 credit-prove           Proved, unbounded                       1,325 s
 credit-cover-narrow    Cover reached at step 18                1,376 s
 credit-cover-line      Cover reached at step 17                912 s
-once-link              Proved, unbounded                       107 s
+once-link-window       Proved, unbounded                       316 s
+once-link-out          Proved, unbounded                       217 s
+once-link-rows         Proved, unbounded                       296 s
+once-link-die          Proved, unbounded                       312 s
+once-link-grant        Undecided at its 900 s limit, XFAIL     900 s
 once-counts            Proved, unbounded                       45 s
 once-epoch             Proved, unbounded                       28 s
-once-tags              Proved, unbounded                       306 s
+once-tags              Undecided at its 900 s limit, XFAIL     902 s
 once-wait              Undecided, XFAIL                        1,203 s
 once-wait-reach        Reached in 14 steps                     165 s
 once-cover             Covers reached                          55 s
