@@ -434,10 +434,10 @@ An entry waiting for its line has exactly     tags, tags task         None
 one of a WB_GRANT in the die response queue,
 a grant taken by the die, or its line on its
 way, and the grant carries the entry's tag
-Both request queues hold only reads,         tags, tags task         None
+Both request queues hold only reads,          tags, tags task         None
 upgrades and writebacks, and both payload
 copies of an open entry hold the same tag
-In the next cycle a flop queue holds exactly  window, every once     None
+In the next cycle a flop queue holds exactly  window, every once      None
 the slots it writes now and the slots it      task but counts and
 holds now that are not popped, whenever the   epoch
 pushes fit, and the pushes of a cycle fill
