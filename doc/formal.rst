@@ -586,10 +586,9 @@ link_grant                      Undecided, base case passed, the induction
                                 step of depth 1 (bitwuzla) did not end
                                 within the 900 s limit
 counts                          Proved, k-induction of depth 2, bitwuzla,
-                                197 s, not rerun since the link tasks were
-                                split
-epoch                           Proved, k-induction of depth 2, yices, 76 s,
-                                not rerun since the link tasks were split
+                                167 s (93 s)
+epoch                           Proved, k-induction of depth 2, yices,
+                                89 s (35 s)
 tags                            Undecided, base case passed, the induction
                                 step of depth 1 (bitwuzla) did not end
                                 within the 900 s limit. Alone, the steps of
@@ -702,8 +701,8 @@ once-link-out          Proved, unbounded                       217 s
 once-link-rows         Proved, unbounded                       296 s
 once-link-die          Proved, unbounded                       312 s
 once-link-grant        Undecided at its 900 s limit, XFAIL     900 s
-once-counts            Proved, unbounded                       45 s
-once-epoch             Proved, unbounded                       28 s
+once-counts            Proved, unbounded                       167 s
+once-epoch             Proved, unbounded                       89 s
 once-tags              Undecided at its 900 s limit, XFAIL     902 s
 once-wait              Undecided, XFAIL                        1,203 s
 once-wait-reach        Reached in 14 steps                     165 s
