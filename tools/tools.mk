@@ -7,10 +7,14 @@
 # -----------------------------------------------------------------------------
 
 # usage: $(SIM) -f LIST.f harness.c $(SIM_TOP) tb $(SIM_SEED) 3 $(SIM_DEF)NAME
-SIM      ?= poppy sim --timescale 1ns/1ps
-SIM_TOP  ?= --top
-SIM_SEED ?= --seed
-SIM_DEF  ?= +define+
+# One thread a run, because the test targets run many simulations side by
+# side: a smoke run of the top bench took 51 processor seconds on one thread
+# and 107 on the default threads, with the same log.
+SIM_THREADS ?= 1
+SIM         ?= poppy sim --timescale 1ns/1ps --threads $(SIM_THREADS) --build-threads $(SIM_THREADS)
+SIM_TOP     ?= --top
+SIM_SEED    ?= --seed
+SIM_DEF     ?= +define+
 
 # a run whose named modules start from random two-state values, seed N:
 # $(SIM_RANDOM_START)N $(SIM_RANDOM_MODULE) MODULE
