@@ -18,10 +18,11 @@ PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 export ASAP7_MACROS := fakeram7_256x256 fakeram7_64x256 \
                        fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
-TESTS   :=
-BENCHES :=
-PROOFS  :=
-MODELS  :=
+TESTS     :=
+BENCHES   :=
+TEST_LONG :=
+PROOFS    :=
+MODELS    :=
 include $(wildcard dv/*/bench.mk)
 include $(wildcard formal/*/proof.mk)
 include $(wildcard model/model.mk)
@@ -50,15 +51,50 @@ lint_lists   = $(addprefix -f ,$(call lint_package,$1,$(call lint_list,$1)) $(ca
 lint_macros  = $(if $(findstring :macros,$1),+define+THC_ASAP7_MACROS -f $(MACRO_F))
 lint_args    = $(call lint_lists,$1) $(call lint_macros,$1)
 
+# A caller's make that already shares out job slots keeps its own limit.
+own_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$1)
+
+# Each configuration is checked by both tools, and the checks run side by side,
+# LINT_PARALLEL at a time. Verilator takes about a minute for each build,
+# most of it in the CRC's constant functions, and slang about a second.
+LINT_PARALLEL ?= 4
+LINT_INDEX    := $(shell seq 1 $(words $(LINT_JOBS)))
+LINT_CHECKS   := $(foreach tool,verilator slang,$(addprefix lint-$(tool)-,$(LINT_INDEX)))
+LINT_DIR      := $(BUILD)/lint
+
 lint:
 	@test -n "$(LINT_JOBS)" || { echo "lint: no file list to check"; exit 1; }
-	@status=0; \
-	for job in $(LINT_JOBS); do \
-	  echo "lint $$job"; \
-	  $(MAKE) --no-print-directory lint-one JOB=$$job || status=1; \
+	@rm -rf $(LINT_DIR) && mkdir -p $(LINT_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -Otarget $(call own_jobs,$(LINT_PARALLEL)) $(LINT_CHECKS); \
+	end=$$(date +%s); status=0; \
+	for check in $(LINT_CHECKS); do \
+	  result=$$(cat $(LINT_DIR)/$$check 2>/dev/null || echo "failed, no result"); \
+	  echo "$$result"; \
+	  case $$result in passed*) ;; *) status=1 ;; esac; \
 	done; \
+	echo "lint wall time $$((end - start)) s, $(if $(call own_jobs,1),$(LINT_PARALLEL),caller's) jobs"; \
 	exit $$status
 
+# one tool on one configuration: lint-verilator-N or lint-slang-N, N counting
+# the entries of LINT_JOBS
+lint_job = $(word $(lastword $(subst -, ,$1)),$(LINT_JOBS))
+
+define lint_check
+@start=$$(date +%s); \
+echo "$(strip $2)"; \
+if $2; then result=passed; else result=failed; fi; \
+echo "$$result $1 $(call lint_job,$@), $$(( $$(date +%s) - start )) s" > $(LINT_DIR)/$@; \
+test $$result = passed
+endef
+
+lint-verilator-%: FORCE
+	$(call lint_check,verilator,$(VLINT) --top-module $(call lint_top,$(call lint_job,$@)) $(call lint_args,$(call lint_job,$@)))
+
+lint-slang-%: FORCE
+	$(call lint_check,slang,$(SLANG) --top $(call lint_top,$(call lint_job,$@)) $(call lint_args,$(call lint_job,$@)))
+
+# both tools on one configuration: make lint-one JOB=thc_top:rtl/thc_full.f
 lint-one:
 	$(VLINT) --top-module $(call lint_top,$(JOB)) $(call lint_args,$(JOB))
 	$(SLANG) --top $(call lint_top,$(JOB)) $(call lint_args,$(JOB))
@@ -73,8 +109,7 @@ lint-one:
 TEST_JOBS ?= 6
 TEST_DIR  := $(BUILD)/test
 
-# A caller's make that already shares out job slots keeps its own limit.
-RUN_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(TEST_JOBS))
+RUN_JOBS = $(call own_jobs,$(TEST_JOBS))
 
 # one simulation from DIR: $(call sim_run,LOG,DIR,COMMAND)
 # LOG's .rc file holds the exit status, the start and end times in ms and
@@ -105,7 +140,9 @@ endef
 .PHONY: FORCE $(BENCHES) $(addprefix check-,$(BENCHES))
 FORCE:
 
-# Long benches start first, so that the short ones fill the slots beside them.
+# One pool over the runs of every bench. The runs that each bench lists in
+# TEST_LONG start first, longest first, and the short runs and the other
+# benches fill the slots beside them.
 TEST_FIRST ?= test-mesh test-top-failover test-top test-link
 TEST_ORDER := $(foreach target,$(TEST_FIRST),$(filter $(target),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
 
@@ -116,14 +153,15 @@ $(BENCHES):
 test:
 	@rm -rf $(TEST_DIR)/result && mkdir -p $(TEST_DIR)/result
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -Otarget $(RUN_JOBS) $(addprefix check-,$(TEST_ORDER)); \
+	$(MAKE) --no-print-directory -k -Otarget $(RUN_JOBS) $(TEST_LONG) $(addprefix check-,$(TEST_ORDER)); \
 	end=$$(date +%s); \
 	for target in $(TESTS); do \
 	  result=$$(cat $(TEST_DIR)/result/$$target 2>/dev/null || echo "failed, no result"); \
 	  printf '%-24s %s\n' $$target "$$result"; \
 	done > $(TEST_DIR)/summary.txt; \
 	echo; cat $(TEST_DIR)/summary.txt; \
-	echo "wall time $$((end - start)) s, $(if $(RUN_JOBS),$(TEST_JOBS),caller's) jobs"; \
+	cpu=$$(sed -n 's/.* (\([0-9.]*\) processor s), longest .*/\1/p' $(TEST_DIR)/summary.txt | awk '{ total += $$1 } END { printf "%.0f", total }'); \
+	echo "wall time $$((end - start)) s, $$cpu processor s, $(if $(RUN_JOBS),$(TEST_JOBS),caller's) jobs"; \
 	passed=$$(grep -c '^[^ ]* *passed' $(TEST_DIR)/summary.txt || true); \
 	failed=$$(grep -c '^[^ ]* *failed' $(TEST_DIR)/summary.txt || true); \
 	echo "$$passed passed, $$failed failed"; \
