@@ -433,6 +433,11 @@ def copy_tree(root, target):
 
 def make(tree, target, timeout, variables=()):
     environment = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # A caller's job server is kept, and nothing else of its flags, so that
+    # the rows' simulations take their slots from the caller's pool.
+    server = [word for word in os.environ.get("MAKEFLAGS", "").split() if word.startswith("--jobserver-auth=fifo:")]
+    if server:
+        environment["MAKEFLAGS"] = " ".join(["-j", *server])
     environment["THC_ROOT"] = str(tree)
     command = ["make", "--no-print-directory", "-C", str(tree), target, *variables]
     try:
