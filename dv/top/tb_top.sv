@@ -848,6 +848,12 @@ module tb_top;
     longint unsigned reads_before;
     longint unsigned wbs_before;
     longint unsigned snoops_before;
+    int unsigned warm_up;
+    int unsigned window;
+    warm_up = WarmUp;
+    window  = Window;
+    void'($value$plusargs("warmup=%d", warm_up));
+    void'($value$plusargs("window=%d", window));
     if (even_mix) profile_even();
     else profile_full();
     reset_all();
@@ -855,17 +861,18 @@ module tb_top;
     wait_link(both_planes ? 2'b11 : 2'b01, LinkBound);
     watch = 1'b1;
     traffic(1'b1);
-    repeat (WarmUp) @(posedge clk);
+    repeat (warm_up) @(posedge clk);
 
     reads_before = caches[0].done[0] + caches[0].done[1] + caches[1].done[0] + caches[1].done[1];
     wbs_before = caches[0].done[3] + caches[1].done[3];
     snoops_before = homes[0].snoops_sent + homes[1].snoops_sent;
     clear_probes();
     measuring = 1'b1;
-    repeat (Window) @(posedge clk);
+    repeat (window) @(posedge clk);
     measuring = 1'b0;
 
-    $display("window of %0d cycles: reads %0d writebacks %0d snoops %0d", Window,
+    $display("window of %0d cycles after %0d of warm-up: reads %0d writebacks %0d snoops %0d",
+             window, warm_up,
              caches[0].done[0] + caches[0].done[1] + caches[1].done[0] + caches[1].done[1] -
              reads_before, caches[0].done[3] + caches[1].done[3] - wbs_before,
              homes[0].snoops_sent + homes[1].snoops_sent - snoops_before);
