@@ -10,16 +10,25 @@ TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
 TOP_REDUCED_F := $(THC_ROOT)/dv/top/tb_top_reduced.f
 TOP_MODEL_F  := $(THC_ROOT)/dv/top/tb_top_model_check.f
 
-# build:test:seed, one log each
+# build:test:seed[:plusargs], one log each. The throughput runs warm up for
+# 20,000 cycles and measure data slots busy over 100,000 by default. The
+# target1_both and even_mix runs warm up for 30,000 and measure over 40,000,
+# which cuts each run from 120,000 cycles of traffic to 70,000. On their
+# seeds every figure of the shorter window was within 0.4 points of the
+# 100,000-cycle figure (target1_both 0.1, even_mix 0.4, even_mix_both 0.3),
+# and these runs sit 7 to 37 points below the 90% target. target1 keeps the
+# full window: its socket 1 direction wanders between 89.6% and 98.1% over
+# windows of 5,000 cycles of its measuring window and passes 3.8 points
+# above the target.
 TOP_RUNS ?= full:smoke:1 \
             full:smoke_one_plane:1 \
             full:random:2 \
             full:random:3 \
             full:latency:4 \
             full:target1:5 \
-            full:target1_both:5 \
-            full:even_mix:6 \
-            full:even_mix_both:6 \
+            full:target1_both:5:+warmup=30000:+window=40000 \
+            full:even_mix:6:+warmup=30000:+window=40000 \
+            full:even_mix_both:6:+warmup=30000:+window=40000 \
             full:reset_mid_traffic:7 \
             full:reset_alone:61 \
             full:reset_first_access:61 \
@@ -38,6 +47,20 @@ TOP_RUNS ?= full:smoke:1 \
             reduced:smoke:11 \
             reduced:random:12 \
             reduced:dr2_snp_id_reuse:13
+
+# Runs of two minutes or more, longest first, so that make test starts them
+# ahead of the short ones (TEST_LONG, below)
+TOP_LONG ?= full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
+            full:even_mix_both:6 full:target1_both:5 full:even_mix:6 full:plane_disable_mid:69 \
+            full:random:2 full:random:3 full:reset_mid_traffic:7 full:retry_meets_answer:66 \
+            full:reset_peer_mid:62 full:restore:34 full:dr2_snp_id_reuse:9 full:reset_ports_mid:72 \
+            full:reset_ports_cut:74 full:ft3_stale_copy:52 full:peer_lost:44 \
+            full:both_down_report:40 full:both_down_01:40 full:both_down_10:40 \
+            full:both_back_cut0:55 full:plane_disable_alone:76 full:both_back_cut1:56 \
+            full:t2_control:31 full:reset_ports_short:73 full:ft3b_carrier_down:54 \
+            full:retrain_mid:64 full:retrain_replay:39 full:t2_kill_p1:32 \
+            full:peer_lost_wb_queue:68 full:reset_ports_alone:71 reduced:random:12 \
+            full:hold_stream1_slow:65 reduced:reset_ports_mid:75 full:hold_stream1:65
 
 # Runs that fail on the current design, each with its reason. They still run;
 # a listed run that passes fails the target until it is taken off the list.
@@ -118,13 +141,20 @@ check-test-top-model: $(TOP_MODEL_RC)
 	done; \
 	$(call bench_close,test-top-model,$(TOP_MODEL_RC))
 
-# runs are named build.test.seed
-top_rc    = $(foreach run,$1,$(TOP_DIR)/$(subst :,.,$(run)).rc)
+# Runs are named build.test.seed, and a run's plusargs are found by its name
+# in the lists, so a name must not appear with two sets of plusargs.
+TOP_LISTS = $(TOP_RUNS) $(TOP_FAILOVER_RUNS) $(TOP_EXTRA_RUNS) $(TOP_QUICK_RUNS) $(TOP_PRELINK_RUNS)
+top_name  = $(subst $(eval) ,.,$(wordlist 1,3,$(subst :, ,$1)))
+top_rc    = $(foreach run,$1,$(TOP_DIR)/$(call top_name,$(run)).rc)
+top_args  = $(wordlist 4,9,$(subst :, ,$(firstword $(foreach run,$(TOP_LISTS),$(if $(filter $1,$(call top_name,$(run))),$(run))))))
 top_build = $(firstword $(subst ., ,$1))
 top_sim   = $(SIM) -f $(if $(filter reduced,$(call top_build,$1)),$(TOP_REDUCED_F),$(TOP_FULL_F)) \
             $(SIM_TOP) tb_top $(SIM_SEED) $(patsubst .%,%,$(suffix $1)) \
             $(if $(filter reduced,$(call top_build,$1)),$(SIM_DEF)THC_REDUCED) \
-            +test=$(word 2,$(subst ., ,$1))
+            +test=$(word 2,$(subst ., ,$1)) $(call top_args,$1)
+
+TEST_LONG += $(call top_rc,$(filter $(foreach run,$(TOP_RUNS) $(TOP_FAILOVER_RUNS),$(call top_name,$(run))),\
+               $(foreach run,$(TOP_LONG),$(call top_name,$(run)))))
 
 $(TOP_DIR)/%.rc: FORCE
 	@test -f $(THC_ROOT)/rtl/thc_$(call top_build,$*).f \
