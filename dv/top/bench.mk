@@ -14,8 +14,8 @@ TOP_MODEL_F  := $(THC_ROOT)/dv/top/tb_top_model_check.f
 # 20,000 cycles and measure data slots busy over 100,000 by default. The
 # target1_both and even_mix runs warm up for 30,000 and measure over 40,000,
 # which cuts each run from 120,000 cycles of traffic to 70,000. On their
-# seeds every figure of the shorter window was within 0.4 points of the
-# 100,000-cycle figure (target1_both 0.1, even_mix 0.4, even_mix_both 0.3),
+# seeds every printed figure of the shorter window was within 0.4 points of
+# the 100,000-cycle figure (target1_both 0.2, even_mix 0.4, even_mix_both 0.4),
 # and these runs sit 7 to 37 points below the 90% target. target1 keeps the
 # full window: its socket 1 direction wanders between 89.6% and 98.1% over
 # windows of 5,000 cycles of its measuring window and passes 3.8 points
