@@ -862,6 +862,35 @@ module tb_pack;
     end
     drain("writeback pool");
 
+    // read data held at the receiver: the same for the read data pool
+    take_block = '0;
+    for (int s = 0; s < NumStreams; s++) begin
+      take_block[1][s][QcRdat] = 1'b1;
+    end
+    random_traffic(4000, 60, 80, 90);
+    gen_on[0] = '0;
+    repeat (2000) @(posedge clk);
+    other_done = 1;
+    for (int s = 0; s < NumStreams; s++) begin
+      $display("read data pool: stream %0d holds %0d lines, %0d credits left", s,
+               rx_count[1][s][QcRdat], credit[0][s][QcRdat]);
+      if (rx_count[1][s][QcRdat] != crd_cnt_t'(RdatCredits) || credit[0][s][QcRdat] != '0) begin
+        $error("read data pool: stream %0d holds %0d lines with %0d credits left, expected %0d and none",
+               s, rx_count[1][s][QcRdat], credit[0][s][QcRdat], RdatCredits);
+        errors++;
+      end
+      for (int qc = 0; qc < NumQc; qc++) begin
+        if (qc != QcRdat && expect_q[0][s][qc].size() != 0) begin
+          other_done = 0;
+        end
+      end
+    end
+    if (other_done == 0) begin
+      $error("read data pool: other classes did not drain while read data was held");
+      errors++;
+    end
+    drain("read data pool");
+
     // one plane up at a time, so route puts both streams on it, with
     // plane-down reports
     plane_up <= 2'b01;
