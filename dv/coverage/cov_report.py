@@ -39,18 +39,26 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """Rows of FILE LINE[-LAST] [line|branch|all] REASON, every one with a reason."""
+    """Rows of FILE LINE[-LAST] line|branch|all REASON and of cover BIN REASON,
+    every one with a reason."""
     rows = []
+    listed = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
         words = text.split(None, 3)
+        if words[0] == "cover":
+            words = text.split(None, 2)
+            if len(words) < 3 or words[1].count(".") != 2:
+                sys.exit(f"coverage: exclusion {number} needs cover GROUP.POINT.BIN REASON: {text}")
+            listed[words[1]] = (words[2], number)
+            continue
         if len(words) < 4 or words[2] not in ("line", "branch", "all"):
             sys.exit(f"coverage: exclusion {number} needs FILE LINES KIND REASON: {text}")
         first, _, last = words[1].partition("-")
         rows.append((words[0], int(first), int(last or first), words[2], words[3], number))
-    return rows
+    return rows, listed
 
 
 def excluded(rows, relative, line, kind, used):
@@ -100,7 +108,7 @@ def main():
 
     root = Path(args.root).resolve()
     points, _ = read_points(args.data)
-    rows = read_exclusions(args.exclusions)
+    rows, listed = read_exclusions(args.exclusions)
     used = set()
 
     # line and branch points of rtl/, per file
@@ -157,13 +165,23 @@ def main():
 
     # cover points by name
     bins = sorted((key[1], count) for key, count in points.items() if key[0] == "covergroup")
-    shortfalls = [name for name, count in bins if count == 0]
+    names = {name for name, _ in bins}
+    shortfalls = [name for name, count in bins if count == 0 and name not in listed]
+    waived = [name for name, count in bins if count == 0 and name in listed]
+    listed_hit = [name for name, count in bins if count > 0 and name in listed]
+    listed_unknown = [name for name in listed if name not in names]
     present = {name.rsplit(".", 1)[0] for name, _ in bins}
     missing = [name for source in args.cover_source for name in declared_points(source) if name not in present]
     lines.append("")
     lines.append("cover points")
     for name, count in bins:
-        lines.append(f"  {name:<60} {count:>10}{'' if count else '  shortfall'}")
+        mark = "" if count else ("  listed" if name in listed else "  shortfall")
+        lines.append(f"  {name:<60} {count:>10}{mark}")
+    if waived:
+        lines.append("")
+        lines.append("cover points listed as not hit, with their reasons")
+        for name in waived:
+            lines.append(f"  {name}: {listed[name][0]}")
 
     # points not reached, for the annotated sources
     lines.append("")
@@ -181,9 +199,12 @@ def main():
 
     summary = [line for line in lines if not line.startswith("  ")][: len(counts) + 2 + (len(args.note) + 1 if args.note else 0)]
     print("\n".join(summary))
-    print(f"cover points: {len(bins) - len(shortfalls)} of {len(bins)} hit")
+    print(f"cover points: {len(bins) - len(shortfalls) - len(waived)} of {len(bins)} hit, "
+          f"{len(waived)} listed as not hit")
     for name in shortfalls:
         print(f"shortfall: {name}")
+    for name in waived:
+        print(f"listed: {name}")
 
     failed = False
     if line_pct < args.line_min:
@@ -203,6 +224,12 @@ def main():
         failed = True
     if unused:
         print(f"FAIL {len(unused)} exclusions match no point")
+        failed = True
+    for name in listed_hit:
+        print(f"FAIL cover point {name} is listed as not hit but was hit (exclusion {listed[name][1]})")
+        failed = True
+    for name in listed_unknown:
+        print(f"FAIL listed cover point {name} is not in the data (exclusion {listed[name][1]})")
         failed = True
     sys.exit(1 if failed else 0)
 
