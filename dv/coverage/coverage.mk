@@ -3,24 +3,33 @@
 # =============================================================================
 
 COV_DIR        := $(BUILD)/coverage
-COV_BIND       := $(THC_ROOT)/dv/coverage/thc_top_cover.sv $(THC_ROOT)/dv/coverage/thc_top_cover_bind.sv
+COV_INC        := +incdir+$(THC_ROOT)/dv/coverage
+COV_BIND       := $(COV_INC) $(THC_ROOT)/dv/coverage/thc_top_cover.sv $(THC_ROOT)/dv/coverage/thc_top_cover_bind.sv
+COV_BIND_LINK  := $(COV_INC) $(addprefix $(THC_ROOT)/dv/coverage/,thc_llr_cover.sv thc_lane_cover.sv \
+                  thc_train_cover.sv thc_link_cover_bind.sv)
+COV_BIND_PACK  := $(COV_INC) $(THC_ROOT)/dv/coverage/thc_pack_cover.sv $(THC_ROOT)/dv/coverage/thc_pack_cover_bind.sv
+COV_GROUPS     := $(THC_ROOT)/dv/coverage/thc_cover_link.svh $(THC_ROOT)/dv/coverage/thc_cover_txn.svh
 COV_EXCLUSIONS := $(THC_ROOT)/dv/coverage/exclusions
 COV_KNOWN      := $(THC_ROOT)/dv/coverage/known_failures
 COV_LINE_MIN   ?= 90
 COV_BRANCH_MIN ?= 90
 COVERAGE_JOBS  ?= $(TEST_JOBS)
 
-# Each build runs its own compiler jobs beside the COVERAGE_JOBS slots.
-# Module inlining is turned off, so that every module is compiled once
-# however often it is instantiated, and the C++ is compiled with little
-# optimization, because the build time saved is far more than the run time
-# lost. The top-level and mesh testbenches also keep their tasks as
-# functions, which read module variables (IMPURE); inlined, every call of
-# a register access is copied into one function of 200,000 lines.
-COV_BUILD_JOBS ?= 2
-COV_BUILD_OPTS ?= --verilate-jobs $(COV_BUILD_JOBS) --build-jobs $(COV_BUILD_JOBS) -fno-inline \
-                  --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
-                  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+# Each build runs its own compiler jobs beside the COVERAGE_JOBS slots: its
+# compile is started without this make's job server, which it would
+# otherwise share with the runs. The top-level and mesh builds are the long
+# ones at the start and get more jobs. Module inlining is turned off, so
+# that every module is compiled once however often it is instantiated, and
+# the C++ is compiled with little optimization, because the build time
+# saved is far more than the run time lost. The top-level and mesh
+# testbenches also keep their tasks as functions, which read module
+# variables (IMPURE); inlined, every call of a register access is copied
+# into one function of 200,000 lines.
+COV_BUILD_JOBS     ?= 2
+COV_TOP_BUILD_JOBS ?= 3
+COV_BUILD_OPTS     ?= -fno-inline --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
+                      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+cov_jobs = $(if $(filter top_reduced mesh_reduced,$1),$(COV_TOP_BUILD_JOBS),$(COV_BUILD_JOBS))
 COV_TASK_OPTS  ?= -fno-inline-funcs -Wno-IMPURE
 COV_REDUCED_NOTE := the top-level and mesh runs and so every cover point are on the reduced build \
                     (THC_REDUCED, smaller trackers), not the full build
@@ -54,25 +63,25 @@ cov_src_top_reduced    := -f $(TOP_REDUCED_F) $(COV_BIND) $(COV_DEF)THC_REDUCED 
 cov_top_mesh_reduced   := tb_mesh
 cov_src_mesh_reduced   := -f $(MESH_F) $(COV_BIND) $(COV_DEF)THC_REDUCED $(COV_TASK_OPTS)
 cov_top_link           := tb_link
-cov_src_link           := -f $(THC_ROOT)/dv/link/tb_link.f $(COV_LIBZ)
+cov_src_link           := -f $(THC_ROOT)/dv/link/tb_link.f $(COV_BIND_LINK) $(COV_LIBZ)
 cov_top_lane           := tb_lane
-cov_src_lane           := -f $(THC_ROOT)/dv/lane/tb_lane.f
+cov_src_lane           := -f $(THC_ROOT)/dv/lane/tb_lane.f $(COV_BIND_LINK)
 cov_top_lane_pair      := tb_lane_pair
-cov_src_lane_pair      := -f $(THC_ROOT)/dv/lane/tb_lane_pair.f
+cov_src_lane_pair      := -f $(THC_ROOT)/dv/lane/tb_lane_pair.f $(COV_BIND_LINK)
 cov_top_llr            := tb_llr
-cov_src_llr            := $(LLR_RTL) -f $(THC_ROOT)/dv/llr/llr_tb.f $(COV_LIBZ)
+cov_src_llr            := $(LLR_RTL) -f $(THC_ROOT)/dv/llr/llr_tb.f $(COV_BIND_LINK) $(COV_LIBZ)
 cov_top_handoff        := tb_handoff
-cov_src_handoff        := $(LLR_RTL) -f $(THC_ROOT)/dv/llr/handoff_tb.f $(COV_LIBZ)
+cov_src_handoff        := $(LLR_RTL) -f $(THC_ROOT)/dv/llr/handoff_tb.f $(COV_BIND_LINK) $(COV_LIBZ)
 cov_top_train          := tb_train
-cov_src_train          := $(patsubst rtl/%,$(THC_ROOT)/rtl/%,$(patsubst dv/%,$(THC_ROOT)/dv/%,$(TRAIN_FILES)))
+cov_src_train          := $(patsubst rtl/%,$(THC_ROOT)/rtl/%,$(patsubst dv/%,$(THC_ROOT)/dv/%,$(TRAIN_FILES))) $(COV_BIND_LINK)
 cov_top_intrk          := tb_intrk
 cov_src_intrk          := -f $(THC_ROOT)/dv/intrk/tb_intrk.f
 cov_top_intrk_reduced  := tb_intrk
 cov_src_intrk_reduced  := -f $(THC_ROOT)/dv/intrk/tb_intrk.f $(COV_DEF)THC_REDUCED
 cov_top_pack           := tb_pack
-cov_src_pack           := -f $(THC_ROOT)/dv/pack/tb_pack.f
+cov_src_pack           := -f $(THC_ROOT)/dv/pack/tb_pack.f $(COV_BIND_PACK)
 cov_top_pack_reduced   := tb_pack
-cov_src_pack_reduced   := -f $(THC_ROOT)/dv/pack/tb_pack.f $(COV_DEF)THC_REDUCED
+cov_src_pack_reduced   := -f $(THC_ROOT)/dv/pack/tb_pack.f $(COV_BIND_PACK) $(COV_DEF)THC_REDUCED
 cov_top_outtrk         := tb_outtrk
 cov_src_outtrk         := -f $(THC_ROOT)/dv/outtrk/tb_outtrk.f
 cov_top_outtrk_reduced := tb_outtrk
@@ -96,19 +105,23 @@ cov_field = $(word $2,$(subst :, ,$1))
 # in the CI time: every top-level run named below (test:seed, from the full
 # and failover lists of make test, on the reduced build), the mesh runs
 # named (test:seed[:plusargs], on the reduced build), the link runs named
-# (test:seed[:plusargs]) and every run of the other benches. The top-level
+# (test:seed[:plusargs]) and every run of the other benches, the handoff
+# phases that run alone among them. The top-level
 # and mesh runs are those that reach cover points the others do not.
-COV_TOP_RUNS ?= smoke:1 random:2 latency:4 target1:5 reset_mid_traffic:7 reset_peer_mid:62 \
-                retrain_mid:64 plane_disable_mid:69 dr1_wb_burst:8 dr2_snp_id_reuse:9 \
-                t2_kill_p0:31 t2_kill_one_way:33 restore:34 snoop_race_failover:36 replay_full:37 \
-                wb_snoop_failover:38 retrain_replay:39 both_down_report:40 peer_lost:44 \
+# target1 and dr1_wb_burst are left out: their checks hold the full build's
+# figures (90% of data slots busy, 256 dirty lines before the burst), which
+# the reduced build's smaller trackers do not reach in either simulator.
+COV_TOP_RUNS ?= smoke:1 random:2 latency:4 reset_mid_traffic:7 reset_peer_mid:62 \
+                retrain_mid:64 plane_disable_mid:69 dr2_snp_id_reuse:9 \
+                t2_kill_p0:31 t2_kill_p1:32 t2_kill_one_way:33 restore:34 snoop_race_failover:36 \
+                replay_full:37 wb_snoop_failover:38 retrain_replay:39 both_down_report:40 peer_lost:44 \
                 recovery_timeout:45 prelink:46 ft4_snoop_retry:50 ft3_stale_copy:52 \
                 ft3b_carrier_down:54 ft5_retry_order:53 hold_stream1:65 retry_meets_answer:66 \
                 kill_slow_detect:67 both_back_cut0:55
 COV_MESH_RUNS ?= lane_faults:3:+fault_ppm=100000 random:1 plane_kill:2 reset_socket:4
 COV_LINK_RUNS ?= clean:1 flips:2 heavy:4 wrap:6 ones1:7 ones100:8 trans:9 reverse:10 reset:11 first:13 \
                  kill:14 killzero:15 nak:21 masked:23:+lane=9 masked_rows:25:+lane=3 stuck:37:+lane=0 \
-                 trans100:40:+lane=7 width_s1:46 width_ack:47 width_kill:48 twolane:1001
+                 trans100:40:+lane=7 noise:44 width_s1:46 width_ack:47 width_kill:48 twolane:1001
 
 COV_RUNS := \
   $(foreach run,$(COV_TOP_RUNS),\
@@ -119,6 +132,7 @@ COV_RUNS := \
     link:$(call cov_field,$(run),1).$(call cov_field,$(run),2):$(call cov_field,$(run),2):+test=$(call cov_field,$(run),1):$(subst $(eval) ,:,$(wordlist 3,9,$(subst :, ,$(run))))) \
   $(foreach seed,$(LANE_SEEDS),lane:seed$(seed):$(seed) lane_pair:seed$(seed):$(seed)) \
   $(foreach seed,$(LLR_SEEDS),llr:seed$(seed):$(seed) handoff:seed$(seed):$(seed)) \
+  $(foreach run,$(LLR_PHASE_RUNS),handoff:$(subst :,.,$(run)):$(lastword $(subst :, ,$(run))):+phase=$(firstword $(subst :, ,$(run)))) \
   $(foreach seed,$(TRAIN_SEEDS),train:seed$(seed):$(seed)) \
   $(foreach seed,$(INTRK_SEEDS),intrk:seed$(seed):$(seed)) \
   $(foreach seed,$(INTRK_REDUCED_SEEDS),intrk_reduced:seed$(seed):$(seed)) \
@@ -147,7 +161,8 @@ $(COV_DIR)/%/obj/sim:
 	  printf 'extern "C" {\n#include "%s"\n}\n' $$file > $(COV_DIR)/$*/c_$$(basename $$file .c).cpp; \
 	done
 	@cd $(COV_DIR)/$* && start=$$(date +%s); TIMEFORMAT='%3U %3S'; \
-	{ time $(COV_BUILD) $(COV_BUILD_OPTS) --top-module $(cov_top_$*) $(cov_src_$*) \
+	{ time env -u MAKEFLAGS -u MFLAGS $(COV_BUILD) --verilate-jobs $(call cov_jobs,$*) --build-jobs $(call cov_jobs,$*) \
+	  $(COV_BUILD_OPTS) --top-module $(cov_top_$*) $(cov_src_$*) \
 	  $(foreach file,$(cov_c_$*),c_$(basename $(notdir $(file))).cpp) --Mdir obj -o sim \
 	  > build.log 2>&1; } 2> build.cpu; \
 	echo "$$? $$(( $$(date +%s) - start )) $$(awk '{ print $$1 + $$2 }' build.cpu)" > build.rc; \
@@ -188,7 +203,7 @@ cov-report:
 	$(COV_MERGE) --write $(COV_DIR)/merged.dat $$dats || exit 1; \
 	python3 $(THC_ROOT)/dv/coverage/cov_report.py --root $(THC_ROOT) --data $(COV_DIR)/merged.dat \
 	  --exclusions $(COV_EXCLUSIONS) --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) \
-	  --cover-source $(THC_ROOT)/dv/coverage/thc_top_cover.sv \
+	  $(addprefix --cover-source ,$(COV_GROUPS)) \
 	  --note "builds: $(COV_BUILDS)" \
 	  $(if $(filter top_reduced mesh_reduced,$(COV_BUILDS)),--note "$(COV_REDUCED_NOTE)") \
 	  --out $(COV_DIR)/report.txt || status=1; \
