@@ -2617,10 +2617,12 @@ module tb_intrk;
 
     // the loss in the cycle of each event that meets the flush or the walks
     for (int cue = LOST_LINK_ANSWER; cue <= LOST_CHECK_NEXT; cue++) begin
-      phase = $sformatf("peer lost at %s", lost_cue_e'(cue).name());
+      lost_cue_e lost_cue;
+      lost_cue = lost_cue_e'(cue);
+      phase    = $sformatf("peer lost at %s", lost_cue.name());
       traffic(30, 12, 12);
       run(400);
-      lose_peer(lost_cue_e'(cue), 1000);
+      lose_peer(lost_cue, 1000);
     end
 
     // -------------------------------------------------------------------------
