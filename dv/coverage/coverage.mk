@@ -108,13 +108,14 @@ cov_field = $(word $2,$(subst :, ,$1))
 # (test:seed[:plusargs]) and every run of the other benches, the handoff
 # phases that run alone among them. The top-level
 # and mesh runs are those that reach cover points the others do not.
-# target1 and dr1_wb_burst are left out: their checks hold the full build's
-# figures (90% of data slots busy, 256 dirty lines before the burst), which
-# the reduced build's smaller trackers do not reach in either simulator.
+# target1, dr1_wb_burst and replay_full are left out: their checks hold the
+# full build's figures (90% of data slots busy, 256 dirty lines before the
+# burst, 255 unacknowledged flits within 2,000 cycles), which the reduced
+# build's smaller trackers do not reach in either simulator.
 COV_TOP_RUNS ?= smoke:1 random:2 latency:4 reset_mid_traffic:7 reset_peer_mid:62 \
                 retrain_mid:64 plane_disable_mid:69 dr2_snp_id_reuse:9 \
                 t2_kill_p0:31 t2_kill_p1:32 t2_kill_one_way:33 restore:34 snoop_race_failover:36 \
-                replay_full:37 wb_snoop_failover:38 retrain_replay:39 both_down_report:40 peer_lost:44 \
+                wb_snoop_failover:38 retrain_replay:39 both_down_report:40 peer_lost:44 \
                 recovery_timeout:45 prelink:46 ft4_snoop_retry:50 ft3_stale_copy:52 \
                 ft3b_carrier_down:54 ft5_retry_order:53 hold_stream1:65 retry_meets_answer:66 \
                 kill_slow_detect:67 both_back_cut0:55
