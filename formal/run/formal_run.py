@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import signal
 import subprocess
 import sys
@@ -66,6 +67,26 @@ def sby_status(workdir):
     return words[0] if words else "empty status"
 
 
+def failed_assertions(workdir):
+    logfile = workdir / "logfile.txt"
+    if not logfile.exists():
+        return []
+    return re.findall(r"failed assertion (\S+)", logfile.read_text(errors="replace"))
+
+
+def wait_child(pid, limit):
+    # The processor time of the child and of every descendant it waited for,
+    # which tells the work of a task apart from the load of the machine.
+    end = None if limit is None else time.monotonic() + limit
+    while True:
+        done, status, usage = os.wait4(pid, os.WNOHANG)
+        if done == pid:
+            return os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime
+        if end is not None and time.monotonic() >= end:
+            return None, 0.0
+        time.sleep(0.5)
+
+
 def run_task(task, root, build):
     folder = build / task["folder"]
     folder.mkdir(parents=True, exist_ok=True)
@@ -86,19 +107,18 @@ def run_task(task, root, build):
         # own process group, so a time-out stops the solvers too
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=task["limit"])
-            timed_out = False
-        except subprocess.TimeoutExpired:
+        code, cpu = wait_child(process.pid, task["limit"])
+        timed_out = code is None
+        if timed_out:
             os.killpg(process.pid, signal.SIGTERM)
-            try:
-                process.wait(timeout=30)
-            except subprocess.TimeoutExpired:
+            code, cpu = wait_child(process.pid, 30)
+            if code is None:
                 os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            code = None
-            timed_out = True
+                code, cpu = wait_child(process.pid, None)
+        # the Popen object must not reap the child a second time
+        process.returncode = code
     seconds = time.monotonic() - start
+    task["cpu"] = cpu
 
     if timed_out:
         return False, f"time-out at {task['limit']} s", seconds, log
@@ -106,11 +126,16 @@ def run_task(task, root, build):
         status = sby_status(workdir)
         return code == 0 and status == "PASS", status if status != "PASS" else "", seconds, log
     if task["kind"] == "reach":
-        # the assertion is the negated cover, so its counterexample is the trace
+        # The assertion is the negated cover, so its counterexample is the
+        # trace. Only a failed reach_ assertion counts, never another one.
         status = sby_status(workdir)
         traces = list(workdir.glob("engine_*/trace*.vcd"))
-        if status == "FAIL" and traces:
+        failed = failed_assertions(workdir)
+        others = [name for name in failed if not name.split(".")[-1].startswith("reach_")]
+        if status == "FAIL" and traces and failed and not others:
             return True, f"reached, trace {traces[0]}", seconds, log
+        if others:
+            return False, f"failed {', '.join(others)}", seconds, log
         return False, f"not reached ({status})", seconds, log
     return code == 0, "" if code == 0 else f"exit {code}", seconds, log
 
@@ -164,7 +189,9 @@ def main():
             verdict = "PASS" if passed else "FAIL"
             if not passed:
                 note = f"{note}, see {log}" if note else f"see {log}"
-        line = f"{verdict:<6} {name:<{width}} {seconds:7.0f} s" + (f"  {note}" if note else "")
+        cpu = task.get("cpu", 0.0)
+        line = (f"{verdict:<6} {name:<{width}} {seconds:7.0f} s  {cpu:7.0f} s cpu"
+                + (f"  {note}" if note else ""))
         with lock:
             results[name] = (verdict, line)
             print(line, flush=True)
@@ -180,8 +207,9 @@ def main():
     passed = verdicts.count("PASS")
     expected = verdicts.count("XFAIL")
     failed = len(verdicts) - passed - expected
-    print(f"formal: {wall:.0f} s wall time at {options.jobs} jobs, "
-          f"{expected} known failures (XFAIL), which do not fail the target")
+    cpu = sum(task.get("cpu", 0.0) for task in tasks)
+    print(f"formal: {wall:.0f} s wall time at {options.jobs} jobs, {cpu:.0f} s of processor "
+          f"time, {expected} known failures (XFAIL), which do not fail the target")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
