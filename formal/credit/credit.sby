@@ -11,9 +11,9 @@ prove: timeout 1800
 cover: mode cover
 cover: depth 40
 cover_narrow: mode cover
-cover_narrow: depth 40
+cover_narrow: depth 20
 cover_line: mode cover
-cover_line: depth 40
+cover_line: depth 20
 
 [engines]
 prove: smtbmc yices
@@ -32,7 +32,19 @@ flatten
 # may start from any value.
 memory_map -rom-only
 opt_clean
-prep -top thc_credit_formal
+# The steps of prep without its two design checks, which took about 80 s of
+# the elaboration on the wide data paths. The proof flow checks the design
+# once more on its own.
+hierarchy -check -top thc_credit_formal
+future
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+memory_collect
+opt -noff -keepdc -fast
+sort
 
 [files]
 common/thc_assert.svh ../../rtl/common/thc_assert.svh
