@@ -87,6 +87,23 @@ def wait_child(pid, limit):
         time.sleep(0.5)
 
 
+def group_time(group):
+    # processor time of every live process of the group, with the children
+    # each has waited for
+    ticks = os.sysconf("SC_CLK_TCK")
+    total = 0.0
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            total += sum(int(value) for value in fields[11:15]) / ticks
+    return total
+
+
 def run_task(task, root, build):
     folder = build / task["folder"]
     folder.mkdir(parents=True, exist_ok=True)
@@ -110,11 +127,15 @@ def run_task(task, root, build):
         code, cpu = wait_child(process.pid, task["limit"])
         timed_out = code is None
         if timed_out:
+            # the solvers stopped with the task are never waited for by it
+            group_cpu = group_time(process.pid)
             os.killpg(process.pid, signal.SIGTERM)
             code, cpu = wait_child(process.pid, 30)
             if code is None:
                 os.killpg(process.pid, signal.SIGKILL)
                 code, cpu = wait_child(process.pid, None)
+        if timed_out:
+            cpu = max(cpu, group_cpu)
         # the Popen object must not reap the child a second time
         process.returncode = code
     seconds = time.monotonic() - start
