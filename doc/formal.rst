@@ -22,7 +22,7 @@ Every single flip           Full flit                           Unbounded       
 corrected, every double
 flagged
 Link delivery exactly once  3-bit sequence, 4-flit replay       Unbounded            ``make formal-llr``
-and in order                buffer
+and in order                buffer, tunnels idle (section 7)
 Credits conserved           4-entry receive pools, both         Unbounded            ``make formal-credit``
                             streams and all five classes
 Every accepted request      4-entry out_trk, one watched die    Not proved (link,    ``make formal-once``
@@ -146,24 +146,37 @@ classes themselves are loops over ``NumQc``.
 2.5 Result
 ----------
 
-The results of the credit tasks are given in the table below, measured at
-a load average of about 40. The induction succeeds at two steps, and the
-harness runs it at depth 2.
+The results of the credit tasks are given in the table below, from one run
+of ``make formal FORMAL_JOBS=3`` at a load average of 40 to 60, with the
+processor time of each task beside its wall time. The induction succeeds at
+two steps, and the harness runs it at depth 2.
 
 ==============================  ==============================================
 Item                            Value
 ==============================  ==============================================
 Kind                            Unbounded, k-induction of depth 2
-credit-prove                    Proved, 1,325 s, about 5 minutes of it
-                                elaboration
+credit-prove                    Proved, 1,771 s, 1,299 s of processor time,
+                                about 4 minutes of it elaboration
 cover_narrow                    A request's credit of stream 0 returned,
-                                reached at step 18, 1,376 s
+                                reached at step 18, 1,622 s, 1,177 s of
+                                processor time
 cover_line                      A write line's credit of stream 1 returned,
-                                reached at step 17, 912 s
+                                reached at step 17, 837 s, 660 s of
+                                processor time
 cover                           Both covers on the full harness, not
                                 reached, stopped at step 11 in an earlier
                                 run, not part of ``make formal``
 ==============================  ==============================================
+
+Most of the processor time of credit-prove is the one solver query of the
+induction step. The elaboration skips the two design checks of prep, which
+halves its first step on the 512-bit data paths (89 s of processor time
+against 178 s), and the proof flow still checks the design once. The cover tasks run to depth 20, two steps past the
+deepest trace. abc bmc3 on cover_narrow with the cover stated as an assertion
+(a reach task) reached the same trace at step 18 in a single run, with 834 s
+of processor time against 1,177 s, about 500 s of it elaboration and the
+conversion to AIG. It is not part of ``make formal``, because the same form
+of cover_line was not run.
 
 The covers of the full harness (task cover) are not wrong, only deep. A
 returned credit needs B's initial return to reach A, a message spent against
@@ -595,9 +608,14 @@ rerun.
 one SymbiYosys task or one eqy target and runs under its own time limit, and
 a task past its limit fails. A prove or bounded task passes on a PASS status.
 A reach task turns a cover into an assertion and passes only on a
-counterexample, which is then the trace of the cover. The target prints one
-line per task with its result and run time as each ends, and closes with the
-counts of passed and failed tasks.
+counterexample of an assertion named reach_, which is then the trace of the
+cover. A missing status, an engine error, an undecided result or a time-out
+fails the task. The target prints one line per task as each ends, with its
+result, its wall time and its processor time (that of the task and every
+process it waited for), and closes with the wall time, the total processor
+time and the counts of passed and failed tasks. On the shared machine the
+processor time is the better measure of a task's work, because the wall time
+grows with the load of the other users.
 
 A task that fails or ends undecided on the current design is listed in
 formal/known_failures with its reason. It still runs, is reported as XFAIL
@@ -605,58 +623,62 @@ and does not fail the target. A listed task that passes is reported as XPASS
 and fails the target until its line is removed. ``FORMAL_ONLY`` names a
 subset of the tasks, for a rerun of one proof.
 
-The run times in the table below were measured task by task under
-``FORMAL_ONLY`` with one or two tasks at a time, on the shared machine at a
-load average of 30 to 45, so each task had well under one processor. They
-are not from one run of ``make formal``. The once and equivalence rows are
-from earlier runs of those proofs, which sections 3 and 4 describe.
+The run times in the table below are from one run of ``make formal
+FORMAL_JOBS=3``, at a load average of 40 to 60 on the shared machine. The
+column Before gives the run time of the task before this run's changes,
+measured task by task under ``FORMAL_ONLY`` with one or two tasks at a time
+(llr-prove, credit-prove and pc-dec on the current design, the others in
+earlier runs of their proofs). All times are in seconds.
 
-=====================  ======================================  ==========
-Task                   Result                                  Run time
-=====================  ======================================  ==========
-pc-enc                 Passed, bounded, depth 4                18 s
-pc-dec                 Passed, bounded, depth 5                552 s
-pc-enc-cover           Covers reached                          5 s
-pc-dec-cover           Covers reached                          20 s
-llr-prove              Proved, unbounded                       2,827 s
-llr-cover              Covers reached                          206 s
-handoff-bmc            Passed, bounded, depth 25               68 s
-handoff-cover          Covers reached                          54 s
-route-prove            Proved, unbounded                       12 s
-route-cover            Covers reached                          5 s
-credit-prove           Proved, unbounded                       1,325 s
-credit-cover-narrow    Cover reached at step 18                1,376 s
-credit-cover-line      Cover reached at step 17                912 s
-once-link              Proved, unbounded                       107 s
-once-counts            Proved, unbounded                       45 s
-once-epoch             Proved, unbounded                       28 s
-once-tags              Proved, unbounded                       306 s
-once-wait              Undecided, XFAIL                        1,203 s
-once-wait-reach        Reached in 14 steps                     165 s
-once-cover             Covers reached                          55 s
-equiv                  Equivalent                              21 s
-equiv-lane             Equivalent                              85 s
-=====================  ======================================  ==========
+=====================  ==========================  ========  ========  =========
+Task                   Result                      Before    Wall      Processor
+=====================  ==========================  ========  ========  =========
+pc-enc                 Passed                      18        19        16
+pc-dec                 Passed                      526       516       486
+pc-enc-cover           Passed                      5         6         5
+pc-dec-cover           Passed                      20        22        19
+llr-prove              Passed                      2,196     2,542     1,909
+llr-cover              Passed                      206       194       188
+handoff-bmc            Passed                      68        73        57
+handoff-cover          Passed                      54        52        49
+route-prove            Passed                      12        10        9
+route-cover            Passed                      5         6         5
+credit-prove           Passed                      1,140     1,771     1,299
+credit-cover-narrow    Passed                      1,376     1,622     1,177
+credit-cover-line      Passed                      912       837       660
+once-link              Passed, listed              107       627       535
+once-counts            Passed                      45        108       96
+once-epoch             Passed                      28        43        41
+once-tags              Known failure, time-out     306       1,802     138
+once-wait              Known failure               1,203     1,202     1,021
+once-wait-reach        Passed                      165       535       468
+once-cover             Passed                      55        65        54
+equiv                  Passed                      21        252       183
+equiv-lane             Passed                      85        69        64
+=====================  ==========================  ========  ========  =========
 
-``make formal FORMAL_JOBS=3`` without the once tasks should finish in
-about 20 minutes of wall time, its share of the half hour that CI aims at,
-and it does not. llr-prove alone ran for
-47 minutes here and for 38 minutes in an earlier run on a lighter load, and
-it runs in full all the same. The other tasks without the once group add up
-to about 78 minutes, so two jobs finish them while llr-prove runs, and
-the wall time of the whole run is that of llr-prove.
+In this run the processor time of a task stopped at its limit misses the
+solvers that were stopped with it. The runner now adds the time of the
+task's live processes before it stops them, which has not yet been seen in
+a whole run. The whole run took 4,192 s (70 minutes) of wall time and
+8,479 s of processor time. CI gives ``make formal`` about 3 to 4 processors
+for about 20 to 25 minutes, and the run does not fit. llr-prove alone needs
+about 32 minutes of processor time, credit-prove and the two credit covers
+11 to 22 minutes each, and once-tags and once-wait end at their limits
+(1,800 s and 1,200 s). With one processor per job the other tasks would
+still need about 55 minutes on the two other jobs beside llr-prove.
+once-link passed in this run (XPASS), so the run failed on the stale line
+of the known-failure list and on nothing else.
 
-llr-prove is proved by abc pdr without invariants. A split by direction was
-tried, and the proof of the A-to-B checker alone took 2,228 s, about as long
-as both together, so the split was not taken. The invariants that
-k-induction would need relate the replay buffer, the acknowledged and next
-sequence numbers and the pipeline of the transmitter to the expected number
-of the receiver on the other side, and they are not written. abc pdr with
-its schedule for several outputs turned off was tried and ran slower (frame
-34 after 760 s of solver time, against 489 s), so it was stopped. credit-prove closes by 2-induction, and most of its time is that
-step. About 5 minutes of each credit task is the elaboration of the 512-bit
-data paths, which play no part in the credits. once-wait is a known failure
-and stops at its own limit.
+llr-prove is proved by abc pdr without invariants of its own, and section 7
+lists the invariants that k-induction would need. pc-dec is one bounded
+step of abc bmc3 over the whole flit, and its time is the solver's work on
+the row and column parity chains. Two other forms were tried on the shared
+machine and stopped. A split that proves the syndrome of the flips as a
+lemma of its own and takes it as given in the decoder task had not decided
+the lemma after 2 minutes of processor time, and pc-dec as a whole takes
+6.5 to 8 minutes. smtbmc with bitwuzla had not decided the single step of
+pc-dec after 6 minutes of wall time.
 
 6 Cross-plane handoff
 =====================
@@ -735,3 +757,100 @@ without a result. In simulation the handoff
 testbench drives a late copy after a wrap (phase late_copy, test FT-3) and a
 failure of the carrier during a copy wait (phases carrier_lost,
 carrier_lost_run and carrier_back). No proof covers either case.
+
+7 Link retry
+============
+
+7.1 Harness
+-----------
+
+The harness joins two retry cores over abstract channels, one in each
+direction. Each side stamps the flits it offers with a running count, and
+the checker at the other side requires every delivery to carry the count of
+the flits delivered before it. The flits accepted and not yet delivered are
+also held at 4 or fewer, so no delivery a whole count space ahead can pass.
+The sizes are 3-bit sequence numbers, a 4-flit replay buffer, at most 4
+flits outstanding, an ack time-out of 6 cycles and retry limits of 3. The
+inputs are driven as the table below gives.
+
+==========================  ===============================================
+Input                       Behaviour in the harness
+==========================  ===============================================
+Flit offers                 Any cycle, on both sides
+Lane holds                  Any cycle, on both sides
+Channels                    Each flit delivered, dropped, or replaced by
+                            any value and flagged uncorrectable
+Corrected flag              Any cycle with an intact flit
+Training                    Drops in any cycle and returns in any later
+                            one. The first link starts empty, every later
+                            one resumes with the peer's last good number
+CRC match, idle fill        Free in every cycle
+Park, freeze, tunnel ports  Tied off
+==========================  ===============================================
+
+7.2 Scope
+---------
+
+The proof covers go-back-N replay, acks and NAKs, the ack time-out, both
+retry limits, lane holds, dropped and corrupted flits and the resume after
+a link-down. The tunnel ports are tied off, so the tunnel source and sink,
+the carried items and the void items of the failover rules (Thurso-CCB
+interface specification, section 5.6) take no part. No item is ever
+carried, so the transmitter never forms a void item, and a 3-bit slot
+cannot hold the tunnel bit, so no delivered flit decodes as a tunnel header
+or a void item. The proof was run again on the design with void items, and
+it holds for the retry path with the tunnels idle. Tunnels and copies are
+covered by the bounded handoff proof of section 6 and by simulation only.
+
+7.3 Invariants
+--------------
+
+llr-prove is proved by abc pdr, which finds its own invariants. It took
+2,196 s on its own and 2,542 s (1,909 s of processor time) within ``make
+formal FORMAL_JOBS=3``, both at a load average of about 40 to 60. k-induction
+would need the invariants in the table below, for each direction, and they
+are not written. The last two need a copy of the next sequence number that
+travels with each flit and ack through the stages, because the transmit
+stages hold under lane pacing while the receive stages move every cycle.
+
+==============================================  ==============================
+Invariant                                       State it relates
+==============================================  ==============================
+Next number equals the checker's accepted       Transmitter, checker
+count, expected number equals its delivered
+count plus a delivery in the output register,
+last good number is one below the expected
+Acknowledged number at or below the peer's      Transmitter, peer receiver
+last good, which is below the next number,
+with at most 3 flits outstanding
+Ready flag only with room in the window         Transmitter
+Replay buffer holds the flits of the last 4     Replay buffer, transmitter
+numbers written since the link was cleared,
+each flit equal to its number
+Replay pointer inside the written numbers       Transmitter
+while a replay runs
+Every sequenced flit in the transmit and        Transmit stages, channel,
+receive stages carries its own number           receive stages
+Every such number lies in a window below the    Transmit and receive stages
+next number that is narrower than the number
+space, in the order of the stages
+Every ack on the way back is at most 4 below    Peer transmitter, receive
+the peer's last good number and never ahead     stages
+of it
+Carried items, void bound and tunnel sink       Transmitter, receiver
+count stay empty
+==============================================  ==============================
+
+llr-cover shows a delivery after a resume at step 11, after a replay at
+step 13 and past a wrap of the sequence space at step 34. It runs to depth
+36, two steps past the deepest trace. The run of section 5 still used depth
+60, which changes nothing once every cover is reached.
+
+Three faster forms were tried and not taken. A split by direction needed
+2,228 s for one direction alone in an earlier run, and abc pdr with its
+schedule for several outputs turned off ran slower (frame 34 after 760 s of
+solver time, against 489 s). Cutting the ack timer,
+the replay limit and the undecodable limit to free inputs, which only adds
+behaviour, left abc pdr with 5 of 6 properties proved after 24 minutes at a
+load average of about 45, no faster than the proof without the cuts, so it
+was stopped.
