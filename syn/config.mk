@@ -27,6 +27,10 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
 
+# Macros are fixed in columns by a script, so the automatic placer has none
+# left to place and the step ends at once.
+export MACRO_PLACEMENT_TCL = $(THC_ROOT)/syn/pnr_macros.tcl
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -45,6 +49,13 @@ export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# Placement by wire length alone, and no repair after global routing, so that
+# the reduced build gets through in one pass. Setup and hold are repaired
+# after the clock tree.
+export GPL_TIMING_DRIVEN       = 0
+export GPL_ROUTABILITY_DRIVEN  = 0
+export SKIP_INCREMENTAL_REPAIR = 1
 
 # Recovery and removal checks start at the clock tree, once the reset net
 # has its buffers.
