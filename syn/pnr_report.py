@@ -62,8 +62,12 @@ def worst_path(lines, section):
 def drc_count(path):
     if not path.is_file():
         raise ReportError(f"missing router DRC report {path}")
-    return sum(1 for line in path.read_text().splitlines()
-               if line.strip().startswith("violation type"))
+    lines = [line for line in path.read_text().splitlines() if line.strip()]
+    count = sum(1 for line in lines if line.strip().startswith("violation type"))
+    # A report with text but no marker is in a form this reader does not know.
+    if lines and count == 0:
+        raise ReportError(f"router DRC report {path} has text but no violation markers")
+    return count
 
 
 def main():
