@@ -6,6 +6,7 @@ ${THC_ROOT}/rtl/link/thc_lane_pkg.sv
 ${THC_ROOT}/rtl/txn/thc_txn_pkg.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk_pkg.sv
 ${THC_ROOT}/rtl/txn/thc_in_trk_pkg.sv
+${THC_ROOT}/rtl/txn/thc_snp_retry_pkg.sv
 ${THC_ROOT}/dv/macros/thc_fakeram_model.sv
 ${THC_ROOT}/dv/macros/thc_fakeregfile_model.sv
 ${THC_ROOT}/dv/macros/fakeram7_256x256.sv
