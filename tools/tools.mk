@@ -70,9 +70,12 @@ TOOL_COMMANDS ?= poppy gatesyn verilator verilator_coverage slang sby yosys
 # -----------------------------------------------------------------------------
 
 # usage: $(SIM_GLS) -f LIST.f NETLIST.v $(SIM_GLS_CELLS) $(SIM_TOP) tb ..
-# The kit's cell models run without their specify blocks.
+# The kit's cell models run without their specify blocks. An unknown that
+# reaches the RAM models reports on every edge, so the run ends at the 200th
+# error rather than fill the disk; the target then fails.
 SIM_GLS_THREADS ?= 1
-SIM_GLS       ?= $(SIM) -nospecify --threads $(SIM_GLS_THREADS) --build-threads $(SIM_GLS_THREADS)
+SIM_GLS       ?= $(SIM) -nospecify --threads $(SIM_GLS_THREADS) --build-threads $(SIM_GLS_THREADS) \
+                 --stop-after-errors 200
 SIM_GLS_CELLS ?= $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
