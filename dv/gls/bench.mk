@@ -26,6 +26,6 @@ gls: $(PNR_NETLIST)
 	  echo "PASS gls $$test (reduced, seed $$seed), control outputs known after reset, $$seconds s"; \
 	else \
 	  echo "FAIL gls $$test (reduced, seed $$seed): $${result:-no result line}, exit $$rc," \
-	    "$$known of 2 sockets with known control outputs, $$seconds s, see $$log"; \
+	    "$$known of 2 sockets with known control outputs until the run ended, $$seconds s, see $$log"; \
 	  exit 1; \
 	fi
