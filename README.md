@@ -97,8 +97,8 @@ run again.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 99.9% and 93.8% (the two directions) | `make test-top` (target1) |
-| Data slots busy, both planes | at least 90% each | 82.8% to 83.0% | `make test-top` (target1_both) |
-| Data slots busy, even read, writeback and snoop mix | at least 90% | 68.4% and 68.4% on one plane, 53.0% to 53.3% on both | `make test-top` (even_mix, even_mix_both) |
+| Data slots busy, both planes | at least 90% each | 82.8% to 83.2% over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (target1_both) |
+| Data slots busy, even read, writeback and snoop mix | at least 90% | 68.8% and 68.5% on one plane, 52.9% to 53.4% on both, over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 314 and 318 cycles (plane 0), 314 and 306 (plane 1), 350 and 450 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Rule R9: tunneled copies replayed by the carrier after more than 256 - k new numbers of the copied plane | every flit once, in order | passes: 148 of 159 copies sent as void items after 183 new plane-0 numbers (carrier_wrap); 77 void items and 71 full copies (carrier_part), 78 and 70 with both planes back in one cycle (carrier_both), a second tunnel header held 151 cycles behind held copies (carrier_again); before the fix carrier_wrap lost 73 flits | `make test-llr` |
@@ -115,11 +115,11 @@ run again.
 | Two faulty lanes, 1% of flits each (target 3) | at least 95% of 1,000 cases localized in half width | 1,000 of 1,000 (seeds 1001 to 2000) | `make target3` (earlier design) |
 | Fault-free plane, single flips on one flit in 1,000 per lane | full width, no lane confirmed | 62 lanes isolated and returned per run of 150,000 flits (both directions, two seeds), none confirmed | `make test-link` (noise) (earlier design) |
 | One corrupted idle flit under saturated traffic | one NAK, one replay | one NAK, one replay, 4.2% of the next 4,096 flits sent again | `make test-link` (nak) (earlier design) |
-| Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts), 13 minutes a run (decoder 709 s, encoder 34 s, covers 22 s) | `make formal-pc` |
-| Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,827 s on a loaded machine), on the link retry before the void items of rule R9 | `make formal-llr` |
-| Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,325 s); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
-| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (197 s, 76 s); link and tags time out and the wait bound is undecided (Known issues) | `make formal-once` |
-| Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); the failover model passes (312,356 states, 24 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 44 s) and without the void items fails (12,724 states, a stream message repeated or lost); the three message models were not rerun | `make model` |
+| Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts); in one run of `make formal` the decoder took 516 s, the encoder 19 s and the covers 28 s | `make formal-pc` |
+| Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,196 s alone and 2,542 s within `make formal` on a loaded machine), rerun on the design with the void items of rule R9 with the tunnel ports tied off, so it covers the retry path and not the tunnels | `make formal-llr` |
+| Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
+| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (167 s, 89 s), and four of the five link tasks (window, out, rows, die: 217 s to 316 s) proved by 1-induction, each taking the invariant of the fifth (grant) from the cycle before; the grant and tags tasks time out at 900 s and the wait bound is undecided (Known issues) | `make formal-once` |
+| Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and pipeline models were not rerun | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -139.7 ps with an ideal clock on 396 endpoints (TNS -22,520 ps), +49.2 ps by the layout estimate; 1,072,177 cells | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
@@ -135,9 +135,10 @@ run again.
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) (earlier design) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) (earlier design) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +158.9 ps (+18.2 ps by the layout estimate), thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` (earlier design) |
-| Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps; the whole reduced build was not placed (Known issues) | `make pnr PNR_TOP=...` |
-| Equivalence of routed and synthesized netlists with their RTL | proved | routed thc_llr and thc_train, synthesized thc_train, thc_lane and thc_pack equivalent; the whole reduced build ended with no answer after 3,000 s | `make eqcheck` |
-| Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | passes smoke, 987 completions matched, control outputs known for 5,853 cycles after reset on each socket, 321 to 350 s | `make gls` |
+| Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps (earlier design) | `make pnr PNR_TOP=...` |
+| Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run | `make pnr-synth`, `make pnr` |
+| Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
+| Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
 | One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 5 lines gone (m10, m19, m20, m26, m29), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 13.5 minutes at 4 rows at a time | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 | Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
