@@ -46,6 +46,10 @@ module tb_train;
   logic        [1:0]                             up;
   logic        [1:0]                             train_err;
   logic        [1:0]                             reversed;
+  lane_vec_t   [1:0]                             lane_en;
+  logic        [1:0]                             fault;
+  logic        [1:0][LaneIdxW-1:0]               fault_lane;
+  logic        [1:0]                             fault_half;
 
   // channel c carries side c to side 1-c
   logic        [1:0][NumLanes-1:0][         5:0] offset;
@@ -73,8 +77,12 @@ module tb_train;
         .enable_i         (enable[side]),
         .retrain_i        (retrain[side]),
         .rx_map_i         (rx_map[side]),
+        .lane_en_i        (lane_en[side]),
         .peer_rx_map_o    (peer_rx_map[side]),
         .lock_fail_o      (lock_fail[side]),
+        .fault_o          (fault[side]),
+        .fault_lane_o     (fault_lane[side]),
+        .fault_half_o     (fault_half[side]),
         .state_kept_i     (kept[side]),
         .peer_state_kept_o(peer_kept[side]),
         .peer_valid_o     (peer_valid[side]),
@@ -369,6 +377,52 @@ module tb_train;
     end
   end
 
+  // ===========================================================================
+  // Lane faults reported at training
+  // ===========================================================================
+
+  // The reports of the latest lane evaluation are kept and compared at
+  // link-up with the enabled failed lanes that the held map did not leave out.
+  lane_vec_t   [1:0] reported;
+  int unsigned       reports  [2];
+
+  function automatic lane_vec_t held_out(lane_map_t map);
+    lane_vec_t lanes;
+    lanes = '0;
+    if (map.spare_used) lanes[map.spare_col] = 1'b1;
+    if (map.half) lanes[map.half_bad] = 1'b1;
+    return lanes;
+  endfunction
+
+  for (genvar side = 0; side < 2; side++) begin : g_report
+    always @(posedge clk) begin
+      if (g_side[side].u_train.state_q == 4'd5) begin
+        reported[side] = '0;
+      end else if (fault[side]) begin
+        if (reported[side][fault_lane[side]]) begin
+          $error("%s: side %0d lane %0d reported twice", phase, side, fault_lane[side]);
+          errors++;
+        end
+        if (fault_half[side] !== ref_map(rx_map[side], exp_fail[side]).half) begin
+          $error("%s: side %0d lane %0d reported with half %0b", phase, side, fault_lane[side],
+                 fault_half[side]);
+          errors++;
+        end
+        reported[side][fault_lane[side]] = 1'b1;
+        reports[side]++;
+      end
+      if (up[side] && !up_q[side]) begin
+        lane_vec_t expected;
+        expected = exp_fail[side] & ~held_out(rx_map[side]) & lane_en[side];
+        if (reported[side] !== expected) begin
+          $error("%s: side %0d reported lanes %h at training, %h expected", phase, side,
+                 reported[side], expected);
+          errors++;
+        end
+      end
+    end
+  end
+
   // transmitted training blocks, checked against the reference CRC
   logic [1:0] live_q;
 
@@ -433,6 +487,7 @@ module tb_train;
     enable = 2'b00;
     set_channel(0, order0, stuck0);
     set_channel(1, order1, stuck1);
+    lane_en = '1;
     for (int side = 0; side < 2; side++) begin
       rx_map[side] = LaneMapStraight;
       // a kept spare plus two failed lanes is a training error, which only
@@ -476,6 +531,9 @@ module tb_train;
   initial begin
     int side;
     errors      = 0;
+    reported    = '0;
+    reports     = '{0, 0};
+    lane_en     = '1;
     tb_retrain  = '0;
     tb_hold     = '0;
     noise_level = 0;
@@ -532,6 +590,16 @@ module tb_train;
     fresh_start(0, 1, 0, 0);
     wait_up(UpBoundFail, "both sides");
     traffic(TrafficLen);
+
+    phase = "disabled lane";
+    fresh_start(0, 1, 0, 1);
+    lane_en[1] = ~exp_fail[1];
+    wait_up(UpBoundFail, "both sides");
+    traffic(TrafficLen);
+    if (reports[0] == 0) begin
+      $error("%s: the enabled failed lane was not reported", phase);
+      errors++;
+    end
 
     phase = "two stuck lanes";
     fresh_start(0, 2, 0, 1);

@@ -10,29 +10,33 @@ module thc_train
 #(
     parameter int unsigned TxLead = 2
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  phy_word_t       phy_rx_i,
-    output phy_word_t       phy_tx_o,
-    input  phy_word_t       lane_tx_i,
-    output phy_word_t       lane_rx_o,
-    output logic            lane_rx_valid_o,
-    input  logic            enable_i,
-    input  logic            retrain_i,
-    input  lane_map_t       rx_map_i,
-    output lane_map_t       peer_rx_map_o,
-    output lane_vec_t       lock_fail_o,
-    input  logic            state_kept_i,
-    output logic            peer_state_kept_o,
-    output logic            peer_valid_o,
-    input  logic            hold_i,
-    input  logic            seq_valid_i,
-    input  seq_t      [1:0] last_good_i,
-    output logic            peer_seq_valid_o,
-    output seq_t      [1:0] peer_last_good_o,
-    output logic            up_o,
-    output logic            train_err_o,
-    output logic            reversed_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  phy_word_t                phy_rx_i,
+    output phy_word_t                phy_tx_o,
+    input  phy_word_t                lane_tx_i,
+    output phy_word_t                lane_rx_o,
+    output logic                     lane_rx_valid_o,
+    input  logic                     enable_i,
+    input  logic                     retrain_i,
+    input  lane_map_t                rx_map_i,
+    input  lane_vec_t                lane_en_i,
+    output lane_map_t                peer_rx_map_o,
+    output lane_vec_t                lock_fail_o,
+    output logic                     fault_o,
+    output logic      [LaneIdxW-1:0] fault_lane_o,
+    output logic                     fault_half_o,
+    input  logic                     state_kept_i,
+    output logic                     peer_state_kept_o,
+    output logic                     peer_valid_o,
+    input  logic                     hold_i,
+    input  logic                     seq_valid_i,
+    input  seq_t      [         1:0] last_good_i,
+    output logic                     peer_seq_valid_o,
+    output seq_t      [         1:0] peer_last_good_o,
+    output logic                     up_o,
+    output logic                     train_err_o,
+    output logic                     reversed_o
 );
 
   typedef enum logic [3:0] {
@@ -179,6 +183,50 @@ module thc_train
         adv_map_q   <= new_map;
       end else if (state_q inside {TR_OFF, TR_RESET, TR_LOCK}) begin
         adv_map_q <= rx_map_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lanes newly failed at training
+  // ===========================================================================
+
+  // Every enabled lane that fails a training the plane can come up from, and
+  // that the held map did not leave out, is reported once. Two such lanes
+  // are reported in consecutive cycles, the lower first.
+  lane_vec_t                report_q;
+  logic                     report_half_q;
+  logic      [LaneIdxW-1:0] report_lane;
+  logic                     fault_q;
+  logic      [LaneIdxW-1:0] fault_lane_q;
+  logic                     fault_half_q;
+
+  always_comb begin
+    report_lane = '0;
+    for (int lane = NumLanes - 1; lane >= 0; lane--) begin
+      if (report_q[lane]) begin
+        report_lane = LaneIdxW'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q      <= '0;
+      report_half_q <= 1'b0;
+      fault_q       <= 1'b0;
+      fault_lane_q  <= '0;
+      fault_half_q  <= 1'b0;
+    end else begin
+      fault_q <= 1'b0;
+      if (state_q == TR_MAP) begin
+        report_q      <= too_many ? '0 : fail_q & ~map_isolated(rx_map_i) & lane_en_i;
+        report_half_q <= new_map.half;
+      end else if (report_q != '0) begin
+        report_q[report_lane] <= 1'b0;
+        fault_q               <= 1'b1;
+        fault_lane_q          <= report_lane;
+        fault_half_q          <= report_half_q;
       end
     end
   end
@@ -450,6 +498,9 @@ module thc_train
   assign lane_rx_valid_o   = rx_data_q && up_o;
   assign peer_rx_map_o     = peer_map_q;
   assign lock_fail_o       = lock_fail_q;
+  assign fault_o           = fault_q;
+  assign fault_lane_o      = fault_lane_q;
+  assign fault_half_o      = fault_half_q;
   assign peer_state_kept_o = peer_kept_q;
   assign peer_valid_o      = peer_valid_q;
   assign peer_seq_valid_o  = peer_seq_valid_q;
@@ -475,5 +526,7 @@ module thc_train
   `THC_ASSERT(train_fail_limit, (state_q == TR_ALIGN) |-> lane_count(lock_fail_q) <= MaxFailLanes,
               clk_i, rst_ni)
   `THC_ASSERT(train_err_pulse, train_err_o |=> !train_err_o, clk_i, rst_ni)
+  `THC_ASSERT(train_fault_failed, fault_o |-> lock_fail_q[fault_lane_o], clk_i, rst_ni)
+  `THC_ASSERT(train_fault_no_error, (state_q == TR_MAP) && too_many |=> !fault_o, clk_i, rst_ni)
 
 endmodule

@@ -53,6 +53,8 @@ module thc_plane
     output logic                        train_err_o,
     output logic                        lane_fault_o,
     output logic         [LaneIdxW-1:0] lane_fault_idx_o,
+    output logic                        lane_fault_half_o,
+    output logic                        lane_fault_train_o,
     // counter events
     output logic                        cnt_tx_flit_o,
     output logic                        cnt_rx_flit_o,
@@ -99,12 +101,15 @@ module thc_plane
   // Training
   // ===========================================================================
 
-  phy_word_t lane_tx;
-  phy_word_t lane_rx;
-  logic      lane_rx_valid;
-  logic      llr_retrain;
-  lane_map_t peer_rx_map;
-  lane_map_t rx_map_init;
+  phy_word_t                lane_tx;
+  phy_word_t                lane_rx;
+  logic                     lane_rx_valid;
+  logic                     llr_retrain;
+  lane_map_t                peer_rx_map;
+  lane_map_t                rx_map_init;
+  logic                     train_fault;
+  logic      [LaneIdxW-1:0] train_fault_lane;
+  logic                     train_fault_half;
 
   thc_train u_train (
       .clk_i            (clk_i),
@@ -117,8 +122,12 @@ module thc_plane
       .enable_i         (enable_i),
       .retrain_i        (retrain_i || llr_retrain),
       .rx_map_i         (rx_map_o),
+      .lane_en_i        (lane_en_i),
       .peer_rx_map_o    (peer_rx_map),
       .lock_fail_o      (lock_fail_o),
+      .fault_o          (train_fault),
+      .fault_lane_o     (train_fault_lane),
+      .fault_half_o     (train_fault_half),
       .state_kept_i     (state_kept_i),
       .peer_state_kept_o(peer_state_kept_o),
       .peer_valid_o     (peer_valid_o),
@@ -153,6 +162,8 @@ module thc_plane
   logic     [LaneCodeW-1:0] lc_rx;
   col_vec_t                 col_err;
   logic                     dlv_wire;
+  logic                     check_fault;
+  logic     [ LaneIdxW-1:0] check_fault_lane;
 
   thc_lane u_lane (
       .clk_i             (clk_i),
@@ -181,9 +192,16 @@ module thc_plane
       .cfg_threshold_i   (cfg_threshold_i),
       .cfg_check_len_i   (cfg_check_len_i),
       .col_err_o         (col_err),
-      .lane_fault_o      (lane_fault_o),
-      .lane_fault_idx_o  (lane_fault_idx_o)
+      .lane_fault_o      (check_fault),
+      .lane_fault_idx_o  (check_fault_lane)
   );
+
+  // The check only runs with the plane up and training reports only while it
+  // is down, so the two never coincide.
+  assign lane_fault_o       = check_fault || train_fault;
+  assign lane_fault_idx_o   = train_fault ? train_fault_lane : check_fault_lane;
+  assign lane_fault_half_o  = train_fault ? train_fault_half : rx_map_o.half;
+  assign lane_fault_train_o = train_fault;
 
   // ===========================================================================
   // Park enable
@@ -276,5 +294,6 @@ module thc_plane
   `THC_ASSERT_INIT(plane_index, Plane < NumPlanes)
   `THC_ASSERT(plane_dlv_needs_up, dlv_wire |-> $past(up_o, 2), clk_i, rst_ni)
   `THC_ASSERT(plane_rx_valid_needs_up, lane_rx_valid |-> up_o, clk_i, rst_ni)
+  `THC_ASSERT(plane_fault_one_source, !(check_fault && train_fault), clk_i, rst_ni)
 
 endmodule

@@ -108,6 +108,8 @@ module thc_top
   logic      [  NumPlanes-1:0]               plane_train_err;
   logic      [  NumPlanes-1:0]               plane_lane_fault;
   logic      [  NumPlanes-1:0][LaneIdxW-1:0] plane_lane_fault_idx;
+  logic      [  NumPlanes-1:0]               plane_lane_fault_half;
+  logic      [  NumPlanes-1:0]               plane_lane_fault_train;
   logic      [  NumPlanes-1:0]               plane_peer_kept;
   logic      [  NumPlanes-1:0]               plane_peer_valid;
   logic      [  NumPlanes-1:0]               plane_peer_seq_valid;
@@ -271,6 +273,8 @@ module thc_top
         .train_err_o       (plane_train_err[p]),
         .lane_fault_o      (plane_lane_fault[p]),
         .lane_fault_idx_o  (plane_lane_fault_idx[p]),
+        .lane_fault_half_o (plane_lane_fault_half[p]),
+        .lane_fault_train_o(plane_lane_fault_train[p]),
         .cnt_tx_flit_o     (cnt_tx_flit[p]),
         .cnt_rx_flit_o     (cnt_rx_flit[p]),
         .cnt_replay_o      (cnt_replay[p]),
@@ -580,7 +584,8 @@ module thc_top
     pl = first_plane(plane_lane_fault);
     err_info[ELaneFault].plane = pl;
     err_info[ELaneFault].ctx[4:0] = plane_lane_fault_idx[pl];
-    err_info[ELaneFault].ctx[8] = plane_rx_map[pl].half;
+    err_info[ELaneFault].ctx[8] = plane_lane_fault_half[pl];
+    err_info[ELaneFault].ctx[9] = plane_lane_fault_train[pl];
 
     err_valid[EPeerLost] = err_peer_lost;
     err_info[EPeerLost].ctx[0] = err_by_report;
