@@ -1178,6 +1178,14 @@ are compared, which are rows 4 to 62 and row 3 of columns 8 to 15. If one or
 two columns differ, one is added to each of them. This finds a lane that
 flips each one it carries, whose column check does not fail.
 
+Only one raw copy is held at a time, so the compare adds at most one count
+for each link-retry round trip. A lane that is found by the compare alone
+is counted about once in every R + 1/f flits, where R is the round trip in
+flits and f the fraction of flits on which the fault is active. It becomes
+a suspect only when DET_WINDOW holds DET_THRESHOLD such intervals. For
+example, with R of 150 flits, a fault on 2% of flits gives about 2.6 counts
+in a window of 512 flits and about 20 in the reset window of 4,096 flits.
+
 At the end of a window, lanes with a count of at least DET_THRESHOLD are
 suspects. A lane whose count is zero is never a suspect, so a DET_THRESHOLD
 of zero acts as one, and a clean plane isolates no lane. The suspect with
