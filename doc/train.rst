@@ -56,8 +56,12 @@ lane_rx_valid_o     out    logic        ``lane_rx_o`` carries flits
 enable_i            in     logic        Plane enable
 retrain_i           in     logic        Pulse: drop the plane and train again
 rx_map_i            in     lane_map_t   Receive map kept from before training
+lane_en_i           in     lane_vec_t   Lane enables, for the fault report only
 peer_rx_map_o       out    lane_map_t   Peer's advertised receive map, valid at up
 lock_fail_o         out    lane_vec_t   Lanes that failed in the last evaluation
+fault_o             out    logic        Pulse: a lane newly failed at training
+fault_lane_o        out    lane index   Lane of ``fault_o``
+fault_half_o        out    logic        The map of ``fault_o`` is half width
 state_kept_i        in     logic        This side holds transaction state
 peer_state_kept_o   out    logic        Peer's state bit, valid with ``peer_valid_o``
 peer_valid_o        out    logic        Good blocks from the peer are arriving
@@ -139,6 +143,14 @@ Failed lanes are counted together with the lanes that ``rx_map_i`` already
 leaves out. More than two is a training error. ``train_err_o`` pulses and
 training starts again. An order other than straight or reversed therefore ends
 as a training error unless it moves at most two lanes.
+
+When the evaluation is no training error, every failed lane that is enabled
+in ``lane_en_i`` and that ``rx_map_i`` does not leave out is reported on
+``fault_o`` for one cycle, with ``fault_half_o`` from the advertised map. Two
+such lanes are reported in consecutive cycles, the lower first. The top level
+logs each report as ERR_LANE_FAULT with the training bit set. Because the held
+map follows the advertised one while the plane is down, a lane is not reported
+again when training restarts.
 
 6 Lane map
 ==========
