@@ -161,15 +161,17 @@ Data loss and hangs, which a release must not have:
 
 Targets and other items:
 
-- Target 1 on both planes is 82.8% to 83.0% against 90%, and the even mix
-  68.4% on one plane and 53.0% to 53.3% on both. The split intake lifted
-  both-plane target 1 from 46.2% to 47.1% and the one-plane even mix from
-  51.0%. The hold-time monitor of the target1_both run names out_trk's bank
-  entries as the limiting resource (a bank full in about 15% of cycles).
-  out_trk entries are held 271 cycles on average for a read and 357 to 360
-  for a writeback against the 350-cycle budget, most of it between the link
-  send and the peer's answer (268 to 349 cycles against 256), while the
-  peer's in_trk holds a read 80 cycles against its 90.
+- Target 1 on both planes is 82.8% to 83.2% against 90%, and the even mix
+  68.5% to 68.8% on one plane and 52.9% to 53.4% on both, each measured over
+  40,000 cycles after a 30,000-cycle warm-up (within 0.4 points of the
+  100,000-cycle window used before). The split intake lifted both-plane
+  target 1 from 46.2% to 47.1% and the one-plane even mix from 51.0%. The
+  hold-time monitor of the target1_both run names out_trk's bank entries as
+  the limiting resource (a bank full in about 15% of cycles). out_trk
+  entries are held 271 cycles on average for a read and 357 to 360 for a
+  writeback against the 350-cycle budget, most of it between the link send
+  and the peer's answer (268 to 349 cycles against 256), while the peer's
+  in_trk holds a read 80 cycles against its 90.
 - The even mix on both planes is bounded at 75.3% by the 64 write-data
   buffers (Thurso-CCB architecture, section 7): each is held about 85
   cycles with the bench's 64-cycle home, so they carry 64 / 85 = 0.753
@@ -186,42 +188,72 @@ Targets and other items:
   credits the die cannot send WB_DATA to out_trk.
 - The exactly-once completion proof (`make formal-once`) runs at 4 out_trk
   entries with per-entry link, peer and die bounds and the per-stream
-  request queues. Its counts and epoch tasks are proved by k-induction
-  (197 s and 76 s). The link and tags tasks time out (induction step open
-  after 1,200 s to 3,000 s with two solvers) and the wait bound
-  B = (I+E)(T+S) (Proofs and equivalence, section 4.2) stays undecided after
-  1,200 s of abc pdr, because the age invariants that k-induction needs are
-  not written; the three are listed in `formal/known_failures`. The
-  properties run as concurrent assertions in the top-level runs.
-- The cross-plane handoff proof (`make formal-handoff`) is bounded at 25
-  cycles, which reaches neither a wrap of the sequence space nor a nested
-  copy (plane 0 goes down once, plane 1 stays up); abc pdr on it was
-  stopped after 38 minutes without an answer.
-- `make formal` has not been run as a whole on the current design, and it
-  is not in the default CI parts: link retry's proof alone took 2,827 s on
-  a loaded machine (limit 3,000 s), the credit tasks 912 s to 1,376 s each,
-  and the three open once tasks run to their limits.
+  request queues. Counts and epoch are proved by k-induction (167 s and
+  89 s). The link group is split by invariant: window, out, rows and die
+  are proved by 1-induction (217 s to 316 s), each taking the grant
+  invariant from the cycle before, and the grant task itself times out at
+  900 s, so the group is not proved until it closes. The tags task times
+  out at 900 s, and the wait bound B = (I+E)(T+S) (Proofs and equivalence,
+  section 4.2) stays undecided, because its age invariants are not written.
+  The likely missing invariants (a window invariant of the die data queue,
+  the die's grants from the response queue tied to the checker's records)
+  are named in `formal/known_failures`, where the three tasks are listed.
+  The properties run as concurrent assertions in the top-level runs.
+- The cross-plane handoff proof (`make formal-handoff`) lets either plane
+  fail and train again, so a carrier can die holding the other plane's
+  copies, and wires the cover counts so that void items are formed. It is
+  bounded at 26 cycles (abc bmc3, 749 s alone), which reaches a void item
+  (step 22) and a nested copy (step 23) but not a wrap of the sequence
+  space, which two fixed cover traces first reach at steps 66 and 69. Each
+  further cycle about doubles the run time, so a bound covering a wrap is
+  out of reach, and the k-induction invariants are not written; abc pdr
+  proved the no_header assertions unbounded and was stopped with the order
+  assertions open after 42 minutes. An outage of both planes, a second
+  outage of one plane and side B's own tunnels are not in the harness.
+- `make formal` is part of CI and runs every task, the three listed ones
+  to their limits. One whole run at 3 jobs took 4,192 s of wall time and
+  8,479 s of processor time on a loaded machine (Proofs and equivalence,
+  section 5), far past the 20 to 25 minutes CI gives it. llr-prove alone
+  needs about 32 minutes of processor time and has no inductive invariants
+  of its own (section 7 of that document lists them), and the credit tasks
+  11 to 22 minutes each.
 - Coverage (`make coverage`) has not been run as a whole and is not in the
-  default CI parts. Over partial data (14 top-level runs of the reduced
-  build, 4 mesh runs and the in_trk, out_trk, route, csr and RAM benches)
-  it measured 96.3% of lines and 93.6% of branches over 74 rtl files and
-  hit 114 of the 147 cover points; the link, lane, train, llr and pack
-  builds were not reached, and the missed points (credit exhaustion per
-  class, tunnel headers, error responses, half width, the replay limit,
-  training errors, snoop retries on plane 1) have no run yet. Three
-  top-level runs fail under the coverage simulator
-  (`dv/coverage/known_failures`): ft3_stale_copy on the reduced build, and
-  target1 and dr1_wb_burst, whose checks hold the full build's figures and
-  fail on the reduced build in either simulator. The coverage build keeps
-  RTL functions apart and was seen to order a function that read module
-  registers wrongly (out_trk's bank lookup, now written with arguments), so
-  an RTL function must read only its arguments.
-- Place and route of the reduced build has not been completed: it is
-  904,137 cells after synthesis, and macro placement did not finish. Two
-  units, thc_llr and thc_train, were placed and routed from the same
-  settings with every net routed, no DRC violation and positive setup and
-  hold slack at both corners, and are proved equal to their RTL. Whole-block
-  equivalence of the reduced build ends with no answer after 3,000 s.
+  default CI parts. Its builds keep modules and functions apart, and on
+  the loaded machine the top-level build took 1,989 s and the link build
+  4,740 s of wall time, while the lane build was still compiling one
+  40 MB file after 72 minutes. Over partial data (15 of its 18 builds and
+  89 of its 108 runs) it measured 98.0% of lines (1,079 of 1,101) and
+  97.0% of branches (1,168 of 1,204), and hit 138 of the 147 cover points,
+  with 7 listed in `dv/coverage/exclusions` with their reasons and 2
+  missed (the lane-map plane bins, sampled only by the mesh build, which
+  did not finish), so the target fails. The top-level runs added since
+  (credit exhaustion, error responses, snoop retries on plane 1, plane 1's
+  tunnel) are not yet in its run list, and would hit bins that are listed.
+  The coverage build keeps RTL functions apart and was seen to order a
+  function that read module registers wrongly (out_trk's bank lookup, now
+  written with arguments), so an RTL function must read only its
+  arguments.
+- Place and route of the reduced build has not been completed. With its
+  195 RAM macros fixed in columns by a script, the flow reached detailed
+  placement (1,076,661 cells, 47% utilization, WNS -1,127.4 ps at the slow
+  corner before the clock tree, worst path the port-to-port APB read) after
+  1 h 44 min, and the clock tree step was stopped when the shared machine's
+  swap passed 8 GB. Two units, thc_llr and thc_train, were placed and
+  routed from the same settings on an earlier design with every net
+  routed, no DRC violation and positive setup and hold slack at both
+  corners. Every unit of the reduced build is proved equal to its RTL on
+  its own, but the logic of thc_top, thc_plane and thc_txn between them is
+  not, and whole-block equivalence ended with no answer after 3,000 s.
+- The gate-level run (`make gls`) fails on the current design: started from
+  X, socket 0's replay RAMs get an unknown enable or address about 717
+  cycles after reset and phy_tx_o goes unknown at 722. The first register
+  seen to turn unknown is in_trk's wdat_dup_q, which has no reset and loads
+  from the write-data payload while it is not valid; the unknown then
+  reaches out_trk's allocation row and a reset register of the link ack
+  count. That is the order the values turned unknown, not a proven cause;
+  whether it is the pessimism of the netlist's X model or a real use of an
+  unset value was not found. The RTL with the macro models passes the same
+  test from the same start.
 - Synthesis misses 480 MHz with an ideal clock: full size by 101.9 ps on
   8 endpoints and the reduced build by 139.7 ps on 396, after two attempts
   on the merged design. Route's recovery timer (design review F-8) is
@@ -234,6 +266,14 @@ Targets and other items:
   ft2_nested_copy on three seeds (a request or snoops never delivered after
   the nested failover), so it was taken out; the cause of the hang was not
   found.
+- Two top-level runs fail on their own expectations and are listed in
+  `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
+  out, but out_trk holds 256 entries a stream (specification section 1.3)
+  against 256 REQ credits that in_trk returns as it takes each request, so
+  they cannot run out and the cover bin is out of reach. lane_detect_w512
+  expects a ones fault on 2% of flits to be spared with a 512-flit
+  detector window, which the detector window rule of section 5.4 does not
+  give (about 2.6 raw-copy counts a window against a threshold of 4).
 - Equivalence runs treat X in the reference as any value, because of reads
   past the end of arrays whose size is not a power of two (thc_csr,
   thc_rsp_merge, thc_rsp_dispatch, thc_fab_port_tx, in_trk, thc_lane_ctl).
