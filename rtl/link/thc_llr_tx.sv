@@ -386,6 +386,46 @@ module thc_llr_tx #(
   end
 
   // ===========================================================================
+  // Header of an abandoned tunnel
+  // ===========================================================================
+
+  // A tunnel abandoned part way leaves its header announcing more items than
+  // were carried, and a flit parked after the last item would be counted as
+  // one of them. Once a flit is parked behind held items, the header is read
+  // back with tunnel_last cut to the items taken, so the count ends there. A
+  // tunnel that goes on after an outage never sees a park, because the hold
+  // keeps pack's flit out.
+  localparam int unsigned GoodLo = 8;
+  localparam int unsigned LastLo = GoodLo + SeqW + 1;
+  localparam int unsigned HeaderW = LastLo + SeqW;
+  localparam int unsigned HeaderWideW = (SlotW > HeaderW) ? SlotW : HeaderW;
+
+  seq_t carry_tlast_q;
+  logic carry_parked_q;
+  logic read_header_q;
+  seq_t header_good;
+
+  assign header_good = seq_t'(HeaderWideW'(tunnel_in_slots_i) >> GoodLo);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_tlast_q  <= '0;
+      carry_parked_q <= 1'b0;
+    end else begin
+      if (carry_header) begin
+        carry_tlast_q <= header_good;
+      end else if (carry_take) begin
+        carry_tlast_q <= carry_tlast_q + SeqOne;
+      end
+      if (carry_header) begin
+        carry_parked_q <= 1'b0;
+      end else if (park && tx_ready_o && carry_held_q) begin
+        carry_parked_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Own tunnel cover
   // ===========================================================================
 
@@ -452,6 +492,7 @@ module thc_llr_tx #(
   logic             ram_req;
   logic [AddrW-1:0] ram_addr;
   logic [SlotW-1:0] ram_rdata;
+  logic [SlotW-1:0] ram_word;
   logic             tunnel_read;
   logic [AddrW-1:0] tunnel_addr;
 
@@ -476,6 +517,40 @@ module thc_llr_tx #(
       .rdata_o(ram_rdata)
   );
 
+  // The RAM output holds the word of the last read. Once the ack has passed
+  // the header, its address can hold a newer flit, so the header counts as
+  // read only while it is unacknowledged.
+  seq_t header_dist;
+  logic header_unacked;
+
+  assign header_dist    = carry_hdr_q - acked_q;
+  assign header_unacked = carry_held_q && (header_dist != '0) && (header_dist <= outstanding);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_header_q <= 1'b0;
+    end else if (ram_req && !accept) begin
+      read_header_q <= header_unacked && (ram_addr == carry_hdr_q[AddrW-1:0]);
+    end
+  end
+
+  logic [HeaderWideW-1:0] read_wide;
+  seq_t                   read_good;
+  seq_t                   read_last;
+
+  assign read_wide = HeaderWideW'(ram_rdata);
+  assign read_good = read_wide[GoodLo+:SeqW];
+  assign read_last = read_wide[LastLo+:SeqW];
+
+  always_comb begin
+    logic [HeaderWideW-1:0] word;
+    word = read_wide;
+    if (read_header_q && carry_parked_q && carry_held_q) begin
+      word[LastLo+:SeqW] = carry_tlast_q;
+    end
+    ram_word = word[SlotW-1:0];
+  end
+
   // ===========================================================================
   // Tunnel source
   // ===========================================================================
@@ -495,7 +570,7 @@ module thc_llr_tx #(
       .busy_o        (tunnel_busy),
       .ram_read_o    (tunnel_read),
       .ram_addr_o    (tunnel_addr),
-      .ram_rdata_i   (ram_rdata),
+      .ram_rdata_i   (ram_word),
       .out_valid_o   (tunnel_out_valid_o),
       .out_slots_o   (tunnel_out_slots_o),
       .out_ready_i   (tunnel_out_ready_i),
@@ -534,7 +609,7 @@ module thc_llr_tx #(
       .replay_ptr_i(replay_ptr_q),
       .next_seq_i  (next_seq_q),
       .new_slots_i (new_slots),
-      .ram_rdata_i (ram_rdata),
+      .ram_rdata_i (ram_word),
       .lc_tx_i     (lc_tx_i),
       .last_good_i (last_good_i),
       .nak_send_i  (nak_send_i),
@@ -600,6 +675,11 @@ module thc_llr_tx #(
   `THC_ASSERT(llr_tx_open_is_held, carry_open_q |-> carry_held_q, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_replay_held_open, replaying && carry_held_q |-> carry_open_q, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_header_alone_held, carry_header |-> !carry_held_q, clk_i, rst_ni)
+  // a cut header never announces more items than it did
+  `THC_ASSERT(
+      llr_tx_header_cut_short,
+      read_header_q && carry_parked_q && carry_held_q |-> seq_t'(carry_tlast_q - read_good) <= seq_t'(read_last - read_good),
+      clk_i, rst_ni)
   `THC_ASSERT(llr_tx_void_in_replay, replay_void && replaying |-> carry_open_q && item_index != '0,
               clk_i, rst_ni)
   // own cover: the ack stays inside the tunnel range until it passes it
