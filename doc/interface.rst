@@ -1491,7 +1491,12 @@ tunneled flits it had sent, and the receiver keeps its count of tunneled
 flits still to come across the resume. When the plane that failed
 first comes back first instead, the interrupted tunnel is abandoned. That
 plane resumes its own flits from the peer's last_good, and then carries the
-other plane's flits from the peer's last_good of that plane as a tunnel. A
+other plane's flits from the peer's last_good of that plane as a tunnel.
+From the abandon on, the carrying plane sends the abandoned tunnel's header,
+wherever it sends it again, with tunnel_last set to the number of the last
+flit it had tunneled. The header then announces only the tunneled flits that
+follow it in the carrying plane's sequence, so a flit parked behind them
+(section 5.6) is delivered as a flit of the carrying plane. A
 tunnel header found among these tunneled flits, and the flits it announces,
 are counted on the other plane and not delivered, because they are flits of
 the returned plane that its resume has already delivered. The last flit of

@@ -737,6 +737,20 @@ still unacknowledged leaves 255 flits outstanding, and the window stays
 closed until acks bring the count below 254. A link that starts empty
 discards a parked flit with the rest of the buffer, as after a peer lost.
 
+A carrier that goes down while it takes a tunnel can have the tunnel
+abandoned, when the tunneled plane comes back first, and then park a flit
+of its own behind the items it took. The header in its replay RAM still
+announces the full tunnel, so a receiver would count the parked flit as one
+of the header's items and drop it. The survivor therefore keeps the header's
+last_good plus the number of items taken, and once it has parked a flit
+behind held items it sends the header, when it is read again for a replay
+or for the other plane's tunnel, with tunnel_last set to that value. The
+header then announces exactly the items that follow it. The header counts
+as read only while it is unacknowledged, because its RAM address can hold a
+newer flit after that. A tunnel that goes on after an outage of its carrier
+never meets a park, since the hold keeps pack's flit out, so its header is
+sent as written.
+
 Pack must build no further flit for a plane once the plane has parked,
 because a full window leaves room for one park only, and a second flit
 would stay in pack's flit register. Route holds or moves the streams of the
