@@ -524,7 +524,7 @@ module thc_llr_tx #(
   logic header_unacked;
 
   assign header_dist    = carry_hdr_q - acked_q;
-  assign header_unacked = carry_held_q && (header_dist != '0) && (header_dist <= outstanding);
+  assign header_unacked = carry_window && (header_dist != '0) && (header_dist <= carry_dist);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
