@@ -505,6 +505,25 @@ was shown by a failing case or a failing path.
        stream, so at most one flit is built for a down plane (section 5.6),
        with the assertion llr_park_last.
      - dv/top run kill_slow_detect (``make test-top-failover``) passes.
+   * - F-10
+     - Plane 1 dies part-way through carrying plane 0's tunnel and plane 0
+       trains first, so that tunnel is abandoned. The flit pack had built
+       for plane 1 is parked as its next number, behind the items plane 1
+       had carried. When plane 0 then tunnels plane 1's flits, the receiver
+       counts the abandoned header's full tunnel_last (174 items, 27 sent)
+       and drops the parked flit as one more nested copy, and with it an
+       RD_SHARED (ft2_nested_copy seeds 51, 57 and 58 hung once the intake
+       timing change moved messages into that flit).
+     - Data loss, hang
+     - Once a flit is parked behind carried items, the carrier sends the
+       abandoned header again, in a replay or in the other plane's tunnel,
+       with tunnel_last cut to the items it took, while that header is
+       unacknowledged (section 5.8). A receiver that took the header on the
+       carrier's own link before it died is not sent the cut header again;
+       that case is reasoned, not tested.
+     - dv/top runs ft2_nested_copy on seeds 51 to 54, 57 and 58
+       (``make test-top-failover``) pass; ``make test-llr`` passes. The
+       handoff proof was not rerun before this change landed in CI.
 
 4 Review of the split intake
 ============================
