@@ -34,7 +34,7 @@ The items below are built and covered by the tests named.
 | Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send | `make test-intrk` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
-| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
+| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap, an abandoned tunnel's header sent again cut to the items taken | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
 | Three sockets in a full mesh (six bridges) with a fabric model per socket and one reference model of every line's value and holders: snoops to both peers, die backpressure, socket reset with peer-lost cleanup, writebacks already in the receive queues completed with the home | `make test-mesh` |
 
 Plane failover, restore and the outage of both planes run end to end at the
@@ -108,6 +108,9 @@ run again.
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check (earlier design) |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) (earlier design) |
 | Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 passes, checked by the copy wait of rule R9 (specification section 5.6): with 132 copies and the tunnel header left open on plane 0 and 132 plane-1 flits owed when plane 1 retrained, socket 0 sent idle flits only on plane 1 for the 4,804 cycles until plane 0's ack covered the copies, then socket 1 delivered the copies and 400 new plane-1 numbers in 2,000 cycles, every plane-1 number once; FT-3b (plane 0 killed in that wait, 2,127 cycles in) passes: the wait ended at plane 0's link-down, the copies went as nested copies in plane 0's tunnel, and the plane-0 flit that pack had built with 254 plane-0 flits unacknowledged was parked, so that tunnel carried 255 flits (last_good 56, tunnel_last 55) and socket 1 delivered every plane-0 and plane-1 number in order; FT-5 passes (socket 1 answers the retries with epoch 5 and logs no error) | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft3b_carrier_down, ft5_retry_order) (earlier design) |
+| Link credits of each class used up on both streams (the receiving die holds its credits) | never exceeded, returned once the hold ends | passes for SNP, RSP, response data and writeback data (credit_snp, credit_rsp, credit_rdat, credit_wdat; credit_snp also on the reduced build); REQ cannot run out (Known issues) | `make test-top` |
+| Error responses, replay limit, lane fault at training, lane spare and half width, snoop retries on plane 1 and two in one cycle, plane 1 tunneled on plane 0 | the specification's outcome at the ports | pass (err_rsp, replay_limit, lane_train, lane_train_report, lane_detect, snoop_retry_planes, tunnel_p1); lane_detect_w512 fails on its own expectation (Known issues) | `make test-top`, `make test-top-failover` |
+| Interface outcomes of design review SR-8: interrupt timing, a counter read in its event cycle, prdata outside an access, RETRAIN with PLANE_EN clear, DET_THRESHOLD 0 | as the specification now states | pass (sr8_apb, sr8_det_zero) | `make test-top` |
 | Zero-load latency, die port to die port, backplane excluded | 32 cycles | 32 (RD_SHARED), 32 (COMP_DATA) | `make test-top` (latency) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` (earlier design) |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
@@ -120,8 +123,8 @@ run again.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (167 s, 89 s), and four of the five link tasks (window, out, rows, die: 217 s to 316 s) proved by 1-induction, each taking the invariant of the fifth (grant) from the cycle before; the grant and tags tasks time out at 900 s and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and pipeline models were not rerun | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | -139.7 ps with an ideal clock on 396 endpoints (TNS -22,520 ps), +49.2 ps by the layout estimate; 1,072,177 cells | `make synth SYN_F=rtl/thc_reduced.f` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -65.2 ps with an ideal clock on 33 endpoints (TNS -918.9 ps), 1,240,531 cells, all from in_trk half 1's lane register into its answer grant queue; measured before the last link retry change and the training's lane-fault report | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | +43.6 ps with an ideal clock, no failing endpoint, 1,084,580 cells; measured before the training's lane-fault report | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) (earlier design) |
@@ -158,6 +161,12 @@ Data loss and hangs, which a release must not have:
   The home is unreachable, so no bridge can deliver them; the lines that
   had reached the home side's receive queues are completed with the home
   (`make test-top-failover` and `make test-mesh`, peer_lost_wb_queue).
+
+- Found by reasoning and not tested: when a carrier dies after the
+  receiver took its tunnel header on the carrier's own link, the header
+  cut to the items taken (design review F-10) is not sent to that receiver
+  again, so it still waits for the rest of the tunnel and a flit parked
+  behind the items would be dropped.
 
 Targets and other items:
 
@@ -254,18 +263,14 @@ Targets and other items:
   whether it is the pessimism of the netlist's X model or a real use of an
   unset value was not found. The RTL with the macro models passes the same
   test from the same start.
-- Synthesis misses 480 MHz with an ideal clock: full size by 101.9 ps on
-  8 endpoints and the reduced build by 139.7 ps on 396, after two attempts
-  on the merged design. Route's recovery timer (design review F-8) is
-  closed. The remaining paths run from out_trk's intake queue through its
-  grants into the die response queue, from fab_port's request queue
-  through the stream hash into the intake, and through in_trk's
-  unknown-ID error sources. Registering the intake's grants, carrying the
-  stream bit from fab_port and registering the error sources closed both
-  builds (+0.5 ps full size), but that change hung the top-level run
-  ft2_nested_copy on three seeds (a request or snoops never delivered after
-  the nested failover), so it was taken out; the cause of the hang was not
-  found.
+- Synthesis misses 480 MHz at full size by 65.2 ps on 33 endpoints, all
+  from in_trk half 1's lane register into its answer grant queue, after
+  the intake grants were registered ahead of the die response queue,
+  fab_port carries each request's stream bit and in_trk's unknown-ID
+  error sources are registered; the reduced build closes (+43.6 ps). A
+  registered grant flag per lane beside the lane register is the likely
+  fix and has not been tried. The grant staging costs target 1's return
+  direction 0.4 points (93.4% against 93.8% before, still above 90%).
 - Two top-level runs fail on their own expectations and are listed in
   `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
   out, but out_trk holds 256 entries a stream (specification section 1.3)
