@@ -666,10 +666,8 @@ Port (in_trk side)           Lanes       Meaning
 
 Error outputs carry ``err_info_t``, with the context of the error table of
 the specification, section 6. They and the counts are registered, so they
-follow their event by one cycle. The exception is ``err_unknown_id_o`` with
-its context, which follows by two cycles, because each half registers its
-sources of an unknown ID before choosing one of them. When two errors of
-one kind fall in one cycle, one is reported.
+follow their event by one cycle. When two errors of one kind fall in one
+cycle, one is reported.
 
 5 Verification
 ==============

@@ -74,11 +74,6 @@ that buffer, and its credit is returned then. No lane is
 taken while in reset or before ``ready_i``, because the die then holds no
 credits.
 
-A request slot also holds the stream of its line (``stream_of`` of the
-address), formed as the request is written. It leaves on
-``out_trk_req_stream_o`` beside the request, so out_trk sorts requests by
-stream without the address hash on its ready path.
-
 Each buffer is read in order. A message goes to the next free lane of its
 tracker port and is offered only when every older message of its buffer has
 been taken in the same cycle. A message therefore waits only for its own
@@ -108,7 +103,7 @@ older. Messages are ``fab_msg_t``, or ``fab_dat_t`` on the dat ports.
 =============================  =====  =============================================
 Port group (prefix)            Lanes  Direction and contents
 =============================  =====  =============================================
-``out_trk_req_``               2      To out_trk, requests, each with its stream
+``out_trk_req_``               2      To out_trk, requests
 ``out_trk_ack_``               4      To out_trk, COMP_ACK
 ``out_trk_wb_``                2      To out_trk, WB_DATA
 ``in_trk_rsp_``                4      To in_trk, COMP, WB_GRANT, SNP_RSP, ERR
@@ -201,15 +196,15 @@ index.
 --------------
 
 Requests from fab_port are sorted by stream into two queues of 32 entries
-(thc_out_trk_intake, one per stream). Each request's stream comes with it
-from fab_port's request buffer, its plane is taken from route's lookup port
-as it enters, and the epoch is taken from ``epoch_i`` at allocation. Lane k
-of the request port is ready while the queue of its stream has room for it
-and for the older lanes of the same stream. Each stream looks at its two
-oldest requests every cycle. A request is taken when its bank has a free
-entry and the stream's request queue to pack has room, and the second only
-when the first is taken. Two requests of one bank take the even and the odd
-half, so up to four entries are allocated in a cycle.
+(thc_out_trk_intake, one per stream). Their streams and planes are taken
+from route's lookup ports as they enter, and the epoch is taken from
+``epoch_i`` at allocation. Lane k of the request port is ready while the
+queue of its stream has room for it and for the older lanes of the same
+stream. Each stream looks at its two oldest requests every cycle. A request
+is taken when its bank has a free entry and the stream's request queue to
+pack has room, and the second only when the first is taken. Two requests of
+one bank take the even and the odd half, so up to four entries are
+allocated in a cycle.
 
 A request whose bank is full waits at the head of its stream's queue and
 holds up only the requests of that stream. The other stream keeps being
@@ -220,24 +215,17 @@ same way, by keeping its credits.
 
 A writeback is granted in the cycle it is allocated. In place of room in
 the link request queue it needs a free place for its line and room in the
-die response queue, and rsp WB_GRANT (tag t, ack_id i) is placed in a
-register in that cycle and pushed into the die response queue in the next.
-Each stream has 16 places, one per line of its link writeback queue. A
-place is held from the grant until the bank passes the line to that queue
-or discards it, and then for as long as the line waits there. The die's
-WB_DATA therefore always finds room and never waits for link credits, so
-the snoop data behind it on the die data channel does not wait either. A
-writeback without a free place waits at the head of its stream's queue like
-a request whose bank is full.
+die response queue, and rsp WB_GRANT (tag t, ack_id i) is pushed into the
+die response queue in that cycle. Each stream has 16 places, one per line
+of its link writeback queue. A place is held from the grant until the bank
+passes the line to that queue or discards it, and then for as long as the
+line waits there. The die's WB_DATA therefore always finds room and never
+waits for link credits, so the snoop data behind it on the die data
+channel does not wait either. A writeback without a free place waits at
+the head of its stream's queue like a request whose bank is full.
 
 While ``reject_i``, ``peer_lost_i`` or the peer-lost walk is active, a
-request is not allocated. It is answered at once with ERR (tag t), which
-passes through the same register as a grant.
-
-The grants and refusals of both streams, up to four a cycle, wait in that
-register so that the allocation logic does not reach the write side of the
-die response queue. The issue rules of section 3.5 count them as held in
-the queue, so the room left for messages in flight is unchanged.
+request is not allocated. It is answered at once with ERR (tag t).
 
 3.3 Answers from the peer
 -------------------------
@@ -298,8 +286,7 @@ Requests in            32 per 2            Ready for lane k with room for it
 COMP_ACK in            8      4            Ready for lane k with k+1 free
 WB_DATA in             4      2            Ready for lane k with k+1 free
 Die responses          32     8            Lookups and allocation issue at
-                                           20 or fewer held, registered
-                                           grants and refusals included
+                                           20 or fewer
 Die data               8      2            Lookups issue at 4 or fewer
 Link requests          8      2 per        Allocation at 6 or fewer
                               stream
@@ -356,8 +343,7 @@ Port                          Dir    Meaning
                                      Only lane 0 is taken.
 ``unpack_rdat_*``             in     COMP_DATA per stream
 ``lookup_addr_o``             out    Addresses of the requests from fab_port
-``lookup_stream_i``           in     Their streams, from route (checked
-                                     against ``req_stream_i`` only)
+``lookup_stream_i``           in     Their streams, from route
 ``lookup_plane_i``            in     Their planes, from route
 ``epoch_i``                   in     Current epoch
 ``old_open_o``                out    Entries open from an older epoch

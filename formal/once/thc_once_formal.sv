@@ -131,7 +131,6 @@ module thc_once_formal
       .rst_ni             (rst_ni),
       .req_valid_i        (req_valid_i),
       .req_i              (req),
-      .req_stream_i       (lookup_stream),
       .req_ready_o        (req_ready),
       .ack_valid_i        ('0),
       .ack_i              ('0),

@@ -183,14 +183,6 @@ module thc_in_trk_half
   err_info_t                                                          ans_err_unknown_info;
   logic                                                               snp_err_unknown;
   err_info_t                                                          snp_err_unknown_info;
-  logic                                                               ans_unknown_q;
-  err_info_t                                                          ans_unknown_info_q;
-  logic                                                               snp_unknown_q;
-  err_info_t                                                          snp_unknown_info_q;
-  logic       [                 NumBanks-1:0]                         ack_unknown_q;
-  logic       [                 NumBanks-1:0][       HalfAckRowW-1:0] ack_unknown_row_q;
-  logic                                                               link_unknown_q;
-  err_info_t                                                          link_unknown_info_q;
   logic       [           HalfReqEntries-1:0]                         req_old;
   logic       [           HalfSnpEntries-1:0]                         snp_old;
 
@@ -587,45 +579,20 @@ module thc_in_trk_half
   // Errors
   // ===========================================================================
 
-  // Every source of an unknown ID is registered before the choice between
-  // them, which keeps the answer lookup off the error outputs. The error
-  // therefore leaves one cycle after its message.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ans_unknown_q  <= 1'b0;
-      snp_unknown_q  <= 1'b0;
-      ack_unknown_q  <= '0;
-      link_unknown_q <= 1'b0;
-    end else begin
-      ans_unknown_q  <= ans_err_unknown;
-      snp_unknown_q  <= snp_err_unknown;
-      ack_unknown_q  <= ack_unknown;
-      link_unknown_q <= link_bad_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ans_unknown_info_q  <= ans_err_unknown_info;
-    snp_unknown_info_q  <= snp_err_unknown_info;
-    ack_unknown_row_q   <= ack_row_q;
-    link_unknown_info_q <= link_bad_info_q;
-  end
-
   always_comb begin
     err_unknown_o      = 1'b1;
     err_unknown_info_o = '0;
-    if (ans_unknown_q) begin
-      err_unknown_info_o = ans_unknown_info_q;
-    end else if (snp_unknown_q) begin
-      err_unknown_info_o = snp_unknown_info_q;
-    end else if (ack_unknown_q != '0) begin
+    if (ans_err_unknown) begin
+      err_unknown_info_o = ans_err_unknown_info;
+    end else if (snp_err_unknown) begin
+      err_unknown_info_o = snp_err_unknown_info;
+    end else if (ack_unknown != '0) begin
       err_unknown_info_o.stream = 1'(Stream);
       err_unknown_info_o.mtype = MSG_COMP_ACK;
-      err_unknown_info_o.ctx[11:0] = ack_unknown_q[0] ?
-          12'({1'(Stream), ack_unknown_row_q[0], 1'b0}) :
-          12'({1'(Stream), ack_unknown_row_q[1], 1'b1});
-    end else if (link_unknown_q) begin
-      err_unknown_info_o = link_unknown_info_q;
+      err_unknown_info_o.ctx[11:0] = ack_unknown[0] ? 12'({1'(Stream), ack_row_q[0], 1'b0}) :
+                                                       12'({1'(Stream), ack_row_q[1], 1'b1});
+    end else if (link_bad_q) begin
+      err_unknown_info_o = link_bad_info_q;
     end else begin
       err_unknown_o = 1'b0;
     end

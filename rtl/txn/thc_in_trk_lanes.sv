@@ -31,16 +31,15 @@ module thc_in_trk_lanes
     output logic       [               AnsLanes-1:0] snoop_o
 );
 
-  logic       [         1:0] rsp_head_valid;
-  fab_msg_t   [         1:0] rsp_head;
-  logic                      dat_head_valid;
-  fab_dat_t                  dat_head;
-  logic       [AnsLanes-1:0] lane_valid;
-  fab_dat_t   [AnsLanes-1:0] lane_msg;
-  logic       [AnsLanes-1:0] lane_issue;
-  logic       [AnsLanes-1:0] valid_q;
-  fab_dat_t   [AnsLanes-1:0] msg_q;
-  ans_class_t                held_q;
+  logic     [         1:0] rsp_head_valid;
+  fab_msg_t [         1:0] rsp_head;
+  logic                    dat_head_valid;
+  fab_dat_t                dat_head;
+  logic     [AnsLanes-1:0] lane_valid;
+  fab_dat_t [AnsLanes-1:0] lane_msg;
+  logic     [AnsLanes-1:0] lane_issue;
+  logic     [AnsLanes-1:0] valid_q;
+  fab_dat_t [AnsLanes-1:0] msg_q;
 
   // answers by the queues they can push
   function automatic ans_class_t classes(logic [AnsLanes-1:0] valid, fab_dat_t [AnsLanes-1:0] msg);
@@ -120,15 +119,12 @@ module thc_in_trk_lanes
   assign offer_o = classes(lane_valid, lane_msg);
 
   // The lanes are registered before the lookups, which keeps the input queue
-  // read off the table update paths. Their classes are registered with them,
-  // so the room check does not decode the lane register.
+  // read off the table update paths.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      held_q  <= '0;
     end else begin
       valid_q <= lane_issue;
-      held_q  <= room_i ? offer_o : '0;
     end
   end
 
@@ -136,7 +132,7 @@ module thc_in_trk_lanes
     msg_q <= lane_msg;
   end
 
-  assign held_o  = held_q;
+  assign held_o  = classes(valid_q, msg_q);
   assign valid_o = valid_q;
   assign msg_o   = msg_q;
 
@@ -151,7 +147,6 @@ module thc_in_trk_lanes
   // ===========================================================================
 
   `THC_ASSERT(lanes_rsp_prefix, rsp_head_valid[1] |-> rsp_head_valid[0], clk_i, rst_ni)
-  `THC_ASSERT(lanes_held_classes, held_q == classes(valid_q, msg_q), clk_i, rst_ni)
   `THC_ASSERT_KNOWN(lanes_valid_known, {rsp_push_i, dat_push_i}, clk_i, rst_ni)
 
 endmodule

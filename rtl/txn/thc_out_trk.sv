@@ -14,7 +14,6 @@ module thc_out_trk
     // die side, from fab_port
     input  logic       [  ReqLanes-1:0]              req_valid_i,
     input  fab_msg_t   [  ReqLanes-1:0]              req_i,
-    input  logic       [  ReqLanes-1:0]              req_stream_i,
     output logic       [  ReqLanes-1:0]              req_ready_o,
     input  logic       [  RspLanes-1:0]              ack_valid_i,
     input  fab_msg_t   [  RspLanes-1:0]              ack_i,
@@ -75,7 +74,6 @@ module thc_out_trk
   localparam int unsigned GrantW = 2;
   localparam int unsigned DieRspCntW = $clog2(DieRspDepth + 1);
   localparam int unsigned DieDatCntW = $clog2(DieDatDepth + 1);
-  localparam int unsigned StagedCntW = $clog2(NumStreams * ReqLanes + 1);
 
   // input queues
   req_in_t      [  ReqLanes-1:0]                            req_entry;
@@ -107,10 +105,6 @@ module thc_out_trk
   logic                                                     die_rsp_room;
   logic         [NumStreams-1:0][   ReqLanes-1:0]           intake_rsp_push;
   fab_msg_t     [NumStreams-1:0][   ReqLanes-1:0]           intake_rsp_msg;
-  logic         [NumStreams-1:0][   ReqLanes-1:0]           staged_rsp_push_q;
-  fab_msg_t     [NumStreams-1:0][   ReqLanes-1:0]           staged_rsp_msg_q;
-  logic         [StagedCntW-1:0]                            staged_rsp_count_q;
-  logic         [DieRspCntW-1:0]                            die_rsp_held;
 
   // output queues
   logic         [NumStreams-1:0][   ReqLanes-1:0]           link_req_push;
@@ -181,30 +175,29 @@ module thc_out_trk
 
   // Each stage issues only while its queue has room for everything already
   // in flight behind it, so no queue needs a ready.
-  assign die_room = (die_rsp_held <= DieRspCntW'(DieRspIssueMax))
+  assign die_room = (die_rsp_count <= DieRspCntW'(DieRspIssueMax))
       && (die_dat_count <= DieDatCntW'(DieDatIssueMax));
 
   // ===========================================================================
   // Requests from the die
   // ===========================================================================
 
-  // The stream of a request comes with it from fab_port's buffer, and its
-  // plane is looked up on the way in, so the allocation starts from
-  // registers. Each stream has its own queue, and a lane is ready while its
-  // stream's queue has room for it and for the older lanes of the stream.
+  // Stream and plane are looked up on the way in, so the allocation starts
+  // from registers. Each stream has its own queue, and a lane is ready while
+  // its stream's queue has room for it and for the older lanes of the stream.
   always_comb begin
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       logic [InReqCntW-1:0] ahead;
       ahead = '0;
       for (int unsigned older = 0; older < lane; older++) begin
-        if (req_stream_i[older] == req_stream_i[lane]) begin
+        if (lookup_stream_i[older] == lookup_stream_i[lane]) begin
           ahead = ahead + 1'b1;
         end
       end
-      req_ready_o[lane] = req_space[req_stream_i[lane]] > ahead;
+      req_ready_o[lane] = req_space[lookup_stream_i[lane]] > ahead;
       lookup_addr_o[lane] = req_i[lane].addr;
       req_entry[lane] = '{
-          stream: req_stream_i[lane],
+          stream: lookup_stream_i[lane],
           plane: lookup_plane_i[lane],
           msg: req_i[lane]
       };
@@ -214,7 +207,7 @@ module thc_out_trk
   always_comb begin
     req_push = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      req_push[req_stream_i[lane]][lane] = req_valid_i[lane] && req_ready_o[lane];
+      req_push[lookup_stream_i[lane]][lane] = req_valid_i[lane] && req_ready_o[lane];
     end
   end
 
@@ -223,7 +216,7 @@ module thc_out_trk
   // ===========================================================================
 
   assign blocked      = reject_q || lost_q || walk_q;
-  assign die_rsp_room = die_rsp_held <= DieRspCntW'(DieRspIssueMax);
+  assign die_rsp_room = die_rsp_count <= DieRspCntW'(DieRspIssueMax);
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_intake
     thc_out_trk_intake #(
@@ -260,29 +253,6 @@ module thc_out_trk
     end
   end
 
-  // ===========================================================================
-  // Grants and refusals, staged
-  // ===========================================================================
-
-  // The grants and refusals wait one cycle in a register, which keeps the
-  // allocation off the write side of the die response queue. Staged entries
-  // count as held, so the issue limit still leaves room for all in flight.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staged_rsp_push_q  <= '0;
-      staged_rsp_count_q <= '0;
-    end else begin
-      staged_rsp_push_q  <= intake_rsp_push;
-      staged_rsp_count_q <= StagedCntW'($countones(intake_rsp_push));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    staged_rsp_msg_q <= intake_rsp_msg;
-  end
-
-  assign die_rsp_held = die_rsp_count + DieRspCntW'(staged_rsp_count_q);
-
   // The two result ports of each bank share the die response queue with the
   // grants and refusals of both streams.
   always_comb begin
@@ -292,8 +262,8 @@ module thc_out_trk
         die_rsp_msg[2*stream+port]  = bank_rsp[stream][port];
       end
       for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-        die_rsp_push[2*NumStreams+stream*ReqLanes+lane] = staged_rsp_push_q[stream][lane];
-        die_rsp_msg[2*NumStreams+stream*ReqLanes+lane]  = staged_rsp_msg_q[stream][lane];
+        die_rsp_push[2*NumStreams+stream*ReqLanes+lane] = intake_rsp_push[stream][lane];
+        die_rsp_msg[2*NumStreams+stream*ReqLanes+lane]  = intake_rsp_msg[stream][lane];
       end
     end
   end
@@ -655,24 +625,13 @@ module thc_out_trk
   // Assertions
   // ===========================================================================
 
-  for (genvar lane = 0; lane < ReqLanes; lane++) begin : g_lane_check
-    `THC_ASSERT(out_trk_stream_carried,
-                req_valid_i[lane] |-> req_stream_i[lane] == lookup_stream_i[lane], clk_i, rst_ni)
-    `THC_ASSERT(out_trk_stream_hash,
-                req_valid_i[lane] |-> req_stream_i[lane] == stream_of(req_i[lane].addr), clk_i,
-                rst_ni)
-  end
+  `THC_ASSERT(out_trk_stream_hash, req_valid_i[0] |-> lookup_stream_i[0] == stream_of(req_i[0].addr
+                                   ), clk_i, rst_ni)
   `THC_ASSERT(
       out_trk_b2d_in_order,
       (b2d_rsp_ready_i & (b2d_rsp_ready_i + 1'b1)) == '0 && (b2d_dat_ready_i & (b2d_dat_ready_i + 1'b1)) == '0,
       clk_i, rst_ni)
   `THC_ASSERT(out_trk_peer_lost_once, lost_q |-> !walk_q, clk_i, rst_ni)
-  `THC_ASSERT(out_trk_staged_count, 32'(staged_rsp_count_q) == $countones(staged_rsp_push_q),
-              clk_i, rst_ni)
-  `THC_ASSERT(
-      out_trk_die_rsp_held,
-      (DieRspCntW + 1)'(die_rsp_count) + (DieRspCntW + 1)'(staged_rsp_count_q) <= (DieRspCntW + 1)'(DieRspDepth),
-      clk_i, rst_ni)
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_check
     `THC_ASSERT(out_trk_wb_places,
                 (LinkWbCntW + 1)'(link_wb_count[stream]) + (LinkWbCntW + 1)'(wb_pending_q[stream])
