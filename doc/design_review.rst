@@ -512,8 +512,9 @@ was shown by a failing case or a failing path.
        had carried. When plane 0 then tunnels plane 1's flits, the receiver
        counts the abandoned header's full tunnel_last (174 items, 27 sent)
        and drops the parked flit as one more nested copy, and with it an
-       RD_SHARED (ft2_nested_copy seeds 51, 57 and 58 hung once the intake
-       timing change moved messages into that flit).
+       RD_SHARED (ft2_nested_copy seeds 51, 57 and 58 hung once an intake
+       timing change moved messages into that flit; that change is not in
+       the design).
      - Data loss, hang
      - Once a flit is parked behind carried items, the carrier sends the
        abandoned header again, in a replay or in the other plane's tunnel,
@@ -521,9 +522,9 @@ was shown by a failing case or a failing path.
        unacknowledged (section 5.8). A receiver that took the header on the
        carrier's own link before it died is not sent the cut header again;
        that case is reasoned, not tested.
-     - dv/top runs ft2_nested_copy on seeds 51 to 54, 57 and 58
-       (``make test-top-failover``) pass; ``make test-llr`` passes. The
-       handoff proof was not rerun before this change landed in CI.
+     - With the timing change, dv/top runs ft2_nested_copy on seeds 51 to
+       54, 57 and 58 pass; ``make test-llr`` passes, and ``make test`` and
+       ``make formal-handoff`` run on the design with the fix.
 
 4 Review of the split intake
 ============================

@@ -123,8 +123,8 @@ run again.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (167 s, 89 s), and four of the five link tasks (window, out, rows, die: 217 s to 316 s) proved by 1-induction, each taking the invariant of the fifth (grant) from the cycle before; the grant and tags tasks time out at 900 s and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and pipeline models were not rerun | `make model` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -65.2 ps with an ideal clock on 33 endpoints (TNS -918.9 ps), 1,240,531 cells, all from in_trk half 1's lane register into its answer grant queue; measured before the last link retry change and the training's lane-fault report | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | +43.6 ps with an ideal clock, no failing endpoint, 1,084,580 cells; measured before the training's lane-fault report | `make synth SYN_F=rtl/thc_reduced.f` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells (before the link retry and training changes of this release, which were not synthesized at full size) | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | -213.4 ps with an ideal clock on 1,756 endpoints, +9.1 ps by the layout estimate; 1,076,661 cells (the layout flow's synthesis of the same tree before the link retry and training changes) | `make pnr-synth`; `make synth SYN_F=rtl/thc_reduced.f` gave -139.7 ps on 396 endpoints on an earlier design |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) (earlier design) |
@@ -167,6 +167,13 @@ Data loss and hangs, which a release must not have:
   cut to the items taken (design review F-10) is not sent to that receiver
   again, so it still waits for the rest of the tunnel and a flit parked
   behind the items would be dropped.
+
+- The intake timing change described under synthesis below, applied to
+  this tree, gave a stale line value in reset_ports_mid seed 72, while the
+  tree without it and the change on the earlier tree both pass that run.
+  The cause was not found, so it may be a latent fault of the current
+  design that other timing can expose, as the hang it caused earlier in
+  ft2_nested_copy was (design review F-10).
 
 Targets and other items:
 
@@ -263,14 +270,17 @@ Targets and other items:
   whether it is the pessimism of the netlist's X model or a real use of an
   unset value was not found. The RTL with the macro models passes the same
   test from the same start.
-- Synthesis misses 480 MHz at full size by 65.2 ps on 33 endpoints, all
-  from in_trk half 1's lane register into its answer grant queue, after
-  the intake grants were registered ahead of the die response queue,
-  fab_port carries each request's stream bit and in_trk's unknown-ID
-  error sources are registered; the reduced build closes (+43.6 ps). A
-  registered grant flag per lane beside the lane register is the likely
-  fix and has not been tried. The grant staging costs target 1's return
-  direction 0.4 points (93.4% against 93.8% before, still above 90%).
+- Synthesis misses 480 MHz with an ideal clock: full size by 101.9 ps on
+  8 endpoints, the reduced build by 213.4 ps in the layout flow's
+  synthesis. The remaining paths run from out_trk's intake queue through
+  its grants into the die response queue, from fab_port's request queue
+  through the stream hash into the intake, and through in_trk's unknown-ID
+  error sources. Registering the intake's grants, carrying the stream bit
+  from fab_port and registering the error sources closed the reduced build
+  (+43.6 ps) and left full size 65.2 ps short on in_trk's lane register to
+  its answer grant queue, but with the rest of this release's tree that
+  change made top-level run reset_ports_mid (seed 72) deliver a stale line
+  to cache 1, so it was taken out again before CI; the cause was not found.
 - Two top-level runs fail on their own expectations and are listed in
   `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
   out, but out_trk holds 256 entries a stream (specification section 1.3)
