@@ -48,17 +48,16 @@ run's limiting resource.
 ## Use
 
 `make lint test elab` is the test command. CI (`.ci/run`) installs the
-packages it needs and runs lint, the tests, the elaboration check and the
-mutants side by side on an 8-core machine, each part with its log in
-`build/ci/`. It ends with one line, `N passed, N failed`, over the parts and
-fails if any part fails. On the current design, with an empty HOME, lint
-took 759 s, the tests 1,949 s and elaboration 14 s, side by side; the
-mutant part of that run stopped when its tree copy met a compiler's
-temporary file, and the copy now takes the tracked files only, so the
-whole script has not yet been timed on this design. Coverage and the proofs are parts of the same
-script (`CI_PARTS="lint test elab coverage formal mutants"`), but are not in
-its default parts yet, because neither passes on the current design (Known
-issues). The tools and their versions are listed in `tools/README.rst`.
+packages it needs and runs lint, the tests, the elaboration check, the
+proofs (`make formal`) and the mutants side by side on an 8-core machine,
+each part with its log in `build/ci/`. The proofs take three slots of their
+own and the other parts share the rest through one make job server. It
+ends with one line, `N passed, N failed`, over the parts and fails if any
+part fails. CI_TIME_LINE Coverage is a part of the same script
+(`CI_PARTS="lint test elab coverage formal mutants"`) but not of its
+default parts, because its builds alone outlast the rest of CI and it has
+not passed (Known issues). The tools and their versions are listed in
+`tools/README.rst`.
 Other targets:
 
 | Target | What it runs |
@@ -174,6 +173,13 @@ Data loss and hangs, which a release must not have:
   The cause was not found, so it may be a latent fault of the current
   design that other timing can expose, as the hang it caused earlier in
   ft2_nested_copy was (design review F-10).
+
+- reset_ports_cut seed 74 fails (`dv/top/known_failures`): during socket
+  1's reset, die 0 receives an RD_UNIQUE that the reference model holds no
+  record of, so a request is either delivered twice or dropped by the model
+  at the reset. The run passed until new bench processes changed the
+  random streams of every run, so it is a new stimulus; the cause was not
+  found.
 
 Targets and other items:
 
