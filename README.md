@@ -174,13 +174,6 @@ Data loss and hangs, which a release must not have:
   design that other timing can expose, as the hang it caused earlier in
   ft2_nested_copy was (design review F-10).
 
-- reset_ports_cut seed 74 fails (`dv/top/known_failures`): during socket
-  1's reset, die 0 receives an RD_UNIQUE that the reference model holds no
-  record of, so a request is either delivered twice or dropped by the model
-  at the reset. The run passed until new bench processes changed the
-  random streams of every run, so it is a new stimulus; the cause was not
-  found.
-
 Targets and other items:
 
 - Target 1 on both planes is 82.8% to 83.2% against 90%, and the even mix
