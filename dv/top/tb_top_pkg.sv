@@ -370,8 +370,11 @@ package tb_top_pkg;
       snoop_open.delete(addr);
       retry_pending.delete(addr);
       if (!flight.exists(key)) return;
+      // Only snoop answers go: a peer's reset also leaves its requests
+      // optional, and they may still arrive.
       for (int n = flight[key].size() - 1; n >= 0; n--) begin
-        if (flight[key][n].optional) flight[key].delete(n);
+        if (flight[key][n].optional && flight[key][n].op inside {FOP_SNP_RSP, FOP_SNP_DATA})
+          flight[key].delete(n);
       end
       if (flight[key].size() == 0) flight.delete(key);
     endfunction
