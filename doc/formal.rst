@@ -26,9 +26,9 @@ and in order                buffer, tunnels idle (section 7)
 Credits conserved           4-entry receive pools, both         Unbounded            ``make formal-credit``
                             streams and all five classes
 Every accepted request      4-entry out_trk, one watched die    Not proved           ``make formal-once``
-completed once, within a    tag                                 (link_grant, tags
-bound after recovery                                            and wait
-                                                                undecided, epoch
+completed once, within a    tag                                 (tags and wait
+bound after recovery                                            undecided, link
+                                                                and epoch
                                                                 group unbounded)
 Cross-plane handoff keeps   Two link-retry cores per side,      Bounded, 26 cycles   ``make formal-handoff``
 each plane's order, every   3-bit sequence, 4-flit replay
@@ -595,9 +595,11 @@ link_rows                       Proved, k-induction of depth 1, yices,
                                 296 s (127 s)
 link_die                        Proved, k-induction of depth 1, bitwuzla,
                                 312 s (126 s)
-link_grant                      Undecided, base case passed, the induction
-                                step of depth 1 (bitwuzla) did not end
-                                within the 900 s limit
+link_grant                      Proved, k-induction of depth 1, bitwuzla,
+                                323 s in a whole run of ``make formal`` on
+                                an otherwise idle machine; undecided within
+                                its 900 s limit when run alone at a load
+                                average of 50 to 60
 counts                          Proved, k-induction of depth 2, bitwuzla,
                                 167 s (93 s)
 epoch                           Proved, k-induction of depth 2, yices,
@@ -623,13 +625,12 @@ end their induction steps within 1,200 s to 3,000 s with either solver. The
 request queues hold 64 requests in all, the die response queue 32 messages
 from 8 push lanes and each line queue 16 lines, and every place is free
 state in the induction step. With the place bits, the window invariants and
-the link group split in five, every link task but link_grant ends. The
-other four hold the invariant of the granted writebacks from the cycle
-before, so the link group is not proved until link_grant is. The die data
-queue has no window invariant like the flop queues, and the grants that the
-die takes from the response queue, up to four in a cycle, meet the
-checker's grant records only in the places of each entry. Those are the
-likely missing invariants of link_grant and tags. The tasks that fail are
+the link group split in five, every link task ends, and since each task
+holds the others' invariants only from the cycle before, the five together
+prove the group. The die data queue has no window invariant like the flop
+queues, and the grants that the die takes from the response queue, up to
+four in a cycle, meet the checker's grant records only in the places of
+each entry. Those are the likely missing invariants of tags. The tasks that fail are
 listed in formal/known_failures, so ``make formal`` reports them as XFAIL.
 The bound is therefore stated and argued, not proved.
 
@@ -722,7 +723,7 @@ once-link-window       Proved, unbounded                       316 s
 once-link-out          Proved, unbounded                       217 s
 once-link-rows         Proved, unbounded                       296 s
 once-link-die          Proved, unbounded                       312 s
-once-link-grant        Undecided at its 900 s limit, XFAIL     900 s
+once-link-grant        Proved, unbounded                       323 s
 once-counts            Proved, unbounded                       167 s
 once-epoch             Proved, unbounded                       89 s
 once-tags              Undecided at its 900 s limit, XFAIL     902 s

@@ -120,7 +120,7 @@ run again.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts); in one run of `make formal` the decoder took 516 s, the encoder 19 s and the covers 28 s | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,196 s alone and 2,542 s within `make formal` on a loaded machine), rerun on the design with the void items of rule R9 with the tunnel ports tied off, so it covers the retry path and not the tunnels | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
-| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction (167 s, 89 s), and four of the five link tasks (window, out, rows, die: 217 s to 316 s) proved by 1-induction, each taking the invariant of the fifth (grant) from the cycle before; the grant and tags tasks time out at 900 s and the wait bound is undecided (Known issues) | `make formal-once` |
+| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 87 s to 323 s in one CI run); the tags task times out at 900 s and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and pipeline models were not rerun | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells (before the link retry and training changes of this release, which were not synthesized at full size) | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -213.4 ps with an ideal clock on 1,756 endpoints, +9.1 ps by the layout estimate; 1,076,661 cells (the layout flow's synthesis of the same tree before the link retry and training changes) | `make pnr-synth`; `make synth SYN_F=rtl/thc_reduced.f` gave -139.7 ps on 396 endpoints on an earlier design |
@@ -204,15 +204,15 @@ Targets and other items:
 - The exactly-once completion proof (`make formal-once`) runs at 4 out_trk
   entries with per-entry link, peer and die bounds and the per-stream
   request queues. Counts and epoch are proved by k-induction (167 s and
-  89 s). The link group is split by invariant: window, out, rows and die
-  are proved by 1-induction (217 s to 316 s), each taking the grant
-  invariant from the cycle before, and the grant task itself times out at
-  900 s, so the group is not proved until it closes. The tags task times
+  89 s). The link group is proved by 1-induction in five tasks split by invariant
+  (window, out, rows, die and grant), each taking the others' invariants
+  from the cycle before (87 s to 323 s in one CI run; grant did not end
+  within 900 s alone on a loaded machine). The tags task times
   out at 900 s, and the wait bound B = (I+E)(T+S) (Proofs and equivalence,
   section 4.2) stays undecided, because its age invariants are not written.
   The likely missing invariants (a window invariant of the die data queue,
   the die's grants from the response queue tied to the checker's records)
-  are named in `formal/known_failures`, where the three tasks are listed.
+  are named in `formal/known_failures`, where the two tasks are listed.
   The properties run as concurrent assertions in the top-level runs.
 - The cross-plane handoff proof (`make formal-handoff`) lets either plane
   fail and train again, so a carrier can die holding the other plane's
