@@ -232,10 +232,11 @@ Targets and other items:
   assertions open after 42 minutes. An outage of both planes, a second
   outage of one plane and side B's own tunnels are not in the harness.
 - `make formal` is part of CI and runs every task, the three listed ones
-  to their limits. One whole run at 3 jobs took 4,192 s of wall time and
-  8,479 s of processor time on a loaded machine (Proofs and equivalence,
-  section 5), far past the 20 to 25 minutes CI gives it. llr-prove alone
-  needs about 32 minutes of processor time and has no inductive invariants
+  to their limits. In CI at 3 jobs it took 3,635 s of wall time and
+  8,969 s of processor time (4,192 s on a loaded machine, Proofs and
+  equivalence, section 5), far past the 20 to 25 minutes aimed at, and it
+  sets the length of the whole CI run. llr-prove alone
+  needs about 44 minutes of processor time (2,615 s in CI) and has no inductive invariants
   of its own (section 7 of that document lists them), and the credit tasks
   11 to 22 minutes each.
 - Coverage (`make coverage`) has not been run as a whole and is not in the
