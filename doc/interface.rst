@@ -59,8 +59,9 @@ rises. Reset behaviour is given in section 5.10.
 ---------------
 
 Two builds exist. The reduced build is selected by the ``THC_REDUCED``
-define and is reported in VERSION.REDUCED. The sizes that differ are listed
-below. All other figures in this document hold for both builds.
+define and is reported in VERSION.REDUCED. Both bridges of a link must be of
+the same build. The sizes that differ are listed below. All other figures in
+this document hold for both builds.
 
 ==========================================  ==========  =============
 Item                                        Full build  Reduced build
@@ -197,7 +198,9 @@ The credits of the rsp and dat channels are shared by the two trackers that
 each feeds (out_trk takes COMP_ACK and WB_DATA, in_trk the rest), and the
 bridge holds room for all of them at each tracker. A message on a d2b
 channel therefore waits only for its own tracker, never behind a message
-for the other one.
+for the other one, as long as the other tracker's buffer does not hold all
+credits of the channel. While it does, the die has no credit left for
+either tracker.
 
 The die may give the bridge any number of initial credits from 1 to 255 per
 b2d channel. A credit return that takes the bridge's count for a channel
@@ -317,7 +320,7 @@ their IDs. All messages of a flow travel in the stream of their line.
 
 1. C sends req RD_* or UPGRADE (tag t) to bridge A.
 2. Bridge A allocates out_trk entry i and sends the request on the link
-   with id_a = i and its current epoch.
+   with id_a = i and the epoch at which i was allocated.
 3. Bridge B allocates request entry j and sends req (tag j) to H.
 4. H answers dat COMP_DATA (tag j, ack_id h, state), or for UPGRADE rsp COMP
    (tag j, ack_id h, state).
@@ -348,7 +351,10 @@ link carries no grant.
 
 Bridge A grants a WB only while the line's stream has a free place in its
 writeback line queue, which holds 16 lines per stream from the grant
-until the line is passed to the link. A place is counted as used from
+until the line is passed to the flit builder. The builder's data queue
+holds up to 4 more lines of the stream while they wait for writeback
+credits, so at most 20 writebacks of a stream are granted while the peer
+returns no writeback credit. A place is counted as used from
 the WB_GRANT on, so the WB_DATA of step 2 is always sunk, whatever the
 state of the link credits. A WB that finds no free place waits at the head
 of its stream's request queue in the bridge, and the requests of its stream
@@ -613,7 +619,8 @@ Retry meeting a clean answer     A retry of (s, g) that reaches the bridge's sno
 Snoop ID of the other stream     A SNP_ACK whose ID top bit (bit SnpIdW-1) is not the stream it
                                  arrived in, and a COMP_ACK whose k names the other stream, is
                                  dropped and logged (ERR_UNKNOWN_ID). A snoop with such an ID is
-                                 dropped, as a snoop with an ID beyond the snoop IDs is.
+                                 dropped, as a snoop with an ID beyond the snoop IDs is, and
+                                 no error is logged.
 Credit overflow                  The message is dropped and logged (ERR_CREDIT_OVF).
 Unknown target ID                A link message whose id_a, or a die message whose tag, names no
                                  entry waiting for it is dropped and logged (ERR_UNKNOWN_ID).
@@ -743,6 +750,9 @@ Bits     Field           Meaning
 17       ``nak``         Negative acknowledgement (section 5.2)
 23:18    ``lane_code``   Lane-management code (section 4.6)
 =======  ==============  ==================================================
+
+An idle flit can leave ahead of up to two sequenced flits numbered before
+it, so its seq can be up to three above the last sequenced flit on the wire.
 
 An idle flit carries no messages. Its 952 slot bits hold a fill from a
 32-bit Galois LFSR (polynomial x^32+x^22+x^2+x+1), with slot bit i equal to
@@ -913,7 +923,7 @@ after its change is acknowledged, the lanes beyond the ninth good lane in
 half width) carries the per-lane check pattern. The pattern contains ones,
 zeros and transitions in every flit, and it never forms a valid training
 block. Its value is internal to the lane unit and is not part of this
-interface.
+interface. A lane that training left out carries no defined value.
 
 The lane-management codes (``lane_code_e``) are listed below. The receiver
 of a direction asks for a change and the transmitter of that direction
@@ -1013,8 +1023,8 @@ head of one never holds up the other. The
 writeback pool is sized for the link round trip, because a WB_DATA holds its
 credit from its send until bridge B takes it for allocation. Bridge A never
 sends a WB_DATA without a writeback credit, and a line waiting for a credit
-waits in its writeback line queue (section 3.5), never on the die data
-channel. A sender's counters start at zero after reset and after a peer
+waits in its writeback line queue or in the flit builder's data queue of
+its stream (section 3.5), never on the die data channel. A sender's counters start at zero after reset and after a peer
 loss, and the receiver starts with its whole receive space owed as credit
 returns, so its first credit messages once a plane links with both sides
 empty (section 5.3) grant the values above. A count field carries at most
@@ -1040,8 +1050,11 @@ plane s while both planes are up, and both streams ride the surviving plane
 while one is up. With no plane up, the map is kept and both streams are
 held. The map is shown in STATUS.STREAM_PLANE. The epoch is 0 after reset
 and advances by one, modulo 16, at each change of the map. A flit builder on a
-plane fills its header slots in the order link management, credit returns,
-responses, snoops and requests, and places at most one data message. Each
+plane fills its header slots, lowest first, in the order plane-down report,
+urgent credit return, data message, responses, snoops, requests and other
+credit returns, and places at most one data message. A credit return is
+urgent when a class has a quarter of its queue size owed or a count has
+waited 8 cycles. Each
 plane sends one flit per cycle in full width. A plane sends idle flits when
 it has nothing to send and when 254 or more flits are unacknowledged.
 
@@ -1134,8 +1147,9 @@ receiver of a plane trains in the steps below.
    the other and spare_used is clear. Otherwise spare_col is the lower and
    half_bad the higher. More than two is a training error. A newly failed
    lane that is enabled is reported as localized (ERR_LANE_FAULT).
-5. Deskew. Lanes are aligned on their frame blocks. At least four cycles of
-   skew between lanes are absorbed. If the frame blocks of the used lanes do
+5. Deskew. Lanes are aligned on their frame blocks. Up to six cycles of
+   skew between lanes are absorbed, and the PHY must not present more. If
+   the frame blocks of the used lanes do
    not line up within 64 cycles, training fails with a training error.
 6. Ready. The receiver sets ready in its blocks and advertises its receive
    map. A side takes the rx_map of the peer's ready blocks as its transmit
@@ -1313,8 +1327,9 @@ listed below, from the view of each side.
 5. After the last tunneled flit, new stream-p traffic is released on
    plane q. The handoff is the cycle in which the link reports the last
    tunneled flit (or the header alone) taken by plane q.
-6. The trackers count their open entries that were last sent, or for
-   in_trk allocated, in an older epoch. A snoop retry is a send, and the
+6. The trackers count their open entries of an older epoch: out_trk and
+   in_trk entries allocated in one, and snoops last sent in one. A snoop
+   retry is a send, and the
    epoch that a retry carries (section 3.5) plays no part in the count.
    Recovery is complete when the count reaches zero after the handoff
    (INT_STATUS.RECOVERY_DONE). If entries are still open RECOVERY_TIMEOUT
@@ -1585,8 +1600,9 @@ Output                   Value in reset
 ``irq_o``                Zero
 =======================  ===================================================
 
-While ``rst_ni`` is low, messages on the d2b channels, credits on the b2d
-channels and flits on ``phy_rx_i`` are ignored, and no error is logged for
+While ``rst_ni`` is low, and for two cycles after it rises, messages on the
+d2b channels, credits on the b2d channels and flits on ``phy_rx_i`` are
+ignored, and no error is logged for
 them.
 
 After reset the block holds no credits on the b2d channels, whatever the
@@ -1624,15 +1640,18 @@ Code  Name                Condition and action                         ERR_CTX a
 2     ERR_UNKNOWN_ID      Link message whose id_a, or die message      [11:0] ID or tag, [31] 1 for a die
                           whose tag, names no entry waiting for it.    message. PLANE (link), STREAM,
                           Dropped.                                     MTYPE.
-3     ERR_CREDIT_OVF      Message without credit, link message with    [2:0] link class (msg_class_e) or
-                          its queue full, or credit return above the   die channel (0 req, 1 snp, 2 rsp,
-                          limit. Message dropped, or return            3 dat), [3] pool (1 writeback),
-                          saturated.                                   [30] 1 for a credit return,
-                                                                       [31] 1 for the die. STREAM.
+3     ERR_CREDIT_OVF      Message without credit, link message with    [2:0] link class (msg_class_e: 1
+                          its queue full, or credit return above the   link, 2 request, 3 snoop, 4
+                          limit. Message dropped, or return            response, 5 data) or die channel
+                          saturated.                                   (0 req, 1 snp, 2 rsp, 3 dat),
+                                                                       [3] pool (1 writeback), [30] 1
+                                                                       for a credit return, [31] 1 for
+                                                                       the die. STREAM.
 4     ERR_BAD_OPCODE      Die opcode not allowed on its channel, or    [4:0] opcode or message type as
                           bad link header (section 4.5). Dropped.      received, [31] 1 for the die.
 5     ERR_STALE_EPOCH     Snoop response dropped (epoch, ID or         [7:0] snoop ID, [8] gen,
-                          generation does not match).                  [19:16] epoch. PLANE, STREAM.
+                          generation does not match).                  [19:16] epoch. PLANE, STREAM,
+                                                                       MTYPE.
 6     ERR_SNP_TIMEOUT     Snoop timer expired and a retry sent         [7:0] snoop ID, [8] gen,
                           (section 3.5).                               [19:16] epoch of the retry.
                                                                        STREAM.

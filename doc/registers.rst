@@ -52,9 +52,11 @@ W1C     Read, and a write of 1 clears the bit. A hardware set in the same cycle
 W1P     Write 1 to start an action. Reads as zero.
 ======  ======================================================================
 
-Configuration registers may be written at any time. A new value applies to
-detector windows, check runs, timers and consecutive counts that start after
-the write. Software must not write zero to DET_WINDOW, CHECK_LEN, SNP_TIMEOUT,
+Configuration registers may be written at any time. A new value of
+ACK_TIMEOUT, REPLAY_LIMIT, UNDEC_LIMIT, DET_WINDOW, DET_THRESHOLD, CHECK_LEN
+and PEER_LOST_TIME applies at once to the timer, count or window that is
+running. SNP_TIMEOUT applies as section 3.5 states, and RECOVERY_TIMEOUT from
+the next handoff. Software must not write zero to DET_WINDOW, CHECK_LEN, SNP_TIMEOUT,
 ACK_TIMEOUT, REPLAY_LIMIT, UNDEC_LIMIT, PEER_LOST_TIME or RECOVERY_TIMEOUT,
 and the block is verified only with non-zero values in them.
 
@@ -87,7 +89,7 @@ Offset  Name                   Access  Reset       Contents
 0x094   ERR_CTX                RO      0x00000000  First-error context
 0x0A0   INT_STATUS             W1C     0x00000000  Interrupt status
 0x0A4   INT_ENABLE             RW      0x00000000  Interrupt enable
-0x100   P0_STATUS              RO      0x0000FF00  Plane 0 status
+0x100   P0_STATUS              RO      0x0000FF10  Plane 0 status
 0x104   P0_LANE_MAP            RO      0x00000000  Plane 0 lane maps
 0x108   P0_LOCK_FAIL           RO      0x00000000  Plane 0 training lane failures
 0x110   P0_TX_FLITS            RO      0x00000000  Plane 0 new flits sent
@@ -97,7 +99,7 @@ Offset  Name                   Access  Reset       Contents
 0x120   P0_CORRECTED           RO      0x00000000  Plane 0 corrected flips
 0x124   P0_SNP_RETRIES         RO      0x00000000  Plane 0 snoop retries
 0x128   P0_STALE_RSP           RO      0x00000000  Plane 0 stale snoop responses
-0x140   P1_STATUS              RO      0x0000FF00  Plane 1 status
+0x140   P1_STATUS              RO      0x0000FF10  Plane 1 status
 0x144   P1_LANE_MAP            RO      0x00000000  Plane 1 lane maps
 0x148   P1_LOCK_FAIL           RO      0x00000000  Plane 1 training lane failures
 0x150   P1_TX_FLITS            RO      0x00000000  Plane 1 new flits sent
@@ -223,7 +225,7 @@ Bits     Field         Access  Reset  Description
 1        TRAINING      RO      0      Plane enabled and training
 2        PEER_VALID    RO      0      Training blocks from the peer are received
 3        REVERSED      RO      0      The peer lanes arrive in reversed order
-4        IDLE          RO      0      No transmitted flit is unacknowledged
+4        IDLE          RO      1      No transmitted flit is unacknowledged
 5        HALF_RX       RO      0      Receive direction in half width
 6        HALF_TX       RO      0      Transmit direction in half width
 7        --            RO      0      Reserved
@@ -235,7 +237,9 @@ LAST_GOOD resets to 0xFF because the first sequenced flit after reset carries
 sequence number 0.
 
 P0_LANE_MAP and P1_LANE_MAP hold the two current lane maps of the plane in the
-lane-map format of section 4.6.
+lane-map format of section 4.6. Lane numbers in lane maps, Pp_LOCK_FAIL and
+the error contexts are the transmitter's physical lanes, so with reversed
+order lane l arrives on receive lane 17 - l.
 
 =======  ============  ======  =====  ==================================================
 Bits     Field         Access  Reset  Description
@@ -277,11 +281,13 @@ Bits     Field   Access  Reset  Description
 15:13    --      RO      0      Reserved
 16       PLANE   RO      0      Plane of the error, 0 where section 6 gives none
 19:17    --      RO      0      Reserved
-20       STREAM  RO      0      Stream of the error, 0 where section 6 gives none
+20       STREAM  RO      0      Stream of the error, 0 where section 6 gives none.
+                                For an error that concerns one message, the
+                                stream of that message's line
 23:21    --      RO      0      Reserved
 28:24    MTYPE   RO      0      Message type (msg_type_e) of a link message, or the
-                                fab_op_e value of a die message, where the error
-                                concerns one message, else 0
+                                fab_op_e value of a die message, where section 6
+                                names MTYPE, else 0
 31:29    --      RO      0      Reserved
 =======  ======  ======  =====  ==================================================
 
@@ -294,7 +300,8 @@ enabled. ``irq_o`` is high while any bit is set
 in both registers. A write that changes INT_STATUS or INT_ENABLE changes
 ``irq_o`` from the first cycle after its access phase. A die message with
 a bad opcode raises an enabled ERR_BAD_OPCODE on ``irq_o`` in the second
-cycle after the cycle in which the message is on its d2b port.
+cycle after the cycle in which the message is on its d2b port, and, on the
+dat channel, in the first cycle after.
 
 =======  ================  ==============================================
 Bits     Field             Event

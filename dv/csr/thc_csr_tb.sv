@@ -66,7 +66,7 @@ module thc_csr_tb;
   logic      [NumPlanes-1:0]          training = '0;
   logic      [NumPlanes-1:0]          peer_valid = '0;
   logic      [NumPlanes-1:0]          reversed = '0;
-  logic      [NumPlanes-1:0]          llr_idle = '0;
+  logic      [NumPlanes-1:0]          llr_idle = '1;
   seq_t      [NumPlanes-1:0]          last_good = '{default: 8'hFF};
   lane_map_t [NumPlanes-1:0]          rx_map = '0;
   lane_map_t [NumPlanes-1:0]          tx_map = '0;
