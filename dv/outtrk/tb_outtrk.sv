@@ -75,6 +75,9 @@ module tb_outtrk;
   bit                                         alternate;  // new requests take the streams in turn
   bit                                         next_stream;
   logic        [NumStreams-1:0]               held;  // streams pack does not take
+  bit                                         rsp_held;  // pack takes no response
+  bit                                         link_down;  // pack takes nothing
+  bit                                         ack_hold;  // the die keeps its COMP_ACKs back
   int                                         only_stream;  // stream of new requests, or -1
   bit                                         only_wb;  // new requests are writebacks
   int unsigned                                grants_seen [NumStreams];
@@ -387,6 +390,7 @@ module tb_outtrk;
   int unsigned die_given[4];
   int unsigned die_return[4];
   die_msg_t die_out_q[4][$];
+  die_msg_t die_ack_held_q[$];
   int unsigned next_tag;
 
   // peer
@@ -417,6 +421,8 @@ module tb_outtrk;
   int unsigned done_lost;
   int unsigned done_discard;  // writeback data sent after the loss, answered with ERR
   int unsigned lost_cycle;
+  int unsigned acks_in_cleanup;  // COMP_ACKs the die sent while the peer is lost
+  int unsigned acks_after_cleanup;
   int unsigned wb_delay;
   int unsigned wb_lines;
   int unsigned acks_seen;
@@ -651,7 +657,11 @@ module tb_outtrk;
           out.msg.hdr.op   = FOP_COMP_ACK;
           out.msg.hdr.addr = addr;
           out.msg.hdr.tag  = msg.hdr.ack_id;
-          die_out_q[ChRsp].push_back(out);
+          if (ack_hold) begin
+            die_ack_held_q.push_back(out);
+          end else begin
+            die_out_q[ChRsp].push_back(out);
+          end
           if (req.op == FOP_UPGRADE) begin
             done_upgrade++;
           end else begin
@@ -899,14 +909,16 @@ module tb_outtrk;
     k = msg.body.id_a;
     if (msg.mtype != MSG_COMP_ACK) begin
       fail($sformatf("unexpected message on the response class: %p", msg));
+    end else if (peer_gone) begin
+      fail($sformatf("COMP_ACK %0d reached the link while the peer is lost", k));
+    end else if (peer_stale.exists(k)) begin
+      fail($sformatf("COMP_ACK %0d from before the loss reached the link after the relink", k));
     end else if (peer_ack.exists(k)) begin
       if (peer_ack[k] != msg.body.addr || stream_of(msg.body.addr) != 1'(stream)) begin
         fail($sformatf("COMP_ACK %0d: address %h on stream %0d", k, msg.body.addr, stream));
       end
       peer_ack.delete(k);
       acks_seen++;
-    end else if (peer_stale.exists(k)) begin
-      peer_stale.delete(k);
     end else begin
       fail($sformatf("COMP_ACK for unknown entry %0d", k));
     end
@@ -963,6 +975,7 @@ module tb_outtrk;
     die_req.delete();
     tag_of.delete();
     die_pend_q.delete();
+    die_ack_held_q.delete();
     peer_rec.delete();
     peer_open.delete();
     peer_ack.delete();
@@ -1006,12 +1019,15 @@ module tb_outtrk;
 
   // Answers not yet taken by the bridge are dropped, the owed
   // acknowledgements become stale, and every open request may end in ERR.
+  // The acknowledgements owed at an earlier loss were all sent by the die
+  // before the relink, so only the last loss keeps stale entries.
   function automatic void lose_peer();
     peer_gone  = 1'b1;
     lost_cycle = cycle;
     foreach (die_req[tag]) begin
       die_req[tag].lost_ok = 1'b1;
     end
+    peer_stale.delete();
     foreach (peer_ack[k]) begin
       peer_stale[k] = 1'b1;
     end
@@ -1325,6 +1341,13 @@ module tb_outtrk;
                 die_req[tag_of[out.msg.hdr.addr]].phase      = 2;
                 die_req[tag_of[out.msg.hdr.addr]].data_cycle = cycle;
               end
+              if (out.msg.hdr.op == FOP_COMP_ACK && peer_gone) begin
+                if (cleanup) begin
+                  acks_in_cleanup++;
+                end else begin
+                  acks_after_cleanup++;
+                end
+              end
               out_valid[channel][lane] = 1'b1;
               out_msg[channel][lane]   = out.msg;
               die_held[channel]--;
@@ -1378,9 +1401,9 @@ module tb_outtrk;
       end
 
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        pack_req_ready[stream]  <= !lose_hold && !held[stream] && chance(pack_pct);
-        pack_rsp_ready[stream]  <= !lose_hold && chance(pack_pct);
-        pack_wdat_ready[stream] <= !lose_hold && !held[stream] && chance(pack_pct);
+        pack_req_ready[stream]  <= !lose_hold && !link_down && !held[stream] && chance(pack_pct);
+        pack_rsp_ready[stream]  <= !lose_hold && !link_down && !rsp_held && chance(pack_pct);
+        pack_wdat_ready[stream] <= !lose_hold && !link_down && !held[stream] && chance(pack_pct);
         for (int unsigned lane = 0; lane < RxLanes; lane++) begin
           unpack_rsp_valid[stream][lane] <= lane < peer_rsp_q[stream].size();
           unpack_rsp[stream][lane] <= (lane < peer_rsp_q[stream].size())
@@ -1666,6 +1689,112 @@ module tb_outtrk;
              done_lost - lost_before, done_discard - discard_before);
   endtask
 
+  // wait until the die has sent every rsp message and holds all its rsp
+  // credits again, with the tracker's cleanup over
+  task automatic settle_rsp(string name);
+    int unsigned waited;
+    waited = 0;
+    while (die_out_q[ChRsp].size() != 0 || die_held[ChRsp] != D2bCredits[ChRsp] || cleanup
+           || stub_pending()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DrainLimit) begin
+        fail($sformatf(
+             "%s: die holds %0d rsp credits with %0d rsp messages waiting, cleanup %0d",
+             name,
+             die_held[ChRsp],
+             die_out_q[ChRsp].size(),
+             cleanup
+             ));
+        break;
+      end
+    end
+  endtask
+
+  // held COMP_ACKs to the die's rsp queue, then stand-in answers for in_trk
+  function automatic void release_held_acks(int unsigned count);
+    repeat (count) begin
+      die_msg_t out;
+      out     = die_ack_held_q.pop_front();
+      out.due = cycle;
+      die_out_q[ChRsp].push_back(out);
+    end
+    repeat (4) die_stub_message(0);
+  endfunction
+
+  // Pack takes no response until the die has no rsp credit left, and the die
+  // keeps the last COMP_ACKs back. The peer is then lost and pack takes
+  // nothing until the relink. The queued COMP_ACKs and those the die sends
+  // during the cleanup, half of the held ones among them, must be dropped and
+  // their credits returned, so the stand-in answers for in_trk queued behind
+  // them get through. The other held COMP_ACKs are sent after the cleanup and
+  // must be dropped too, and none may reach the link after the relink.
+  task automatic acks_across_loss();
+    int unsigned waited;
+    int unsigned held_acks;
+    int unsigned queued_acks;
+    int unsigned during_before;
+    int unsigned after_before;
+    gen_pct     = 40;
+    stub_pct    = 15;
+    inject_on   = 1'b0;
+    only_stream = -1;
+    rsp_held    = 1'b1;
+    waited      = 0;
+    while (die_held[ChRsp] != 0 || die_out_q[ChRsp].size() < 8) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DrainLimit) begin
+        fail("COMP_ACK loss: the die's rsp credits did not run out while pack held responses");
+        break;
+      end
+    end
+    ack_hold = 1'b1;
+    wait_cycles(300);
+    ack_hold  = 1'b0;
+    held_acks = die_ack_held_q.size();
+    if (held_acks == 0) begin
+      fail("COMP_ACK loss: the die kept no COMP_ACK back");
+    end
+
+    during_before = acks_in_cleanup;
+    after_before  = acks_after_cleanup;
+    gen_pct       = 0;
+    stub_pct      = 0;
+    link_down     = 1'b1;
+    lose_request  = 1'b1;
+    queued_acks   = u_out_trk.ack_count + u_out_trk.link_ack_count[0] + u_out_trk.link_ack_count[1];
+    if (queued_acks == 0) begin
+      fail("COMP_ACK loss: no COMP_ACK waits in the tracker at the loss");
+    end
+    @(posedge clk);
+    reject <= 1'b1;
+    release_held_acks(held_acks / 2);
+    settle_rsp("COMP_ACK loss, cleanup");
+
+    // the rest, after the cleanup and before the relink
+    release_held_acks(die_ack_held_q.size());
+    settle_rsp("COMP_ACK loss, after the cleanup");
+    wait_cycles(50);
+    if (acks_in_cleanup == during_before || acks_after_cleanup == after_before) begin
+      fail($sformatf(
+           "COMP_ACK loss: the die sent %0d COMP_ACKs in the cleanup and %0d after it, %0d held",
+           acks_in_cleanup - during_before,
+           acks_after_cleanup - after_before,
+           held_acks
+           ));
+    end
+    drain("COMP_ACK loss");
+
+    reject <= 1'b0;
+    peer_gone = 1'b0;
+    link_down = 1'b0;
+    rsp_held  = 1'b0;
+    wait_cycles(4);
+    $display("COMP_ACK loss: %0d waited in the tracker, %0d came in the cleanup and %0d after it",
+             queued_acks, acks_in_cleanup - during_before, acks_after_cleanup - after_before);
+  endtask
+
   task automatic reset_in_traffic();
     random_traffic(1000 + $urandom % 1000);
     rst_n <= 1'b0;
@@ -1699,6 +1828,10 @@ module tb_outtrk;
     grants_seen = '{default: 0};
     sends_seen = '{default: 0};
     die_sent_req = '{default: 0};
+    rsp_held = 1'b0;
+    link_down = 1'b0;
+    ack_hold = 1'b0;
+    {acks_in_cleanup, acks_after_cleanup} = '0;
     lose_request = 1'b0;
     lose_now = 1'b0;
     lose_settle = 0;
@@ -1729,6 +1862,10 @@ module tb_outtrk;
     lose_the_peer();
     random_traffic(1000);
     drain("after peer lost");
+
+    acks_across_loss();
+    random_traffic(1000);
+    drain("after COMP_ACK loss");
 
     reset_in_traffic();
     random_traffic(2000);
