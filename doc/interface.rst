@@ -1555,6 +1555,8 @@ A home must take an ERR answer to a snoop as meaning that the peer holds no
 copy. When the cleanup is done the side is empty, logs ERR_PEER_LOST and
 lets training finish. Until a plane links again (STATUS.PEER_STATE = 3),
 new requests and snoops from the die for the peer complete with ERR.
+From the start of the cleanup until a plane links again, a COMP_ACK from
+the die is dropped without an error and its credit is returned.
 
 Each side reports in its training blocks whether it is kept or empty.
 Reset makes a side empty. A plane links only

@@ -267,7 +267,8 @@ takes it, in the place its grant reserved.
 
 COMP_ACK from the die passes through without an entry. Its tag is the
 peer's acknowledgement entry k, and it goes to pack's response class of the
-stream of its address with id_a = k.
+stream of its address with id_a = k. From a peer loss until a plane links
+again it is dropped (section 3.6).
 
 3.5 Queues and room
 -------------------
@@ -318,6 +319,13 @@ that new requests are answered with ERR. It also acts one cycle late.
 Answers from the peer that were already taken may complete entries normally
 during the walk.
 
+From the cycle after the pulse until the cycle after ``reject_i`` falls,
+the COMP_ACK input queue and the link COMP_ACK queues are held flushed.
+Every COMP_ACK from fab_port is then taken and dropped without an error,
+and fab_port returns its credit. A COMP_ACK left queued would hold a die
+rsp credit that in_trk's cleanup needs for the homes' answers, and would
+reach the new peer after the relink.
+
 3.7 Entries of older epochs
 ---------------------------
 
@@ -350,7 +358,8 @@ Port                          Dir    Meaning
 ``old_count_o``               out    Their number
 ``open_count_o``              out    Open entries
 ``peer_lost_i``               in     Pulse, start the peer-lost walk
-``reject_i``                  in     Answer new requests with ERR
+``reject_i``                  in     Answer new requests with ERR and drop
+                                     COMP_ACK
 ``cleanup_o``                 out    Peer-lost walk or discards pending
 ``err_unknown_id_o``          out    Answer or WB_DATA for no waiting entry
 ``err_bad_msg_o``             out    Message type out_trk does not take
@@ -404,8 +413,17 @@ Held stream              Pack takes nothing of stream 0, as in a failover.
 Peer lost                Every open request completes, with ERR unless its
                          answer was taken before the loss, including
                          writebacks whose data the die sends after the loss.
-                         No request or writeback line reaches the link after
-                         the loss.
+                         No request, writeback line or COMP_ACK reaches the
+                         link after the loss.
+COMP_ACK across a loss   Pack takes no response until the die has no rsp
+                         credit left, and the peer is lost with COMP_ACKs
+                         in out_trk's queues and the link down until the
+                         relink. The die sends more COMP_ACKs during the
+                         cleanup and after it, each time followed by
+                         answers for in_trk. Before the relink every rsp
+                         credit is back and the answers have reached
+                         in_trk's port. No COMP_ACK from before the loss
+                         reaches the link after the relink.
 Reset in traffic         No credit and no message in reset or before
                          ready_i. The first request is sent in the cycle
                          after the first credit and completes.

@@ -152,6 +152,7 @@ module thc_out_trk
   // peer-lost walk
   logic                                                     lost_q;
   logic                                                     reject_q;
+  logic                                                     ack_drop_q;
   logic                                                     walk_q;
   logic         [  BankIdxW-1:0]                            walk_index_q;
 
@@ -353,7 +354,11 @@ module thc_out_trk
 
   // The acknowledgement names the peer's table entry and only passes through.
   // Its stream is worked out on the way into the queue, which keeps the hash
-  // off the path from the queue to the link queues.
+  // off the path from the queue to the link queues. From the peer-lost pulse
+  // until reject_i falls, the input queue and the link queues are held empty,
+  // so every COMP_ACK is taken and dropped and fab_port returns its credit. A
+  // kept one would hold a die rsp credit that in_trk's cleanup needs for the
+  // homes' answers.
   always_comb begin
     for (int unsigned lane = 0; lane < RspLanes; lane++) begin
       ack_ready_o[lane] = ack_space > InAckCntW'(lane);
@@ -374,7 +379,7 @@ module thc_out_trk
   ) u_ack_in (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (ack_drop_q),
       .push_i      (ack_valid_i & ack_ready_o),
       .push_data_i (ack_entry),
       .head_valid_o(ack_head_valid),
@@ -542,7 +547,7 @@ module thc_out_trk
     ) u_link_ack (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .flush_i     (lost_q),
+        .flush_i     (ack_drop_q),
         .push_i      (link_ack_push[stream]),
         .push_data_i (link_ack_msg),
         .head_valid_o(pack_rsp_valid_o[stream]),
@@ -576,13 +581,16 @@ module thc_out_trk
   // ===========================================================================
 
   // Both inputs act a cycle late, which keeps them off the allocation path.
+  // The COMP_ACK drop covers both, in a flop of its own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_q   <= 1'b0;
-      reject_q <= 1'b0;
+      lost_q     <= 1'b0;
+      reject_q   <= 1'b0;
+      ack_drop_q <= 1'b0;
     end else begin
-      lost_q   <= peer_lost_i;
-      reject_q <= reject_i;
+      lost_q     <= peer_lost_i;
+      reject_q   <= reject_i;
+      ack_drop_q <= peer_lost_i || reject_i;
     end
   end
 
@@ -632,6 +640,11 @@ module thc_out_trk
       (b2d_rsp_ready_i & (b2d_rsp_ready_i + 1'b1)) == '0 && (b2d_dat_ready_i & (b2d_dat_ready_i + 1'b1)) == '0,
       clk_i, rst_ni)
   `THC_ASSERT(out_trk_peer_lost_once, lost_q |-> !walk_q, clk_i, rst_ni)
+  `THC_ASSERT(out_trk_ack_drop_window, ack_drop_q == (lost_q || reject_q), clk_i, rst_ni)
+  `THC_ASSERT(out_trk_ack_drop_taken, ack_drop_q && $past(ack_drop_q) |-> ack_ready_o == '1, clk_i,
+              rst_ni)
+  `THC_ASSERT(out_trk_ack_drop_silent, ack_drop_q && $past(ack_drop_q) |-> pack_rsp_valid_o == '0,
+              clk_i, rst_ni)
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_check
     `THC_ASSERT(out_trk_wb_places,
                 (LinkWbCntW + 1)'(link_wb_count[stream]) + (LinkWbCntW + 1)'(wb_pending_q[stream])
