@@ -21,7 +21,8 @@ module thc_backplane
   // Settings
   // ===========================================================================
 
-  localparam int unsigned Depth   = Delay + MaxSkew + 2;
+  localparam int unsigned LateMax = 16;
+  localparam int unsigned Depth   = Delay + MaxSkew + LateMax + 2;
   localparam int unsigned Million = 1_000_000;
 
   localparam int unsigned FaultNone       = 0;
@@ -56,6 +57,10 @@ module thc_backplane
   int unsigned skew_max    = MaxSkew;
   int unsigned reseat_req  = 0;
   bit          crc_spoil   = 1'b0;
+  int unsigned inject_req  = 0;
+  hdr_t        inject_hdr  = '0;
+  int unsigned late_lane   = 0;
+  int unsigned late_cycles = 0;
 
   // injected events
   longint unsigned cnt_flip_events;
@@ -70,6 +75,7 @@ module thc_backplane
   longint unsigned cnt_idle_hits;
   longint unsigned cnt_flits;        // clean code words sent, idle or sequenced
   longint unsigned cnt_crc_spoils;
+  longint unsigned cnt_injected;
 
   // channel state
   phy_word_t            ring     [Depth];
@@ -80,6 +86,7 @@ module thc_backplane
   int unsigned          wr_ptr;
   int unsigned          reseat_seen;
   int unsigned          idle_seen;
+  int unsigned          inject_seen;
   int unsigned          next_flip_lane;
   logic [31:0]          random_state;
   bit                   trace = $test$plusargs("trace");
@@ -164,6 +171,19 @@ module thc_backplane
 
   // Flip four payload bits on the corners of a rectangle in every flit, which
   // leaves every row and column check clean and fails the CRC.
+  // one header placed in the lowest empty slot of a later sequenced flit,
+  // with the CRC and parities made good again; straight map only
+  function automatic void inject_header(hdr_t header);
+    inject_hdr = header;
+    inject_req++;
+  endfunction
+
+  // one lane arrives this many cycles later than its drawn skew
+  function automatic void set_late_lane(int unsigned lane, int unsigned cycles);
+    late_lane   = lane;
+    late_cycles = (cycles > LateMax) ? LateMax : cycles;
+  endfunction
+
   function automatic void set_crc_spoil(bit on);
     crc_spoil = on;
   endfunction
@@ -213,6 +233,45 @@ module thc_backplane
       rows ^= word[c];
     end
     return rows == '0;
+  endfunction
+
+  // reflected CRC-32 of the link, bit 0 of the message first
+  function automatic crc_t crc_of(crc_msg_t msg);
+    logic [31:0] value;
+    value = 32'hFFFF_FFFF;
+    for (int i = 0; i < CrcMsgBytes * 8; i++) begin
+      value = (value[0] ^ msg[i]) ? ((value >> 1) ^ 32'hEDB8_8320) : (value >> 1);
+    end
+    return ~value;
+  endfunction
+
+  function automatic bit place_header(inout phy_word_t word);
+    code_word_t code;
+    payload_t   payload;
+    int         slot;
+    logic [UiPerFlit-1:0] rows;
+    for (int c = 0; c < NumCols; c++) code[c] = word[c];
+    payload = code_to_payload(code);
+    slot = -1;
+    for (int k = NumHdrSlots - 1; k >= 0; k--) if (payload.slots.hdr[k].mtype == MSG_NONE) slot = k;
+    if (slot < 0) return 1'b0;
+    if (inject_hdr.has_data) begin
+      for (int k = 0; k < NumHdrSlots; k++)
+        if (payload.slots.hdr[k].mtype != MSG_NONE && payload.slots.hdr[k].has_data) return 1'b0;
+    end
+    payload.slots.hdr[slot] = inject_hdr;
+    payload.crc = crc_of(crc_msg_of(payload));
+
+    // payload, then row parities in column 16 and column parities in row 63
+    code = payload_to_code(payload);
+    rows = '0;
+    for (int c = 0; c < PayCols; c++) begin
+      code[c][UiPerFlit-1] = ^code[c][UiPerFlit-2:0];
+      rows ^= code[c];
+    end
+    code[PayCols] = rows;
+    for (int c = 0; c < NumCols; c++) word[c] = code[c];
+    return 1'b1;
   endfunction
 
   function automatic logic [UiPerFlit-1:0] fault_word(int unsigned kind,
@@ -271,6 +330,8 @@ module thc_backplane
       cnt_idle_hits   = 0;
       cnt_flits       = 0;
       cnt_crc_spoils  = 0;
+      cnt_injected    = 0;
+      inject_seen     = inject_req;
       idle_seen       = idle_req;
       cnt_fault2_flits = 0;
       draw_lanes();
@@ -279,6 +340,15 @@ module thc_backplane
       word = tx_i;
 
       if (is_flit(word)) cnt_flits++;
+
+      // injected header, seqd is payload bit 16 in row 1 column 0
+      if (inject_seen != inject_req && is_flit(word) && word[0][1] == 1'b1) begin
+        if (place_header(word)) begin
+          inject_seen = inject_req;
+          cnt_injected++;
+          if (trace) $display("%t %m: header type %0d injected", $time, inject_hdr.mtype);
+        end
+      end
 
       // one idle flit made uncorrectable, seqd is payload bit 16 in row 1 column 0
       if (idle_seen != idle_req && is_flit(word) && word[0][1] == 1'b0) begin
@@ -354,7 +424,7 @@ module thc_backplane
 
       // delay, skew, bit offset and lane order
       for (int i = 0; i < NumLanes; i++) begin
-        index    = (wr_ptr + Depth - (Delay - 1) - skew[i]) % Depth;
+        index    = (wr_ptr + Depth - (Delay - 1) - skew[i] - ((i == late_lane) ? late_cycles : 0)) % Depth;
         current  = ring[index][i];
         pair     = {current, last_out[i]};
         out_lane = reversed ? (NumLanes - 1 - i) : i;

@@ -1356,6 +1356,7 @@ module tb_top;
 `include "tb_top_reset_cases.svh"
 `include "tb_top_resend_cases.svh"
 `include "tb_top_cover_cases.svh"
+`include "tb_top_error_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1448,6 +1449,7 @@ module tb_top;
           "tunnel_p1":         test_tunnel_p1();
           "sr8_apb":           test_sr8_apb();
           "sr8_det_zero":      test_sr8_det_zero();
+          "err_log":           test_err_log();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

@@ -66,6 +66,12 @@ package tb_top_pkg;
     longint      ready;
   } timed_msg_t;
 
+  // a message driven beside the agents, on a chosen channel
+  typedef struct {
+    fab_dat_t    msg;
+    bit          credited;
+  } forced_msg_t;
+
   // spread line addresses: a home bit, then a bijective hash of the index
   function automatic line_addr_t line_address(int unsigned home, int unsigned index);
     logic [31:0] hashed;
@@ -469,6 +475,10 @@ package tb_top_pkg;
     int unsigned start_delay = 4;
     int unsigned since_reset;
 
+    // error injection: messages on any channel, credits above the limit
+    forced_msg_t forced     [NumChannels][$];
+    int unsigned surplus    [NumChannels];
+
     // driven on the die ports while the socket is in reset
     bit          reset_noise;
     fab_dat_t    noise [NumChannels];
@@ -490,6 +500,8 @@ package tb_top_pkg;
       for (int c = 0; c < NumChannels; c++) begin
         tx_credits[c] = 0;
         tx_queue[c].delete();
+        forced[c].delete();
+        surplus[c] = 0;
         rx_given[c] = 0;
         rx_owed[c] = 0;
         sent_per_channel[c] = 0;
@@ -504,6 +516,13 @@ package tb_top_pkg;
       entry.msg = item;
       entry.ready = now + delay;
       tx_queue[channel_of(item.hdr.op)].push_back(entry);
+    endfunction
+
+    function void force_msg(int unsigned channel, fab_dat_t item, bit credited);
+      forced_msg_t entry;
+      entry.msg = item;
+      entry.credited = credited;
+      forced[channel].push_back(entry);
     endfunction
 
     function int unsigned queued();
@@ -536,6 +555,11 @@ package tb_top_pkg;
     // credits to return this cycle
     function int unsigned credit_out(int unsigned channel);
       int unsigned count;
+      if (surplus[channel] != 0) begin
+        count = surplus[channel];
+        surplus[channel] = 0;
+        return count;
+      end
       if (!started) return 0;
       if (hold_pct[channel] != 0 && $urandom_range(99) < hold_pct[channel]) return 0;
       count = (rx_owed[channel] > CreditBurst) ? CreditBurst : rx_owed[channel];
@@ -564,6 +588,12 @@ package tb_top_pkg;
     // messages for one channel this cycle, lanes filled from lane 0
     function int unsigned pop_ready(int unsigned channel, int unsigned lanes, ref fab_dat_t out[4]);
       int unsigned count = 0;
+      while (count < lanes && forced[channel].size() > 0 &&
+             (!forced[channel][0].credited || tx_credits[channel] > 0)) begin
+        if (forced[channel][0].credited) tx_credits[channel]--;
+        out[count] = forced[channel].pop_front().msg;
+        count++;
+      end
       while (count < lanes && tx_credits[channel] > 0 && tx_queue[channel].size() > 0 &&
              tx_queue[channel][0].ready <= now) begin
         out[count] = tx_queue[channel].pop_front().msg;
@@ -606,6 +636,8 @@ package tb_top_pkg;
     bit          enabled;
     int unsigned issue_pct   = 50;
     int unsigned max_open    = CacheTags;
+    int unsigned ops_per_cycle = 0;
+    int unsigned queue_cap   = 8;
     int unsigned read_unique_pct = 40;
     int unsigned upgrade_pct = 20;
     int unsigned wb_pct      = 60;
@@ -754,9 +786,10 @@ package tb_top_pkg;
 
     function void step(int unsigned lanes);
       while (delayed.size() > 0 && delayed[0].ready <= port.now) port.push(delayed.pop_front().msg);
+      if (ops_per_cycle != 0) lanes = ops_per_cycle;
       for (int l = 0; l < lanes; l++) begin
         if (!enabled || free_tags.size() == 0 || open_count >= max_open) return;
-        if (port.tx_queue[ChReq].size() > 8) return;
+        if (port.tx_queue[ChReq].size() > queue_cap) return;
         if ($urandom_range(99) >= issue_pct) continue;
         for (int attempt = 0; attempt < 8; attempt++) begin
           if (touch($urandom_range(lines.size() - 1))) break;

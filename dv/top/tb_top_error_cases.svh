@@ -1,0 +1,363 @@
+// =============================================================================
+// tb_top_error_cases.svh : error log fields and zero-load latency
+// =============================================================================
+
+  // ===========================================================================
+  // Error log rows
+  // ===========================================================================
+
+  localparam int unsigned ErrLogWait  = 3_000;
+  localparam int unsigned SkewTrainWait   = 40_000;
+  localparam int unsigned SkewLane    = 3;
+  localparam logic [31:0] DieBit      = 32'h8000_0000;
+  localparam logic [31:0] ReturnBit   = 32'h4000_0000;
+  localparam logic [31:0] PoolBit     = 32'h0000_0008;
+  localparam int unsigned LinkGhostId = 37;
+  localparam int unsigned BadTypes [10] = '{3, 7, 10, 11, 14, 18, 19, 23, 24, 31};
+
+  int unsigned el_rows;
+  int unsigned el_failed;
+  string       el_first;
+
+  // RD_SHARED of socket 1 seen at its PHY, for the duplicate rows
+  bit          el_watch;
+  line_addr_t  el_watch_addr;
+  bit          el_seen_valid;
+  hdr_t        el_seen;
+
+  always @(posedge clk) begin
+    if (el_watch && !el_seen_valid) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (is_sequenced(phy_tx[1][p]) && !is_training(phy_tx[1][p])) begin
+          for (int slot = 0; slot < NumHdrSlots; slot++) begin
+            hdr_t header;
+            header = header_at(phy_tx[1][p], slot);
+            if (header.mtype == MSG_RD_SHARED && header.body.txn.addr == el_watch_addr) begin
+              el_seen = header;
+              el_seen_valid = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic [31:0] log_word(err_code_e code, int unsigned plane,
+                                           int unsigned stream, int unsigned mtype);
+    return 32'h1 | 32'(code) << 8 | 32'(plane) << 16 | 32'(stream) << 20 | 32'(mtype) << 24;
+  endfunction
+
+  function automatic string log_text(logic [31:0] value, logic [31:0] context_value);
+    return $sformatf("ERR_LOG %h (code %0d plane %0d stream %0d mtype %0d more %0d) ERR_CTX %h",
+                     value, value[12:8], value[16], value[20], value[28:24], value[1],
+                     context_value);
+  endfunction
+
+  task automatic el_clear(input int unsigned s);
+    reg_write(s, thc_top_off_err_log(), 32'(thc_top_err_log_valid_mask()));
+  endtask
+
+  // The log holds its first error, so the row waits for VALID and then
+  // compares every field but MORE, which a row does not define.
+  task automatic el_check(input string row, input int unsigned s, input logic [31:0] want_log,
+                          input logic [31:0] want_ctx, input longint bound = ErrLogWait);
+    logic [31:0] value;
+    logic [31:0] context_value;
+    longint start;
+    start = cycle;
+    do begin
+      repeat (10) @(posedge clk);
+      reg_read(s, thc_top_off_err_log(), value);
+    end while (!value[0] && cycle - start < bound);
+    reg_read(s, thc_top_off_err_ctx(), context_value);
+    el_rows++;
+    if ((value & ~32'h2) == want_log && context_value == want_ctx) begin
+      $display("PASS row %s: socket %0d %s", row, s, log_text(value, context_value));
+    end else begin
+      el_failed++;
+      if (el_first == "") el_first = row;
+      $display("FAIL row %s: socket %0d %s, expected %s", row, s, log_text(value, context_value),
+               log_text(want_log, want_ctx));
+    end
+  endtask
+
+  function automatic fab_dat_t el_die_msg(int unsigned op, line_addr_t addr, fab_tag_t tag);
+    fab_dat_t item;
+    item = '0;
+    item.hdr.op   = fab_op_e'(4'(op));
+    item.hdr.addr = addr;
+    item.hdr.tag  = tag;
+    return item;
+  endfunction
+
+  // a line of the given stream homed on socket h
+  function automatic line_addr_t el_line(int unsigned h, int unsigned st);
+    foreach (homes[h].lines[n]) if (stream_of(homes[h].lines[n]) == st) return homes[h].lines[n];
+    return '0;
+  endfunction
+
+  // one die message on socket 0, taken with a credit unless told
+  task automatic el_die_row(input string row, input int unsigned channel, input int unsigned op,
+                            input int unsigned st, input fab_tag_t tag, input bit credited,
+                            input logic [31:0] want_log, input logic [31:0] want_ctx);
+    el_clear(0);
+    ports[0].force_msg(channel, el_die_msg(op, el_line(0, st), tag), credited);
+    el_check(row, 0, want_log, want_ctx);
+  endtask
+
+  function automatic hdr_t el_txn(int unsigned mtype, bit has_data, line_addr_t addr,
+                                  int unsigned id_a, int unsigned epoch);
+    hdr_t header;
+    header = '0;
+    header.mtype = msg_type_e'(5'(mtype));
+    header.stream = stream_of(addr);
+    header.has_data = has_data;
+    header.body.txn.id_a = msg_id_t'(id_a);
+    header.body.txn.epoch = epoch_t'(epoch);
+    header.body.txn.addr = addr;
+    return header;
+  endfunction
+
+  function automatic hdr_t el_credit(int unsigned st, int unsigned cls, bit writeback);
+    hdr_t header;
+    header = '0;
+    header.mtype = MSG_CREDIT;
+    header.stream = 1'(st);
+    case (cls)
+      CLS_REQ: header.body.credit.req = 8'd1;
+      CLS_SNP: header.body.credit.snp = 8'd1;
+      CLS_RSP: header.body.credit.rsp = 8'd1;
+      default: begin
+        if (writeback) header.body.credit.wdat = 8'd1;
+        else header.body.credit.rdat = 8'd1;
+      end
+    endcase
+    return header;
+  endfunction
+
+  // Socket 1 reads a line of stream p, so that a sequenced flit leaves it on
+  // plane p; the backplane puts the header into the first one with room.
+  task automatic el_inject(input int unsigned p, input hdr_t header, output bit placed);
+    longint unsigned injected_before;
+    longint start;
+    int n;
+    injected_before = (p == 0) ? u_bp_p0_ba.cnt_injected : u_bp_p1_ba.cnt_injected;
+    if (p == 0) u_bp_p0_ba.inject_header(header);
+    else u_bp_p1_ba.inject_header(header);
+    n = -1;
+    for (int attempt = 0; attempt < 64 && n < 0; attempt++) begin
+      n = cv_pick(1, p, $urandom_range(caches[1].lines.size() - 1));
+      if (n >= 0 && caches[1].state[n] != ST_I) n = -1;
+    end
+    if (n >= 0) caches[1].issue(n, FOP_RD_SHARED);
+    start = cycle;
+    placed = 1'b0;
+    while (!placed && cycle - start < ErrLogWait) begin
+      @(posedge clk);
+      placed = ((p == 0) ? u_bp_p0_ba.cnt_injected : u_bp_p1_ba.cnt_injected) != injected_before;
+    end
+  endtask
+
+  task automatic el_link_row(input string row, input int unsigned p, input hdr_t header,
+                             input logic [31:0] want_log, input logic [31:0] want_ctx,
+                             input bit settle = 1'b1);
+    bit placed;
+    el_clear(0);
+    el_inject(p, header, placed);
+    if (!placed) begin
+      el_rows++;
+      el_failed++;
+      if (el_first == "") el_first = row;
+      $display("FAIL row %s: no flit on plane %0d carried the header", row, p);
+      return;
+    end
+    el_check(row, 0, want_log, want_ctx);
+    if (settle) wait_idle(DrainLimit, row);
+  endtask
+
+  // The exactly-once checker and in_trk's snoop-answer check assume a die
+  // and a peer that name only open entries, so they are off while the rows
+  // send answers for no entry.
+  task automatic el_checks(input bit on);
+    if (on) begin
+      $asserton(0, u_dut0.u_txn.u_out_trk.u_once_check);
+      $asserton(0, u_dut0.u_txn.u_in_trk.g_half[0].u_half.u_snp.snp_resp_known);
+      $asserton(0, u_dut0.u_txn.u_in_trk.g_half[1].u_half.u_snp.snp_resp_known);
+    end else begin
+      $assertoff(0, u_dut0.u_txn.u_out_trk.u_once_check);
+      $assertoff(0, u_dut0.u_txn.u_in_trk.g_half[0].u_half.u_snp.snp_resp_known);
+      $assertoff(0, u_dut0.u_txn.u_in_trk.g_half[1].u_half.u_snp.snp_resp_known);
+    end
+  endtask
+
+  task automatic test_err_log();
+    logic [31:0] value;
+    line_addr_t held;
+    int n;
+    el_rows = 0;
+    el_failed = 0;
+    el_first = "";
+    profile_light();
+    for (int s = 0; s < NumSockets; s++) begin
+      caches[s].issue_pct = 0;
+      homes[s].snoop_pct = 0;
+      ports[s].rx_initial[ChRsp] = CreditMax;
+    end
+    set_straight_all();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+
+    // the injector's CRC against the two values of the specification
+    if (u_bp_p1_ba.crc_of('0) != 32'h2BCC_01E5 || u_bp_p1_ba.crc_of(crc_msg_t'(24'h01052A)) != 32'hCEEA_131C)
+      finish_test("the backplane's CRC-32 does not give the values of the specification");
+
+    el_checks(1'b0);
+
+    // die credit return above 255
+    while (ports[0].rx_given[ChRsp] != CreditMax) @(posedge clk);
+    el_clear(0);
+    ports[0].surplus[ChRsp] = 1;
+    el_check("die rsp credit return above 255", 0, log_word(ERR_CREDIT_OVF, 0, 0, 0),
+             DieBit | ReturnBit | 32'd2);
+
+    // die opcodes not allowed on their channel, on lines of stream 1
+    el_die_row("die COMP on req", ChReq, FOP_COMP, 1, 12'h001, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'(FOP_COMP));
+    el_die_row("die opcode 14 on req", ChReq, 14, 1, 12'h001, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'd14);
+    el_die_row("die opcode 15 on req", ChReq, 15, 1, 12'h001, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'd15);
+    el_die_row("die opcode 14 on rsp", ChRsp, 14, 1, 12'h001, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'd14);
+    el_die_row("die opcode 15 on rsp", ChRsp, 15, 1, 12'h001, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'd15);
+    el_die_row("die RD_SHARED on snp", ChSnp, FOP_RD_SHARED, 1, 12'h801, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'(FOP_RD_SHARED));
+    el_die_row("die SNP_INV on rsp", ChRsp, FOP_SNP_INV, 1, 12'h801, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'(FOP_SNP_INV));
+    el_die_row("die COMP_DATA on rsp", ChRsp, FOP_COMP_DATA, 1, 12'h001, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'(FOP_COMP_DATA));
+    el_die_row("die WB_GRANT on dat", ChDat, FOP_WB_GRANT, 1, 12'h001, 1'b1,
+               log_word(ERR_BAD_OPCODE, 0, 0, 0), DieBit | 32'(FOP_WB_GRANT));
+
+    // die answers and writeback data for no entry, lines of stream 1
+    el_die_row("die COMP tag 0x05", ChRsp, FOP_COMP, 1, 12'h005, 1'b1,
+               log_word(ERR_UNKNOWN_ID, 0, 1, FOP_COMP), DieBit | 32'h005);
+    el_die_row("die SNP_RSP tag 0x25", ChRsp, FOP_SNP_RSP, 1, 12'h025, 1'b1,
+               log_word(ERR_UNKNOWN_ID, 0, 1, FOP_SNP_RSP), DieBit | 32'h025);
+    el_die_row("die SNP_DATA tag 0x25", ChDat, FOP_SNP_DATA, 1, 12'h025, 1'b1,
+               log_word(ERR_UNKNOWN_ID, 0, 1, FOP_SNP_DATA), DieBit | 32'h025);
+    el_die_row("die WB_DATA tag 0x11", ChDat, FOP_WB_DATA, 1, 12'h011, 1'b1,
+               log_word(ERR_UNKNOWN_ID, 0, 1, FOP_WB_DATA), DieBit | 32'h011);
+
+    // link headers outside section 4.5, on plane 1 from socket 1
+    for (int k = 0; k < 10; k++) begin
+      el_link_row($sformatf("link type %0d", BadTypes[k]), 1,
+                  el_txn(BadTypes[k], 1'b0, el_line(0, 1), 1, 0),
+                  log_word(ERR_BAD_OPCODE, 0, 0, 0), 32'(BadTypes[k]));
+    end
+    el_link_row("link RD_SHARED with has_data", 1, el_txn(MSG_RD_SHARED, 1'b1, el_line(0, 1), 1, 0),
+                log_word(ERR_BAD_OPCODE, 0, 0, 0), 32'(MSG_RD_SHARED));
+    el_link_row("link COMP_DATA without has_data", 1,
+                el_txn(MSG_COMP_DATA, 1'b0, el_line(1, 1), LinkGhostId, 0),
+                log_word(ERR_BAD_OPCODE, 0, 0, 0), 32'(MSG_COMP_DATA));
+
+    // link answers for no entry, stream 1 on plane 1
+    el_link_row("link COMP id 37", 1, el_txn(MSG_COMP, 1'b0, el_line(1, 1), LinkGhostId, 0),
+                log_word(ERR_UNKNOWN_ID, 1, 1, MSG_COMP), 32'(LinkGhostId));
+    el_link_row("link COMP_DATA id 37", 1,
+                el_txn(MSG_COMP_DATA, 1'b1, el_line(1, 1), LinkGhostId, 0),
+                log_word(ERR_UNKNOWN_ID, 1, 1, MSG_COMP_DATA), 32'(LinkGhostId));
+    el_link_row("link ERR_RSP id 37", 1, el_txn(MSG_ERR_RSP, 1'b0, el_line(1, 1), LinkGhostId, 0),
+                log_word(ERR_UNKNOWN_ID, 1, 1, MSG_ERR_RSP), 32'(LinkGhostId));
+    el_link_row("link COMP_ACK for no acknowledgement entry", 1,
+                el_txn(MSG_COMP_ACK, 1'b0, el_line(0, 1), 32'h107, 0),
+                log_word(ERR_UNKNOWN_ID, 1, 1, MSG_COMP_ACK), 32'h107);
+    el_link_row("link SNP_ACK for no retained line", 1,
+                el_txn(MSG_SNP_ACK, 1'b0, el_line(1, 1), 32'h1 << (SnpIdW - 1) | 32'h3, 0),
+                log_word(ERR_UNKNOWN_ID, 1, 1, MSG_SNP_ACK), 32'h1 << (SnpIdW - 1) | 32'h3);
+
+    // credit returns above the initial counts
+    el_link_row("link REQ credit return above 256, stream 1", 1, el_credit(1, CLS_REQ, 1'b0),
+                log_word(ERR_CREDIT_OVF, 0, 1, 0), ReturnBit | 32'(CLS_REQ));
+    el_link_row("link RSP credit return above 256, stream 1", 1, el_credit(1, CLS_RSP, 1'b0),
+                log_word(ERR_CREDIT_OVF, 0, 1, 0), ReturnBit | 32'(CLS_RSP));
+    el_link_row("link writeback-line credit return above 128, stream 1", 1,
+                el_credit(1, CLS_DAT, 1'b1), log_word(ERR_CREDIT_OVF, 0, 1, 0),
+                ReturnBit | PoolBit | 32'(CLS_DAT));
+
+    // requests with the requester ID of an open in_trk entry: socket 1's read
+    // of a stream-1 line is held at home 0 while the copies arrive
+    n = -1;
+    for (int attempt = 0; attempt < 64 && n < 0; attempt++) begin
+      n = cv_pick(1, 1, $urandom_range(caches[1].lines.size() - 1));
+      if (n >= 0 && caches[1].state[n] != ST_I) n = -1;
+    end
+    held = caches[1].lines[n];
+    homes[0].hold_line[held] = 1'b1;
+    el_seen_valid = 1'b0;
+    el_watch_addr = held;
+    el_watch = 1'b1;
+    caches[1].issue(n, FOP_RD_SHARED);
+    begin
+      longint start;
+      start = cycle;
+      while ((!el_seen_valid || homes[0].held_requests.size() == 0) && cycle - start < ErrLogWait)
+        @(posedge clk);
+    end
+    el_watch = 1'b0;
+    if (!el_seen_valid || homes[0].held_requests.size() == 0) begin
+      problem("the read for the duplicate rows did not reach home 0");
+    end else begin
+      $display("held read: id_a %0d epoch %0d on plane %0d", el_seen.body.txn.id_a,
+               el_seen.body.txn.epoch, 1);
+      el_link_row("link RD_SHARED with an open requester ID", 1,
+                  el_txn(MSG_RD_SHARED, 1'b0, held, el_seen.body.txn.id_a, el_seen.body.txn.epoch),
+                  log_word(ERR_DUP_REQ, 1, 1, MSG_RD_SHARED),
+                  32'(el_seen.body.txn.id_a) | 32'(el_seen.body.txn.epoch) << 16, 1'b0);
+    end
+    if (el_seen_valid && homes[0].held_requests.size() != 0) begin
+      hdr_t header;
+      header = el_txn(MSG_WB_DATA, 1'b1, held, el_seen.body.txn.id_a, el_seen.body.txn.epoch);
+      header.body.txn.state = ST_M;
+      el_clear(0);
+      begin
+        bit placed;
+        el_inject(1, header, placed);
+        if (placed) begin
+          el_check("link WB_DATA with an open requester ID", 0, log_word(ERR_DUP_REQ, 1, 1, MSG_WB_DATA),
+                   32'(el_seen.body.txn.id_a) | 32'(el_seen.body.txn.epoch) << 16);
+        end else begin
+          el_rows++;
+          el_failed++;
+          if (el_first == "") el_first = "link WB_DATA with an open requester ID";
+          $display("FAIL row link WB_DATA with an open requester ID: no flit carried the header");
+        end
+      end
+    end
+    homes[0].release_held();
+    wait_idle(DrainLimit, "after the duplicate rows");
+    el_checks(1'b1);
+
+    // Lane 3 of plane 1 into socket 1 arrives late, so the frame blocks of
+    // the retrained plane cannot line up.
+    for (int late = 7; late <= 9; late++) begin
+      u_bp_p1_ab.set_late_lane(SkewLane, late);
+      el_clear(1);
+      reg_write(1, thc_top_off_ctrl(), 32'h3 | 32'h1 << (thc_top_ctrl_retrain_shift() + 1));
+      el_check($sformatf("plane 1 lane %0d %0d cycles late", SkewLane, late), 1,
+               log_word(ERR_TRAIN, 1, 0, 0), 32'h8000_0000, SkewTrainWait);
+      u_bp_p1_ab.set_late_lane(SkewLane, 0);
+      wait_link(2'b11, LinkBound);
+    end
+
+    $display("error log: %0d of %0d rows passed", el_rows - el_failed, el_rows);
+    if (el_failed != 0)
+      problem($sformatf("%0d of %0d error-log rows failed, first: %s", el_failed, el_rows, el_first));
+    traffic(1'b1);
+    repeat (2_000) @(posedge clk);
+    close_failover(32'h1 << ERR_DUP_REQ | 32'h1 << ERR_UNKNOWN_ID | 32'h1 << ERR_CREDIT_OVF |
+                   32'h1 << ERR_BAD_OPCODE | 32'h1 << ERR_TRAIN | 32'h1 << ERR_LINK_DOWN |
+                   32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_LANE_FAULT);
+  endtask
