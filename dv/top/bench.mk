@@ -63,7 +63,8 @@ TOP_RUNS ?= full:smoke:1 \
             full:lane_detect_w512:89 \
             full:sr8_apb:92 \
             full:sr8_det_zero:93 \
-            full:err_log:101
+            full:err_log:101 \
+            full:latency_all:102
 
 # Runs of two minutes or more, longest first, so that make test starts them
 # ahead of the short ones (TEST_LONG, below)

@@ -1368,6 +1368,7 @@ module tb_top;
     limit = 2_000_000;
     void'($value$plusargs("cycles=%d", limit));
     lat_armed = 1'b0;
+    zl_armed = 1'b0;
     relink_armed = 1'b0;
     reuse_watch = 1'b0;
     reuse_events = 0;
@@ -1450,6 +1451,7 @@ module tb_top;
           "sr8_apb":           test_sr8_apb();
           "sr8_det_zero":      test_sr8_det_zero();
           "err_log":           test_err_log();
+          "latency_all":       test_latency_all();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

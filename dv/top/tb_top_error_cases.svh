@@ -361,3 +361,273 @@
                    32'h1 << ERR_BAD_OPCODE | 32'h1 << ERR_TRAIN | 32'h1 << ERR_LINK_DOWN |
                    32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_LANE_FAULT);
   endtask
+
+  // ===========================================================================
+  // Zero-load latency of every message kind
+  // ===========================================================================
+
+  localparam int unsigned ZlKinds   = 13;
+  localparam int unsigned ZlSamples = 2;
+  localparam int unsigned ZlWait    = 5_000;
+
+  // first cycle of each opcode on the die ports and each type at the PHY,
+  // for one line, per socket
+  bit         zl_armed;
+  line_addr_t zl_addr;
+  longint     zl_d2b [NumSockets][16];
+  longint     zl_b2d [NumSockets][16];
+  longint     zl_tx  [NumSockets][32];
+  longint     zl_rx  [NumSockets][32];
+
+  // worst figure per kind
+  string      zl_name  [ZlKinds] = '{"RD_SHARED", "RD_UNIQUE", "UPGRADE", "WB", "COMP_DATA",
+                                     "COMP", "COMP of a WB", "COMP_ACK", "SNP_SHARED", "SNP_INV",
+                                     "SNP_RSP", "SNP_DATA", "ERR"};
+  longint     zl_worst [ZlKinds];
+  int unsigned zl_count [ZlKinds];
+  int unsigned zl_missing [ZlKinds];
+
+  function automatic string zl_pad(string text);
+    while (text.len() < 14) text = {text, " "};
+    return text;
+  endfunction
+
+  function automatic void zl_note(ref longint at [NumSockets][16], input int unsigned s,
+                                  input fab_msg_t msg);
+    if (msg.addr == zl_addr && at[s][msg.op] < 0) at[s][msg.op] = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (zl_armed) begin
+      for (int s = 0; s < NumSockets; s++) begin
+        for (int l = 0; l < ReqLanes; l++) begin
+          if (d2b_req_valid[s][l]) zl_note(zl_d2b, s, d2b_req[s][l]);
+          if (b2d_req_valid[s][l]) zl_note(zl_b2d, s, b2d_req[s][l]);
+        end
+        for (int l = 0; l < SnpLanes; l++) begin
+          if (d2b_snp_valid[s][l]) zl_note(zl_d2b, s, d2b_snp[s][l]);
+          if (b2d_snp_valid[s][l]) zl_note(zl_b2d, s, b2d_snp[s][l]);
+        end
+        for (int l = 0; l < RspLanes; l++) begin
+          if (d2b_rsp_valid[s][l]) zl_note(zl_d2b, s, d2b_rsp[s][l]);
+          if (b2d_rsp_valid[s][l]) zl_note(zl_b2d, s, b2d_rsp[s][l]);
+        end
+        for (int l = 0; l < DatLanes; l++) begin
+          if (d2b_dat_valid[s][l]) zl_note(zl_d2b, s, d2b_dat[s][l].hdr);
+          if (b2d_dat_valid[s][l]) zl_note(zl_b2d, s, b2d_dat[s][l].hdr);
+        end
+        for (int p = 0; p < NumPlanes; p++) begin
+          for (int slot = 0; slot < NumHdrSlots; slot++) begin
+            hdr_t header;
+            if (is_sequenced(phy_tx[s][p]) && !is_training(phy_tx[s][p])) begin
+              header = header_at(phy_tx[s][p], slot);
+              if (header.mtype != MSG_NONE && header.mtype != MSG_CREDIT &&
+                  header.body.txn.addr == zl_addr && zl_tx[s][header.mtype] < 0)
+                zl_tx[s][header.mtype] = cycle;
+            end
+            if (is_sequenced(phy_rx[s][p]) && !is_training(phy_rx[s][p])) begin
+              header = header_at(phy_rx[s][p], slot);
+              if (header.mtype != MSG_NONE && header.mtype != MSG_CREDIT &&
+                  header.body.txn.addr == zl_addr && zl_rx[s][header.mtype] < 0)
+                zl_rx[s][header.mtype] = cycle;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void zl_arm(line_addr_t addr);
+    zl_addr = addr;
+    for (int s = 0; s < NumSockets; s++) begin
+      for (int k = 0; k < 16; k++) begin
+        zl_d2b[s][k] = -1;
+        zl_b2d[s][k] = -1;
+      end
+      for (int k = 0; k < 32; k++) begin
+        zl_tx[s][k] = -1;
+        zl_rx[s][k] = -1;
+      end
+    end
+    zl_armed = 1'b1;
+  endfunction
+
+  // one message from socket src: its d2b port to the peer's b2d port, less
+  // the cycles between the two PHY ports
+  function automatic void zl_take(int unsigned kind, int unsigned src, fab_op_e d2b_op,
+                                  fab_op_e b2d_op, msg_type_e mtype);
+    int unsigned dst;
+    longint figure;
+    dst = 1 - src;
+    if (zl_d2b[src][d2b_op] < 0 || zl_b2d[dst][b2d_op] < 0 || zl_tx[src][mtype] < 0 ||
+        zl_rx[dst][mtype] < 0) begin
+      zl_missing[kind]++;
+      $display("latency of %s from socket %0d, line %h: not seen (d2b %0d tx %0d rx %0d b2d %0d)",
+               zl_name[kind], src, zl_addr, zl_d2b[src][d2b_op], zl_tx[src][mtype],
+               zl_rx[dst][mtype], zl_b2d[dst][b2d_op]);
+      return;
+    end
+    figure = (zl_b2d[dst][b2d_op] - zl_d2b[src][d2b_op]) - (zl_rx[dst][mtype] - zl_tx[src][mtype]);
+    $display("latency of %s from socket %0d, line %h stream %0d: d2b %0d, b2d %0d, backplane %0d, bridges %0d cycles",
+             zl_name[kind], src, zl_addr, stream_of(zl_addr), zl_d2b[src][d2b_op],
+             zl_b2d[dst][b2d_op], zl_rx[dst][mtype] - zl_tx[src][mtype], figure);
+    zl_count[kind]++;
+    if (figure > zl_worst[kind]) zl_worst[kind] = figure;
+  endfunction
+
+  // the line's cache request and home transaction have ended
+  task automatic zl_settle(input int unsigned c, input int unsigned n, input string what);
+    longint start;
+    int unsigned h;
+    h = homes[1-c].index_of[caches[c].lines[n]];
+    start = cycle;
+    do @(posedge clk);
+    while ((caches[c].busy[n] || homes[1-c].busy[h] != HOME_IDLE ||
+            homes[1-c].held_requests.size() != 0) && cycle - start < ZlWait);
+    if (caches[c].busy[n] || homes[1-c].busy[h] != HOME_IDLE)
+      problem($sformatf("%s of line %h did not end within %0d cycles", what, caches[c].lines[n],
+                        ZlWait));
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Cache c reads a line shared, answers a snoop, upgrades it, writes it and
+  // gives its data to an invalidating snoop; then reads a second line to
+  // own and writes it back, and a third read is refused by the home.
+  task automatic zl_round(input int unsigned c, input int unsigned st);
+    int unsigned h;
+    int n;
+    int home_index;
+    h = 1 - c;
+
+    // read shared, snoop shared, upgrade
+    n = cv_pick(c, st, $urandom_range(caches[c].lines.size() - 1));
+    if (n < 0 || caches[c].state[n] != ST_I) begin
+      problem($sformatf("no idle line of stream %0d in cache %0d", st, c));
+      return;
+    end
+    home_index = homes[h].index_of[caches[c].lines[n]];
+    zl_arm(caches[c].lines[n]);
+    caches[c].issue(n, FOP_RD_SHARED);
+    zl_settle(c, n, "RD_SHARED");
+    zl_take(0, c, FOP_RD_SHARED, FOP_RD_SHARED, MSG_RD_SHARED);
+    zl_take(4, h, FOP_COMP_DATA, FOP_COMP_DATA, MSG_COMP_DATA);
+    zl_take(7, c, FOP_COMP_ACK, FOP_COMP_ACK, MSG_COMP_ACK);
+
+    zl_arm(caches[c].lines[n]);
+    homes[h].local_write[home_index] = 1'b0;
+    homes[h].local_ops++;
+    homes[h].send_snoop(home_index, 1'b0);
+    zl_settle(c, n, "SNP_SHARED");
+    zl_take(8, h, FOP_SNP_SHARED, FOP_SNP_SHARED, MSG_SNP_SHARED);
+    zl_take(10, c, FOP_SNP_RSP, FOP_SNP_RSP, MSG_SNP_RSP);
+
+    zl_arm(caches[c].lines[n]);
+    caches[c].issue(n, FOP_UPGRADE);
+    zl_settle(c, n, "UPGRADE");
+    zl_take(2, c, FOP_UPGRADE, FOP_UPGRADE, MSG_UPGRADE);
+    zl_take(5, h, FOP_COMP, FOP_COMP, MSG_COMP);
+    zl_take(7, c, FOP_COMP_ACK, FOP_COMP_ACK, MSG_COMP_ACK);
+
+    // dirty line given up to an invalidating snoop
+    caches[c].store(n);
+    zl_arm(caches[c].lines[n]);
+    homes[h].local_write[home_index] = 1'b1;
+    homes[h].local_ops++;
+    homes[h].send_snoop(home_index, 1'b1);
+    zl_settle(c, n, "SNP_INV");
+    zl_take(9, h, FOP_SNP_INV, FOP_SNP_INV, MSG_SNP_INV);
+    zl_take(11, c, FOP_SNP_DATA, FOP_SNP_DATA, MSG_SNP_DATA);
+
+    // read to own, then a writeback timed from its data at the port
+    n = cv_pick(c, st, $urandom_range(caches[c].lines.size() - 1));
+    if (n < 0 || caches[c].state[n] != ST_I) begin
+      problem($sformatf("no second idle line of stream %0d in cache %0d", st, c));
+      return;
+    end
+    zl_arm(caches[c].lines[n]);
+    caches[c].issue(n, FOP_RD_UNIQUE);
+    zl_settle(c, n, "RD_UNIQUE");
+    zl_take(1, c, FOP_RD_UNIQUE, FOP_RD_UNIQUE, MSG_RD_UNIQUE);
+    zl_take(4, h, FOP_COMP_DATA, FOP_COMP_DATA, MSG_COMP_DATA);
+    zl_take(7, c, FOP_COMP_ACK, FOP_COMP_ACK, MSG_COMP_ACK);
+
+    caches[c].store(n);
+    zl_arm(caches[c].lines[n]);
+    caches[c].issue(n, FOP_WB);
+    zl_settle(c, n, "WB");
+    zl_take(3, c, FOP_WB_DATA, FOP_WB, MSG_WB_DATA);
+    zl_take(6, h, FOP_COMP, FOP_COMP, MSG_COMP);
+
+    // a read the home refuses
+    n = cv_pick(c, st, $urandom_range(caches[c].lines.size() - 1));
+    if (n < 0 || caches[c].state[n] != ST_I) begin
+      problem($sformatf("no third idle line of stream %0d in cache %0d", st, c));
+      return;
+    end
+    zl_arm(caches[c].lines[n]);
+    homes[h].hold_line[caches[c].lines[n]] = 1'b1;
+    caches[c].issue(n, FOP_RD_SHARED);
+    begin
+      longint start;
+      start = cycle;
+      while (homes[h].held_requests.size() == 0 && cycle - start < ZlWait) @(posedge clk);
+      while (homes[h].held_requests.size() > 0) begin
+        fab_dat_t item;
+        item = homes[h].held_requests.pop_front();
+        homes[h].reply(make_msg(FOP_ERR, item.hdr.addr, item.hdr.tag, '0, ST_I, '0), ST_I, '0,
+                       1'b0);
+      end
+      homes[h].hold_line.delete();
+    end
+    zl_settle(c, n, "refused RD_SHARED");
+    zl_take(12, h, FOP_ERR, FOP_ERR, MSG_ERR_RSP);
+    zl_armed = 1'b0;
+  endtask
+
+  // Both bridges idle, one transaction at a time on lines of both streams
+  // from both sockets. The figure of a message excludes the backplane, as
+  // if the two PHY ports were joined, and is checked against the budget.
+  task automatic test_latency_all();
+    string reason;
+    string over;
+    profile_light();
+    for (int s = 0; s < NumSockets; s++) begin
+      caches[s].issue_pct = 0;
+      caches[s].keep_shared_pct = 100;
+      homes[s].snoop_pct = 0;
+      homes[s].grant_e_pct = 0;
+    end
+    foreach (zl_worst[k]) begin
+      zl_worst[k] = 0;
+      zl_count[k] = 0;
+      zl_missing[k] = 0;
+    end
+    set_straight_all();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    repeat (1_000) @(posedge clk);
+    for (int sample = 0; sample < ZlSamples; sample++)
+      for (int c = 0; c < NumSockets; c++)
+        for (int st = 0; st < NumStreams; st++) zl_round(c, st);
+
+    // SNP_ACK has no die port, so it has no figure of its own here
+    $display("zero-load latency, d2b port to the peer's b2d port, budget %0d cycles:", LatencyBudget);
+    reason = "";
+    over = "";
+    for (int k = 0; k < ZlKinds; k++) begin
+      $display("  %s %3d cycles worst of %0d, %s", zl_pad(zl_name[k]), zl_worst[k], zl_count[k],
+               (zl_count[k] == 0 || zl_missing[k] != 0) ? "not measured" :
+               zl_worst[k] > LatencyBudget ? "over" : "within");
+      if (zl_count[k] == 0 || zl_missing[k] != 0) begin
+        if (reason == "") reason = $sformatf("%s not measured in %0d of %0d samples", zl_name[k],
+                                             zl_missing[k], zl_count[k] + zl_missing[k]);
+      end else if (zl_worst[k] > LatencyBudget) begin
+        over = {over, over == "" ? "" : ", ", $sformatf("%s %0d", zl_name[k], zl_worst[k])};
+      end
+    end
+    if (reason == "" && over != "")
+      reason = $sformatf("over the %0d-cycle budget: %s", LatencyBudget, over);
+    if (reason != "") problem(reason);
+    close_failover('0);
+  endtask
