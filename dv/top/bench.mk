@@ -132,7 +132,13 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:resend_meets_answer:66 \
                      full:replay_limit:87 \
                      full:snoop_retry_planes:90 \
-                     full:tunnel_p1:91
+                     full:tunnel_p1:91 \
+                     full:t2_wb_p0:103 \
+                     full:t2_wb_p0:104 \
+                     full:t2_wb_p1:103 \
+                     full:t2_wb_p1:104 \
+                     full:wb_one_plane:105 \
+                     full:wb_one_plane:106
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

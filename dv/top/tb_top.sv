@@ -1452,6 +1452,9 @@ module tb_top;
           "sr8_det_zero":      test_sr8_det_zero();
           "err_log":           test_err_log();
           "latency_all":       test_latency_all();
+          "t2_wb_p0":          test_t2_wb_heavy(0);
+          "t2_wb_p1":          test_t2_wb_heavy(1);
+          "wb_one_plane":      test_wb_heavy_one_plane();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

@@ -631,3 +631,86 @@
     if (reason != "") problem(reason);
     close_failover('0);
   endtask
+
+  // ===========================================================================
+  // Target 2 under a writeback-heavy, saturating load
+  // ===========================================================================
+
+  localparam longint      WbHeavyTraffic = 4_000;
+  localparam longint      WbHeavyDelay   = 2_000;
+  localparam longint      WbHeavyWindow  = 16_000;
+  localparam int unsigned WbHeavyOpen    = 1_100;
+
+  // Every die starts more cache operations than one plane carries: random
+  // reads, upgrades and writebacks over spread lines, with home snoops.
+  // Requests beyond the die's credits wait at the die.
+  function automatic void profile_wb_heavy(int unsigned ops);
+    int unsigned wb_pct;
+    int unsigned upgrade_pct;
+    int unsigned open;
+    profile_full();
+    if (!$value$plusargs("wb_pct=%d", wb_pct)) wb_pct = 100;
+    if (!$value$plusargs("upgrade_pct=%d", upgrade_pct)) upgrade_pct = 30;
+    if (!$value$plusargs("open=%d", open)) open = WbHeavyOpen;
+    for (int s = 0; s < NumSockets; s++) begin
+      int unsigned value;
+      if ($value$plusargs("snoop_pct=%d", value)) homes[s].snoop_pct = value;
+      if ($value$plusargs("keep_owned_pct=%d", value)) caches[s].keep_owned_pct = value;
+      if ($value$plusargs("drop_pct=%d", value)) caches[s].drop_pct = value;
+    end
+    void'($value$plusargs("ops=%d", ops));
+    for (int s = 0; s < NumSockets; s++) begin
+      caches[s].ops_per_cycle = ops;
+      caches[s].max_open = open;
+      caches[s].queue_cap = open;
+      caches[s].wb_pct = wb_pct;
+      caches[s].upgrade_pct = upgrade_pct;
+    end
+  endfunction
+
+  // Both planes settle, traffic runs, plane dead receives random words in
+  // both directions, and the survivor's data slots are counted in each
+  // direction from 2,000 cycles after the handoff.
+  task automatic test_t2_wb_heavy(input int unsigned dead);
+    longint killed;
+    longint detected;
+    longint handoff;
+    reset_full_traffic();
+    profile_wb_heavy(6);
+    wait_link(2'b11, LinkBound);
+    repeat (Settle) @(posedge clk);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (WbHeavyTraffic) @(posedge clk);
+
+    failover_arm(dead);
+    killed = cycle;
+    kill_plane(dead, 1'b0);
+    $display("plane %0d killed at %0d, both directions", dead, killed);
+    detect_down(dead, detected);
+    judge_resume(killed, detected);
+    handoff = cycle;
+    if (failover_resume_at[0] >= 0 && failover_resume_at[1] >= 0)
+      handoff = (failover_resume_at[0] > failover_resume_at[1]) ? failover_resume_at[0] :
+                                                                   failover_resume_at[1];
+    while (cycle < handoff + WbHeavyDelay) @(posedge clk);
+    $display("handoff at %0d, window from %0d", handoff, cycle);
+    measure_plane(1 - dead, WbHeavyWindow, FailoverPct, "survivor under writebacks");
+    print_occupancy();
+    close_failover(FailoverErrors);
+  endtask
+
+  // the same load on plane 0 alone, plane 1 disabled
+  task automatic test_wb_heavy_one_plane();
+    reset_full_traffic();
+    profile_wb_heavy(10);
+    set_planes(2'b01);
+    wait_link(2'b01, LinkBound);
+    repeat (Settle) @(posedge clk);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (WbHeavyTraffic + WbHeavyDelay) @(posedge clk);
+    measure_plane(0, WbHeavyWindow, FailoverPct, "one plane under writebacks");
+    print_occupancy();
+    close_failover('0);
+  endtask
