@@ -13,6 +13,7 @@
   localparam logic [31:0] ReturnBit   = 32'h4000_0000;
   localparam logic [31:0] PoolBit     = 32'h0000_0008;
   localparam int unsigned LinkGhostId = 37;
+  localparam int unsigned SnoopFill   = 400;
   localparam int unsigned BadTypes [10] = '{3, 7, 10, 11, 14, 18, 19, 23, 24, 31};
 
   int unsigned el_rows;
@@ -95,6 +96,17 @@
     foreach (homes[h].lines[n]) if (stream_of(homes[h].lines[n]) == st) return homes[h].lines[n];
     return '0;
   endfunction
+
+  // the cache request of a line and its home's work have ended
+  task automatic zl_settle_line(input int unsigned c, input int unsigned n);
+    longint start;
+    int unsigned h;
+    h = homes[1-c].index_of[caches[c].lines[n]];
+    start = cycle;
+    do @(posedge clk);
+    while ((caches[c].busy[n] || homes[1-c].busy[h] != HOME_IDLE) && cycle - start < ErrLogWait);
+    repeat (200) @(posedge clk);
+  endtask
 
   // one die message on socket 0, taken with a credit unless told
   task automatic el_die_row(input string row, input int unsigned channel, input int unsigned op,
@@ -203,6 +215,7 @@
       homes[s].snoop_pct = 0;
       ports[s].rx_initial[ChRsp] = CreditMax;
     end
+    ports[0].rx_initial[ChSnp] = 1;
     set_straight_all();
     reset_all();
     wait_link(2'b11, LinkBound);
@@ -352,6 +365,49 @@
       wait_link(2'b11, LinkBound);
     end
 
+    // A snoop of stream 1 into a full snoop queue. Die 0 gives one snoop
+    // credit, which a snoop of home 1 takes, and returns none, so in_trk's
+    // snoops of stream 1 wait and the injected ones fill its queue.
+    begin
+      longint at;
+      wait_map_home(LinkBound, at);
+      if (at < 0) problem("the stream map did not return home after the late-lane rows");
+    end
+    n = -1;
+    for (int attempt = 0; attempt < 64 && n < 0; attempt++) begin
+      n = cv_pick(0, 1, $urandom_range(caches[0].lines.size() - 1));
+      if (n >= 0 && caches[0].state[n] != ST_I) n = -1;
+    end
+    caches[0].issue(n, FOP_RD_SHARED);
+    zl_settle_line(0, n);
+    ports[0].hold_pct[ChSnp] = 100;
+    begin
+      int home_index;
+      home_index = homes[1].index_of[caches[0].lines[n]];
+      homes[1].local_write[home_index] = 1'b0;
+      homes[1].local_ops++;
+      homes[1].send_snoop(home_index, 1'b0);
+      zl_settle_line(0, n);
+    end
+    if (ports[0].rx_given[ChSnp] != 0) begin
+      problem($sformatf("die 0 still gives %0d snoop credits", ports[0].rx_given[ChSnp]));
+    end else begin
+      bit placed;
+      int unsigned sent;
+      el_clear(0);
+      value = '0;
+      sent = 0;
+      while (!value[0] && sent < SnoopFill) begin
+        el_inject(1, el_txn(MSG_SNP_SHARED, 1'b0, el_line(1, 1),
+                            32'h1 << (SnpIdW - 1) | (sent % (SnpIds / 2)), 0), placed);
+        if (placed) sent++;
+        reg_read(0, thc_top_off_err_log(), value);
+      end
+      $display("%0d snoops of stream 1 injected into a queue that takes none", sent);
+      el_check("link snoop of stream 1 into a full queue", 0, log_word(ERR_CREDIT_OVF, 0, 1, 0),
+               32'(CLS_SNP));
+    end
+
     $display("error log: %0d of %0d rows passed", el_rows - el_failed, el_rows);
     if (el_failed != 0)
       problem($sformatf("%0d of %0d error-log rows failed, first: %s", el_failed, el_rows, el_first));
@@ -359,7 +415,8 @@
     repeat (2_000) @(posedge clk);
     close_failover(32'h1 << ERR_DUP_REQ | 32'h1 << ERR_UNKNOWN_ID | 32'h1 << ERR_CREDIT_OVF |
                    32'h1 << ERR_BAD_OPCODE | 32'h1 << ERR_TRAIN | 32'h1 << ERR_LINK_DOWN |
-                   32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_LANE_FAULT);
+                   32'h1 << ERR_UNDECODABLE | 32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_LANE_FAULT |
+                   32'h1 << ERR_RECOVERY_TMO);
   endtask
 
   // ===========================================================================
