@@ -714,6 +714,7 @@
       if ($value$plusargs("snoop_pct=%d", value)) homes[s].snoop_pct = value;
       if ($value$plusargs("keep_owned_pct=%d", value)) caches[s].keep_owned_pct = value;
       if ($value$plusargs("drop_pct=%d", value)) caches[s].drop_pct = value;
+      if ($value$plusargs("wb_stream=%d", value)) caches[s].stream_no_wb[1-value] = 1'b1;
     end
     void'($value$plusargs("ops=%d", ops));
     for (int s = 0; s < NumSockets; s++) begin
