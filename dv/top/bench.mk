@@ -62,7 +62,9 @@ TOP_RUNS ?= full:smoke:1 \
             full:lane_detect:89 \
             full:lane_detect_w512:89 \
             full:sr8_apb:92 \
-            full:sr8_det_zero:93
+            full:sr8_det_zero:93 \
+            full:err_log:101 \
+            full:latency_all:102
 
 # Runs of two minutes or more, longest first, so that make test starts them
 # ahead of the short ones (TEST_LONG, below)
@@ -130,7 +132,13 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:resend_meets_answer:66 \
                      full:replay_limit:87 \
                      full:snoop_retry_planes:90 \
-                     full:tunnel_p1:91
+                     full:tunnel_p1:91 \
+                     full:t2_wb_p0:103 \
+                     full:t2_wb_p0:104 \
+                     full:t2_wb_p1:103 \
+                     full:t2_wb_p1:104 \
+                     full:wb_one_plane:105 \
+                     full:wb_one_plane:106
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

@@ -1356,6 +1356,7 @@ module tb_top;
 `include "tb_top_reset_cases.svh"
 `include "tb_top_resend_cases.svh"
 `include "tb_top_cover_cases.svh"
+`include "tb_top_error_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1367,6 +1368,7 @@ module tb_top;
     limit = 2_000_000;
     void'($value$plusargs("cycles=%d", limit));
     lat_armed = 1'b0;
+    zl_armed = 1'b0;
     relink_armed = 1'b0;
     reuse_watch = 1'b0;
     reuse_events = 0;
@@ -1448,6 +1450,11 @@ module tb_top;
           "tunnel_p1":         test_tunnel_p1();
           "sr8_apb":           test_sr8_apb();
           "sr8_det_zero":      test_sr8_det_zero();
+          "err_log":           test_err_log();
+          "latency_all":       test_latency_all();
+          "t2_wb_p0":          test_t2_wb_heavy(0);
+          "t2_wb_p1":          test_t2_wb_heavy(1);
+          "wb_one_plane":      test_wb_heavy_one_plane();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
