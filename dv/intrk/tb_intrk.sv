@@ -434,6 +434,8 @@ module tb_intrk;
   int stale_counted;
   int stale_errs;
   err_info_t stale_info;
+  err_info_t unknown_info;
+  fab_op_e unknown_ops[] = '{FOP_COMP, FOP_SNP_RSP};
   int retries_seen;
   int timeout_checks;
   int err_results;
@@ -1311,6 +1313,7 @@ module tb_intrk;
     end
     if (it_err_unknown) begin
       unknown_seen++;
+      unknown_info = it_err_unknown_info;
       $display("note %0d: unknown ID flagged, type %0d, context %h", cycle,
                it_err_unknown_info.mtype, it_err_unknown_info.ctx);
     end
@@ -1730,15 +1733,16 @@ module tb_intrk;
     // ERR_STALE_EPOCH names the dropped answer
     if (stale_errs == errs_before) begin
       fail($sformatf("%s raised no ERR_STALE_EPOCH", what));
-    end else if (stale_info.ctx[7:0] != entry.msg.body.id_a[7:0] ||
-                 stale_info.mtype != entry.msg.mtype) begin
+    end else if (stale_info.ctx[7:0] != entry.msg.body.id_a[7:0] || stale_info.mtype != '0 ||
+                 stale_info.stream != ^entry.msg.body.addr) begin
       fail($sformatf(
-           "%s logged as type %0d ID %0d, sent as type %0d ID %0d",
+           "%s logged as type %0d ID %0d stream %0d, sent as ID %0d stream %0d",
            what,
            stale_info.mtype,
            stale_info.ctx[7:0],
-           entry.msg.mtype,
-           entry.msg.body.id_a[7:0]
+           stale_info.stream,
+           entry.msg.body.id_a[7:0],
+           ^entry.msg.body.addr
            ));
     end
     if (home_done != done_before || (hs >= 0 && !hsnp.exists(hs))) begin
@@ -2320,6 +2324,35 @@ module tb_intrk;
     repeat (40) @(posedge clk);
     if (dup_seen != dup_expected) fail("duplicate request not flagged");
     if (dup_info.ctx[9:0] != 10'(id)) fail("duplicate context holds the wrong ID");
+    if (dup_info.ctx[19:16] != epoch + 1'b1 || dup_info.mtype != preq[id].mtype ||
+        dup_info.stream != ^preq[id].addr) begin
+      fail($sformatf("duplicate logged with epoch %0d, type %0d, stream %0d",
+                     dup_info.ctx[19:16], dup_info.mtype, dup_info.stream));
+    end
+    quiesce();
+
+    // -------------------------------------------------------------------------
+    // Die answers whose tags name no entry, for lines of the stream that the
+    // tag does not select, are logged with the stream of their line.
+    phase = "unknown answers";
+    foreach (unknown_ops[index]) begin
+      fab_op_e    op;
+      fab_tag_t   tag;
+      line_addr_t addr;
+      op   = unknown_ops[index];
+      tag  = (op == FOP_SNP_RSP) ? 12'h000 : 12'h005;
+      addr = fresh_addr(1);
+      #2 q_die_rsp.push_back(die_msg(op, tag, 0, ST_I, addr));
+      unknown_expected++;
+      repeat (30) @(posedge clk);
+      if (unknown_seen != unknown_expected) begin
+        fail($sformatf("die %s with tag %h not flagged", op.name(), tag));
+      end else if (unknown_info.stream != 1'b1 || unknown_info.mtype != 5'(op) ||
+                   unknown_info.ctx != {1'b1, 19'd0, tag}) begin
+        fail($sformatf("die %s logged with stream %0d, type %0d, context %h", op.name(),
+                       unknown_info.stream, unknown_info.mtype, unknown_info.ctx));
+      end
+    end
     quiesce();
 
     // -------------------------------------------------------------------------

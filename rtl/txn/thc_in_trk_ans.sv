@@ -461,7 +461,7 @@ module thc_in_trk_ans
     for (int lane = AnsLanes - 1; lane >= 0; lane--) begin
       if (die_unknown[lane]) begin
         err_unknown_o                = 1'b1;
-        err_unknown_info_o.stream    = 1'(Stream);
+        err_unknown_info_o.stream    = stream_of(die_i[lane].hdr.addr);
         err_unknown_info_o.mtype     = 5'(die_i[lane].hdr.op);
         err_unknown_info_o.ctx[11:0] = die_i[lane].hdr.tag;
         err_unknown_info_o.ctx[31]   = 1'b1;

@@ -703,6 +703,7 @@ module thc_in_trk_snp
                       (cleanup_i && sne_q[st3_q.entry].state == SNE_ACTIVE)));
     unknown_info = '0;
     if (st3_q.kind == OP_RESP) begin
+      unknown_info.stream    = stream_of(st3_q.answer.hdr.addr);
       unknown_info.mtype     = 5'(st3_q.answer.hdr.op);
       unknown_info.ctx[11:0] = st3_q.answer.hdr.tag;
       unknown_info.ctx[31]   = 1'b1;
@@ -722,8 +723,8 @@ module thc_in_trk_snp
 
   `THC_ASSERT(snp_one_op_in_stage3, !(stall && !st3_q.valid), clk_i, rst_ni)
   `THC_ASSERT(
-      snp_resp_known,
-      st3_q.valid && st3_q.kind == OP_RESP && st3_q.known |-> sne_q[st3_q.entry].state != SNE_FREE,
+      snp_resp_free_flagged,
+      st3_q.valid && st3_q.kind == OP_RESP && st3_q.known && sne_q[st3_q.entry].state == SNE_FREE |-> err_unknown_o || hold,
       clk_i, rst_ni)
   `THC_ASSERT(snp_hold_keeps_table, hold |-> !write.valid, clk_i, rst_ni)
   `THC_ASSERT(snp_resend_clean,
