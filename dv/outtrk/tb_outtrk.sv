@@ -173,6 +173,8 @@ module tb_outtrk;
   logic                                       cleanup;
   logic                                       err_unknown_id;
   logic                                       err_bad_msg;
+  err_info_t                                  err_unknown_info;
+  msg_type_e                                  err_bad_mtype;
   fab_tag_t                                   err_id;
   logic                                       err_die;
 
@@ -296,10 +298,13 @@ module tb_outtrk;
       .reject_i           (reject),
       .cleanup_o          (cleanup),
       .err_unknown_id_o   (err_unknown_id),
+      .err_unknown_info_o (err_unknown_info),
       .err_bad_msg_o      (err_bad_msg),
-      .err_id_o           (err_id),
-      .err_die_o          (err_die)
+      .err_bad_mtype_o    (err_bad_mtype)
   );
+
+  assign err_id  = err_unknown_info.ctx[FabTagW-1:0];
+  assign err_die = err_unknown_info.ctx[31];
 
   // Route stand-in: stream hash, map and epoch. Streams move as soon as a
   // plane goes down or comes back, and each move advances the epoch.

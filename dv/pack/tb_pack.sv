@@ -69,6 +69,10 @@ module tb_pack;
   crd_vec_t    [ NumSides-1:0][NumStreams-1:0] pending;
   crd_vec_t    [ NumSides-1:0][NumStreams-1:0] rx_count;
   logic        [ NumSides-1:0][           3:0] dut_err;
+  err_info_t   [ NumSides-1:0][           1:0] dut_crd_info;  // pack, unpack
+  msg_type_e   [ NumSides-1:0][           1:0] dut_mtype;  // opcode, clash
+  err_info_t   [           1:0]                crd_info_seen;
+  msg_type_e   [           1:0]                mtype_seen;
 
   logic        [ NumSides-1:0][NumStreams-1:0] route_plane;
   logic        [ NumSides-1:0][NumStreams-1:0] route_hold;
@@ -189,7 +193,8 @@ module tb_pack;
         .tx_ready_i    (tx_ready[side]),
         .credit_o      (credit[side]),
         .pending_o     (pending[side]),
-        .err_crd_ovf_o (dut_err[side][0])
+        .err_crd_ovf_o (dut_err[side][0]),
+        .err_crd_info_o(dut_crd_info[side][0])
     );
 
     thc_unpack u_unpack (
@@ -219,9 +224,12 @@ module tb_pack;
         .pdown_valid_o   (pdown_rx_valid[side]),
         .pdown_o         (pdown_rx[side]),
         .count_o         (rx_count[side]),
-        .err_crd_ovf_o   (dut_err[side][1]),
-        .err_bad_opcode_o(dut_err[side][2]),
-        .err_clash_o     (dut_err[side][3])
+        .err_crd_ovf_o    (dut_err[side][1]),
+        .err_crd_info_o   (dut_crd_info[side][1]),
+        .err_bad_opcode_o (dut_err[side][2]),
+        .err_bad_mtype_o  (dut_mtype[side][0]),
+        .err_clash_o      (dut_err[side][3]),
+        .err_clash_mtype_o(dut_mtype[side][1])
     );
   end
 
@@ -518,6 +526,17 @@ module tb_pack;
     end
     for (int side = 0; side < NumSides; side++) begin
       if (err_phase) begin
+        // context of side 1's first error of each kind
+        if (side == 1) begin
+          for (int kind = 0; kind < 2; kind++) begin
+            if (dut_err[side][kind] && !err_seen[side][kind]) begin
+              crd_info_seen[kind] = dut_crd_info[side][kind];
+            end
+            if (dut_err[side][2+kind] && !err_seen[side][2+kind]) begin
+              mtype_seen[kind] = dut_mtype[side][kind];
+            end
+          end
+        end
         err_seen[side] |= dut_err[side];
       end else if (rst_n[side] && !flush[side] && dut_err[side] != '0) begin
         $error("side %0d: error flag %b", side, dut_err[side]);
@@ -680,6 +699,7 @@ module tb_pack;
   task automatic error_cases();
     slots_t      flit;
     int unsigned flits;
+    msg_type_e   clash_type;
 
     err_phase = 1'b1;
     err_seen = '0;
@@ -711,6 +731,7 @@ module tb_pack;
     chan_q[0][0].push_back(flit);
     chan_due_q[0][0].push_back(cycle);
     flit.hdr[0] = hdr_of(random_msg(0, QcRsp).msg, 1'b0, 1'b0);
+    clash_type = flit.hdr[0].mtype;
     chan_q[0][1].push_back(flit);
     chan_due_q[0][1].push_back(cycle);
     repeat (8) @(posedge clk);
@@ -739,6 +760,14 @@ module tb_pack;
              err_seen[1]);
     if (err_seen[1] != 4'b1111) begin
       $error("errors: side 1 flags %b, expected 1111", err_seen[1]);
+      errors++;
+    end
+    // ERR_CREDIT_OVF context: [2:0] class, [30] return; ERR_BAD_OPCODE type
+    if (crd_info_seen[0] != '{plane: 1'b0, stream: 1'b0, mtype: 5'd0, ctx: {1'b0, 1'b1, 27'd0, CLS_REQ}} ||
+        crd_info_seen[1] != '{plane: 1'b0, stream: 1'b0, mtype: 5'd0, ctx: {29'd0, CLS_SNP}} ||
+        mtype_seen[0] != msg_type_e'(5'd3) || mtype_seen[1] != clash_type) begin
+      $error("error context: return %h, receive %h, opcode type %0d, clash type %0d (expected %0d)",
+             crd_info_seen[0], crd_info_seen[1], mtype_seen[0], mtype_seen[1], clash_type);
       errors++;
     end
     for (int qc = 0; qc < NumQc; qc++) begin

@@ -122,8 +122,8 @@ module thc_once_formal
   logic                                   cleanup;
   logic                                   err_unknown_id;
   logic                                   err_bad_msg;
-  fab_tag_t                               err_id;
-  logic                                   err_die;
+  err_info_t                              err_unknown_info;
+  msg_type_e                              err_bad_mtype;
   /* verilator lint_on UNUSEDSIGNAL */
 
   thc_out_trk u_out_trk (
@@ -170,9 +170,9 @@ module thc_once_formal
       .reject_i           (reject_i),
       .cleanup_o          (cleanup),
       .err_unknown_id_o   (err_unknown_id),
+      .err_unknown_info_o (err_unknown_info),
       .err_bad_msg_o      (err_bad_msg),
-      .err_id_o           (err_id),
-      .err_die_o          (err_die)
+      .err_bad_mtype_o    (err_bad_mtype)
   );
 
   // ===========================================================================

@@ -36,6 +36,7 @@ module thc_train
     output seq_t      [         1:0] peer_last_good_o,
     output logic                     up_o,
     output logic                     train_err_o,
+    output logic                     train_unaligned_o,
     output logic                     reversed_o
 );
 
@@ -81,6 +82,7 @@ module thc_train
   lane_map_t                                new_map;
   logic                                     too_many;
   logic                                     train_err_q;
+  logic                                     train_unaligned_q;
 
   logic                                     aligned;
   phy_word_t                                skew_word;
@@ -443,14 +445,16 @@ module thc_train
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= TR_OFF;
-      wait_q      <= '0;
-      train_err_q <= 1'b0;
+      state_q           <= TR_OFF;
+      wait_q            <= '0;
+      train_err_q       <= 1'b0;
+      train_unaligned_q <= 1'b0;
     end else begin
       state_q <= state_d;
       wait_q <= wait_d;
       train_err_q <= ((state_q == TR_MAP) && too_many) ||
           ((state_q == TR_ALIGN) && !aligned && wait_q == WaitW'(AlignWait - 1));
+      train_unaligned_q <= (state_q == TR_ALIGN) && !aligned && wait_q == WaitW'(AlignWait - 1);
     end
   end
 
@@ -506,6 +510,7 @@ module thc_train
   assign peer_seq_valid_o  = peer_seq_valid_q;
   assign peer_last_good_o  = peer_last_good_q;
   assign train_err_o       = train_err_q;
+  assign train_unaligned_o = train_unaligned_q;
   assign reversed_o        = reversed_q;
 
   // handshake rule for the go block

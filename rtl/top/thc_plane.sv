@@ -51,6 +51,7 @@ module thc_plane
     output logic                        link_down_o,
     output down_cause_e                 down_cause_o,
     output logic                        train_err_o,
+    output logic                        train_unaligned_o,
     output logic                        lane_fault_o,
     output logic         [LaneIdxW-1:0] lane_fault_idx_o,
     output logic                        lane_fault_half_o,
@@ -138,6 +139,7 @@ module thc_plane
       .peer_last_good_o (peer_last_good_o),
       .up_o             (up_o),
       .train_err_o      (train_err_o),
+      .train_unaligned_o(train_unaligned_o),
       .reversed_o       (reversed_o)
   );
 

@@ -29,8 +29,7 @@ module thc_rsp_dispatch
     input  logic     [           1:0][NumStreams-1:0]              cons_rdat_ready_i,
     // a dropped message of a type no tracker takes
     output logic                                                   err_bad_o,
-    output logic     [           4:0]                              err_mtype_o,
-    output logic                                                   err_stream_o
+    output logic     [           4:0]                              err_mtype_o
 );
 
   localparam logic [1:0] ToOut = 2'd0;
@@ -116,13 +115,11 @@ module thc_rsp_dispatch
   // ===========================================================================
 
   always_comb begin
-    err_bad_o    = 1'b0;
-    err_mtype_o  = '0;
-    err_stream_o = 1'b0;
+    err_bad_o   = 1'b0;
+    err_mtype_o = '0;
     for (int s = NumStreams - 1; s >= 0; s--) begin
       if (bad0[s] || bad1[s] || dat_bad[s]) begin
         err_bad_o = 1'b1;
-        err_stream_o = s[0];
         err_mtype_o  = dat_bad[s] ? rdat_i[s].msg.mtype :
                        bad0[s] ? rsp_i[s][0].mtype : rsp_i[s][1].mtype;
       end

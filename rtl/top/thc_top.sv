@@ -106,6 +106,7 @@ module thc_top
   logic      [  NumPlanes-1:0]               plane_link_down;
   logic      [  NumPlanes-1:0][         1:0] plane_down_cause;
   logic      [  NumPlanes-1:0]               plane_train_err;
+  logic      [  NumPlanes-1:0]               plane_train_unaligned;
   logic      [  NumPlanes-1:0]               plane_lane_fault;
   logic      [  NumPlanes-1:0][LaneIdxW-1:0] plane_lane_fault_idx;
   logic      [  NumPlanes-1:0]               plane_lane_fault_half;
@@ -271,6 +272,7 @@ module thc_top
         .link_down_o       (plane_link_down[p]),
         .down_cause_o      (plane_down_cause[p]),
         .train_err_o       (plane_train_err[p]),
+        .train_unaligned_o (plane_train_unaligned[p]),
         .lane_fault_o      (plane_lane_fault[p]),
         .lane_fault_idx_o  (plane_lane_fault_idx[p]),
         .lane_fault_half_o (plane_lane_fault_half[p]),
@@ -396,19 +398,24 @@ module thc_top
   logic      [     InIdW:0] in_old_count;
   logic      [  IdCntW-1:0] snp_old_count;
   logic                     err_pack_ovf;
+  err_info_t                err_pack_ovf_info;
   logic                     err_unpack_ovf;
+  err_info_t                err_unpack_ovf_info;
   logic                     err_unpack_opcode;
+  msg_type_e                err_unpack_op_mtype;
   logic                     err_unpack_clash;
+  msg_type_e                err_clash_mtype;
   logic                     err_dispatch;
   logic      [         4:0] err_dispatch_mtype;
-  logic                     err_dispatch_stream;
   logic      [         3:0] err_fab_op;
+  logic      [        15:0] err_fab_opcode;
   logic      [         3:0] err_fab_d2b_ovf;
+  logic      [         3:0] err_fab_d2b_stream;
   logic      [         3:0] err_fab_b2d_ovf;
   logic                     err_out_unknown;
+  err_info_t                err_out_unknown_info;
   logic                     err_out_bad;
-  fab_tag_t                 err_out_id;
-  logic                     err_out_die;
+  msg_type_e                err_out_bad_mtype;
   logic                     err_in_dup;
   err_info_t                err_in_dup_info;
   logic                     err_in_unknown;
@@ -475,19 +482,24 @@ module thc_top
       .in_old_count_o        (in_old_count),
       .snp_old_count_o       (snp_old_count),
       .err_pack_ovf_o        (err_pack_ovf),
+      .err_pack_ovf_info_o   (err_pack_ovf_info),
       .err_unpack_ovf_o      (err_unpack_ovf),
+      .err_unpack_ovf_info_o (err_unpack_ovf_info),
       .err_unpack_opcode_o   (err_unpack_opcode),
+      .err_unpack_op_mtype_o (err_unpack_op_mtype),
       .err_unpack_clash_o    (err_unpack_clash),
+      .err_clash_mtype_o     (err_clash_mtype),
       .err_dispatch_o        (err_dispatch),
       .err_dispatch_mtype_o  (err_dispatch_mtype),
-      .err_dispatch_stream_o (err_dispatch_stream),
       .err_fab_op_o          (err_fab_op),
+      .err_fab_opcode_o      (err_fab_opcode),
       .err_fab_d2b_ovf_o     (err_fab_d2b_ovf),
+      .err_fab_d2b_stream_o  (err_fab_d2b_stream),
       .err_fab_b2d_ovf_o     (err_fab_b2d_ovf),
       .err_out_unknown_o     (err_out_unknown),
+      .err_out_unknown_info_o(err_out_unknown_info),
       .err_out_bad_o         (err_out_bad),
-      .err_out_id_o          (err_out_id),
-      .err_out_die_o         (err_out_die),
+      .err_out_bad_mtype_o   (err_out_bad_mtype),
       .err_in_dup_o          (err_in_dup),
       .err_in_dup_info_o     (err_in_dup_info),
       .err_in_unknown_o      (err_in_unknown),
@@ -541,29 +553,46 @@ module thc_top
     err_info[EDupReq] = err_in_dup_info;
 
     err_valid[EUnknownId] = err_in_unknown || err_out_unknown;
-    if (err_in_unknown) begin
-      err_info[EUnknownId] = err_in_unknown_info;
-    end else begin
-      err_info[EUnknownId].ctx = {err_out_die, 19'd0, err_out_id};
-    end
+    err_info[EUnknownId] = err_in_unknown ? err_in_unknown_info : err_out_unknown_info;
 
+    // die channels ahead of the link
     err_valid[ECreditOvf] = err_pack_ovf || err_unpack_ovf || |err_fab_d2b_ovf || |err_fab_b2d_ovf;
     if (|err_fab_d2b_ovf || |err_fab_b2d_ovf) begin
       err_info[ECreditOvf].ctx[31] = 1'b1;
       for (int c = 3; c >= 0; c--) begin
-        if (err_fab_d2b_ovf[c] || err_fab_b2d_ovf[c]) begin
+        if (err_fab_d2b_ovf[c]) begin
           err_info[ECreditOvf].ctx[2:0] = 3'(c);
+          err_info[ECreditOvf].ctx[30]  = 1'b0;
+          err_info[ECreditOvf].stream   = err_fab_d2b_stream[c];
+        end else if (err_fab_b2d_ovf[c]) begin
+          err_info[ECreditOvf].ctx[2:0] = 3'(c);
+          err_info[ECreditOvf].ctx[30]  = 1'b1;
+          err_info[ECreditOvf].stream   = 1'b0;
         end
       end
+    end else if (err_unpack_ovf) begin
+      err_info[ECreditOvf] = err_unpack_ovf_info;
+    end else begin
+      err_info[ECreditOvf] = err_pack_ovf_info;
     end
 
     err_valid[EBadOpcode] = |err_fab_op || err_unpack_opcode || err_unpack_clash ||
         err_out_bad || err_dispatch;
     if (|err_fab_op) begin
       err_info[EBadOpcode].ctx[31] = 1'b1;
+      for (int c = 3; c >= 0; c--) begin
+        if (err_fab_op[c]) begin
+          err_info[EBadOpcode].ctx[3:0] = err_fab_opcode[4*c+:4];
+        end
+      end
+    end else if (err_unpack_opcode) begin
+      err_info[EBadOpcode].ctx[4:0] = err_unpack_op_mtype;
+    end else if (err_unpack_clash) begin
+      err_info[EBadOpcode].ctx[4:0] = err_clash_mtype;
     end else if (err_dispatch) begin
       err_info[EBadOpcode].ctx[4:0] = err_dispatch_mtype;
-      err_info[EBadOpcode].stream   = err_dispatch_stream;
+    end else begin
+      err_info[EBadOpcode].ctx[4:0] = err_out_bad_mtype;
     end
 
     err_valid[EStaleEpoch] = err_snp_stale;
@@ -579,6 +608,7 @@ module thc_top
     pl = first_plane(plane_train_err);
     err_info[ETrain].plane = pl;
     err_info[ETrain].ctx[NumLanes-1:0] = plane_lock_fail[pl];
+    err_info[ETrain].ctx[31] = plane_train_unaligned[pl];
 
     err_valid[ELaneFault] = |plane_lane_fault;
     pl = first_plane(plane_lane_fault);

@@ -73,19 +73,24 @@ module thc_txn
     output logic        [    IdCntW-1:0]      snp_old_count_o,
     // errors
     output logic                              err_pack_ovf_o,
+    output err_info_t                         err_pack_ovf_info_o,
     output logic                              err_unpack_ovf_o,
+    output err_info_t                         err_unpack_ovf_info_o,
     output logic                              err_unpack_opcode_o,
+    output msg_type_e                         err_unpack_op_mtype_o,
     output logic                              err_unpack_clash_o,
+    output msg_type_e                         err_clash_mtype_o,
     output logic                              err_dispatch_o,
     output logic        [           4:0]      err_dispatch_mtype_o,
-    output logic                              err_dispatch_stream_o,
     output logic        [           3:0]      err_fab_op_o,
+    output logic        [           3:0][3:0] err_fab_opcode_o,
     output logic        [           3:0]      err_fab_d2b_ovf_o,
+    output logic        [           3:0]      err_fab_d2b_stream_o,
     output logic        [           3:0]      err_fab_b2d_ovf_o,
     output logic                              err_out_unknown_o,
+    output err_info_t                         err_out_unknown_info_o,
     output logic                              err_out_bad_o,
-    output fab_tag_t                          err_out_id_o,
-    output logic                              err_out_die_o,
+    output msg_type_e                         err_out_bad_mtype_o,
     output logic                              err_in_dup_o,
     output err_info_t                         err_in_dup_info_o,
     output logic                              err_in_unknown_o,
@@ -176,39 +181,43 @@ module thc_txn
       .tx_ready_i    (tx_ready_i),
       .credit_o      (pack_credit),
       .pending_o     (pack_pending),
-      .err_crd_ovf_o (err_pack_ovf_o)
+      .err_crd_ovf_o (err_pack_ovf_o),
+      .err_crd_info_o(err_pack_ovf_info_o)
   );
 
   thc_unpack u_unpack (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .flush_i         (flush_i),
-      .dlv_valid_i     (dlv_valid_i),
-      .dlv_slots_i     (dlv_slots_i),
-      .req_valid_o     (unpack_req_valid),
-      .req_o           (unpack_req),
-      .req_ready_i     (unpack_req_ready),
-      .snp_valid_o     (unpack_snp_valid),
-      .snp_o           (unpack_snp),
-      .snp_ready_i     (unpack_snp_ready),
-      .rsp_valid_o     (unpack_rsp_valid),
-      .rsp_o           (unpack_rsp),
-      .rsp_ready_i     (unpack_rsp_ready),
-      .rdat_valid_o    (unpack_rdat_valid),
-      .rdat_o          (unpack_rdat),
-      .rdat_ready_i    (unpack_rdat_ready),
-      .wdat_valid_o    (unpack_wdat_valid),
-      .wdat_o          (unpack_wdat),
-      .wdat_ready_i    (unpack_wdat_ready),
-      .crd_rx_valid_o  (crd_rx_valid),
-      .crd_rx_o        (crd_rx),
-      .crd_free_o      (crd_free),
-      .pdown_valid_o   (pdown_rx_valid_o),
-      .pdown_o         (pdown_rx_o),
-      .count_o         (unpack_count),
-      .err_crd_ovf_o   (err_unpack_ovf_o),
-      .err_bad_opcode_o(err_unpack_opcode_o),
-      .err_clash_o     (err_unpack_clash_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .dlv_valid_i      (dlv_valid_i),
+      .dlv_slots_i      (dlv_slots_i),
+      .req_valid_o      (unpack_req_valid),
+      .req_o            (unpack_req),
+      .req_ready_i      (unpack_req_ready),
+      .snp_valid_o      (unpack_snp_valid),
+      .snp_o            (unpack_snp),
+      .snp_ready_i      (unpack_snp_ready),
+      .rsp_valid_o      (unpack_rsp_valid),
+      .rsp_o            (unpack_rsp),
+      .rsp_ready_i      (unpack_rsp_ready),
+      .rdat_valid_o     (unpack_rdat_valid),
+      .rdat_o           (unpack_rdat),
+      .rdat_ready_i     (unpack_rdat_ready),
+      .wdat_valid_o     (unpack_wdat_valid),
+      .wdat_o           (unpack_wdat),
+      .wdat_ready_i     (unpack_wdat_ready),
+      .crd_rx_valid_o   (crd_rx_valid),
+      .crd_rx_o         (crd_rx),
+      .crd_free_o       (crd_free),
+      .pdown_valid_o    (pdown_rx_valid_o),
+      .pdown_o          (pdown_rx_o),
+      .count_o          (unpack_count),
+      .err_crd_ovf_o    (err_unpack_ovf_o),
+      .err_crd_info_o   (err_unpack_ovf_info_o),
+      .err_bad_opcode_o (err_unpack_opcode_o),
+      .err_bad_mtype_o  (err_unpack_op_mtype_o),
+      .err_clash_o      (err_unpack_clash_o),
+      .err_clash_mtype_o(err_clash_mtype_o)
   );
 
   // Freed receive entries reach pack's return counters a cycle later, to
@@ -265,8 +274,7 @@ module thc_txn
       .cons_rdat_o      (cons_rdat),
       .cons_rdat_ready_i(cons_rdat_ready),
       .err_bad_o        (err_dispatch_o),
-      .err_mtype_o      (err_dispatch_mtype_o),
-      .err_stream_o     (err_dispatch_stream_o)
+      .err_mtype_o      (err_dispatch_mtype_o)
   );
 
   // ===========================================================================
@@ -389,7 +397,9 @@ module thc_txn
       .snp_retry_b2d_dat_ready_o(snp_b2d_dat_ready),
       .b2d_credit_o             (b2d_credit),
       .err_bad_op_o             (err_fab_op_o),
+      .err_op_o                 (err_fab_opcode_o),
       .err_d2b_ovf_o            (err_fab_d2b_ovf_o),
+      .err_d2b_stream_o         (err_fab_d2b_stream_o),
       .err_b2d_ovf_o            (err_fab_b2d_ovf_o)
   );
 
@@ -397,9 +407,12 @@ module thc_txn
   // Trackers
   // ===========================================================================
 
-  logic                out_cleanup;
-  logic                out_old_open;
-  logic [OpenCntW-1:0] out_open_count;
+  logic                     out_cleanup;
+  logic                     out_old_open;
+  logic      [OpenCntW-1:0] out_open_count;
+  err_info_t                out_unknown_info;
+  err_info_t                in_dup_info;
+  err_info_t                in_unknown_info;
 
   thc_out_trk u_out_trk (
       .clk_i              (clk_i),
@@ -445,9 +458,9 @@ module thc_txn
       .reject_i           (reject_i),
       .cleanup_o          (out_cleanup),
       .err_unknown_id_o   (err_out_unknown_o),
+      .err_unknown_info_o (out_unknown_info),
       .err_bad_msg_o      (err_out_bad_o),
-      .err_id_o           (err_out_id_o),
-      .err_die_o          (err_out_die_o)
+      .err_bad_mtype_o    (err_out_bad_mtype_o)
   );
 
   logic                                 in_cleanup;
@@ -525,10 +538,21 @@ module thc_txn
       .keep_release_line_o(keep_release_line),
       .keep_flush_o       (keep_flush),
       .err_dup_req_o      (err_in_dup_o),
-      .err_dup_info_o     (err_in_dup_info_o),
+      .err_dup_info_o     (in_dup_info),
       .err_unknown_id_o   (err_in_unknown_o),
-      .err_unknown_info_o (err_in_unknown_info_o)
+      .err_unknown_info_o (in_unknown_info)
   );
+
+  // A link message is logged with the plane that its stream rides.
+  always_comb begin
+    err_in_dup_info_o = in_dup_info;
+    err_in_dup_info_o.plane = stream_plane_i[in_dup_info.stream];
+    err_in_unknown_info_o = in_unknown_info;
+    err_in_unknown_info_o.plane = !in_unknown_info.ctx[31] && stream_plane_i[in_unknown_info.stream];
+    err_out_unknown_info_o = out_unknown_info;
+    err_out_unknown_info_o.plane = !out_unknown_info.ctx[31] &&
+        stream_plane_i[out_unknown_info.stream];
+  end
 
   logic snp_cleanup;
   logic snp_old_open;

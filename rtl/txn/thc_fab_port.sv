@@ -82,10 +82,12 @@ module thc_fab_port
     input  logic     [DatLanes-1:0]      snp_retry_b2d_dat_valid_i,
     input  fab_dat_t [DatLanes-1:0]      snp_retry_b2d_dat_i,
     output logic     [DatLanes-1:0]      snp_retry_b2d_dat_ready_o,
-    // status and errors, one bit per channel (0 req, 1 snp, 2 rsp, 3 dat)
+    // status and errors per channel (0 req, 1 snp, 2 rsp, 3 dat)
     output logic     [         3:0][7:0] b2d_credit_o,
     output logic     [         3:0]      err_bad_op_o,
+    output logic     [         3:0][3:0] err_op_o,
     output logic     [         3:0]      err_d2b_ovf_o,
+    output logic     [         3:0]      err_d2b_stream_o,
     output logic     [         3:0]      err_b2d_ovf_o
 );
 
@@ -140,7 +142,9 @@ module thc_fab_port
       .dest_o       (req_msg),
       .dest_ready_i ({{ReqLanes{1'b0}}, out_trk_req_ready_i}),
       .err_bad_op_o (err_bad_op_o[0]),
-      .err_crd_ovf_o(err_d2b_ovf_o[0])
+      .err_op_o     (err_op_o[0]),
+      .err_crd_ovf_o(err_d2b_ovf_o[0]),
+      .err_stream_o (err_d2b_stream_o[0])
   );
 
   thc_fab_port_rx #(
@@ -160,7 +164,9 @@ module thc_fab_port
       .dest_o       (snp_msg),
       .dest_ready_i ({{SnpLanes{1'b0}}, snp_retry_snp_ready_i}),
       .err_bad_op_o (err_bad_op_o[1]),
-      .err_crd_ovf_o(err_d2b_ovf_o[1])
+      .err_op_o     (err_op_o[1]),
+      .err_crd_ovf_o(err_d2b_ovf_o[1]),
+      .err_stream_o (err_d2b_stream_o[1])
   );
 
   thc_fab_port_rx #(
@@ -180,7 +186,9 @@ module thc_fab_port
       .dest_o       (rsp_msg),
       .dest_ready_i ({in_trk_rsp_ready_i, out_trk_ack_ready_i}),
       .err_bad_op_o (err_bad_op_o[2]),
-      .err_crd_ovf_o(err_d2b_ovf_o[2])
+      .err_op_o     (err_op_o[2]),
+      .err_crd_ovf_o(err_d2b_ovf_o[2]),
+      .err_stream_o (err_d2b_stream_o[2])
   );
 
   thc_fab_port_rx #(
@@ -201,7 +209,9 @@ module thc_fab_port
       .dest_o       (dat_msg),
       .dest_ready_i ({in_trk_dat_ready_i, out_trk_wb_ready_i}),
       .err_bad_op_o (err_bad_op_o[3]),
-      .err_crd_ovf_o(err_d2b_ovf_o[3])
+      .err_op_o     (err_op_o[3]),
+      .err_crd_ovf_o(err_d2b_ovf_o[3]),
+      .err_stream_o (err_d2b_stream_o[3])
   );
 
   assign out_trk_req_valid_o   = req_valid[0];

@@ -30,7 +30,9 @@ module thc_fab_port_rx
     input  logic [      1:0][Lanes-1:0]            dest_ready_i,
     // errors
     output logic                                   err_bad_op_o,
-    output logic                                   err_crd_ovf_o
+    output logic [  OpW-1:0]                       err_op_o,
+    output logic                                   err_crd_ovf_o,
+    output logic                                   err_stream_o
 );
 
   localparam int unsigned CntW = $clog2(Credits + 1);
@@ -124,6 +126,20 @@ module thc_fab_port_rx
 
   assign err_bad_op_o  = (bad != '0);
   assign err_crd_ovf_o = (in_valid & ~credited) != '0;
+
+  // context of the lowest lane in error
+  always_comb begin
+    err_op_o     = '0;
+    err_stream_o = 1'b0;
+    for (int lane = Lanes - 1; lane >= 0; lane--) begin
+      if (bad[lane]) begin
+        err_op_o = in_msg[lane][Width-1-:OpW];
+      end
+      if (in_valid[lane] && !credited[lane]) begin
+        err_stream_o = stream_of(in_msg[lane][Width-1-OpW-:LineAddrW]);
+      end
+    end
+  end
 
   // ===========================================================================
   // Buffers, one per destination

@@ -59,9 +59,9 @@ module thc_out_trk
     output logic                                     cleanup_o,
     // errors
     output logic                                     err_unknown_id_o,
+    output err_info_t                                err_unknown_info_o,
     output logic                                     err_bad_msg_o,
-    output fab_tag_t                                 err_id_o,
-    output logic                                     err_die_o
+    output msg_type_e                                err_bad_mtype_o
 );
 
   localparam int unsigned DieRspIn = 2 * NumStreams + NumStreams * ReqLanes;
@@ -146,8 +146,8 @@ module thc_out_trk
   logic         [NumStreams-1:0]                            bank_lost;
   logic         [NumStreams-1:0]                            bank_unknown;
   logic         [NumStreams-1:0]                            bank_bad;
-  fab_tag_t     [NumStreams-1:0]                            bank_err_id;
-  logic         [NumStreams-1:0]                            bank_err_die;
+  err_info_t    [NumStreams-1:0]                            bank_unknown_info;
+  msg_type_e    [NumStreams-1:0]                            bank_bad_mtype;
 
   // peer-lost walk
   logic                                                     lost_q;
@@ -419,56 +419,56 @@ module thc_out_trk
     thc_out_trk_bank #(
         .Bank(1'(stream))
     ) u_bank (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .flush_i         (lost_q),
-        .alloc_avail_o   (avail[stream]),
-        .alloc_row_o     (free_row[stream]),
-        .alloc_i         (alloc[stream]),
-        .alloc_state_i   (alloc_state[stream]),
-        .alloc_entry_i   (alloc_entry[stream]),
-        .rsp_valid_i     (unpack_rsp_valid_i[stream]),
-        .rsp_i           (unpack_rsp_i[stream]),
-        .rsp_ready_o     (unpack_rsp_ready_o[stream]),
-        .rdat_valid_i    (unpack_rdat_valid_i[stream]),
-        .rdat_i          (unpack_rdat_i[stream]),
-        .rdat_ready_o    (unpack_rdat_ready_o[stream]),
-        .wb_valid_i      (bank_wb_valid[stream]),
-        .wb_i            (bank_wb[stream]),
-        .wb_ready_o      (bank_wb_ready[stream]),
-        .wb_room_i       (die_room),
-        .cleanup_i       (walk_q || lost_q),
-        .walk_valid_i    (walk_q),
-        .walk_index_i    (walk_index_q),
-        .die_room_i      (die_room),
-        .die_rsp_valid_o (bank_rsp_valid[stream]),
-        .die_rsp_o       (bank_rsp[stream]),
-        .die_dat_valid_o (die_dat_push[stream]),
-        .die_dat_o       (die_dat_msg[stream]),
-        .link_wb_valid_o (bank_link_wb_valid[stream]),
-        .link_wb_o       (bank_link_wb[stream]),
-        .free_valid_o    (free_valid[stream]),
-        .free_epoch_o    (free_epoch[stream]),
-        .lost_o          (bank_lost[stream]),
-        .err_unknown_id_o(bank_unknown[stream]),
-        .err_bad_msg_o   (bank_bad[stream]),
-        .err_id_o        (bank_err_id[stream]),
-        .err_die_o       (bank_err_die[stream])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .flush_i           (lost_q),
+        .alloc_avail_o     (avail[stream]),
+        .alloc_row_o       (free_row[stream]),
+        .alloc_i           (alloc[stream]),
+        .alloc_state_i     (alloc_state[stream]),
+        .alloc_entry_i     (alloc_entry[stream]),
+        .rsp_valid_i       (unpack_rsp_valid_i[stream]),
+        .rsp_i             (unpack_rsp_i[stream]),
+        .rsp_ready_o       (unpack_rsp_ready_o[stream]),
+        .rdat_valid_i      (unpack_rdat_valid_i[stream]),
+        .rdat_i            (unpack_rdat_i[stream]),
+        .rdat_ready_o      (unpack_rdat_ready_o[stream]),
+        .wb_valid_i        (bank_wb_valid[stream]),
+        .wb_i              (bank_wb[stream]),
+        .wb_ready_o        (bank_wb_ready[stream]),
+        .wb_room_i         (die_room),
+        .cleanup_i         (walk_q || lost_q),
+        .walk_valid_i      (walk_q),
+        .walk_index_i      (walk_index_q),
+        .die_room_i        (die_room),
+        .die_rsp_valid_o   (bank_rsp_valid[stream]),
+        .die_rsp_o         (bank_rsp[stream]),
+        .die_dat_valid_o   (die_dat_push[stream]),
+        .die_dat_o         (die_dat_msg[stream]),
+        .link_wb_valid_o   (bank_link_wb_valid[stream]),
+        .link_wb_o         (bank_link_wb[stream]),
+        .free_valid_o      (free_valid[stream]),
+        .free_epoch_o      (free_epoch[stream]),
+        .lost_o            (bank_lost[stream]),
+        .err_unknown_id_o  (bank_unknown[stream]),
+        .err_unknown_info_o(bank_unknown_info[stream]),
+        .err_bad_msg_o     (bank_bad[stream]),
+        .err_bad_mtype_o   (bank_bad_mtype[stream])
     );
 
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_unknown_id_o <= 1'b0;
-      err_bad_msg_o    <= 1'b0;
-      err_id_o         <= '0;
-      err_die_o        <= 1'b0;
+      err_unknown_id_o   <= 1'b0;
+      err_unknown_info_o <= '0;
+      err_bad_msg_o      <= 1'b0;
+      err_bad_mtype_o    <= MSG_NONE;
     end else begin
-      err_unknown_id_o <= (bank_unknown != '0);
-      err_bad_msg_o    <= (bank_bad != '0);
-      err_id_o         <= bank_unknown[0] ? bank_err_id[0] : bank_err_id[1];
-      err_die_o        <= bank_unknown[0] ? bank_err_die[0] : bank_err_die[1];
+      err_unknown_id_o   <= (bank_unknown != '0);
+      err_unknown_info_o <= bank_unknown[0] ? bank_unknown_info[0] : bank_unknown_info[1];
+      err_bad_msg_o      <= (bank_bad != '0);
+      err_bad_mtype_o    <= bank_bad[0] ? bank_bad_mtype[0] : bank_bad_mtype[1];
     end
   end
 

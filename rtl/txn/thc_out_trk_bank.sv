@@ -52,9 +52,9 @@ module thc_out_trk_bank
     output logic                                  lost_o,
     // errors
     output logic                                  err_unknown_id_o,
+    output err_info_t                             err_unknown_info_o,
     output logic                                  err_bad_msg_o,
-    output fab_tag_t                              err_id_o,
-    output logic                                  err_die_o
+    output msg_type_e                             err_bad_mtype_o
 );
 
   entry_state_e                state_q       [BankEntries];
@@ -523,8 +523,22 @@ module thc_out_trk_bank
 
   assign err_unknown_id_o = unknown || wb_unknown;
   assign err_bad_msg_o    = bad;
-  assign err_id_o         = unknown ? FabTagW'(link_msg_q.body.id_a) : wb_in_q.hdr.tag;
-  assign err_die_o        = !unknown;
+  assign err_bad_mtype_o  = link_msg_q.mtype;
+
+  // link messages of this bank are of its stream
+  always_comb begin
+    err_unknown_info_o = '0;
+    if (unknown) begin
+      err_unknown_info_o.stream    = Bank;
+      err_unknown_info_o.mtype     = link_msg_q.mtype;
+      err_unknown_info_o.ctx[11:0] = FabTagW'(link_msg_q.body.id_a);
+    end else begin
+      err_unknown_info_o.stream    = stream_of(wb_in_q.hdr.addr);
+      err_unknown_info_o.mtype     = 5'(wb_in_q.hdr.op);
+      err_unknown_info_o.ctx[11:0] = wb_in_q.hdr.tag;
+      err_unknown_info_o.ctx[31]   = 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -48,7 +48,8 @@ module thc_pack
     // status
     output crd_vec_t    [NumStreams-1:0]              credit_o,
     output crd_vec_t    [NumStreams-1:0]              pending_o,
-    output logic                                      err_crd_ovf_o
+    output logic                                      err_crd_ovf_o,
+    output err_info_t                                 err_crd_info_o
 );
 
   txn_msg_t     [NumStreams-1:0][  NumHdrQc-1:0][HdrWindow-1:0]      hdr_head;
@@ -62,6 +63,7 @@ module thc_pack
   logic         [NumStreams-1:0]                                     crd_urgent;
   logic         [NumStreams-1:0]                                     crd_take;
   logic         [NumStreams-1:0]                                     stream_ovf;
+  logic         [NumStreams-1:0][           3:0]                     stream_ovf_ctx;
 
   logic         [ NumPlanes-1:0][NumStreams-1:0]                     stream_en;
   logic         [ NumPlanes-1:0][NumStreams-1:0][ NumHdrQc-1:0][2:0] plane_hdr_pop;
@@ -200,11 +202,24 @@ module thc_pack
         .crd_free_i    (crd_free_i[stream]),
         .credit_o      (credit_o[stream]),
         .pending_o     (pending_o[stream]),
-        .err_crd_ovf_o (stream_ovf[stream])
+        .err_crd_ovf_o (stream_ovf[stream]),
+        .err_crd_ctx_o (stream_ovf_ctx[stream])
     );
   end
 
   assign err_crd_ovf_o = (stream_ovf != '0);
+
+  // Every pack overflow is a credit return past the peer's queue size.
+  always_comb begin
+    err_crd_info_o = '0;
+    err_crd_info_o.ctx[30] = 1'b1;
+    for (int stream = NumStreams - 1; stream >= 0; stream--) begin
+      if (stream_ovf[stream]) begin
+        err_crd_info_o.stream   = 1'(stream);
+        err_crd_info_o.ctx[3:0] = stream_ovf_ctx[stream];
+      end
+    end
+  end
 
   // ===========================================================================
   // Flit builders

@@ -39,7 +39,8 @@ module thc_pack_stream
     // status
     output crd_vec_t                                   credit_o,
     output crd_vec_t                                   pending_o,
-    output logic                                       err_crd_ovf_o
+    output logic                                       err_crd_ovf_o,
+    output logic         [         3:0]                err_crd_ctx_o
 );
 
   localparam int unsigned HdrCntW = $clog2(TxHdrDepth + 1);
@@ -55,6 +56,7 @@ module thc_pack_stream
   crd_vec_t                             pending_d;
   crd_vec_t                             sent;
   logic     [   NumQc-1:0]              overflow;
+  logic     [         3:0]              overflow_ctx;
   logic     [ CrdAgeW-1:0]              age_q;
   logic     [ CrdAgeW-1:0]              age_d;
   logic     [   NumQc-1:0]              class_urgent;
@@ -210,6 +212,16 @@ module thc_pack_stream
     end
   end
 
+  // lowest class in overflow
+  always_comb begin
+    overflow_ctx = '0;
+    for (int qc = NumQc - 1; qc >= 0; qc--) begin
+      if (overflow[qc]) begin
+        overflow_ctx = crd_err_ctx(qc);
+      end
+    end
+  end
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -221,18 +233,21 @@ module thc_pack_stream
       age_q         <= '0;
       urgent_q      <= 1'b1;
       err_crd_ovf_o <= 1'b0;
+      err_crd_ctx_o <= '0;
     end else if (flush_i) begin
       credit_q      <= '0;
       pending_q     <= CrdSize;
       age_q         <= '0;
       urgent_q      <= 1'b1;
       err_crd_ovf_o <= 1'b0;
+      err_crd_ctx_o <= '0;
     end else begin
       credit_q      <= credit_d;
       pending_q     <= pending_d;
       age_q         <= age_d;
       urgent_q      <= (class_urgent != '0) || (age_d == '1);
       err_crd_ovf_o <= (overflow != '0);
+      err_crd_ctx_o <= overflow_ctx;
     end
   end
 

@@ -108,6 +108,17 @@ package thc_txn_pkg;
   // Helpers
   // ===========================================================================
 
+  // credit-overflow context of a class or pool: [2:0] msg_class_e, [3] pool
+  function automatic logic [3:0] crd_err_ctx(int unsigned qc);
+    unique case (qc)
+      QcReq:   return {1'b0, CLS_REQ};
+      QcSnp:   return {1'b0, CLS_SNP};
+      QcRsp:   return {1'b0, CLS_RSP};
+      QcRdat:  return {POOL_RDAT, CLS_DAT};
+      default: return {POOL_WDAT, CLS_DAT};
+    endcase
+  endfunction
+
   function automatic hdr_t hdr_of(txn_msg_t msg, logic stream, logic has_data);
     hdr_t hdr;
     hdr.mtype    = msg.mtype;

@@ -42,8 +42,11 @@ module thc_unpack
     // status
     output crd_vec_t    [NumStreams-1:0]              count_o,
     output logic                                      err_crd_ovf_o,
+    output err_info_t                                 err_crd_info_o,
     output logic                                      err_bad_opcode_o,
-    output logic                                      err_clash_o
+    output msg_type_e                                 err_bad_mtype_o,
+    output logic                                      err_clash_o,
+    output msg_type_e                                 err_clash_mtype_o
 );
 
   logic        [ NumPlanes-1:0][NumStreams-1:0] part_valid;
@@ -51,8 +54,13 @@ module thc_unpack
   logic        [ NumPlanes-1:0][NumStreams-1:0] crd_valid;
   crd_rx_vec_t [ NumPlanes-1:0][NumStreams-1:0] crd;
   logic        [ NumPlanes-1:0]                 plane_bad;
+  msg_type_e   [ NumPlanes-1:0]                 plane_bad_mtype;
   logic        [NumStreams-1:0]                 stream_ovf;
+  logic        [NumStreams-1:0][           3:0] stream_ovf_ctx;
   logic        [NumStreams-1:0]                 stream_clash;
+  msg_type_e   [NumStreams-1:0]                 stream_clash_mtype;
+  err_info_t                                    crd_info;
+  msg_type_e                                    clash_mtype;
 
   // ===========================================================================
   // Plane demux
@@ -71,7 +79,8 @@ module thc_unpack
         .crd_o        (crd[plane]),
         .pdown_valid_o(pdown_valid_o[plane]),
         .pdown_o      (pdown_o[plane]),
-        .err_bad_o    (plane_bad[plane])
+        .err_bad_o    (plane_bad[plane]),
+        .err_mtype_o  (plane_bad_mtype[plane])
     );
   end
 
@@ -90,21 +99,23 @@ module thc_unpack
     thc_unpack_stream #(
         .CrdSize(CrdSize)
     ) u_stream (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (flush_i),
-        .part_valid_i({part_valid[1][stream], part_valid[0][stream]}),
-        .part_i      ({part[1][stream], part[0][stream]}),
-        .hdr_valid_o (hdr_valid),
-        .hdr_o       (hdr_msg),
-        .hdr_ready_i (hdr_ready),
-        .dat_valid_o (dat_valid),
-        .dat_o       (dat_msg),
-        .dat_ready_i (dat_ready),
-        .crd_free_o  (crd_free_o[stream]),
-        .count_o     (count_o[stream]),
-        .err_ovf_o   (stream_ovf[stream]),
-        .err_clash_o (stream_clash[stream])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .flush_i          (flush_i),
+        .part_valid_i     ({part_valid[1][stream], part_valid[0][stream]}),
+        .part_i           ({part[1][stream], part[0][stream]}),
+        .hdr_valid_o      (hdr_valid),
+        .hdr_o            (hdr_msg),
+        .hdr_ready_i      (hdr_ready),
+        .dat_valid_o      (dat_valid),
+        .dat_o            (dat_msg),
+        .dat_ready_i      (dat_ready),
+        .crd_free_o       (crd_free_o[stream]),
+        .count_o          (count_o[stream]),
+        .err_ovf_o        (stream_ovf[stream]),
+        .err_ovf_ctx_o    (stream_ovf_ctx[stream]),
+        .err_clash_o      (stream_clash[stream]),
+        .err_clash_mtype_o(stream_clash_mtype[stream])
     );
 
     assign req_valid_o[stream]  = hdr_valid[QcReq];
@@ -137,17 +148,37 @@ module thc_unpack
   // Errors
   // ===========================================================================
 
+  // context of the lowest stream in error
+  always_comb begin
+    crd_info    = '0;
+    clash_mtype = MSG_NONE;
+    for (int stream = NumStreams - 1; stream >= 0; stream--) begin
+      if (stream_ovf[stream]) begin
+        crd_info.stream   = 1'(stream);
+        crd_info.ctx[3:0] = stream_ovf_ctx[stream];
+      end
+      if (stream_clash[stream]) begin
+        clash_mtype = stream_clash_mtype[stream];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_crd_ovf_o <= 1'b0;
-      err_clash_o   <= 1'b0;
+      err_crd_ovf_o     <= 1'b0;
+      err_crd_info_o    <= '0;
+      err_clash_o       <= 1'b0;
+      err_clash_mtype_o <= MSG_NONE;
     end else begin
-      err_crd_ovf_o <= (stream_ovf != '0);
-      err_clash_o   <= (stream_clash != '0);
+      err_crd_ovf_o     <= (stream_ovf != '0);
+      err_crd_info_o    <= crd_info;
+      err_clash_o       <= (stream_clash != '0);
+      err_clash_mtype_o <= clash_mtype;
     end
   end
 
   assign err_bad_opcode_o = (plane_bad != '0);
+  assign err_bad_mtype_o  = plane_bad[0] ? plane_bad_mtype[0] : plane_bad_mtype[1];
 
   `THC_ASSERT_KNOWN(unpack_err_known, {err_crd_ovf_o, err_bad_opcode_o, err_clash_o}, clk_i, rst_ni)
 

@@ -22,7 +22,8 @@ module thc_unpack_flit
     // route
     output logic                         pdown_valid_o,
     output pdown_body_t                  pdown_o,
-    output logic                         err_bad_o
+    output logic                         err_bad_o,
+    output msg_type_e                    err_mtype_o
 );
 
   logic         [NumStreams-1:0]                  part_valid_d;
@@ -36,6 +37,7 @@ module thc_unpack_flit
   logic                                           pdown_valid_d;
   pdown_body_t                                    pdown_d;
   logic                                           err_bad_d;
+  msg_type_e                                      err_mtype_d;
 
   // ===========================================================================
   // Slot decode
@@ -52,6 +54,7 @@ module thc_unpack_flit
     pdown_valid_d = 1'b0;
     pdown_d       = '0;
     err_bad_d     = 1'b0;
+    err_mtype_d   = MSG_NONE;
     data_seen     = 1'b0;
 
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -65,15 +68,17 @@ module thc_unpack_flit
     for (int unsigned slot = 0; slot < NumHdrSlots; slot++) begin
       hdr_t hdr;
       logic stream;
+      logic bad;
       hdr    = dlv_slots_i.hdr[slot];
       stream = hdr.stream;
+      bad    = 1'b0;
       if (dlv_valid_i && hdr.mtype != MSG_NONE) begin
         unique case (msg_class(
             hdr.mtype
         ))
           CLS_LINK: begin
             if (hdr.has_data) begin
-              err_bad_d = 1'b1;
+              bad = 1'b1;
             end else if (hdr.mtype == MSG_CREDIT) begin
               crd_valid_d[stream]    = 1'b1;
               crd_d[stream][slot]    = hdr.body.credit;
@@ -85,7 +90,7 @@ module thc_unpack_flit
           end
           CLS_REQ, CLS_SNP, CLS_RSP: begin
             if (hdr.has_data) begin
-              err_bad_d = 1'b1;
+              bad = 1'b1;
             end else begin
               part_valid_d[stream] = 1'b1;
               if (msg_class(hdr.mtype) == CLS_REQ) begin
@@ -102,7 +107,7 @@ module thc_unpack_flit
           end
           CLS_DAT: begin
             if (!hdr.has_data || data_seen) begin
-              err_bad_d = 1'b1;
+              bad = 1'b1;
             end else begin
               data_seen                    = 1'b1;
               part_valid_d[stream]         = 1'b1;
@@ -113,10 +118,14 @@ module thc_unpack_flit
             end
           end
           default: begin
-            err_bad_d = 1'b1;
+            bad = 1'b1;
           end
         endcase
       end
+      if (bad && !err_bad_d) begin
+        err_mtype_d = hdr.mtype;
+      end
+      err_bad_d = err_bad_d || bad;
     end
   end
 
@@ -171,6 +180,14 @@ module thc_unpack_flit
       crd_valid_o   <= crd_valid_q;
       pdown_valid_o <= pdown_valid_d;
       err_bad_o     <= err_bad_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_mtype_o <= MSG_NONE;
+    end else begin
+      err_mtype_o <= err_mtype_d;
     end
   end
 

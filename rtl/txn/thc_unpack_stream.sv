@@ -27,7 +27,9 @@ module thc_unpack_stream
     output crd_free_t                              crd_free_o,
     output crd_vec_t                               count_o,
     output logic                                   err_ovf_o,
-    output logic                                   err_clash_o
+    output logic      [          3:0]              err_ovf_ctx_o,
+    output logic                                   err_clash_o,
+    output msg_type_e                              err_clash_mtype_o
 );
 
   localparam int unsigned HdrTakeW = $clog2(RxLanes + 1);
@@ -53,6 +55,18 @@ module thc_unpack_stream
   assign part_valid  = part_valid_i[0] || part_valid_i[1];
   assign part        = part_valid_i[0] ? part_i[0] : part_i[1];
   assign err_clash_o = part_valid_i[0] && part_valid_i[1];
+
+  // first message of the dropped part
+  always_comb begin
+    err_clash_mtype_o = part_i[1].dat_valid ? part_i[1].dat.msg.mtype : MSG_NONE;
+    for (int slot = NumHdrSlots - 1; slot >= 0; slot--) begin
+      for (int unsigned qc = 0; qc < NumHdrQc; qc++) begin
+        if (part_i[1].mask[qc][slot]) begin
+          err_clash_mtype_o = part_i[1].msg[slot].mtype;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Compaction by class
@@ -155,6 +169,21 @@ module thc_unpack_stream
   end
 
   assign err_ovf_o = (hdr_drop != '0) || (dat_drop != '0);
+
+  // lowest class dropped
+  always_comb begin
+    err_ovf_ctx_o = '0;
+    for (int pool = 1; pool >= 0; pool--) begin
+      if (dat_drop[pool]) begin
+        err_ovf_ctx_o = crd_err_ctx(QcRdat + pool);
+      end
+    end
+    for (int qc = NumHdrQc - 1; qc >= 0; qc--) begin
+      if (hdr_drop[qc]) begin
+        err_ovf_ctx_o = crd_err_ctx(qc);
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
