@@ -665,9 +665,10 @@ Port (in_trk side)           Lanes       Meaning
 ===========================  ==========  =========================================
 
 Error outputs carry ``err_info_t``, with the context of the error table of
-the specification, section 6. They and the counts are registered, so they
-follow their event by one cycle. When two errors of one kind fall in one
-cycle, one is reported.
+the specification, section 6. The stream of a die answer is that of its line.
+PLANE is left zero, and the transaction layer sets it for a link message. They
+and the counts are registered, so they follow their event by one cycle. When
+two errors of one kind fall in one cycle, one is reported.
 
 5 Verification
 ==============

@@ -1653,7 +1653,9 @@ Code  Name                Condition and action                         ERR_CTX a
 ====  ==================  ===========================================  ===================================
 
 Unused ERR_CTX bits are zero. PLANE, STREAM and MTYPE are zero where the
-table does not name them.
+table does not name them. STREAM is the stream of the message's line, and 0
+for a die credit return. PLANE of a link message is the plane that carries
+its stream when the error is logged.
 
 .. include:: registers.rst
 

@@ -136,18 +136,20 @@ From a tracker     Valid lanes are contiguous from lane 0 and valid must not
 2.4 Status and errors
 ---------------------
 
-The status and error outputs are listed below. Each carries one bit or one
-byte per channel, in the order req, snp, rsp, dat. The error bits are
-single-cycle flags.
+The status and error outputs are listed below. Each carries one bit, one
+opcode or one byte per channel, in the order req, snp, rsp, dat. The error
+bits are single-cycle flags.
 
-===================  =======================================================
-Output               Meaning
-===================  =======================================================
-``b2d_credit_o``     Credits held for each bridge-to-die channel
-``err_bad_op_o``     A die message with an opcode outside its channel
-``err_d2b_ovf_o``    A die message without a credit
-``err_b2d_ovf_o``    A die credit return above 255
-===================  =======================================================
+=====================  =====================================================
+Output                 Meaning
+=====================  =====================================================
+``b2d_credit_o``       Credits held for each bridge-to-die channel
+``err_bad_op_o``       A die message with an opcode outside its channel
+``err_op_o``           That opcode, of the lowest lane flagged
+``err_d2b_ovf_o``      A die message without a credit
+``err_d2b_stream_o``   Stream of that message's line, lowest lane flagged
+``err_b2d_ovf_o``      A die credit return above 255
+=====================  =====================================================
 
 3 out_trk
 =========
@@ -240,9 +242,11 @@ the second cycle.
 
 The actions are listed below. An answer whose id_a is outside the bank, or
 that finds the entry in any other state, is dropped and flags
-``err_unknown_id_o`` with the ID on ``err_id_o``. A message type that
-out_trk never receives, or a data flag that does not match COMP_DATA, is
-dropped and flags ``err_bad_msg_o``.
+``err_unknown_id_o``. Its ``err_unknown_info_o`` holds the ID, the message
+type and the stream (the bank's for a link answer, the line's for a die
+WB_DATA), with bit 31 set for a die tag. A message type that out_trk never
+receives, or a data flag that does not match COMP_DATA, is dropped and flags
+``err_bad_msg_o`` with the type on ``err_bad_mtype_o``.
 
 =============  ==========================  ===============================  ==============
 Message        Entry state                 To the die                       Next state
@@ -353,9 +357,9 @@ Port                          Dir    Meaning
 ``reject_i``                  in     Answer new requests with ERR
 ``cleanup_o``                 out    Peer-lost walk or discards pending
 ``err_unknown_id_o``          out    Answer or WB_DATA for no waiting entry
+``err_unknown_info_o``        out    Its ID, type and stream (``err_info_t``)
 ``err_bad_msg_o``             out    Message type out_trk does not take
-``err_id_o``                  out    The ID of the unknown-ID error
-``err_die_o``                 out    The ID is a die tag, not a link id_a
+``err_bad_mtype_o``           out    That message type
 ============================  =====  ==========================================
 
 The pack ports follow pack's rule: the valid lanes are contiguous and a high

@@ -280,8 +280,8 @@ Bits     Field   Access  Reset  Description
 20       STREAM  RO      0      Stream of the error, 0 where section 6 gives none
 23:21    --      RO      0      Reserved
 28:24    MTYPE   RO      0      Message type (msg_type_e) of a link message, or the
-                                fab_op_e value of a die message, where the error
-                                concerns one message, else 0
+                                fab_op_e value of a die message, 0 where section 6
+                                gives none
 31:29    --      RO      0      Reserved
 =======  ======  ======  =====  ==================================================
 

@@ -72,6 +72,7 @@ peer_seq_valid_o    out    logic        Peer's ``seq_valid``
 peer_last_good_o    out    seq_t [1:0]  Peer's ``last_good`` per plane
 up_o                out    logic        This side sends flits
 train_err_o         out    logic        Pulse: training error
+train_unaligned_o   out    logic        Pulse: the frames did not line up
 reversed_o          out    logic        The peer's lanes arrive reversed
 =================== ====== ============ ==============================================
 
@@ -192,8 +193,8 @@ Every lane writes its shifted word, with its good and go flags, into its own
 8-entry thc_ram_1r1w every cycle. The lane with delay d reads the entry written
 d+1 cycles ago, so the lane that arrives last passes with no extra delay. The
 buffers cover 6 cycles of lane-to-lane skew after the bit shift. More skew
-never aligns, and after 64 cycles in alignment ``train_err_o`` pulses and
-training starts again.
+never aligns, and after 64 cycles in alignment ``train_err_o`` and
+``train_unaligned_o`` pulse and training starts again.
 
 Two cycles after alignment the frames are checked at the output. Frames that
 do not coincide on all used lanes restart training, and so does a used lane

@@ -235,6 +235,7 @@ Port                   Dir   Type                    Description
 ``crd_rx_i``           in    ``crd_rx_vec_t [2]``    Their counts per class
 ``crd_free_i``         in    ``crd_free_t [2]``      Receive entries freed this cycle, from unpack
 ``err_crd_ovf_o``      out   ``logic``               Credit overflow (section 6)
+``err_crd_info_o``     out   ``err_info_t``          Its stream and context
 ``flush_i``            in    ``logic``               Clear to the reset state
 =====================  ====  ======================  ==============================================
 
@@ -262,8 +263,11 @@ Port                   Dir   Type                    Description
 ``pdown_o``            out   ``pdown_body_t [2]``    Its body
 ``count_o``            out   ``crd_vec_t [2]``       Receive queue occupancy, for status
 ``err_crd_ovf_o``      out   ``logic``               Receive overflow (section 6)
+``err_crd_info_o``     out   ``err_info_t``          Its stream and context
 ``err_bad_opcode_o``   out   ``logic``               Header dropped (section 6)
+``err_bad_mtype_o``    out   ``msg_type_e``          Type of the first header dropped
 ``err_clash_o``        out   ``logic``               Stream on both planes (section 6)
+``err_clash_mtype_o``  out   ``msg_type_e``          Type of plane 1's first message dropped
 ``flush_i``            in    ``logic``               Clear to the reset state
 =====================  ====  ======================  ==============================================
 
@@ -353,7 +357,13 @@ stream back. Every map change advances the epoch by one.
 6 Errors
 ========
 
-The error outputs are listed below. Each is a one-cycle pulse per event.
+The error outputs are listed below. Each is a one-cycle pulse per event. The
+context beside it is that of the lowest stream, plane and class in error. A
+credit overflow gives the class as ``msg_class_e`` in bits 2:0 and the pool in
+bit 3 (1 for the writeback pool), and pack's sets bit 30 because each of its
+overflows is a credit return. The logs of in_trk and out_trk for a link
+message take as PLANE the plane that carries the message's stream, set in
+thc_txn from ``stream_plane_i``.
 
 =========================  ======  ===================================================
 Output                     Unit    Condition
