@@ -144,6 +144,7 @@ module tb_outtrk;
 
   logic        [           3:0][         7:0] b2d_credit;
   logic        [           3:0]               err_bad_op;
+  logic        [           3:0][3:0]          err_op;
   logic        [           3:0]               err_d2b_ovf;
   logic        [           3:0]               err_b2d_ovf;
 
@@ -250,6 +251,7 @@ module tb_outtrk;
       .snp_retry_b2d_dat_ready_o(stub_ready[5][DatLanes-1:0]),
       .b2d_credit_o             (b2d_credit),
       .err_bad_op_o             (err_bad_op),
+      .err_op_o                 (err_op),
       .err_d2b_ovf_o            (err_d2b_ovf),
       .err_b2d_ovf_o            (err_b2d_ovf)
   );
@@ -428,6 +430,8 @@ module tb_outtrk;
   int unsigned stub_rx;
   int unsigned unknown_expect;
   msg_id_t unknown_ids[$];
+  peer_event_t unknown_events[$];
+  msg_type_e bad_types[$];
   int unsigned unknown_seen;
   int unsigned bad_msg_expect;
   int unsigned bad_msg_seen;
@@ -929,8 +933,12 @@ module tb_outtrk;
       EV_UNKNOWN: begin
         unknown_expect++;
         unknown_ids.push_back(answer.msg.msg.body.id_a);
+        unknown_events.push_back(answer);
       end
-      default: bad_msg_expect++;
+      default: begin
+        bad_msg_expect++;
+        bad_types.push_back(answer.msg.msg.mtype);
+      end
     endcase
   endfunction
 
@@ -994,6 +1002,8 @@ module tb_outtrk;
       die_stub_expect[dest] = 0;
     end
     unknown_ids.delete();
+    unknown_events.delete();
+    bad_types.delete();
     unknown_expect = unknown_seen;
     bad_msg_expect = bad_msg_seen;
     bad_op_expect  = bad_op_seen;
@@ -1187,12 +1197,40 @@ module tb_outtrk;
                unknown_ids[0]
                ));
           void'(unknown_ids.pop_front());
+        end else if (err_unknown_info.mtype != unknown_events[0].msg.msg.mtype ||
+                     err_unknown_info.stream != 1'(unknown_events[0].stream) ||
+                     err_unknown_info.plane != 1'b0) begin
+          fail($sformatf(
+               "unknown-ID log of ID %0d: type %0d stream %0d plane %0d, expected type %0d stream %0d",
+               err_id,
+               err_unknown_info.mtype,
+               err_unknown_info.stream,
+               err_unknown_info.plane,
+               unknown_events[0].msg.msg.mtype,
+               unknown_events[0].stream
+               ));
+          void'(unknown_ids.pop_front());
         end else begin
           void'(unknown_ids.pop_front());
+        end
+        if (unknown_events.size() != 0) void'(unknown_events.pop_front());
+      end
+      if (err_bad_msg) begin
+        if (bad_types.size() == 0) begin
+          fail("bad-message flag without an injected message");
+        end else begin
+          if (err_bad_mtype != bad_types[0]) begin
+            fail($sformatf("bad message logged as type %0d, sent as %0d", err_bad_mtype,
+                           bad_types[0]));
+          end
+          void'(bad_types.pop_front());
         end
       end
       bad_msg_seen += err_bad_msg;
       bad_op_seen += err_bad_op[ChReq];
+      if (err_bad_op[ChReq] && err_op[ChReq] != FOP_COMP) begin
+        fail($sformatf("bad opcode flagged with opcode %0d, sent as %0d", err_op[ChReq], FOP_COMP));
+      end
       if (err_bad_op[3:1] != '0 || err_d2b_ovf != '0 || err_b2d_ovf != '0) begin
         fail($sformatf(
              "error output: bad op %b, d2b overflow %b, b2d overflow %b",
@@ -1226,6 +1264,8 @@ module tb_outtrk;
         lose_settle--;
         if (lose_settle == 0) begin
           unknown_ids.delete();
+          unknown_events.delete();
+          bad_types.delete();
           unknown_expect = unknown_seen;
           bad_msg_expect = bad_msg_seen;
         end
