@@ -45,6 +45,7 @@ module tb_train;
   seq_t        [1:0][         1:0]               peer_last_good;
   logic        [1:0]                             up;
   logic        [1:0]                             train_err;
+  logic        [1:0]                             train_unaligned;
   logic        [1:0]                             reversed;
   lane_vec_t   [1:0]                             lane_en;
   logic        [1:0]                             fault;
@@ -93,6 +94,7 @@ module tb_train;
         .peer_last_good_o (peer_last_good[side]),
         .up_o             (up[side]),
         .train_err_o      (train_err[side]),
+        .train_unaligned_o(train_unaligned[side]),
         .reversed_o       (reversed[side])
     );
 
@@ -508,6 +510,7 @@ module tb_train;
   endtask
 
   int unsigned err_seen [2];
+  int unsigned unaligned_seen [2];
   int unsigned rejected;
 
   // offsets that failed their check, read from the lock units for the log
@@ -525,6 +528,11 @@ module tb_train;
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
       if (train_err[side]) err_seen[side]++;
+      if (train_unaligned[side]) unaligned_seen[side]++;
+      if (train_unaligned[side] && !train_err[side]) begin
+        $error("side %0d: unaligned flag without a training error", side);
+        errors++;
+      end
     end
   end
 
@@ -660,11 +668,12 @@ module tb_train;
 
     phase = "three stuck lanes";
     err_seen = '{0, 0};
+    unaligned_seen = '{0, 0};
     fresh_start(0, 3, 0, 0);
     repeat (PhaseLimit / 4) @(posedge clk);
-    if (err_seen[1] == 0 || up != 2'b00) begin
-      $error("%s: expected training errors and no link (errors %0d, up %b)", phase, err_seen[1],
-             up);
+    if (err_seen[1] == 0 || up != 2'b00 || unaligned_seen[1] != 0) begin
+      $error("%s: expected training errors, none unaligned, and no link (errors %0d, unaligned %0d, up %b)",
+             phase, err_seen[1], unaligned_seen[1], up);
       errors++;
     end
 
