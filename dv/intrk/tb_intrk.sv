@@ -1733,14 +1733,15 @@ module tb_intrk;
     // ERR_STALE_EPOCH names the dropped answer
     if (stale_errs == errs_before) begin
       fail($sformatf("%s raised no ERR_STALE_EPOCH", what));
-    end else if (stale_info.ctx[7:0] != entry.msg.body.id_a[7:0] || stale_info.mtype != '0 ||
+    end else if (stale_info.ctx[7:0] != entry.msg.body.id_a[7:0] || stale_info.mtype != entry.msg.mtype ||
                  stale_info.stream != ^entry.msg.body.addr) begin
       fail($sformatf(
-           "%s logged as type %0d ID %0d stream %0d, sent as ID %0d stream %0d",
+           "%s logged as type %0d ID %0d stream %0d, sent as type %0d ID %0d stream %0d",
            what,
            stale_info.mtype,
            stale_info.ctx[7:0],
            stale_info.stream,
+           entry.msg.mtype,
            entry.msg.body.id_a[7:0],
            ^entry.msg.body.addr
            ));

@@ -517,6 +517,7 @@ module thc_snp_retry
       if (ans_stale[lane]) begin
         stale_info.plane      = stream_plane_i[held_stream_q[lane]];
         stale_info.stream     = held_stream_q[lane];
+        stale_info.mtype      = held_msg_q[lane].mtype;
         stale_info.ctx[7:0]   = held_msg_q[lane].body.id_a[7:0];
         stale_info.ctx[8]     = held_msg_q[lane].body.gen;
         stale_info.ctx[19:16] = held_msg_q[lane].body.epoch;
