@@ -67,6 +67,7 @@ Item                                        Full build  Reduced build
 ==========================================  ==========  =============
 out_trk entries (local requests)            512         64
 out_trk entries per stream (one bank each)  256         32
+WBs waiting for a grant, per stream         64          32
 in_trk entries                              256         32
 in_trk snoop entries, retained lines        64          8
 in_trk request entries (the rest)           192         24
@@ -350,11 +351,11 @@ Bridge A grants a WB only while the line's stream has a free place in its
 writeback line queue, which holds 16 lines per stream from the grant
 until the line is passed to the link. A place is counted as used from
 the WB_GRANT on, so the WB_DATA of step 2 is always sunk, whatever the
-state of the link credits. A WB that finds no free place waits at the head
-of its stream's request queue in the bridge, and the requests of its stream
-behind it wait too, also while the WB's stream is held for a failover
-(section 5.6). Requests of the other stream pass it until 32 requests of
-the WB's stream wait (section 3.8).
+state of the link credits. A WB that finds no free place is allocated and
+waits for its grant in its stream's grant queue (64 WBs, section 1.3), also
+while the WB's stream is held for a failover (section 5.6). Grants of one
+stream are sent in allocation order, and the other requests are passed on
+without waiting for them (section 3.8).
 
 H may answer the req WB of step 3 with COMP at once, without WB_GRANT, when
 it does not need the data (section 3.7). Bridge B then frees the buffer
@@ -553,11 +554,11 @@ Writeback waiting at bridge B    A WB_DATA from the link that finds no free requ
                                  response-data queue and go to out_trk and snp_retry. The
                                  homes can therefore finish reads that wait for snoop data from
                                  the writing side, and free the entries the writeback waits for.
-Writeback waiting for room at    The req WB waits at the head of its stream's request queue in
-bridge A                         bridge A until its stream's writeback line queue has a free place.
-                                 Requests of the other stream pass it (section 3.8). A WB_DATA from
-                                 the die is never refused or held for link credits, so SNP_DATA
-                                 behind it on the data channel never waits for it.
+Writeback waiting for room at    The req WB waits in its stream's grant queue in bridge A until its
+bridge A                         stream's writeback line queue has a free place. The other requests
+                                 of both streams pass it (section 3.8). A WB_DATA from the die is
+                                 never refused or held for link credits, so SNP_DATA behind it on
+                                 the data channel never waits for it.
 Snoop crossing a completion      Free. A completion and a snoop for one line can pass each other.
                                  A home must not snoop a requester for a line before it has the
                                  requester's COMP_ACK for its read of that line.
@@ -648,17 +649,26 @@ d2b ports holds only as listed below.
 ===========================================  ==========================================
 Messages at one d2b port                     Order inside the bridge
 ===========================================  ==========================================
-Two requests of one stream                   Kept
+Two requests other than WB of one stream,    Kept
+or two WBs of one stream
+A WB and another request of one stream       Free. A WB waiting for a writeback line
+                                             place is passed by every other request
+                                             until its stream's grant queue is full
+                                             (section 1.3).
 Two requests of different streams            Free. A request that waits for an out_trk
-                                             entry, a writeback line place or the
-                                             link (as in a failover hold) is passed by
-                                             the other stream's requests until 32
-                                             requests of its stream wait. The next one
-                                             then holds the request channel.
+                                             entry, a full grant queue or the link (as
+                                             in a failover hold) is passed by the
+                                             other stream's requests until 32 requests
+                                             of its stream wait. The next one then
+                                             holds the request channel.
 Two messages of one channel for one tracker  Kept
 COMP_ACK and another rsp message, or         Free. Each waits only for its own
 WB_DATA and another dat message              tracker.
 ===========================================  ==========================================
+
+A die's WBs that wait for writeback line places, and so for the peer's
+write-data buffers, hold up none of its other requests until the grant
+queue of their stream is full.
 
 4 Link format
 =============

@@ -213,16 +213,27 @@ of the waiting stream stays in fab_port's request buffer, and the die's
 request channel stops behind it. A full tracker stops the channel in the
 same way, by keeping its credits.
 
-A writeback is granted in the cycle it is allocated. In place of room in
-the link request queue it needs a free place for its line and room in the
-die response queue, and rsp WB_GRANT (tag t, ack_id i) is pushed into the
-die response queue in that cycle. Each stream has 16 places, one per line
-of its link writeback queue. A place is held from the grant until the bank
-passes the line to that queue or discards it, and then for as long as the
-line waits there. The die's WB_DATA therefore always finds room and never
-waits for link credits, so the snoop data behind it on the die data
-channel does not wait either. A writeback without a free place waits at
-the head of its stream's queue like a request whose bank is full.
+A writeback is allocated like any other request, except that in place of
+room in the link request queue it needs room in its stream's grant queue
+(64 entries, 32 in the reduced build), which holds the tag, address and entry of each allocated
+writeback until its grant. Each stream has 16 places, one per line of its
+link writeback queue. The head of the grant queue is granted when its
+stream has a free place and the die response queue has room, and rsp
+WB_GRANT (tag t, ack_id i) is pushed into the die response queue in that
+cycle. Up to two writebacks of a stream are granted a cycle, in allocation
+order, and the grants take the stream's die lanes ahead of refusals. A
+place is held from the grant until the bank passes the line to the link
+queue or discards it, and then for as long as the line waits there. The
+die's WB_DATA therefore always finds room and never waits for link
+credits, so the snoop data behind it on the die data channel does not wait
+either.
+
+A writeback that waits for a place holds up only the writebacks behind it
+in the grant queue. The other requests of its stream are allocated and
+sent past it, so a peer whose write-data buffers are all held slows the
+writebacks of the die but not its reads. Only a writeback that finds the
+grant queue full waits at the head of its stream's queue, like a request
+whose bank is full.
 
 While ``reject_i``, ``peer_lost_i`` or the peer-lost walk is active, a
 request is not allocated. It is answered at once with ERR (tag t).
@@ -307,11 +318,12 @@ large (16 lines of 620 bits), and it is stored in three slices.
 A pulse on ``peer_lost_i`` flushes the link queues and the lookup input
 registers one cycle later, and starts a walk that visits one entry of each
 bank every cycle in which the die queues have room. An open entry is
-completed with ERR (tag t) and freed. An entry in ENT_WB_DATA moves to
-ENT_WB_LOST and is completed with ERR when its WB_DATA arrives. Writeback
-data that arrives while the walk runs is discarded in the same way.
-``cleanup_o`` stays high until the walk is done and no entry is left in
-ENT_WB_LOST.
+completed with ERR (tag t) and freed. An entry in ENT_WB_DATA, granted or
+still in the grant queue, moves to ENT_WB_LOST and is completed with ERR
+when its WB_DATA arrives. The grant queues keep granting after the loss,
+so the WB_DATA of every allocated writeback arrives. Writeback data that
+arrives while the walk runs is discarded in the same way. ``cleanup_o``
+stays high until the walk is done and no entry is left in ENT_WB_LOST.
 
 ``reject_i`` must be held from the peer loss until a plane links again, so
 that new requests are answered with ERR. It also acts one cycle late.
@@ -396,11 +408,17 @@ Full tracker             The peer holds its answers and the die's requests
                          count as old after the epoch advances.
 Held stream              Pack takes nothing of stream 0, as in a failover.
                          Writebacks of stream 0 take all 16 line places and
-                         wait at the head of its queue with reads behind
-                         them. Stream 1 then gets one request a cycle for
-                         2,000 cycles and at least 400 of them must be
-                         allocated, while stream 0 sends and grants none
-                         and its queue never runs empty.
+                         wait for grants, with reads behind them that wait
+                         for the link. Stream 1 then gets one request a
+                         cycle for 2,000 cycles and at least 400 of them
+                         must be allocated, while stream 0 sends and grants
+                         none and its queue never runs empty.
+Held lines               Pack takes no writeback line of stream 0 and the
+                         peer answers within 40 cycles. Writebacks of
+                         stream 0 take all 16 line places and wait for
+                         grants. Stream 0 then gets one read or upgrade a
+                         cycle for 2,000 cycles, and at least 400 of them
+                         must reach the link while no writeback is granted.
 Peer lost                Every open request completes, with ERR unless its
                          answer was taken before the loss, including
                          writebacks whose data the die sends after the loss.
@@ -428,9 +446,10 @@ of the architecture, and checks nothing.
 
 The limits of this version are listed below.
 
-* A request whose bank is full, or a writeback without a free line place,
-  holds up the requests of its own stream. Once 32 of them wait, the next
-  one holds up the die's request channel, including the other stream.
+* A request whose bank is full, or a writeback that finds its stream's
+  grant queue full, holds up the requests of its own stream. Once 32 of
+  them wait, the next one holds up the die's request channel, including the
+  other stream.
 * The die's credits of the rsp and dat channels are shared by the buffers
   of both trackers. While in_trk's buffer holds all 16 dat credits, the die
   cannot send a WB_DATA to out_trk either, which lengthens the die's

@@ -75,8 +75,10 @@ module tb_outtrk;
   bit                                         alternate;  // new requests take the streams in turn
   bit                                         next_stream;
   logic        [NumStreams-1:0]               held;  // streams pack does not take
+  logic        [NumStreams-1:0]               lines_held;  // streams whose lines pack does not take
   int                                         only_stream;  // stream of new requests, or -1
   bit                                         only_wb;  // new requests are writebacks
+  bit                                         no_wb;  // new requests are no writebacks
   int unsigned                                grants_seen [NumStreams];
   int unsigned                                sends_seen [NumStreams];
   int unsigned                                die_sent_req [NumStreams];
@@ -500,6 +502,9 @@ module tb_outtrk;
            : (pick < 70) ? FOP_UPGRADE : FOP_WB;
     if (only_wb) begin
       req.op = FOP_WB;
+    end
+    if (no_wb && req.op == FOP_WB) begin
+      req.op = FOP_RD_SHARED;
     end
     req.addr = random_addr();
     if (only_stream >= 0 && stream_of(req.addr) != 1'(only_stream)) begin
@@ -1380,7 +1385,8 @@ module tb_outtrk;
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         pack_req_ready[stream]  <= !lose_hold && !held[stream] && chance(pack_pct);
         pack_rsp_ready[stream]  <= !lose_hold && chance(pack_pct);
-        pack_wdat_ready[stream] <= !lose_hold && !held[stream] && chance(pack_pct);
+        pack_wdat_ready[stream] <= !lose_hold && !held[stream] && !lines_held[stream]
+            && chance(pack_pct);
         for (int unsigned lane = 0; lane < RxLanes; lane++) begin
           unpack_rsp_valid[stream][lane] <= lane < peer_rsp_q[stream].size();
           unpack_rsp[stream][lane] <= (lane < peer_rsp_q[stream].size())
@@ -1581,8 +1587,8 @@ module tb_outtrk;
   endtask
 
   // Stream 0 is held at pack, as in a failover, with writebacks waiting for
-  // line places at the head of its queue and reads behind them. Stream 1
-  // then runs at one request a cycle and must keep its entries flowing.
+  // line places and reads waiting for the link behind them. Stream 1 then
+  // runs at one request a cycle and must keep its entries flowing.
   task automatic held_stream();
     int unsigned sent_before;
     int unsigned taken_before;
@@ -1635,6 +1641,53 @@ module tb_outtrk;
       fail("held stream: stream 0 queue ran empty while held");
     end
     held        = '0;
+    only_stream = -1;
+    gen_pct     = 40;
+  endtask
+
+  // Pack takes no writeback line of stream 0, so its writebacks take all
+  // line places and wait for their grants. The reads of stream 0 behind them
+  // must still be allocated and sent. The peer answers within 40 cycles, so
+  // the entries the writebacks leave in a reduced bank carry 400 easily.
+  task automatic held_lines();
+    int unsigned sent_before;
+    int unsigned offered_before;
+    int unsigned grants_before;
+    int unsigned sent;
+    int unsigned offered;
+    lines_held  = 2'b01;
+    max_delay   = 40;
+    only_stream = 0;
+    only_wb     = 1'b1;
+    gen_pct     = 100;
+    wait_cycles(LinkWbDepth + 4);
+    only_wb = 1'b0;
+    no_wb   = 1'b1;
+    wait_cycles(2 * wb_delay + 100);
+    if (u_out_trk.wb_places[0] != 0) begin
+      fail($sformatf("held lines: %0d line places of stream 0 still free",
+                     u_out_trk.wb_places[0]));
+    end
+
+    sent_before    = sends_seen[0];
+    offered_before = die_sent_req[0];
+    grants_before  = grants_seen[0];
+    wait_cycles(2000);
+    gen_pct = 0;
+    sent    = sends_seen[0] - sent_before;
+    offered = die_sent_req[0] - offered_before;
+    $display("held lines: stream 0 sent %0d of %0d requests in 2,000 cycles", sent, offered);
+    if (sent < 400) begin
+      fail($sformatf("held lines: stream 0 sent %0d of %0d requests behind its writebacks",
+                     sent, offered));
+    end
+    if (grants_seen[0] != grants_before) begin
+      fail($sformatf("held lines: %0d writebacks granted without a line place",
+                     grants_seen[0] - grants_before));
+    end
+    lines_held  = '0;
+    max_delay   = 200;
+    no_wb       = 1'b0;
     only_stream = -1;
     gen_pct     = 40;
   endtask
@@ -1694,8 +1747,10 @@ module tb_outtrk;
     alternate = 1'b0;
     next_stream = 1'b0;
     held = '0;
+    lines_held = '0;
     only_stream = -1;
     only_wb = 1'b0;
+    no_wb = 1'b0;
     grants_seen = '{default: 0};
     sends_seen = '{default: 0};
     die_sent_req = '{default: 0};
@@ -1725,6 +1780,10 @@ module tb_outtrk;
     held_stream();
     random_traffic(500);
     drain("held stream");
+
+    held_lines();
+    random_traffic(500);
+    drain("held lines");
 
     lose_the_peer();
     random_traffic(1000);

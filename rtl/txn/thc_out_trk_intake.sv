@@ -41,17 +41,26 @@ module thc_out_trk_intake
     output logic         [           1:0]           alloc_count_o
 );
 
-  logic    [ ReqLanes-1:0] head_valid;
-  req_in_t [ ReqLanes-1:0] head;
-  logic    [ ReqLanes-1:0] take;
-  logic    [ ReqLanes-1:0] parity;
-  logic    [ ReqLanes-1:0] reject;
-  logic    [ ReqLanes-1:0] grant;
-  logic    [          1:0] pop;
+  localparam int unsigned WaitCntW = $clog2(WbWaitDepth + 1);
 
-  // the count is implied by the space
+  logic     [ ReqLanes-1:0] head_valid;
+  req_in_t  [ ReqLanes-1:0] head;
+  logic     [ ReqLanes-1:0] take;
+  logic     [ ReqLanes-1:0] parity;
+  logic     [ ReqLanes-1:0] reject;
+  logic     [ ReqLanes-1:0] wait_push;
+  wb_wait_t [ ReqLanes-1:0] wait_entry;
+  logic     [          1:0] pop;
+
+  logic     [ ReqLanes-1:0] wait_valid;
+  wb_wait_t [ ReqLanes-1:0] wait_head;
+  logic     [ ReqLanes-1:0] grant;
+  logic     [ WaitCntW-1:0] wait_space;
+
+  // the counts are implied by the spaces
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [InReqCntW-1:0] count;
+  logic     [InReqCntW-1:0] count;
+  logic     [ WaitCntW-1:0] wait_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -78,46 +87,88 @@ module thc_out_trk_intake
   );
 
   // ===========================================================================
+  // Grants
+  // ===========================================================================
+
+  // A writeback is allocated like any other request and then waits here for
+  // a line place, so the requests behind it are not held by the link
+  // writeback credits of the peer. Grants leave in allocation order and take
+  // the die lanes ahead of refusals.
+  thc_fab_port_queue #(
+      .Depth   (WbWaitDepth),
+      .Width   ($bits(wb_wait_t)),
+      .InLanes (ReqLanes),
+      .OutLanes(ReqLanes),
+      .Packed  (1'b0)
+  ) u_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (wait_push),
+      .push_data_i (wait_entry),
+      .head_valid_o(wait_valid),
+      .head_o      (wait_head),
+      .pop_i       (grant_count_o),
+      .count_o     (wait_count),
+      .space_o     (wait_space)
+  );
+
+  always_comb begin
+    logic                  older;
+    logic [LinkWbCntW-1:0] places;
+    places        = wb_places_i;
+    older         = 1'b1;
+    grant         = '0;
+    grant_count_o = '0;
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      if (wait_valid[lane] && older && places != '0 && die_room_i) begin
+        grant[lane]   = 1'b1;
+        places        = places - 1'b1;
+        grant_count_o = grant_count_o + 1'b1;
+      end
+      older = grant[lane];
+    end
+  end
+
+  // ===========================================================================
   // Allocation
   // ===========================================================================
 
   // Up to two requests a cycle in order. Two requests take the even and the
-  // odd half of the bank, so every RAM sees one write.
+  // odd half of the bank, so every RAM sees one write. A writeback needs a
+  // place in the grant queue instead of room in the link request queue. A
+  // refusal needs a die lane that no grant has taken.
   always_comb begin
-    logic [           1:0] left;
-    logic                  older;
-    logic [LinkWbCntW-1:0] places;
+    logic [         1:0] left;
+    logic                older;
+    logic [WaitCntW-1:0] waits;
     left          = avail_i;
-    places        = wb_places_i;
+    waits         = '0;
     older         = 1'b1;
     take          = '0;
     parity        = '0;
     reject        = '0;
-    grant         = '0;
+    wait_push     = '0;
     alloc_o       = '0;
     alloc_count_o = '0;
-    grant_count_o = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       logic is_wb;
       logic room;
       is_wb        = head[lane].msg.op == FOP_WB;
       parity[lane] = !left[0];
-      // A writeback is granted at once, so it needs a place for its line
-      // and room for the grant instead of room in the link request queue.
-      room         = is_wb ? (places != '0 && die_room_i) : link_room_i;
+      room         = is_wb ? (wait_space > waits) : link_room_i;
       if (head_valid[lane] && older) begin
         if (blocked_i) begin
-          take[lane]   = die_room_i;
+          take[lane]   = die_room_i && (32'(grant_count_o) + lane < ReqLanes);
           reject[lane] = take[lane];
         end else if (left != '0 && room) begin
           take[lane]            = 1'b1;
-          grant[lane]           = is_wb;
+          wait_push[lane]       = is_wb;
           alloc_o[parity[lane]] = 1'b1;
           left[parity[lane]]    = 1'b0;
           alloc_count_o         = alloc_count_o + 1'b1;
           if (is_wb) begin
-            places        = places - 1'b1;
-            grant_count_o = grant_count_o + 1'b1;
+            waits = waits + 1'b1;
           end
         end
       end
@@ -140,8 +191,7 @@ module thc_out_trk_intake
     alloc_entry_o = '0;
     link_push_o   = '0;
     link_msg_o    = '0;
-    die_push_o    = '0;
-    die_msg_o     = '0;
+    wait_entry    = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       // a request carries no ack_id
       /* verilator lint_off UNUSEDSIGNAL */
@@ -183,23 +233,44 @@ module thc_out_trk_intake
       if (take[lane] && !reject[lane]) begin
         alloc_state_o[parity[lane]] = state;
         alloc_entry_o[parity[lane]] = entry;
-        link_push_o[lane]           = !grant[lane];
+        link_push_o[lane]           = !wait_push[lane];
       end
       link_msg_o[lane].mtype = mtype;
       link_msg_o[lane].body.addr = entry.addr;
       link_msg_o[lane].body.state = entry.state;
       link_msg_o[lane].body.id_a = IdW'(id);
       link_msg_o[lane].body.epoch = epoch_i;
+      wait_entry[lane] = '{tag: msg.tag, addr: msg.addr, id: id};
+    end
+  end
 
-      // Requests refused after a peer loss complete at once with ERR.
-      die_push_o[lane] = reject[lane] || grant[lane];
-      die_msg_o[lane] = '{
-          op: grant[lane] ? FOP_WB_GRANT : FOP_ERR,
-          addr: msg.addr,
-          tag: msg.tag,
-          ack_id: grant[lane] ? FabTagW'(id) : '0,
-          state: ST_I
-      };
+  // Grants fill the die lanes from lane 0 and refusals follow them. Requests
+  // refused after a peer loss complete at once with ERR.
+  always_comb begin
+    die_push_o = '0;
+    die_msg_o  = '0;
+    for (int unsigned slot = 0; slot < ReqLanes; slot++) begin
+      int unsigned lane;
+      lane = slot - 32'(grant_count_o);
+      if (grant[slot]) begin
+        die_push_o[slot] = 1'b1;
+        die_msg_o[slot] = '{
+            op: FOP_WB_GRANT,
+            addr: wait_head[slot].addr,
+            tag: wait_head[slot].tag,
+            ack_id: FabTagW'(wait_head[slot].id),
+            state: ST_I
+        };
+      end else if (reject[lane]) begin
+        die_push_o[slot] = 1'b1;
+        die_msg_o[slot] = '{
+            op: FOP_ERR,
+            addr: head[lane].msg.addr,
+            tag: head[lane].msg.tag,
+            ack_id: '0,
+            state: ST_I
+        };
+      end
     end
   end
 
@@ -212,6 +283,10 @@ module thc_out_trk_intake
   `THC_ASSERT(intake_in_order, (take & (take + 1'b1)) == '0, clk_i, rst_ni)
   `THC_ASSERT(intake_one_per_half, !(alloc_count_o == 2'd2 && parity[0] == parity[1]), clk_i,
               rst_ni)
-  `THC_ASSERT_KNOWN(intake_control_known, {push_i, take, blocked_i}, clk_i, rst_ni)
+  `THC_ASSERT(intake_grant_in_order, (grant & (grant + 1'b1)) == '0, clk_i, rst_ni)
+  `THC_ASSERT(intake_die_lanes, 32'(grant_count_o) + 32'($countones(reject)) <= ReqLanes, clk_i,
+              rst_ni)
+  `THC_ASSERT(intake_wait_room, 32'($countones(wait_push)) <= 32'(wait_space), clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(intake_control_known, {push_i, take, blocked_i, grant}, clk_i, rst_ni)
 
 endmodule

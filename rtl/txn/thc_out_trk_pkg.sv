@@ -32,6 +32,10 @@ package thc_out_trk_pkg;
   localparam int unsigned DieRspDepth = 32;
   localparam int unsigned DieDatDepth = 8;
 
+  // allocated writebacks waiting for a grant, per stream, never more than a
+  // bank holds
+  localparam int unsigned WbWaitDepth = (BankEntries < 64) ? BankEntries : 64;
+
   // issue limits that leave room for every message already in flight
   localparam int unsigned DieRspIssueMax = DieRspDepth - 12;
   localparam int unsigned DieDatIssueMax = DieDatDepth - 4;
@@ -45,7 +49,7 @@ package thc_out_trk_pkg;
     ENT_FREE    = 3'd0,
     ENT_READ    = 3'd1,  // RD_SHARED or RD_UNIQUE, waits for COMP_DATA
     ENT_UPGRADE = 3'd2,  // waits for COMP or COMP_DATA
-    ENT_WB_DATA = 3'd4,  // WB_GRANT sent to the die, waits for WB_DATA
+    ENT_WB_DATA = 3'd4,  // waits for its grant, then for WB_DATA
     ENT_WB_COMP = 3'd5,  // WB_DATA sent, waits for COMP
     ENT_WB_LOST = 3'd6   // peer lost, waits for WB_DATA to discard
   } entry_state_e;
@@ -71,6 +75,13 @@ package thc_out_trk_pkg;
     logic     plane;
     fab_msg_t msg;
   } req_in_t;
+
+  // allocated writeback waiting for a line place and its grant
+  typedef struct packed {
+    fab_tag_t          tag;
+    line_addr_t        addr;
+    logic [OutIdW-1:0] id;
+  } wb_wait_t;
 
   // COMP_ACK on its way to the link, stream taken from the address on entry
   typedef struct packed {
