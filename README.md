@@ -199,9 +199,11 @@ Targets and other items:
   writebacks a cycle against the 0.9 a cycle that the mix needs at 90% of
   both planes, and 90% x 0.753 / 0.9 = 75.3%. The run is listed against
   that bound and prints its limiting resource.
-- A stream whose requests wait (full bank, no writeback line place,
+- A stream whose requests wait (full bank, full writeback grant queue,
   failover hold) holds the die request channel once 32 of its requests are
-  queued, and the other stream then waits too. in_trk's die ready needs room
+  queued, and the other stream then waits too. Writebacks that wait only
+  for line places are allocated and wait in the grant queue, so they hold
+  up none of the die's other requests. in_trk's die ready needs room
   in both stream halves, so a full half also holds the other half's answers
   (design review IR-7).
 - The die's rsp and dat credits are shared by out_trk's and in_trk's
@@ -220,6 +222,13 @@ Targets and other items:
   the die's grants from the response queue tied to the checker's records)
   are named in `formal/known_failures`, where the two tasks are listed.
   The properties run as concurrent assertions in the top-level runs.
+  The invariants of the granted writebacks and the line places (link_grant
+  and link_die, and the places check of tags) take every entry in
+  ENT_WB_DATA as granted and every such entry as holding a line place.
+  Since writebacks wait for their grant in out_trk's grant queue, an
+  allocated entry may be in neither place, so these invariants are expected
+  to fail until they count the grant queue. The proof has not been run
+  since the grant queue was added.
 - The cross-plane handoff proof (`make formal-handoff`) lets either plane
   fail and train again, so a carrier can die holding the other plane's
   copies, and wires the cover counts so that void items are formed. It is
