@@ -213,15 +213,17 @@ of the waiting stream stays in fab_port's request buffer, and the die's
 request channel stops behind it. A full tracker stops the channel in the
 same way, by keeping its credits.
 
-A writeback is allocated like any other request, except that in place of
-room in the link request queue it needs room in its stream's grant queue
-(64 entries, 32 in the reduced build), which holds the tag, address and entry of each allocated
-writeback until its grant. Each stream has 16 places, one per line of its
-link writeback queue. The head of the grant queue is granted when its
-stream has a free place and the die response queue has room, and rsp
-WB_GRANT (tag t, ack_id i) is pushed into the die response queue in that
-cycle. Up to two writebacks of a stream are granted a cycle, in allocation
-order, and the grants take the stream's die lanes ahead of refusals. A
+A writeback is allocated like any other request and is granted in the
+same cycle while its stream has a free line place, the die response queue
+has room and no older writeback of the stream waits. rsp WB_GRANT (tag t,
+ack_id i) is then pushed into the die response queue in that cycle. Each
+stream has 16 places, one per line of its link writeback queue. A
+writeback that cannot be granted at once needs, in place of room in the
+link request queue, room in its stream's grant queue (64 entries, 32 in
+the reduced build), which holds its tag, address and entry until the
+grant. The head of the grant queue is granted under the same conditions.
+Up to two writebacks of a stream are granted a cycle, in allocation order,
+and grants from the queue take the stream's die lanes ahead of refusals. A
 place is held from the grant until the bank passes the line to the link
 queue or discards it, and then for as long as the line waits there. The
 die's WB_DATA therefore always finds room and never waits for link

@@ -43,24 +43,28 @@ module thc_out_trk_intake
 
   localparam int unsigned WaitCntW = $clog2(WbWaitDepth + 1);
 
-  logic     [ ReqLanes-1:0] head_valid;
-  req_in_t  [ ReqLanes-1:0] head;
-  logic     [ ReqLanes-1:0] take;
-  logic     [ ReqLanes-1:0] parity;
-  logic     [ ReqLanes-1:0] reject;
-  logic     [ ReqLanes-1:0] wait_push;
-  wb_wait_t [ ReqLanes-1:0] wait_entry;
-  logic     [          1:0] pop;
+  logic     [  ReqLanes-1:0]             head_valid;
+  req_in_t  [  ReqLanes-1:0]             head;
+  logic     [  ReqLanes-1:0]             take;
+  logic     [  ReqLanes-1:0]             parity;
+  logic     [  ReqLanes-1:0]             reject;
+  logic     [  ReqLanes-1:0]             wait_push;
+  wb_wait_t [  ReqLanes-1:0]             wait_entry;
+  logic     [           1:0]             pop;
 
-  logic     [ ReqLanes-1:0] wait_valid;
-  wb_wait_t [ ReqLanes-1:0] wait_head;
-  logic     [ ReqLanes-1:0] grant;
-  logic     [ WaitCntW-1:0] wait_space;
+  logic     [  ReqLanes-1:0]             wait_valid;
+  wb_wait_t [  ReqLanes-1:0]             wait_head;
+  logic     [  ReqLanes-1:0]             grant;
+  logic     [           1:0]             wait_pop;
+  logic     [  WaitCntW-1:0]             wait_space;
+  logic     [  ReqLanes-1:0]             direct;
+  logic     [LinkWbCntW-1:0]             places_left;
+  logic     [  ReqLanes-1:0][OutIdW-1:0] lane_id;
 
   // the counts are implied by the spaces
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [InReqCntW-1:0] count;
-  logic     [ WaitCntW-1:0] wait_count;
+  logic     [ InReqCntW-1:0]             count;
+  logic     [  WaitCntW-1:0]             wait_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -90,8 +94,8 @@ module thc_out_trk_intake
   // Grants
   // ===========================================================================
 
-  // A writeback is allocated like any other request and then waits here for
-  // a line place, so the requests behind it are not held by the link
+  // A writeback that finds no line place is allocated like any other request
+  // and then waits here, so the requests behind it are not held by the link
   // writeback credits of the peer. Grants leave in allocation order and take
   // the die lanes ahead of refusals.
   thc_fab_port_queue #(
@@ -108,7 +112,7 @@ module thc_out_trk_intake
       .push_data_i (wait_entry),
       .head_valid_o(wait_valid),
       .head_o      (wait_head),
-      .pop_i       (grant_count_o),
+      .pop_i       (wait_pop),
       .count_o     (wait_count),
       .space_o     (wait_space)
   );
@@ -116,18 +120,19 @@ module thc_out_trk_intake
   always_comb begin
     logic                  older;
     logic [LinkWbCntW-1:0] places;
-    places        = wb_places_i;
-    older         = 1'b1;
-    grant         = '0;
-    grant_count_o = '0;
+    places   = wb_places_i;
+    older    = 1'b1;
+    grant    = '0;
+    wait_pop = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       if (wait_valid[lane] && older && places != '0 && die_room_i) begin
-        grant[lane]   = 1'b1;
-        places        = places - 1'b1;
-        grant_count_o = grant_count_o + 1'b1;
+        grant[lane] = 1'b1;
+        places      = places - 1'b1;
+        wait_pop    = wait_pop + 1'b1;
       end
       older = grant[lane];
     end
+    places_left = places;
   end
 
   // ===========================================================================
@@ -135,40 +140,51 @@ module thc_out_trk_intake
   // ===========================================================================
 
   // Up to two requests a cycle in order. Two requests take the even and the
-  // odd half of the bank, so every RAM sees one write. A writeback needs a
-  // place in the grant queue instead of room in the link request queue. A
-  // refusal needs a die lane that no grant has taken.
+  // odd half of the bank, so every RAM sees one write. A writeback is granted
+  // at once while no older one waits and a line place is free, and otherwise
+  // needs a place in the grant queue instead of room in the link request
+  // queue. A refusal needs a die lane that no grant has taken.
   always_comb begin
-    logic [         1:0] left;
-    logic                older;
-    logic [WaitCntW-1:0] waits;
+    logic [           1:0] left;
+    logic                  older;
+    logic [  WaitCntW-1:0] waits;
+    logic [LinkWbCntW-1:0] places;
     left          = avail_i;
+    places        = places_left;
     waits         = '0;
     older         = 1'b1;
     take          = '0;
     parity        = '0;
     reject        = '0;
+    direct        = '0;
     wait_push     = '0;
     alloc_o       = '0;
     alloc_count_o = '0;
+    grant_count_o = wait_pop;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       logic is_wb;
+      logic now;
       logic room;
       is_wb        = head[lane].msg.op == FOP_WB;
       parity[lane] = !left[0];
-      room         = is_wb ? (wait_space > waits) : link_room_i;
+      now          = wait_count == '0 && waits == '0 && places != '0 && die_room_i;
+      room         = is_wb ? (now || wait_space > waits) : link_room_i;
       if (head_valid[lane] && older) begin
         if (blocked_i) begin
-          take[lane]   = die_room_i && (32'(grant_count_o) + lane < ReqLanes);
+          take[lane]   = die_room_i && (32'(wait_pop) + lane < ReqLanes);
           reject[lane] = take[lane];
         end else if (left != '0 && room) begin
           take[lane]            = 1'b1;
-          wait_push[lane]       = is_wb;
           alloc_o[parity[lane]] = 1'b1;
           left[parity[lane]]    = 1'b0;
           alloc_count_o         = alloc_count_o + 1'b1;
-          if (is_wb) begin
-            waits = waits + 1'b1;
+          if (is_wb && now) begin
+            direct[lane]  = 1'b1;
+            places        = places - 1'b1;
+            grant_count_o = grant_count_o + 1'b1;
+          end else if (is_wb) begin
+            wait_push[lane] = 1'b1;
+            waits           = waits + 1'b1;
           end
         end
       end
@@ -233,7 +249,7 @@ module thc_out_trk_intake
       if (take[lane] && !reject[lane]) begin
         alloc_state_o[parity[lane]] = state;
         alloc_entry_o[parity[lane]] = entry;
-        link_push_o[lane]           = !wait_push[lane];
+        link_push_o[lane]           = !wait_push[lane] && !direct[lane];
       end
       link_msg_o[lane].mtype = mtype;
       link_msg_o[lane].body.addr = entry.addr;
@@ -241,6 +257,7 @@ module thc_out_trk_intake
       link_msg_o[lane].body.id_a = IdW'(id);
       link_msg_o[lane].body.epoch = epoch_i;
       wait_entry[lane] = '{tag: msg.tag, addr: msg.addr, id: id};
+      lane_id[lane] = id;
     end
   end
 
@@ -251,7 +268,7 @@ module thc_out_trk_intake
     die_msg_o  = '0;
     for (int unsigned slot = 0; slot < ReqLanes; slot++) begin
       int unsigned lane;
-      lane = slot - 32'(grant_count_o);
+      lane = slot - 32'(wait_pop);
       if (grant[slot]) begin
         die_push_o[slot] = 1'b1;
         die_msg_o[slot] = '{
@@ -261,13 +278,13 @@ module thc_out_trk_intake
             ack_id: FabTagW'(wait_head[slot].id),
             state: ST_I
         };
-      end else if (reject[lane]) begin
+      end else if (reject[lane] || direct[lane]) begin
         die_push_o[slot] = 1'b1;
         die_msg_o[slot] = '{
-            op: FOP_ERR,
+            op: direct[lane] ? FOP_WB_GRANT : FOP_ERR,
             addr: head[lane].msg.addr,
             tag: head[lane].msg.tag,
-            ack_id: '0,
+            ack_id: direct[lane] ? FabTagW'(lane_id[lane]) : '0,
             state: ST_I
         };
       end
@@ -285,6 +302,8 @@ module thc_out_trk_intake
               rst_ni)
   `THC_ASSERT(intake_grant_in_order, (grant & (grant + 1'b1)) == '0, clk_i, rst_ni)
   `THC_ASSERT(intake_die_lanes, 32'(grant_count_o) + 32'($countones(reject)) <= ReqLanes, clk_i,
+              rst_ni)
+  `THC_ASSERT(intake_direct_alone, direct != '0 |-> wait_count == '0 && wait_pop == '0, clk_i,
               rst_ni)
   `THC_ASSERT(intake_wait_room, 32'($countones(wait_push)) <= 32'(wait_space), clk_i, rst_ni)
   `THC_ASSERT_KNOWN(intake_control_known, {push_i, take, blocked_i, grant}, clk_i, rst_ni)
