@@ -421,9 +421,12 @@ Held lines               Pack takes no writeback line of stream 0 and the
                          grants. Stream 0 then gets one read or upgrade a
                          cycle for 2,000 cycles, and at least 400 of them
                          must reach the link while no writeback is granted.
-Peer lost                Every open request completes, with ERR unless its
-                         answer was taken before the loss, including
-                         writebacks whose data the die sends after the loss.
+Peer lost                Pack takes no writeback line until four cycles
+                         before the loss, so writebacks wait for their
+                         grants then. Every open request completes, with
+                         ERR unless its answer was taken before the loss,
+                         including writebacks granted or allocated before
+                         the loss whose data the die sends after it.
                          No request or writeback line reaches the link after
                          the loss.
 Reset in traffic         No credit and no message in reset or before

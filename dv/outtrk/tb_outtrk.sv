@@ -1696,8 +1696,19 @@ module tb_outtrk;
   task automatic lose_the_peer();
     int unsigned lost_before;
     int unsigned discard_before;
-    wb_delay = 400;
+    int unsigned waiting;
+    // Pack takes no writeback line until shortly before the loss, so some
+    // writebacks are granted with their data still to come and others still
+    // wait for their grants when the peer goes.
+    wb_delay   = 400;
+    lines_held = 2'b11;
     random_traffic(1500);
+    lines_held = '0;
+    wait_cycles(4);
+    waiting = u_out_trk.g_intake[0].u_intake.wait_count + u_out_trk.g_intake[1].u_intake.wait_count;
+    if (waiting == 0) begin
+      fail("peer lost: no writeback waits for its grant at the loss");
+    end
     wb_delay       = 40;
     lost_before    = done_lost;
     discard_before = done_discard;
@@ -1715,8 +1726,9 @@ module tb_outtrk;
     reject <= 1'b0;
     peer_gone = 1'b0;
     wait_cycles(4);
-    $display("peer lost: %0d requests ended with ERR, %0d after their data was discarded",
-             done_lost - lost_before, done_discard - discard_before);
+    $display(
+        "peer lost: %0d requests ended with ERR, %0d after their data was discarded, %0d writebacks waited for a grant",
+        done_lost - lost_before, done_discard - discard_before, waiting);
   endtask
 
   task automatic reset_in_traffic();
