@@ -44,7 +44,6 @@ module tb_top_fabric
   top_home  home;
   longint   cycle;
   bit       seeded;
-  int       cache_ops;
 
   // the reference model must exist before the homes load their lines
   initial begin
@@ -57,8 +56,6 @@ module tb_top_fabric
     homes[Socket]  = home;
     cycle = 0;
     seeded = 1'b0;
-    // cache operations tried a cycle, more than the request lanes to overload
-    if (!$value$plusargs("ops=%d", cache_ops)) cache_ops = ReqLanes;
   end
 
   // ===========================================================================
@@ -181,7 +178,7 @@ module tb_top_fabric
 
       // new traffic
       home.step(SnpLanes);
-      cache.step(cache_ops);
+      cache.step(ReqLanes);
 
       // d2b messages within the credits held
       count = port.pop_ready(ChReq, ReqLanes, out);
