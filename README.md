@@ -178,7 +178,12 @@ Data loss and hangs, which a release must not have:
   tree without it and the change on the earlier tree both pass that run.
   The cause was not found, so it may be a latent fault of the current
   design that other timing can expose, as the hang it caused earlier in
-  ft2_nested_copy was (design review F-10).
+  ft2_nested_copy was (design review F-10). Granting every writeback one
+  cycle after its allocation, through out_trk's grant queue, gave the same
+  stale line in the same run, so the fault follows the timing of the
+  writeback grants. Writebacks are therefore granted in their allocation
+  cycle while none waits, and a stale line may still appear while
+  writebacks wait in the grant queue.
 
 Targets and other items:
 
