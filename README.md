@@ -179,11 +179,16 @@ Data loss and hangs, which a release must not have:
   The cause was not found, so it may be a latent fault of the current
   design that other timing can expose, as the hang it caused earlier in
   ft2_nested_copy was (design review F-10). Granting every writeback one
-  cycle after its allocation, through out_trk's grant queue, gave the same
-  stale line in the same run, so the fault follows the timing of the
-  writeback grants. Writebacks are therefore granted in their allocation
-  cycle while none waits, and a stale line may still appear while
-  writebacks wait in the grant queue.
+  cycle after its allocation gave the same stale line in the same run, and
+  a trace of that line points to the testbench. The line is the one cache 1
+  reads at its release. Home 0 grants it E after the relink, and
+  forget_reset_socket, which runs once socket 0 has drained (cycle 11,563,
+  after the COMP_ACK at 11,531), calls peer_reset again and sets the
+  line's directory entry to I. Home 0 then answers cache 1's later WB of
+  the line with COMP and no write, and the reference model, which took
+  cache 1's store, expects the new value on the next read. The run fails
+  or passes according to whether cache 1 writes that line back later in
+  the run. The testbench is not changed yet.
 
 Targets and other items:
 
