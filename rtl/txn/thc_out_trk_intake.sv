@@ -56,15 +56,15 @@ module thc_out_trk_intake
   wb_wait_t [  ReqLanes-1:0]             wait_head;
   logic     [  ReqLanes-1:0]             grant;
   logic     [           1:0]             wait_pop;
+  logic     [  WaitCntW-1:0]             wait_count;
   logic     [  WaitCntW-1:0]             wait_space;
   logic     [  ReqLanes-1:0]             direct;
   logic     [LinkWbCntW-1:0]             places_left;
   logic     [  ReqLanes-1:0][OutIdW-1:0] lane_id;
 
-  // the counts are implied by the spaces
+  // the count is implied by the space
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [ InReqCntW-1:0]             count;
-  logic     [  WaitCntW-1:0]             wait_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
