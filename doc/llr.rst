@@ -79,6 +79,8 @@ lc_rx_valid_o        out    logic         ``lc_rx_o`` holds the code of a flit t
 lc_rx_o              out    [5:0]         Lane code of that flit
 up_i                 in     logic         Plane up from thc_train
 resume_i             in     logic         Both sides kept, taken when ``up_i`` rises
+clear_i              in     logic         Clear link retry while the link is stopped (peer
+                                          lost, section 7), default low
 peer_last_good_i     in     seq_t         Peer's last good sequence number of this plane
 link_down_o          out    logic         Pulse: the link went down
 down_cause_o         out    down_cause_e  Cause of the link-down, with ``link_down_o``
@@ -187,7 +189,8 @@ so it is composed for the start that ``resume_i`` announces. For a link that
 starts empty, it and the flit composed in the cycle of the rising edge carry
 seq 0 and ack 0xFF, and the first idle fill is the seed. For a resumed link
 they carry the kept ack and next sequence number, and the fill continues from
-the last idle flit sent. No NAK is sent before the link runs. After a
+the last idle flit sent, or starts at the seed if ``clear_i`` has cleared the
+link since its last start (section 7). No NAK is sent before the link runs. After a
 link-down the unit keeps sending its last ack, because a cleared ack would
 acknowledge flits that were never delivered.
 
@@ -304,15 +307,45 @@ Both kinds arm the NAK, clear the NAK flag to send and clear the ack timer,
 the replay count and the undecodable run. The resume replay is not counted
 on ``cnt_replay_o``. ``resume_i`` must be stable from the cycle before the
 edge to the edge, because the flit composed before the edge depends on it.
-The peer sees this side's ``last_good_o`` in its training blocks, and the
-receiver neither delivers nor changes ``last_good_o`` while the plane is
-down, so the value the peer resumes from is the one the receiver expects.
+The peer resumes from this side's ``last_good_o`` as its training blocks
+carried it. While the plane is down the receiver changes ``last_good_o``
+only with tunneled flits (section 10.3), and the peer's transmitter sends no
+sequenced flit of the plane until its tunnel has ended and every item is
+acknowledged on the carrier (section 10.2). Its resume replay, which starts
+after that value, then repeats the flits that the receiver took through the
+tunnel, which the receiver drops as duplicates, before the flits it
+expects.
 
-From the cycle after the edge the core takes flits from pack and delivers.
-Flits that arrive before the edge or in its cycle are not delivered. Training
-raises ``up_i`` before the peer's first flit can arrive, so these are only
-flits of a peer that disagrees. The conditions that end a link are listed
-below.
+thc_plane drives ``resume_i`` with the state that the plane's own handshake
+matched. Training goes up only from a cycle in which the side's
+``state_kept_i`` equals the state in the peer's blocks, and raises ``up_i``
+in the next cycle. ``resume_i`` follows ``state_kept_i`` while the plane is
+down and holds, from the edge on, the value of the cycle before it. The
+other plane's link-up makes the side kept one cycle after its own edge,
+which with the side's live state would change ``resume_i`` in the edge
+cycle of a plane that goes up one cycle later. An assertion of thc_plane checks that the start at each edge matches the
+peer's state of the cycle before.
+
+``clear_i`` clears link retry while the link is stopped, for the peer-lost
+cleanup of the Thurso-CCB interface specification, section 5.9. It sets
+what a link that starts empty sets: next sequence number 0, an empty window
+and replay buffer, no held tunnel items and no cover count, expected number
+0, ``last_good_o`` 0xFF and the tunnel count of the receiver zero. The next
+link's idle fill starts at the seed, a link that has not run since the clear
+parks no flit, and a later start with ``resume_i`` set resumes from the
+cleared state. thc_top drives it on both planes, through ``llr_clear_i`` of
+thc_plane, from the peer-lost flush of thc_peer, which is high from the
+cycle after the peer is lost until a plane links, so a plane that
+links after the other one resumes from nothing on both sides. An assertion
+checks that ``clear_i`` comes only while ``up_i`` is low and the link is
+stopped.
+
+From the cycle after the edge the core takes flits from pack and delivers
+from the wire. Flits from the wire that arrive before the edge or in its
+cycle are not delivered. Training raises ``up_i`` before the peer's first
+flit can arrive, so these are only flits of a peer that disagrees. A
+tunneled flit of the plane is taken in every cycle, the cycle of the edge
+included (section 10.3). The conditions that end a link are listed below.
 
 ================================================= =========== ========= ==================
 Condition                                         link_down_o retrain_o down_cause_o
@@ -528,6 +561,29 @@ and carrier_both failed there only by their check for void items, because
 their numbers do not wrap, and carrier_again passed, so these three check
 the mechanism rather than reproduce a loss.
 
+Two more phases run alone in the same way, each from reset.
+
+* relink_in_tunnel. Plane 0 dies with about 130 flits of each side
+  unacknowledged, its tunnels start on plane 1, and plane 0 trains again on
+  both sides and resumes while the tunnels are still arriving. The link-up
+  is swept over side B's tunnel in steps of 9 cycles from a random first
+  offset, from side B's first tunneled flit to past its last, each link-up
+  in a run of its own from reset. A tunnel runs one item a cycle, so a
+  link-up inside it meets an item in its start cycle. The phase fails unless
+  at least 10 of its 16 link starts meet a tunneled flit due at side B's
+  plane-0 receiver (14 in seeds 1 and 2).
+* peer_lost_clear. Plane 0 dies with flits unacknowledged on both sides,
+  its tunnel starts on plane 1 and plane 1 dies after 20 items, so both
+  planes are down with a cut tunnel, held items and flits owed in both
+  directions. Both sides then clear link retry on both planes with
+  ``clear_i``, as the peer-lost cleanup does, the stand-in drops the tunnel
+  requests, and the scoreboards and order checkers start over, since the
+  flits owed to a lost peer are discarded. Plane 1 links empty, and plane 0
+  links 150 cycles later with ``resume_i`` set. The phase fails unless every
+  unit shows last good 0xFF, expected number 0 and nothing unacknowledged or
+  open after the clear, each side's first sequenced flit on plane 0 is
+  numbered 0, and no flit from before the clear is delivered.
+
 The checks are listed below.
 
 * A scoreboard per side and plane compares every delivery on ``dlv_valid_o``,
@@ -549,6 +605,10 @@ The checks are listed below.
   stream in one cycle. On a copy of the design that passes the copy on a
   cycle after the carrier takes it, phases 1, 5, 6, 9 and 13 of seed 1 fail
   this check.
+* In relink_in_tunnel, every flit of the tunneled plane that a side had
+  numbered when its tunnel was requested reaches the peer before any flit
+  that the side gave the carrier after the request (Thurso-CCB interface
+  specification, section 5.6).
 * The proof's checker (thc_handoff_check) runs as concurrent assertions: the
   tag of each delivery on a plane is the count of that plane's deliveries so
   far, and no tunnel header is ever delivered.
@@ -599,8 +659,9 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      3 pass. Tunnels of 0 to 254 flits,
                      254 in phase 2 of every seed.
                      carrier_wrap, carrier_part,
-                     carrier_both and carrier_again pass,
-                     seeds 1 and 2
+                     carrier_both, carrier_again,
+                     relink_in_tunnel and peer_lost_clear
+                     pass, seeds 1 and 2
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
@@ -686,7 +747,7 @@ end.
 The survivor keeps the sequence numbers of the last tunnel header and of
 the last tunnel item it took. The items are held from the take until the
 ack passes the last one, across link-downs, and dropped only by a link that
-starts empty. They are open, and ``tunnel_in_open_o`` is high, from the
+starts empty or by ``clear_i``. They are open, and ``tunnel_in_open_o`` is high, from the
 cycle after the take until the cycle after the ack covers the last item
 while the link runs. A stopped link clears the flag. A replay that holds
 items sets it again and starts a cycle late, so the flag is high before the
@@ -734,8 +795,8 @@ room in the replay RAM and the tunnel count of at most 255 flits always
 holds the parked flit. A link-down that cuts a replay short delays the park
 by one cycle, until the replay flag clears. A resume with the parked flit
 still unacknowledged leaves 255 flits outstanding, and the window stays
-closed until acks bring the count below 254. A link that starts empty
-discards a parked flit with the rest of the buffer, as after a peer lost.
+closed until acks bring the count below 254. A link that starts empty, or
+``clear_i``, discards a parked flit with the rest of the buffer.
 
 A carrier that goes down while it takes a tunnel can have the tunnel
 abandoned, when the tunneled plane comes back first, and then park a flit
@@ -788,12 +849,17 @@ a failover is in the same stream.
 The receiver of the tunneled plane takes a flit from ``tunnel_rx_i`` only if
 its number is the next expected one. It then delivers it on ``dlv_valid_o``,
 ``dlv_slots_o`` and ``dlv_seq_o`` and advances its expected and last good
-numbers, whether the plane is frozen or down. A tunneled flit that is itself a
+numbers, whether the plane is frozen, down, or starting its link in that
+cycle, which a plane that trains during its tunnel can meet with any item
+(the Thurso-CCB interface specification, section 5.6, lets it train then).
+An assertion checks that every flit taken from ``tunnel_rx_i`` outside a
+clear is counted. A tunneled flit that is itself a
 tunnel header (only possible after an outage of both planes, section 10.4) is
 counted and not delivered, and so are the flits it announces, since the other
 plane has replayed them directly since. The last flit of the enclosing
-tunnel ends such a run. The tunnel count is kept across a resumed link and
-cleared by a link that starts empty.
+tunnel ends such a run. The tunnel count follows the tunneled flits in the
+cycle of a resumed start too, is kept across a resumed link, and is cleared
+by a link that starts empty and by ``clear_i``.
 
 A void item in the tunnel run (a tunnel header whose outage field is not
 zero) counts as the next item, advances the number on the other plane and

@@ -243,7 +243,9 @@ report's outage count after it has wrapped.
 
 ``peer_lost_i`` abandons every handoff, clears the untunneled marks and all
 holds except the one for no plane in PL_UP, and ends a recovery without
-RECOVERY_DONE. The links then start empty, so no tunnel follows.
+RECOVERY_DONE, so no tunnel follows. The cleanup clears link retry on both
+planes (Link-level retry, section 7): the plane that links first starts
+empty, and the other resumes from cleared numbers on both sides.
 
 8 Recovery
 ==========

@@ -19,6 +19,8 @@ module tb_handoff;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic flush = 1'b0;
+  // the order checkers start over with the sources, after a peer lost
+  logic restart = 1'b0;
   longint unsigned cycle = 0;
   longint unsigned phase_start = 0;
   int unsigned errors = 0;
@@ -53,6 +55,7 @@ module tb_handoff;
   logic                up                    [2][2];
   logic                resume                [2][2];
   logic                freeze                [2][2];
+  logic                clear                 [2][2];
   logic                tunnel_valid          [2][2];
   seq_t                tunnel_from           [2][2];
 
@@ -76,6 +79,7 @@ module tb_handoff;
   logic                tin_ready             [2][2];
   logic                tunnel_open           [2][2];
   logic                dlv_wire              [2][2];
+  seq_t                exp_seq               [2][2];
   tunnel_flit_t        sink                  [2][2];
 
   for (genvar s = 0; s < 2; s++) begin : g_side
@@ -100,7 +104,7 @@ module tb_handoff;
           .dlv_wire_o        (dlv_wire[s][p]),
           .dlv_slots_o       (dlv_slots[s][p]),
           .dlv_seq_o         (),
-          .exp_seq_o         (),
+          .exp_seq_o         (exp_seq[s][p]),
           .lc_rx_valid_o     (),
           .lc_rx_o           (),
           .up_i              (up[s][p]),
@@ -120,6 +124,7 @@ module tb_handoff;
           .cnt_corrected_o   (),
           .idle_o            (llr_idle[s][p]),
           .freeze_i          (freeze[s][p]),
+          .clear_i           (clear[s][p]),
           .tunnel_valid_i    (tunnel_valid[s][p]),
           .tunnel_from_i     (tunnel_from[s][p]),
           .tunnel_done_o     (tunnel_done[s][p]),
@@ -159,7 +164,7 @@ module tb_handoff;
     ) u_check (
         .clk_i(clk),
         .rst_ni(rst_n),
-        .restart_i(1'b0),
+        .restart_i(restart),
         .accept_i({tx_valid[1-s][1] && tx_ready[1-s][1], tx_valid[1-s][0] && tx_ready[1-s][0]}),
         .deliver_i({dlv_valid[s][1], dlv_valid[s][0]}),
         .deliver_slots_i({dlv_slots[s][1], dlv_slots[s][0]}),
@@ -192,6 +197,17 @@ module tb_handoff;
   int unsigned wire_count[2][2];
   int unsigned forwarded[2][2];
   int unsigned voided[2][2];
+  int unsigned tunneled[2][2];
+  // Every flit of plane tunnel_plane that side t had numbered when its
+  // tunnel was requested (owed[t]) reaches side 1 - t before any flit that
+  // side t gave the other plane after the request, from later_from[t] on
+  // (interface specification, section 5.6). overtaken[t] counts the
+  // deliveries that break this.
+  bit tunnel_order_on;
+  int unsigned tunnel_plane;
+  int unsigned owed[2];
+  int unsigned later_from[2];
+  int unsigned overtaken[2];
   // side s's plane 0 sends no sequenced flit while plane 1 still runs and
   // the peer has not taken carry_target[s] plane-1 flits in order
   bit watch_copies[2];
@@ -223,6 +239,18 @@ module tb_handoff;
       end
     end else begin
       for (int s = 0; s < 2; s++) begin
+        // checked on the counts of the cycle before, ahead of this cycle's deliveries
+        if (tunnel_order_on && dlv_valid[s][1-tunnel_plane]
+            && delivered[s][1-tunnel_plane] >= later_from[1-s]
+            && delivered[s][tunnel_plane] < owed[1-s]) begin
+          if (overtaken[1-s] == 0) begin
+            $error("%s: side %0d delivered plane-%0d flit %0d before plane-%0d flit %0d of the tunnel",
+                   phase_name, s, 1 - tunnel_plane, delivered[s][1-tunnel_plane], tunnel_plane,
+                   delivered[s][tunnel_plane]);
+            errors++;
+          end
+          overtaken[1-s]++;
+        end
         for (int p = 0; p < 2; p++) begin
           // pack holds an offer until it is taken
           if (tx_valid[s][p] && tx_ready[s][p]) begin
@@ -293,6 +321,9 @@ module tb_handoff;
           if (dlv_wire[s][p]) begin
             wire_count[s][p]++;
           end
+          if (dlv_valid[s][p] && !dlv_wire[s][p]) begin
+            tunneled[s][p]++;
+          end
           if (sink[s][p].valid) begin
             forwarded[s][p]++;
           end
@@ -332,6 +363,35 @@ module tb_handoff;
   always @(posedge clk) begin
     if (rst_n && tunnel_valid[0][0] && g_side[0].g_plane[1].u_llr.u_core.u_tx.header_wait) begin
       header_waits++;
+    end
+  end
+
+  // link starts of plane 0 that meet a tunneled plane-0 flit due at that receiver
+  int unsigned start_takes[2];
+
+  always @(posedge clk) begin
+    if (rst_n && g_side[0].g_plane[0].u_llr.u_core.u_rx.start_i
+        && g_side[0].g_plane[0].u_llr.u_core.u_rx.tunnel_take) begin
+      start_takes[0]++;
+    end
+    if (rst_n && g_side[1].g_plane[0].u_llr.u_core.u_rx.start_i
+        && g_side[1].g_plane[0].u_llr.u_core.u_rx.tunnel_take) begin
+      start_takes[1]++;
+    end
+  end
+
+  // The number of the first sequenced flit each side sends on plane 0 once
+  // first_watch is set
+  bit   first_watch[2];
+  seq_t first_seq  [2];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (rst_n && first_watch[s] && out_valid[s][0] && lane_ready[s][0]
+          && out_payload[s][0].ctrl.seqd) begin
+        first_seq[s]   = out_payload[s][0].ctrl.seq;
+        first_watch[s] = 1'b0;
+      end
     end
   end
 
@@ -476,6 +536,7 @@ module tb_handoff;
         up[s][p]                = 1'b0;
         resume[s][p]            = 1'b0;
         freeze[s][p]            = 1'b0;
+        clear[s][p]             = 1'b0;
         tunnel_valid[s][p]      = 1'b0;
         done_seen[s][p]         = 1'b0;
         tunnel_from[s][p]       = '0;
@@ -492,6 +553,7 @@ module tb_handoff;
         wire_count[s][p]        = 0;
         forwarded[s][p]         = 0;
         voided[s][p]            = 0;
+        tunneled[s][p]          = 0;
         lane_stop[s][p]         = 1'b0;
         sent[s][p].delete();
         set_channel_errors(s, p, 0);
@@ -502,7 +564,11 @@ module tb_handoff;
       carry_target[s]   = 0;
       early_flits[s]    = 0;
       copy_then_wire[s] = 0;
+      overtaken[s]      = 0;
+      start_takes[s]    = 0;
+      first_watch[s]    = 1'b0;
     end
+    tunnel_order_on = 1'b0;
     header_waits = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -946,6 +1012,189 @@ module tb_handoff;
     expect_done(first, 1, 1);
   endtask
 
+  // Plane 0 dies with about 120 flits of each side unacknowledged and
+  // trains again, resumed, while its tunnels are still arriving: the
+  // link-up falls on both sides offset cycles after side B's plane-0
+  // receiver took its first tunneled flit. A tunnel runs one item a cycle,
+  // so a link-up inside it meets a tunneled flit in its first cycle. Every
+  // plane-0 flit must arrive once and in order, and before any flit that its
+  // sender gave plane 1 after the tunnel request. hits counts the runs in
+  // which side B's plane-0 receiver had a tunneled flit due in the cycle of
+  // its link start.
+  task automatic test_relink_in_tunnel(int unsigned offset, ref int unsigned hits);
+    int unsigned waited;
+    int unsigned taken[2];
+    start_phase($sformatf("relink_in_tunnel+%0d", offset));
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    repeat (800) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 100);
+    end
+    repeat (120) @(posedge clk);
+    kill_plane(0, 8);
+    for (int s = 0; s < 2; s++) begin
+      resume[s][0] <= 1'b1;
+    end
+    // pack is held off plane 1 from the request until the tunnel ends
+    repeat (2) @(posedge clk);
+    for (int t = 0; t < 2; t++) begin
+      owed[t]       = accepted[t][0];
+      later_from[t] = accepted[t][1];
+    end
+    tunnel_plane    = 0;
+    tunnel_order_on = 1'b1;
+    waited = 0;
+    while (tunneled[1][0] == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (offset) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 0);
+      up[s][0] <= 1'b1;
+    end
+    @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      taken[s] = tunneled[s][0];
+    end
+    repeat (20) @(posedge clk);
+    // route opens the receiver of a trained plane whose tunnel goes on
+    for (int s = 0; s < 2; s++) begin
+      freeze[s][0]      <= 1'b0;
+      offering_on[s][0] <= 1'b1;
+    end
+    wait_done(0);
+    repeat (600) @(posedge clk);
+    drain(20000);
+    expect_done(0, 50, 50);
+    $display("%s: link-up with %0d of %0d and %0d of %0d tunneled flits taken by sides A and B%s",
+             phase_name, taken[0], tunnel_expect[1][0], taken[1], tunnel_expect[0][0],
+             start_takes[1] != 0 ? ", side B took one in the start cycle" : "");
+    if (start_takes[1] != 0) begin
+      hits++;
+    end
+    tunnel_order_on = 1'b0;
+  endtask
+
+  // The link-up swept over side B's tunnel in steps of 9 cycles from a
+  // random first offset, from its first item to past its last. The sweep
+  // fails unless most link starts meet a tunneled flit.
+  task automatic test_relink_sweep();
+    int unsigned hits = 0;
+    int unsigned runs = 0;
+    for (int unsigned offset = $urandom_range(8); offset <= 144; offset += 9) begin
+      test_relink_in_tunnel(offset, hits);
+      runs++;
+    end
+    $display("relink_in_tunnel: %0d of %0d link starts met a tunneled flit at side B", hits, runs);
+    if (hits < 10) begin
+      $error("relink_in_tunnel: only %0d of %0d link starts met a tunneled flit", hits, runs);
+      errors++;
+    end
+  endtask
+
+  // Peer lost with both planes down, a tunnel of plane 0 cut on plane 1 and
+  // flits of both planes unacknowledged on both sides. Both sides clear link
+  // retry on both planes, as the cleanup of the interface specification,
+  // section 5.9, does, and the flits owed to the lost peer are discarded.
+  // Plane 1 then links empty and plane 0 links 150 cycles later with both
+  // sides kept. Both sides must start plane 0 from nothing: last good 0xFF,
+  // expected number 0 and nothing unacknowledged after the clear, no flit
+  // from before the loss delivered, and the first sequenced flit of each
+  // side numbered 0.
+  task automatic test_peer_lost_clear();
+    int unsigned waited;
+    start_phase("peer_lost_clear");
+    load_pct[0][0] = 100;
+    load_pct[1][0] = 100;
+    repeat (800) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 0, 100);
+    end
+    repeat (120) @(posedge clk);
+    kill_plane(0, 8);
+    waited = 0;
+    while ((tunnel_items[0][0] <= 20 || tunnel_items[1][0] <= 20) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    for (int s = 0; s < 2; s++) begin
+      set_drop(s, 1, 100);
+    end
+    repeat (30) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      offering_on[s][1] <= 1'b0;
+      up[s][1]          <= 1'b0;
+      freeze[s][1]      <= 1'b1;
+    end
+    repeat (50) @(posedge clk);
+    // peer lost: route drops the tunnel requests, link retry is cleared
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        tunnel_valid[s][p] <= 1'b0;
+        clear[s][p]        <= 1'b1;
+        set_drop(s, p, 0);
+      end
+    end
+    @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        sent[s][p].delete();
+        accepted[s][p]  = 0;
+        numbered[s][p]  = 0;
+        delivered[s][p] = 0;
+      end
+    end
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    repeat (20) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (last_good[s][p] !== 8'hFF || exp_seq[s][p] !== 8'h00 || llr_idle[s][p] !== 1'b1
+            || tunnel_open[s][p] !== 1'b0) begin
+          $error("%s: side %0d plane %0d after the clear: last good %0h, expected %0h, idle %0b, items open %0b",
+                 phase_name, s, p, last_good[s][p], exp_seq[s][p], llr_idle[s][p],
+                 tunnel_open[s][p]);
+          errors++;
+        end
+      end
+    end
+    // plane 1 links empty and both sides become kept; the clear ends with
+    // the first link-up
+    for (int s = 0; s < 2; s++) begin
+      resume[s][1]      <= 1'b0;
+      resume[s][0]      <= 1'b1;
+      up[s][1]          <= 1'b1;
+      freeze[s][1]      <= 1'b0;
+      clear[s][0]       <= 1'b0;
+      clear[s][1]       <= 1'b0;
+      offering_on[s][1] <= 1'b1;
+    end
+    repeat (150) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      first_watch[s] = 1'b1;
+      up[s][0]          <= 1'b1;
+    end
+    repeat (20) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      freeze[s][0]      <= 1'b0;
+      offering_on[s][0] <= 1'b1;
+    end
+    repeat (1000) @(posedge clk);
+    drain(20000);
+    for (int s = 0; s < 2; s++) begin
+      $display("%s: side %0d delivered %0d and %0d flits after the clear, first plane-0 number sent %0d",
+               phase_name, s, delivered[s][0], delivered[s][1], first_watch[s] ? -1 : int'(first_seq[s]));
+      if (first_watch[s] || first_seq[s] != 0) begin
+        $error("%s: side %0d resumed plane 0 from number %0d, not from 0", phase_name, s,
+               first_seq[s]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic finish_run();
     if (errors == 0) begin
       $display("PASS test-handoff");
@@ -972,6 +1221,8 @@ module tb_handoff;
         "both_back_cut1": test_both_back_cut(1, 0);
         "both_back_cut0_run": test_both_back_cut(0, 20);
         "both_back_cut1_run": test_both_back_cut(1, 20);
+        "relink_in_tunnel": test_relink_sweep();
+        "peer_lost_clear": test_peer_lost_clear();
         default: begin
           $error("unknown phase %s", only);
           errors++;

@@ -31,6 +31,8 @@ module thc_llr
     output logic         [LaneCodeW-1:0] lc_rx_o,
     input  logic                         up_i,
     input  logic                         resume_i,
+    // peer lost, low when left open
+    input  logic                         clear_i = 1'b0,
     input  seq_t                         peer_last_good_i,
     output logic                         link_down_o,
     output down_cause_e                  down_cause_o,
@@ -98,6 +100,7 @@ module thc_llr
       .lc_rx_o           (lc_rx_o),
       .up_i              (up_i),
       .resume_i          (resume_i),
+      .clear_i           (clear_i),
       .peer_last_good_i  (peer_last_good_i),
       .link_down_o       (link_down_o),
       .down_cause_o      (down_cause_o),

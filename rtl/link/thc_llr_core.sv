@@ -39,6 +39,7 @@ module thc_llr_core #(
     output logic                 [LaneCodeW-1:0] lc_rx_o,
     input  logic                                 up_i,
     input  logic                                 resume_i,
+    input  logic                                 clear_i = 1'b0,
     input  logic                 [     SeqW-1:0] peer_last_good_i,
     output logic                                 link_down_o,
     output thc_pkg::down_cause_e                 down_cause_o,
@@ -165,6 +166,7 @@ module thc_llr_core #(
       .rst_ni            (rst_ni),
       .start_i           (start_link),
       .resume_i          (resume_i),
+      .clear_i           (clear_i),
       .peer_last_good_i  (peer_last_good_i),
       .run_i             (active_q),
       .up_i              (up_i),
@@ -215,6 +217,7 @@ module thc_llr_core #(
       .rst_ni            (rst_ni),
       .start_i           (start_link),
       .resume_i          (resume_i),
+      .clear_i           (clear_i),
       .run_i             (active_q),
       .rx_valid_i        (rx_valid_i),
       .rx_payload_i      (rx_payload_i),
@@ -267,5 +270,7 @@ module thc_llr_core #(
   `THC_ASSERT(llr_retrain_is_down, retrain_o |-> link_down_o, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(llr_link_down_known, link_down_o, clk_i, rst_ni)
   `THC_ASSERT(llr_resume_stable, $rose(up_i) |-> $stable(resume_i), clk_i, rst_ni)
+  // link retry is cleared only while the link is stopped and not starting
+  `THC_ASSERT(llr_clear_stopped, clear_i |-> !up_i && !active_q, clk_i, rst_ni)
 
 endmodule

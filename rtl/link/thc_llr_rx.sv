@@ -18,6 +18,7 @@ module thc_llr_rx #(
     input  logic                 rst_ni,
     input  logic                 start_i,
     input  logic                 resume_i,
+    input  logic                 clear_i,
     input  logic                 run_i,
     input  logic                 rx_valid_i,
     input  logic [ PayloadW-1:0] rx_payload_i,
@@ -85,10 +86,12 @@ module thc_llr_rx #(
   // is never told of a cover and so sends none.
   localparam int unsigned WideW = (SlotW > VoidW) ? SlotW : VoidW;
 
-  // flits before and in the cycle of the link start are never used
+  // A link that starts empty, or a clear while the link is stopped (peer
+  // lost), sets the receive count back to its reset value. Flits from the
+  // wire before and in the cycle of the link start are never used.
   logic clear;
 
-  assign clear = start_i && !resume_i;
+  assign clear = (start_i && !resume_i) || clear_i;
 
   // ===========================================================================
   // Stage 1: slot CRC partials
@@ -291,10 +294,11 @@ module thc_llr_rx #(
       sink_left_q <= '0;
       in_tunnel_q <= 1'b0;
       sink_seq_q  <= '0;
-    end else if (start_i) begin
-      nak_armed_q <= 1'b1;
-      undec_q     <= '0;
     end else begin
+      // A resumed start arms the NAK and ends the undecodable run. It
+      // delivers nothing from the wire, because the link is not yet
+      // running, but a tunneled flit of this plane is taken and counted in
+      // that cycle as in any other.
       undec_q     <= undec_d;
       sink_left_q <= sink_left_d;
       in_tunnel_q <= (sink_left_d != '0);
@@ -303,7 +307,7 @@ module thc_llr_rx #(
         exp_q       <= exp_q + SeqOne;
         last_good_q <= count_seq;
       end
-      if (deliver) begin
+      if (deliver || start_i) begin
         nak_armed_q <= 1'b1;
       end else if (nak_send) begin
         nak_armed_q <= 1'b0;
@@ -344,7 +348,7 @@ module thc_llr_rx #(
       wire_valid_q  <= 1'b0;
     end else begin
       wire_valid_q  <= deliver && !start_i;
-      dlv_valid_q   <= (local_direct || local_tunnel) && !start_i;
+      dlv_valid_q   <= (local_direct || local_tunnel) && !clear;
       lc_valid_q    <= good && !start_i;
       ack_valid_q   <= good && !start_i;
       nak_rcvd_q    <= good && !start_i && r2_ctrl_q.nak;
@@ -420,8 +424,13 @@ module thc_llr_rx #(
   `THC_ASSERT(llr_rx_dlv_known, dlv_valid_o |-> !$isunknown(dlv_slots_o), clk_i, rst_ni)
   // a wire delivery beside a tunneled flit passes the wire flit's slots
   `THC_ASSERT(llr_rx_wire_first, $past(deliver) |-> dlv_slots_q == $past(r2_slots_q), clk_i, rst_ni)
-  `THC_ASSERT(llr_rx_frozen_count, freeze_i && !tunnel_rx_valid_i && !start_i |=> $stable
-                                   (last_good_o), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_frozen_count, freeze_i && !tunnel_rx_valid_i && !start_i && !clear_i |=>
+                                   $stable(last_good_o), clk_i, rst_ni)
+  // a link starts stopped, so a start delivers nothing from the wire
+  `THC_ASSERT(llr_rx_start_stopped, start_i |-> !run_i, clk_i, rst_ni)
+  // a tunneled flit of this plane is counted in every cycle but a clear
+  `THC_ASSERT(llr_rx_tunnel_counted, tunnel_take && !clear |=> last_good_o == $past(tunnel_rx_seq_i),
+              clk_i, rst_ni)
   `THC_ASSERT(llr_rx_sink_not_local, in_tunnel_q |-> !dlv_valid_o, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_tunnel_flag, in_tunnel_q == (sink_left_q != '0), clk_i, rst_ni)
   // a void item comes only inside a tunnel and is never passed on

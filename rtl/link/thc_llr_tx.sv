@@ -23,6 +23,7 @@ module thc_llr_tx #(
     input  logic                 rst_ni,
     input  logic                 start_i,
     input  logic                 resume_i,
+    input  logic                 clear_i,
     input  logic [     SeqW-1:0] peer_last_good_i,
     input  logic                 run_i,
     input  logic                 up_i,
@@ -72,10 +73,13 @@ module thc_llr_tx #(
   // Link start
   // ===========================================================================
 
+  // A link that starts empty, or a clear while the link is stopped (peer
+  // lost), empties the window and the replay buffer and drops held tunnel
+  // items, as reset does.
   logic clear;
   logic resume;
 
-  assign clear  = start_i && !resume_i;
+  assign clear  = (start_i && !resume_i) || clear_i;
   assign resume = start_i && resume_i;
 
   // ===========================================================================
@@ -143,9 +147,12 @@ module thc_llr_tx #(
   logic             room_d;
   logic             ran_q;
 
-  // only a link that has run keeps its buffer across the next start
+  // only a link that has run since reset or the last clear keeps its
+  // buffer across the next start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ran_q <= 1'b0;
+    end else if (clear) begin
       ran_q <= 1'b0;
     end else if (run_i) begin
       ran_q <= 1'b1;

@@ -204,10 +204,24 @@ module thc_llr_tx_pipe #(
   // The LFSR holds the fill of the last idle flit sent, and the output
   // register's flit counts once it leaves. The flit composed while up is low
   // is the first of the next link, so it starts the fill at the seed unless
-  // the link resumes, which continues the old sequence.
+  // the link resumes, which continues the old sequence. A clear while the
+  // link is stopped (peer lost) leaves no sequence to continue, so the fill
+  // of the next link starts at the seed whatever its start.
+  logic seed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_q <= 1'b0;
+    end else if (start_i) begin
+      seed_q <= 1'b0;
+    end else if (clear_i) begin
+      seed_q <= 1'b1;
+    end
+  end
+
   assign fill_last    = (up_i && out_valid_q && out_idle_q) ? out_fill_q : lfsr_q;
   assign fill_step    = {fill_last[30:0], 1'b0} ^ (fill_last[31] ? LfsrTaps : '0);
-  assign fill_fresh   = !up_i && !resume_i;
+  assign fill_fresh   = !up_i && (!resume_i || seed_q);
   assign fill_lfsr    = fill_fresh ? LfsrSeed : fill_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

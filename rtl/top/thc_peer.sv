@@ -127,6 +127,8 @@ module thc_peer
   assign peer_lost_o     = trigger;
   assign reject_o        = lost_q;
   assign hold_o          = cleaning_q || tracker_cleanup_i;
+  // The flush empties the trackers, the queues and link retry of both
+  // planes from the cycle after the peer is lost until a plane links.
   assign flush_o         = lost_q && !any_up;
   assign peer_state_o    = peer_state_q;
   assign err_peer_lost_o = cleaning_q && !cleaning_d;

@@ -27,6 +27,7 @@ module thc_plane
     input  lane_vec_t                   lane_en_i,
     input  logic                        state_kept_i,
     input  logic                        hold_i,
+    input  logic                        llr_clear_i,
     input  seq_t         [         1:0] last_good_all_i,
     output logic                        peer_state_kept_o,
     output logic                        peer_valid_o,
@@ -224,6 +225,29 @@ module thc_plane
   end
 
   // ===========================================================================
+  // Start mode
+  // ===========================================================================
+
+  // A link starts with the state that its own handshake matched. Training
+  // goes up only from a cycle in which state_kept_i equals the state in the
+  // peer's blocks, and up_o rises in the next cycle. The mode follows
+  // state_kept_i while the plane is down and is held from the link-up edge,
+  // so the other plane's link-up, which makes the side kept, cannot change
+  // it from the cycle before this plane's edge on.
+  logic start_kept;
+  logic start_kept_q;
+
+  assign start_kept = up_o ? start_kept_q : state_kept_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_kept_q <= 1'b0;
+    end else begin
+      start_kept_q <= start_kept;
+    end
+  end
+
+  // ===========================================================================
   // Link retry
   // ===========================================================================
 
@@ -251,7 +275,8 @@ module thc_plane
       .lc_rx_valid_o     (lc_rx_valid),
       .lc_rx_o           (lc_rx),
       .up_i              (up_o),
-      .resume_i          (state_kept_i),
+      .resume_i          (start_kept),
+      .clear_i           (llr_clear_i),
       .peer_last_good_i  (peer_last_good_o[Plane]),
       .link_down_o       (link_down_o),
       .down_cause_o      (down_cause_o),
@@ -295,5 +320,8 @@ module thc_plane
   `THC_ASSERT(plane_dlv_needs_up, dlv_wire |-> $past(up_o, 2), clk_i, rst_ni)
   `THC_ASSERT(plane_rx_valid_needs_up, lane_rx_valid |-> up_o, clk_i, rst_ni)
   `THC_ASSERT(plane_fault_one_source, !(check_fault && train_fault), clk_i, rst_ni)
+  // the link starts with the state both sides' blocks showed at the go decision
+  `THC_ASSERT(plane_start_matched, $rose(up_o) |-> start_kept == $past(peer_state_kept_o), clk_i,
+              rst_ni)
 
 endmodule

@@ -249,6 +249,7 @@ module thc_top
         .lane_en_i         (lane_en[p]),
         .state_kept_i      (state_kept),
         .hold_i            (hold || report_hold[p]),
+        .llr_clear_i       (flush),
         .last_good_all_i   (plane_last_good),
         .peer_state_kept_o (plane_peer_kept[p]),
         .peer_valid_o      (plane_peer_valid[p]),
