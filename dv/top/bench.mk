@@ -138,7 +138,9 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_wb_p1:103 \
                      full:t2_wb_p1:104 \
                      full:wb_one_plane:105 \
-                     full:wb_one_plane:106
+                     full:wb_one_plane:106 \
+                     full:t2_wb_flood_p0:111 \
+                     full:t2_wb_flood_p1:112
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

@@ -1357,6 +1357,7 @@ module tb_top;
 `include "tb_top_resend_cases.svh"
 `include "tb_top_cover_cases.svh"
 `include "tb_top_error_cases.svh"
+`include "tb_top_flood_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1455,6 +1456,8 @@ module tb_top;
           "t2_wb_p0":          test_t2_wb_heavy(0);
           "t2_wb_p1":          test_t2_wb_heavy(1);
           "wb_one_plane":      test_wb_heavy_one_plane();
+          "t2_wb_flood_p0":    test_t2_wb_flood(0);
+          "t2_wb_flood_p1":    test_t2_wb_flood(1);
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

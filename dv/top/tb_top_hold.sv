@@ -143,7 +143,8 @@ module tb_top_hold
     cycle  = 0;
     forced = $test$plusargs("hold_report");
     if (!$value$plusargs("test=%s", test)) test = "";
-    report = forced || test inside {"target1", "target1_both", "even_mix", "even_mix_both"};
+    report = forced || test inside {"target1", "target1_both", "even_mix", "even_mix_both",
+                                    "t2_wb_flood_p0", "t2_wb_flood_p1"};
     foreach (out_sum[k, s]) begin
       out_sum[k][s] = 0.0;
       out_cnt[k][s] = 0;
