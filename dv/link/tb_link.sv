@@ -966,6 +966,8 @@ module tb_link;
     if (u_a.n_cleanup + u_b.n_cleanup != 0) fail("peer-lost cleanup after a plane kill");
   endtask
 
+  `include "tb_link_width_turns.svh"
+
   task automatic test_reverse();
     power_up(1'b1, 4);
     settle();
@@ -1162,6 +1164,7 @@ module tb_link;
       "width_s1":  test_width_replay("s1");
       "width_ack": test_width_replay("ack");
       "width_kill": test_width_kill();
+      "width_turns": test_width_turns();
       "reverse": test_reverse();
       "reset":   test_reset();
       "first":   test_first();
