@@ -349,11 +349,26 @@ module thc_lane_ctl
   // lies between S-1 and the next new number, not by the sign of the gap.
   assign tx_later = !tx_payload_i.ctrl.seqd || ((tx_after != '0) && (tx_after <= go_span));
 
-  // next number never sent, from idle flits and first transmissions
+  // Next number never sent, from first transmissions and from the first flit
+  // of a link, which restarts the count after a cleared start. Later idle
+  // flits are not used because an idle flit can leave ahead of sequenced
+  // flits numbered below its seq field.
+  logic tx_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_first_q <= 1'b1;
+    end else if (!tx_valid_i) begin
+      tx_first_q <= 1'b1;
+    end else if (tx_take) begin
+      tx_first_q <= 1'b0;
+    end
+  end
+
   always_comb begin
     new_seq_d = new_seq_q;
-    if (tx_take && !tx_payload_i.ctrl.seqd) begin
-      new_seq_d = tx_payload_i.ctrl.seq;
+    if (tx_take && tx_first_q) begin
+      new_seq_d = tx_payload_i.ctrl.seq + seq_t'(tx_payload_i.ctrl.seqd);
     end else if (tx_new) begin
       new_seq_d = tx_payload_i.ctrl.seq + 1'b1;
     end
