@@ -270,7 +270,11 @@ lanes in every flit from the request to the LC_ACK, replays included, so
 the receiver decodes every flit with either map and the switch point only
 matters for a change of width. A flit is after S-1 when its number lies
 between S-1 and the next number never sent, because up to 255 flits can be
-outstanding.
+outstanding. The next number never sent is taken from the first flit of a
+link, which restarts the count after a cleared start, and then from new
+sequenced flits only. An idle flit carries the next number to be assigned
+and can leave ahead of sequenced flits numbered below it, so the seq field
+of later idle flits is not used.
 
 One code is sent at a time, LC_ACK first, then LC_GO, then the request. A
 flit that would have carried GO then carries LC_ACK, which gives two hazards
@@ -516,6 +520,12 @@ width_s1                    Change to half width with S-1 and three flits after 
 width_ack                   Return to full width with the acks of b stopped past
                             the ack time-out, so a replays flits up to S-1 in half
                             width: no link-down, no flit lost
+width_turns                 Eight changes under 70% traffic, half width without
+                            lanes 9, 5, 14 and 1 in turn and back to full width:
+                            every flit a sends is checked against the map of a
+                            model of the handshake (flits up to S-1 under the old
+                            map, later and idle flits under the new map, the
+                            width of each flit on the wire), no link-down
 width_kill                  The a to b direction dies (noise) once b has started
                             a change to half width: b's link-down within
                             2 x 32 x UNDEC_LIMIT + 256 cycles, at least 32 flits
