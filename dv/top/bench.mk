@@ -28,6 +28,7 @@ TOP_RUNS ?= full:smoke:1 \
             full:random:2 \
             full:random:3 \
             full:latency:4 \
+            full:latency_snoop:4 \
             full:target1:5 \
             full:target1_both:5:+warmup=30000:+window=40000 \
             full:even_mix:6:+warmup=30000:+window=40000 \

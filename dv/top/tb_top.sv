@@ -915,77 +915,97 @@ module tb_top;
   endtask
 
   // zero-load latency from a d2b port to the peer's b2d port, backplane excluded
-  longint lat_d2b;
-  longint lat_tx;
-  longint lat_rx;
-  longint lat_b2d;
-  int     lat_src;
-  fab_op_e lat_op;
-  msg_type_e lat_mtype;
-  line_addr_t lat_addr;
-  bit     lat_armed;
+  localparam int unsigned LatProbes = 2;
+  longint     lat_d2b   [LatProbes];
+  longint     lat_tx    [LatProbes];
+  longint     lat_rx    [LatProbes];
+  longint     lat_b2d   [LatProbes];
+  int         lat_src   [LatProbes];
+  fab_op_e    lat_op    [LatProbes];
+  msg_type_e  lat_mtype [LatProbes];
+  line_addr_t lat_addr  [LatProbes];
+  bit         lat_armed [LatProbes];
 
   always @(posedge clk) begin
-    if (lat_armed) begin
-      int unsigned dst;
-      dst = 1 - lat_src;
-      if (lat_d2b < 0) begin
-        for (int l = 0; l < ReqLanes; l++)
-          if (d2b_req_valid[lat_src][l] && d2b_req[lat_src][l].addr == lat_addr &&
-              d2b_req[lat_src][l].op == lat_op) lat_d2b = cycle;
-        for (int l = 0; l < DatLanes; l++)
-          if (d2b_dat_valid[lat_src][l] && d2b_dat[lat_src][l].hdr.addr == lat_addr &&
-              d2b_dat[lat_src][l].hdr.op == lat_op) lat_d2b = cycle;
-      end
-      for (int p = 0; p < NumPlanes; p++) begin
-        for (int slot = 0; slot < NumHdrSlots; slot++) begin
-          hdr_t header;
-          if (lat_tx < 0 && is_sequenced(phy_tx[lat_src][p]) && !is_training(phy_tx[lat_src][p])) begin
-            header = header_at(phy_tx[lat_src][p], slot);
-            if (header.mtype == lat_mtype && header.body.txn.addr == lat_addr) lat_tx = cycle;
-          end
-          if (lat_rx < 0 && is_sequenced(phy_rx[dst][p]) && !is_training(phy_rx[dst][p])) begin
-            header = header_at(phy_rx[dst][p], slot);
-            if (header.mtype == lat_mtype && header.body.txn.addr == lat_addr) lat_rx = cycle;
+    for (int k = 0; k < LatProbes; k++) begin
+      if (lat_armed[k]) begin
+        int unsigned src;
+        int unsigned dst;
+        src = lat_src[k];
+        dst = 1 - src;
+        if (lat_d2b[k] < 0) begin
+          for (int l = 0; l < ReqLanes; l++)
+            if (d2b_req_valid[src][l] && d2b_req[src][l].addr == lat_addr[k] &&
+                d2b_req[src][l].op == lat_op[k]) lat_d2b[k] = cycle;
+          for (int l = 0; l < SnpLanes; l++)
+            if (d2b_snp_valid[src][l] && d2b_snp[src][l].addr == lat_addr[k] &&
+                d2b_snp[src][l].op == lat_op[k]) lat_d2b[k] = cycle;
+          for (int l = 0; l < RspLanes; l++)
+            if (d2b_rsp_valid[src][l] && d2b_rsp[src][l].addr == lat_addr[k] &&
+                d2b_rsp[src][l].op == lat_op[k]) lat_d2b[k] = cycle;
+          for (int l = 0; l < DatLanes; l++)
+            if (d2b_dat_valid[src][l] && d2b_dat[src][l].hdr.addr == lat_addr[k] &&
+                d2b_dat[src][l].hdr.op == lat_op[k]) lat_d2b[k] = cycle;
+        end
+        for (int p = 0; p < NumPlanes; p++) begin
+          for (int slot = 0; slot < NumHdrSlots; slot++) begin
+            hdr_t header;
+            if (lat_tx[k] < 0 && is_sequenced(phy_tx[src][p]) && !is_training(phy_tx[src][p])) begin
+              header = header_at(phy_tx[src][p], slot);
+              if (header.mtype == lat_mtype[k] && header.body.txn.addr == lat_addr[k])
+                lat_tx[k] = cycle;
+            end
+            if (lat_rx[k] < 0 && is_sequenced(phy_rx[dst][p]) && !is_training(phy_rx[dst][p])) begin
+              header = header_at(phy_rx[dst][p], slot);
+              if (header.mtype == lat_mtype[k] && header.body.txn.addr == lat_addr[k])
+                lat_rx[k] = cycle;
+            end
           end
         end
-      end
-      if (lat_b2d < 0) begin
-        for (int l = 0; l < ReqLanes; l++)
-          if (b2d_req_valid[dst][l] && b2d_req[dst][l].addr == lat_addr &&
-              b2d_req[dst][l].op == lat_op) lat_b2d = cycle;
-        for (int l = 0; l < DatLanes; l++)
-          if (b2d_dat_valid[dst][l] && b2d_dat[dst][l].hdr.addr == lat_addr &&
-              b2d_dat[dst][l].hdr.op == lat_op) lat_b2d = cycle;
+        if (lat_b2d[k] < 0) begin
+          for (int l = 0; l < ReqLanes; l++)
+            if (b2d_req_valid[dst][l] && b2d_req[dst][l].addr == lat_addr[k] &&
+                b2d_req[dst][l].op == lat_op[k]) lat_b2d[k] = cycle;
+          for (int l = 0; l < SnpLanes; l++)
+            if (b2d_snp_valid[dst][l] && b2d_snp[dst][l].addr == lat_addr[k] &&
+                b2d_snp[dst][l].op == lat_op[k]) lat_b2d[k] = cycle;
+          for (int l = 0; l < RspLanes; l++)
+            if (b2d_rsp_valid[dst][l] && b2d_rsp[dst][l].addr == lat_addr[k] &&
+                b2d_rsp[dst][l].op == lat_op[k]) lat_b2d[k] = cycle;
+          for (int l = 0; l < DatLanes; l++)
+            if (b2d_dat_valid[dst][l] && b2d_dat[dst][l].hdr.addr == lat_addr[k] &&
+                b2d_dat[dst][l].hdr.op == lat_op[k]) lat_b2d[k] = cycle;
+        end
       end
     end
   end
 
   task automatic measure_latency(input int src, input fab_op_e op, input msg_type_e mtype,
-                                 input line_addr_t addr, output longint result);
+                                 input line_addr_t addr, output longint result,
+                                 input int unsigned k = 0);
     longint start;
-    lat_src = src;
-    lat_op = op;
-    lat_mtype = mtype;
-    lat_addr = addr;
-    lat_d2b = -1;
-    lat_tx = -1;
-    lat_rx = -1;
-    lat_b2d = -1;
-    lat_armed = 1'b1;
+    lat_src[k] = src;
+    lat_op[k] = op;
+    lat_mtype[k] = mtype;
+    lat_addr[k] = addr;
+    lat_d2b[k] = -1;
+    lat_tx[k] = -1;
+    lat_rx[k] = -1;
+    lat_b2d[k] = -1;
+    lat_armed[k] = 1'b1;
     start = cycle;
-    while (lat_b2d < 0 && cycle - start < 2_000) @(posedge clk);
-    lat_armed = 1'b0;
-    if (lat_d2b < 0 || lat_tx < 0 || lat_rx < 0 || lat_b2d < 0) begin
+    while (lat_b2d[k] < 0 && cycle - start < 2_000) @(posedge clk);
+    lat_armed[k] = 1'b0;
+    if (lat_d2b[k] < 0 || lat_tx[k] < 0 || lat_rx[k] < 0 || lat_b2d[k] < 0) begin
       result = -1;
       $display("latency probe of %s line %h incomplete: d2b %0d tx %0d rx %0d b2d %0d",
-               op.name(), addr, lat_d2b, lat_tx, lat_rx, lat_b2d);
+               op.name(), addr, lat_d2b[k], lat_tx[k], lat_rx[k], lat_b2d[k]);
       return;
     end
-    result = (lat_b2d - lat_d2b) - (lat_rx - lat_tx);
+    result = (lat_b2d[k] - lat_d2b[k]) - (lat_rx[k] - lat_tx[k]);
     $display("%s line %h stream %0d: d2b %0d, b2d %0d, backplane %0d cycles, bridge %0d cycles (budget %0d)",
-             op.name(), addr, stream_of(addr), lat_d2b, lat_b2d, lat_rx - lat_tx, result,
-             LatencyBudget);
+             op.name(), addr, stream_of(addr), lat_d2b[k], lat_b2d[k], lat_rx[k] - lat_tx[k],
+             result, LatencyBudget);
   endtask
 
   task automatic test_latency();
@@ -1015,6 +1035,83 @@ module tb_top;
       repeat (500) @(posedge clk);
     end
     $display("zero-load one-way latency, worst %0d cycles, budget %0d", worst, LatencyBudget);
+    if (reason == "" && worst > LatencyBudget) begin
+      reason = $sformatf("one-way latency %0d cycles over the %0d-cycle budget", worst,
+                         LatencyBudget);
+    end
+    if (reason != "") finish_test(reason);
+    close_test('0);
+  endtask
+
+  // One message of each snoop kind and the COMP of a writeback at a time,
+  // lines of cache 0 homed at socket 1, timed as in the latency run
+  task automatic lat_sample(input int src, input fab_op_e op, input msg_type_e mtype,
+                            input line_addr_t addr, inout longint worst, inout string reason,
+                            input int unsigned k = 0);
+    longint result;
+    measure_latency(src, op, mtype, addr, result, k);
+    if (result < 0) reason = $sformatf("%s latency probe did not see the message", op.name());
+    else if (result > worst) worst = result;
+  endtask
+
+  task automatic lat_snoop(input int unsigned n, input fab_op_e answer, inout longint worst,
+                           inout string reason);
+    int unsigned h;
+    line_addr_t  addr;
+    addr = caches[0].lines[n];
+    h = homes[1].index_of[addr];
+    wait_home_idle(0, '{n});
+    homes[1].local_write[h] = 1'b1;
+    homes[1].local_ops++;
+    fork
+      lat_sample(1, FOP_SNP_INV, MSG_SNP_INV, addr, worst, reason);
+      lat_sample(0, answer, (answer == FOP_SNP_DATA) ? MSG_SNP_DATA : MSG_SNP_RSP, addr, worst,
+                 reason, 1);
+      homes[1].send_snoop(h, 1'b1);
+    join
+    repeat (500) @(posedge clk);
+  endtask
+
+  task automatic test_latency_snoop();
+    string reason;
+    longint worst;
+    line_addr_t addr;
+    int unsigned n;
+    set_straight_all();
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    watch = 1'b1;
+    reason = "";
+    worst = 0;
+    homes[1].grant_e_pct = 0;
+
+    for (int sample = 0; sample < 4; sample++) begin
+      n = sample * 7 + 1;
+      addr = caches[0].lines[n];
+
+      // shared copy, snooped with SNP_INV and answered with SNP_RSP
+      caches[0].issue(n, FOP_RD_SHARED);
+      wait_lines(0, '{n}, DrainLimit, "latency read");
+      lat_snoop(n, FOP_SNP_RSP, worst, reason);
+
+      // exclusive copy, answered with SNP_DATA
+      caches[0].issue(n, FOP_RD_UNIQUE);
+      wait_lines(0, '{n}, DrainLimit, "latency read");
+      lat_snoop(n, FOP_SNP_DATA, worst, reason);
+
+      // modified copy written back, timed to its COMP
+      caches[0].issue(n, FOP_RD_UNIQUE);
+      wait_lines(0, '{n}, DrainLimit, "latency read");
+      wait_home_idle(0, '{n});
+      caches[0].store(n);
+      fork
+        lat_sample(1, FOP_COMP, MSG_COMP, addr, worst, reason);
+        caches[0].issue(n, FOP_WB);
+      join
+      repeat (500) @(posedge clk);
+    end
+    $display("zero-load one-way latency of snoops and writeback COMP, worst %0d cycles, budget %0d",
+             worst, LatencyBudget);
     if (reason == "" && worst > LatencyBudget) begin
       reason = $sformatf("one-way latency %0d cycles over the %0d-cycle budget", worst,
                          LatencyBudget);
@@ -1366,7 +1463,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     limit = 2_000_000;
     void'($value$plusargs("cycles=%d", limit));
-    lat_armed = 1'b0;
+    lat_armed = '{default: 1'b0};
     relink_armed = 1'b0;
     reuse_watch = 1'b0;
     reuse_events = 0;
@@ -1382,6 +1479,7 @@ module tb_top;
           "even_mix":          test_throughput(1'b1, 1'b0);
           "even_mix_both":     test_throughput(1'b1, 1'b1);
           "latency":           test_latency();
+          "latency_snoop":     test_latency_snoop();
           "reset_mid_traffic": test_reset_mid_traffic();
           "dr1_wb_burst":      test_dr1_wb_burst();
           "dr2_snp_id_reuse":  test_dr2_snp_id_reuse();
