@@ -53,7 +53,7 @@ thc_in_trk_snp           Snoop table pipeline, snoop entries, answer
 thc_in_trk_merge         Two halves' queues onto one b2d channel
 thc_in_trk_free          Free list with a two-entry prefetch
 thc_in_trk_queue         Multi-lane queue in flops
-thc_in_trk_b2d           Output queue toward fab_port (snp_retry)
+thc_in_trk_b2d           Queue with an optional fall-through head
 thc_in_trk_count         Pipelined count of old entries
 thc_snp_retry            Snoop IDs, home records, counts and errors
 thc_snp_retry_intake     Die snoop queues, ID allocation per stream
@@ -266,6 +266,11 @@ half enters the pipeline a cycle, in the order below:
    snoop is still at the head of its queue. A snoop taken in stage 3 in the
    same cycle lets the next snoop enter at once.
 
+A snoop that arrives at an empty link snoop queue is picked in the cycle it
+is pushed, and a cache answer that arrives at an empty cache answer queue
+likewise. The snoop is written into its queue all the same and leaves it in
+stage 3 as above.
+
 The order puts the die's answer ahead of the peer's retry of the same
 snoop when both wait in one cycle. A SNP_ACK goes ahead of a cache answer
 that waits for answer queue room. That room is freed only by the peer's
@@ -394,6 +399,17 @@ then of the other, so the valid lanes stay contiguous. The b2d channels keep
 no order between the halves, as the interface specification allows for
 messages of different streams.
 
+The cache answer queue at the snoop table, the snoop answer queues and the
+link response queue of each half fall through, as do the queues of
+snp_retry (section 3). While such a queue holds nothing that has
+not been shown already, its pushes appear at its head lanes in the cycle
+they are pushed. They are written all the same, and those taken in that
+cycle are popped one cycle later under a shift of the head window. The
+select uses only the registered count and ready reaches only the pointers,
+so no path runs from a consumer's ready into the write enables. The count
+of such a queue still holds the messages taken for that one cycle, so its
+room is low by them for a cycle.
+
 A queue first orders its pushes into slots, slot k taking the lane with k
 pushes below it, and a one-hot write pointer then places the slots in the
 rows behind the tail. The push bits arrive late in the cycle, and this keeps
@@ -472,7 +488,10 @@ die lanes are ready while both queues have room for them. The generation bit
 of an ID is 0 at its first allocation after reset and toggles at each later
 one. The ID records ``epoch_i``, the home tag and line in a home record RAM,
 and the issue time, line, kind and stream in a sweep RAM. The snoop goes to
-the snoop queue of its stream one cycle after the allocation.
+the snoop queue of its stream one cycle after the allocation. The input
+queues and the snoop queues fall through (section 2.5), so a snoop that
+finds both empty is allocated in its arrival cycle and offered to pack one
+cycle later.
 
 While ``reject_i`` is high, or during the cleanup, a die snoop is not
 allocated and is answered at once with rsp ERR (tag hs, state I).
@@ -486,7 +505,8 @@ streams taking turns. Lane 1 waits when both name IDs of one bank. The
 answers taken are held in a register and checked in the next cycle, the
 check cycle. An answer is accepted when its ID is active with the same
 generation and epoch. It frees the ID and goes to the home as rsp SNP_RSP or
-dat SNP_DATA (tag hs, final state) one cycle after the check. SNP_DATA also
+dat SNP_DATA (tag hs, final state) one cycle after the check, through die
+answer queues that fall through (section 2.5). SNP_DATA also
 sends SNP_ACK (s, g) to the SNP_ACK queue of its stream toward pack. Every
 SNP_ACK in that queue holds a retained line of its stream at the peer, so
 the queue has as many entries as the peer has retained lines per stream (32

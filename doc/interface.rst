@@ -459,7 +459,7 @@ plane. They were measured on the full build by ``make test-top-failover``
 =======  ======  ===========================================================
 Figure   Cycles  From, to
 =======  ======  ===========================================================
-D_tx     11      Allocation or retry of s, to the snoop's flit on phy_tx_o
+D_tx     10      Allocation or retry of s, to the snoop's flit on phy_tx_o
 D_rx     15      Response's flit on phy_rx_i, to its check at bridge A
 =======  ======  ===========================================================
 
@@ -468,7 +468,7 @@ with G the figure of the window above. A response (SNP_RSP or SNP_DATA)
 that reaches bridge A's PHY no more than G - D_tx - D_rx cycles after that
 send is accepted, and no retry is sent. A response that reaches it later is
 dropped as stale, and the retry leaves G cycles after the send. When all
-four conditions hold, G is T + 1 and the last accepted arrival is T - 25.
+four conditions hold, G is T + 1 and the last accepted arrival is T - 24.
 
 **Errors.** H may answer a request with rsp ERR (tag j). Bridge B frees j
 (and the write-data buffer of a writeback that still holds one) and sends

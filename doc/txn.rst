@@ -371,63 +371,101 @@ Output                     Unit    Condition
 The bridge latency limit is 32 cycles one way at zero load, from a d2b port
 to the peer's b2d port with the backplane delay left out (Thurso-CCB
 interface specification, section 8). The table below gives the cycles of
-every unit on the way, for a request (RD_SHARED from a cache to the peer's
-home) and for completion data (COMP_DATA from the home back to the cache). A
-unit's cycles count from the cycle a message is on its input to the cycle it
-is on the input of the next unit.
+every unit on the way for five paths: a request (RD_SHARED from a cache to
+the peer's home), completion data (COMP_DATA from the home back to the
+cache), a snoop (SNP_INV from a home to the peer's caches), a snoop answer
+(SNP_RSP or SNP_DATA back to the home) and the COMP of a writeback (from the
+home to the cache). A unit's cycles count from the cycle a message is on its
+input to the cycle it is on the input of the next unit. Where the answer
+column gives two figures, the first is for SNP_RSP and the second for
+SNP_DATA.
 
-===================  ===================================================  =======  ====
-Unit                 Stages                                               Request  Data
-===================  ===================================================  =======  ====
-fab_port receive     Port register (request only), credit and opcode      2        1
-                     checks, buffer write
-out_trk              Request queue, allocation into the link request      2        \-
-                     queue
-in_trk               Die data queue, lane register, lookup, link data     \-       4
-                     queue
-pack                 Class queue, flit builder and flit register          2        2
-llr transmit         Source select and RAM write, slot register, first    4        4
-                     CRC stage, CRC fold and output register
-lane transmit        Parities and flit map, overall parity and spare mux  2        2
-train transmit       Output register                                      1        1
-backplane            Left out (64 cycles in the top-level testbench)      \-       \-
-train receive        Window words, shift, deskew buffer write and read,   6        6
-                     output register
-lane receive         Row and column checks, syndrome, correction          3        3
-llr receive          Slot partials, CRC compare, delivery register        3        3
-unpack               Slot demux register, receive queue buffer            2        2
-in_trk               Lookup register, allocation, die request register    4        \-
-                     and queue
-out_trk              Answer register (through rsp_dispatch), lookup, die  \-       3
-                     data buffer
-fab_port transmit    Arbitration and output register                      1        1
-Total                                                                     32       32
-===================  ===================================================  =======  ====
+===================  ======================================  =======  ====  =====  ======  ====
+Unit                 Stages                                  Request  Data  Snoop  Answer  COMP
+===================  ======================================  =======  ====  =====  ======  ====
+fab_port receive     Port register (not on the data          2        1     2      2, 1    2
+                     channel), checks, buffer write
+out_trk              Request queue, allocation into the      2        \-    \-     \-      \-
+                     link request queue
+snp_retry            ID allocation register                  \-       \-    1      \-      \-
+in_trk               Request and answer paths below          \-       4     \-     6       3
+pack                 Class queue, flit builder and flit      2        2     2      2       2
+                     register
+llr transmit         Source select and RAM write, slot       4        4     4      4       4
+                     register, first CRC stage, CRC fold
+                     and output register
+lane transmit        Parities and flit map, overall parity   2        2     2      2       2
+                     and spare mux
+train transmit       Output register                         1        1     1      1       1
+backplane            Left out (64 cycles in the top-level    \-       \-    \-     \-      \-
+                     testbench)
+train receive        Window words, shift, deskew buffer      6        6     6      6       6
+                     write and read, output register
+lane receive         Row and column checks, syndrome,        3        3     3      3       3
+                     correction
+llr receive          Slot partials, CRC compare, delivery    3        3     3      3       3
+                     register
+unpack               Slot demux register, receive queue      2        2     2      2       2
+                     buffer
+in_trk               Request and snoop paths below           4        \-    5      \-      \-
+snp_retry            Answer hold register, check register    \-       \-    \-     2       \-
+out_trk              Answer register (through                \-       3     \-     \-      3
+                     rsp_dispatch), lookup, die buffer
+fab_port transmit    Arbitration and output register         1        1     1      1       1
+Total                                                        32       32    32     34, 33  32
+===================  ======================================  =======  ====  =====  ======  ====
+
+The in_trk stages of each path are listed below.
+
+========  ===================================================================
+Path      in_trk stages
+========  ===================================================================
+Request   Lookup register, allocation, die request register and queue
+Data      Die data queue, lane register, lookup, link data queue
+Snoop     Snoop table stages 1, 2 and 3, output register, die snoop queue
+Answer    Die response or data queue, lane register, snoop table stages 1,
+          2 and 3, output register
+COMP      Die response queue, lane register, lookup
+========  ===================================================================
 
 in_trk holds an answer of the home in its die data queue and a lane
 register before the lookup, which out_trk does not need for a request, and
 out_trk completes the line one cycle sooner than in_trk sends a request to
-the home. Completion data would therefore take one cycle more than a
-request. The die data channel has no port register in fab_port instead (a
-lane is checked and buffered in the cycle it arrives), so both paths take
-32 cycles.
+the home. The die data channel has no port register in fab_port instead (a
+lane is checked and buffered in the cycle it arrives), so the request and
+data paths both take 32 cycles.
 
-Two bypasses take the figure close to the budget. The RAM buffers of fab_port and out_trk (thc_fab_port_lines) and the receive
-queues of unpack write an arriving message straight into their flop output
-buffer while their banks are empty. Each bypass is selected from registered
-counts, so none of them lengthens a path that starts at a tracker's ready.
-Without a bypass a RAM buffer adds two cycles (bank write and fetch). The
-data path passes two such buffers that the request path does not (the die
-data buffers of fab_port and out_trk), so it would be five cycles slower than
-a request instead of one.
+Bypasses take the figures to the budget, each selected from registered
+counts only. The RAM buffers of fab_port and out_trk (thc_fab_port_lines)
+and the receive queues of unpack write an arriving message straight into
+their flop output buffer while their banks are empty. Without this a RAM
+buffer adds two cycles (bank write and fetch), and the data path, which
+passes two such buffers that the request path does not, would be five
+cycles slower than a request instead of one. The fall-through queues of
+in_trk and snp_retry show a push into an empty queue at their head in the
+push cycle. These are snp_retry's die snoop queues, its snoop queues toward
+pack and its die answer queues, and in_trk's cache answer queues, snoop
+answer queues and link response queues (the inbound tracker and snoop retry
+document, section 2.5). in_trk's snoop table also picks a snoop from an
+empty link snoop queue in the cycle it arrives.
+
+The snoop answer misses the budget by two cycles (SNP_RSP) and one cycle
+(SNP_DATA). Its in_trk path keeps the die answer queue and lane register of
+every die answer, the three stages of the snoop table pipeline and the
+output register behind the table decision, and snp_retry holds each answer
+a cycle before its check, the check being the arrival that the snoop timer
+counts.
 
 The request, snoop and response channels keep their port register. Taking
-it out of every channel took both paths one cycle lower (31 and 32 cycles),
-but the one-plane target 1 run then fell to 89.4% of data slots busy, and
-only the data channel needs the cycle.
+it out of every channel took the request and data paths one cycle lower
+(31 and 32 cycles), but the one-plane target 1 run then fell to 89.4% of
+data slots busy, and only the data channel needs the cycle.
 
-The figures are measured by the latency run of ``make test-top``, which
-sends one request at a time on lines of both streams.
+The request and data figures are measured by the latency run of ``make
+test-top``, which sends one request at a time on lines of both streams. The
+snoop, answer and COMP figures are measured by its latency_snoop run, which
+snoops lines that cache 0 holds shared and exclusive and writes back a
+modified line, one message at a time on both streams.
 
 8 Verification
 ==============

@@ -1242,7 +1242,7 @@
   // Pipeline figures of the snoop retry window, Thurso-CCB interface
   // specification, section 3.5: allocation or retry to the snoop's flit at
   // the PHY, and response flit at the PHY to its check.
-  localparam int SnpSendFigure  = 11;
+  localparam int SnpSendFigure  = 10;
   localparam int SnpCheckFigure = 15;
 
   // Sweep the die's answer delay one cycle at a time across the end of the

@@ -69,6 +69,9 @@ module thc_in_trk_link
 
   logic      [LinkInCntW-1:0]                  req_in_count;
   logic      [LinkInCntW-1:0]                  snp_in_count;
+  logic      [   RxLanes-1:0]                  snp_push;
+  logic      [   RxLanes-1:0]                  snp_head_valid;
+  txn_msg_t  [   RxLanes-1:0]                  snp_head;
   logic      [   RxLanes-1:0]                  ack_head_valid;
   txn_msg_t  [   RxLanes-1:0]                  ack_head;
   logic      [   RxLanes-1:0]                  ack_take;
@@ -129,13 +132,31 @@ module thc_in_trk_link
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (cleanup_start_i),
-      .push_i      (unpack_snp_valid_i & unpack_snp_ready_o),
+      .push_i      (snp_push),
       .push_data_i (unpack_snp_i),
-      .head_valid_o(snp_valid_o),
-      .head_o      (snp_o),
+      .head_valid_o(snp_head_valid),
+      .head_o      (snp_head),
       .pop_i       (2'($countones(snp_take_i))),
       .count_o     (snp_in_count)
   );
+
+  // A snoop into an empty queue is shown to the snoop table in its push
+  // cycle. The table takes a snoop from the queue only in its stage 3, by
+  // which time the snoop has been written.
+  assign snp_push = unpack_snp_valid_i & unpack_snp_ready_o;
+
+  always_comb begin
+    snp_valid_o = snp_head_valid;
+    snp_o       = snp_head;
+    if (snp_in_count == '0) begin
+      for (int lane = RxLanes - 1; lane >= 0; lane--) begin
+        if (snp_push[lane]) begin
+          snp_valid_o[0] = 1'b1;
+          snp_o[0]       = unpack_snp_i[lane];
+        end
+      end
+    end
+  end
 
   thc_in_trk_queue #(
       .Depth   (LinkInDepth),
@@ -236,21 +257,23 @@ module thc_in_trk_link
   // Link outputs
   // ===========================================================================
 
-  thc_in_trk_queue #(
-      .Depth   (LinkMsgOutDepth),
-      .Width   ($bits(txn_msg_t)),
-      .InLanes (AnsLanes),
-      .OutLanes(TxLanes)
+  // a completion into an empty queue goes to pack in its push cycle
+  thc_in_trk_b2d #(
+      .Depth  (LinkMsgOutDepth),
+      .Width  ($bits(txn_msg_t)),
+      .InLanes(AnsLanes),
+      .Lanes  (TxLanes),
+      .Through(1'b1)
   ) u_rsp_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (cleanup_start_i),
-      .push_i      (rsp_push_i),
-      .push_data_i (rsp_i),
-      .head_valid_o(rsp_out_valid),
-      .head_o      (rsp_out_head),
-      .pop_i       (pack_rsp_ready_i ? 2'($countones(rsp_out_valid)) : 2'd0),
-      .count_o     (rsp_count_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (cleanup_start_i),
+      .push_i     (rsp_push_i),
+      .push_data_i(rsp_i),
+      .valid_o    (rsp_out_valid),
+      .data_o     (rsp_out_head),
+      .ready_i    ({TxLanes{pack_rsp_ready_i}}),
+      .count_o    (rsp_count_o)
   );
 
   thc_in_trk_queue #(

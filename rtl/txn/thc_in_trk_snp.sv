@@ -186,21 +186,23 @@ module thc_in_trk_snp
   // Input queues
   // ===========================================================================
 
-  thc_in_trk_queue #(
-      .Depth   (SnpRespDepth),
-      .Width   ($bits(fab_dat_t)),
-      .InLanes (AnsLanes),
-      .OutLanes(1)
+  // a cache answer into an empty queue can be picked in its push cycle
+  thc_in_trk_b2d #(
+      .Depth  (SnpRespDepth),
+      .Width  ($bits(fab_dat_t)),
+      .InLanes(AnsLanes),
+      .Lanes  (1),
+      .Through(1'b1)
   ) u_resp_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_i      (die_valid_i),
-      .push_data_i (die_i),
-      .head_valid_o(resp_head_valid),
-      .head_o      (resp_head),
-      .pop_i       (resp_pop),
-      .count_o     (die_count_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (die_valid_i),
+      .push_data_i(die_i),
+      .valid_o    (resp_head_valid),
+      .data_o     (resp_head),
+      .ready_i    (resp_pop),
+      .count_o    (die_count_o)
   );
 
   thc_in_trk_queue #(
@@ -648,38 +650,52 @@ module thc_in_trk_snp
     ans_room = 32'(rsp_count) + owed < AnsDepth && 32'(rdat_count) + owed < AnsDepth;
   end
 
-  thc_in_trk_queue #(
-      .Depth   (AnsDepth),
-      .Width   ($bits(txn_msg_t)),
-      .InLanes (1),
-      .OutLanes(TxLanes)
+  // The answer queues take pops as counts. An answer into an empty queue
+  // goes toward pack in its push cycle.
+  logic [TxLanes-1:0] rsp_take;
+  logic [TxLanes-1:0] rdat_take;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < TxLanes; lane++) begin
+      rsp_take[lane]  = 32'(rsp_pop_i) > lane;
+      rdat_take[lane] = 32'(rdat_pop_i) > lane;
+    end
+  end
+
+  thc_in_trk_b2d #(
+      .Depth  (AnsDepth),
+      .Width  ($bits(txn_msg_t)),
+      .InLanes(1),
+      .Lanes  (TxLanes),
+      .Through(1'b1)
   ) u_rsp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (cleanup_start_i),
-      .push_i      (rsp_push),
-      .push_data_i (ans_out.msg),
-      .head_valid_o(rsp_valid_o),
-      .head_o      (rsp_o),
-      .pop_i       (rsp_pop_i),
-      .count_o     (rsp_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (cleanup_start_i),
+      .push_i     (rsp_push),
+      .push_data_i(ans_out.msg),
+      .valid_o    (rsp_valid_o),
+      .data_o     (rsp_o),
+      .ready_i    (rsp_take),
+      .count_o    (rsp_count)
   );
 
-  thc_in_trk_queue #(
-      .Depth   (AnsDepth),
-      .Width   ($bits(txn_dat_t)),
-      .InLanes (1),
-      .OutLanes(TxLanes)
+  thc_in_trk_b2d #(
+      .Depth  (AnsDepth),
+      .Width  ($bits(txn_dat_t)),
+      .InLanes(1),
+      .Lanes  (TxLanes),
+      .Through(1'b1)
   ) u_rdat (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (cleanup_start_i),
-      .push_i      (rdat_push),
-      .push_data_i (ans_out),
-      .head_valid_o(rdat_valid_o),
-      .head_o      (rdat_o),
-      .pop_i       (rdat_pop_i),
-      .count_o     (rdat_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (cleanup_start_i),
+      .push_i     (rdat_push),
+      .push_data_i(ans_out),
+      .valid_o    (rdat_valid_o),
+      .data_o     (rdat_o),
+      .ready_i    (rdat_take),
+      .count_o    (rdat_count)
   );
 
   // ===========================================================================

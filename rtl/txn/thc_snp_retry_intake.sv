@@ -81,21 +81,23 @@ module thc_snp_retry_intake
   end
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_in
-    thc_in_trk_queue #(
-        .Depth   (DieSnpInDepth),
-        .Width   ($bits(fab_msg_t)),
-        .InLanes (SnpLanes),
-        .OutLanes(1)
+    // a snoop into an empty queue can take its ID in its push cycle
+    thc_in_trk_b2d #(
+        .Depth  (DieSnpInDepth),
+        .Width  ($bits(fab_msg_t)),
+        .InLanes(SnpLanes),
+        .Lanes  (1),
+        .Through(1'b1)
     ) u_snp_in (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_i      (in_push[stream]),
-        .push_data_i (snp_i),
-        .head_valid_o(in_head_valid[stream]),
-        .head_o      (in_head[stream]),
-        .pop_i       (in_alloc[stream] || in_refuse[stream]),
-        .count_o     (in_count[stream])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (in_push[stream]),
+        .push_data_i(snp_i),
+        .valid_o    (in_head_valid[stream]),
+        .data_o     (in_head[stream]),
+        .ready_i    (in_alloc[stream] || in_refuse[stream]),
+        .count_o    (in_count[stream])
     );
   end
 

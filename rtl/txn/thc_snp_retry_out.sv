@@ -98,21 +98,23 @@ module thc_snp_retry_out
     logic [TxLanes-1:0] snp_valid;
     logic [TxLanes-1:0] ack_valid;
 
-    thc_in_trk_queue #(
-        .Depth   (SnpOutDepth),
-        .Width   ($bits(txn_msg_t)),
-        .InLanes (SnpPush),
-        .OutLanes(TxLanes)
+    // a new snoop into an empty queue goes to pack in its push cycle
+    thc_in_trk_b2d #(
+        .Depth  (SnpOutDepth),
+        .Width  ($bits(txn_msg_t)),
+        .InLanes(SnpPush),
+        .Lanes  (TxLanes),
+        .Through(1'b1)
     ) u_snp_out (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (flush_i),
-        .push_i      (snp_push[stream]),
-        .push_data_i (snp_msg[stream]),
-        .head_valid_o(snp_valid),
-        .head_o      (pack_snp_o[stream]),
-        .pop_i       (pack_snp_ready_i[stream] ? 2'($countones(snp_valid)) : 2'd0),
-        .count_o     (snp_count[stream])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .push_i     (snp_push[stream]),
+        .push_data_i(snp_msg[stream]),
+        .valid_o    (snp_valid),
+        .data_o     (pack_snp_o[stream]),
+        .ready_i    ({TxLanes{pack_snp_ready_i[stream]}}),
+        .count_o    (snp_count[stream])
     );
 
     thc_in_trk_queue #(
@@ -190,10 +192,12 @@ module thc_snp_retry_out
       .Depth  (DieRspOutDepth),
       .Width  ($bits(fab_msg_t)),
       .InLanes(DieRspPush),
-      .Lanes  (RspLanes)
+      .Lanes  (RspLanes),
+      .Through(1'b1)
   ) u_b2d_rsp (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .push_i     (die_rsp_push),
       .push_data_i(die_rsp_msg),
       .valid_o    (b2d_rsp_valid_o),
@@ -206,10 +210,12 @@ module thc_snp_retry_out
       .Depth  (DieDatOutDepth),
       .Width  ($bits(fab_dat_t)),
       .InLanes(1),
-      .Lanes  (DatLanes)
+      .Lanes  (DatLanes),
+      .Through(1'b1)
   ) u_b2d_dat (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .push_i     (accept_q_i[0]),
       .push_data_i(die_dat_msg),
       .valid_o    (b2d_dat_valid_o),
