@@ -267,9 +267,8 @@ half enters the pipeline a cycle, in the order below:
    same cycle lets the next snoop enter at once.
 
 A snoop that arrives at an empty link snoop queue is picked in the cycle it
-is pushed, and a cache answer that arrives at an empty cache answer queue
-likewise. The snoop is written into its queue all the same and leaves it in
-stage 3 as above.
+is pushed. It is written into its queue all the same and leaves it in stage
+3 as above.
 
 The order puts the die's answer ahead of the peer's retry of the same
 snoop when both wait in one cycle. A SNP_ACK goes ahead of a cache answer
@@ -399,9 +398,8 @@ then of the other, so the valid lanes stay contiguous. The b2d channels keep
 no order between the halves, as the interface specification allows for
 messages of different streams.
 
-The cache answer queue at the snoop table, the snoop answer queues and the
-link response queue of each half fall through, as do the queues of
-snp_retry (section 3). While such a queue holds nothing that has
+The snoop answer queues and the link response queue of each half fall
+through, as do the queues of snp_retry (section 3). While such a queue holds nothing that has
 not been shown already, its pushes appear at its head lanes in the cycle
 they are pushed. They are written all the same, and those taken in that
 cycle are popped one cycle later under a shift of the head window. The

@@ -388,7 +388,7 @@ fab_port receive     Port register (not on the data          2        1     2   
 out_trk              Request queue, allocation into the      2        \-    \-     \-      \-
                      link request queue
 snp_retry            ID allocation register                  \-       \-    1      \-      \-
-in_trk               Request and answer paths below          \-       4     \-     6       3
+in_trk               Request and answer paths below          \-       4     \-     7       3
 pack                 Class queue, flit builder and flit      2        2     2      2       2
                      register
 llr transmit         Source select and RAM write, slot       4        4     4      4       4
@@ -412,7 +412,7 @@ snp_retry            Answer hold register, check register    \-       \-    \-  
 out_trk              Answer register (through                \-       3     \-     \-      3
                      rsp_dispatch), lookup, die buffer
 fab_port transmit    Arbitration and output register         1        1     1      1       1
-Total                                                        32       32    32     34, 33  32
+Total                                                        32       32    32     35, 34  32
 ===================  ======================================  =======  ====  =====  ======  ====
 
 The in_trk stages of each path are listed below.
@@ -423,8 +423,8 @@ Path      in_trk stages
 Request   Lookup register, allocation, die request register and queue
 Data      Die data queue, lane register, lookup, link data queue
 Snoop     Snoop table stages 1, 2 and 3, output register, die snoop queue
-Answer    Die response or data queue, lane register, snoop table stages 1,
-          2 and 3, output register
+Answer    Die response or data queue, lane register, cache answer queue,
+          snoop table stages 1, 2 and 3, output register
 COMP      Die response queue, lane register, lookup
 ========  ===================================================================
 
@@ -444,17 +444,20 @@ passes two such buffers that the request path does not, would be five
 cycles slower than a request instead of one. The fall-through queues of
 in_trk and snp_retry show a push into an empty queue at their head in the
 push cycle. These are snp_retry's die snoop queues, its snoop queues toward
-pack and its die answer queues, and in_trk's cache answer queues, snoop
-answer queues and link response queues (the inbound tracker and snoop retry
-document, section 2.5). in_trk's snoop table also picks a snoop from an
+pack and its die answer queues, and in_trk's snoop answer queues and link
+response queues (the inbound tracker and snoop retry document, section
+2.5). in_trk's snoop table also picks a snoop from an
 empty link snoop queue in the cycle it arrives.
 
-The snoop answer misses the budget by two cycles (SNP_RSP) and one cycle
-(SNP_DATA). Its in_trk path keeps the die answer queue and lane register of
-every die answer, the three stages of the snoop table pipeline and the
-output register behind the table decision, and snp_retry holds each answer
-a cycle before its check, the check being the arrival that the snoop timer
-counts.
+The snoop answer misses the budget by three cycles (SNP_RSP) and two
+cycles (SNP_DATA). Its in_trk path keeps the die answer queue and lane
+register of every die answer, the cache answer queue, the three stages of
+the snoop table pipeline and the output register behind the table decision,
+and snp_retry holds each answer a cycle before its check, the check being
+the arrival that the snoop timer counts. A fall-through of the cache answer
+queue takes a cycle off, but it carries the lane register through the
+table's pick in one cycle, and in_trk then misses 480 MHz in synthesis by
+79 ps (``make synth SYN_TOP=thc_in_trk``), so the queue keeps its cycle.
 
 The request, snoop and response channels keep their port register. Taking
 it out of every channel took the request and data paths one cycle lower

@@ -88,9 +88,15 @@ module thc_in_trk_b2d #(
     assign bypass = !flush_i && 32'(count_o) == 32'(skip_q);
 
     always_comb begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        valid_o[lane] = head_valid[lane+32'(skip_q)];
-        data_o[lane]  = head[lane+32'(skip_q)];
+      valid_o = '0;
+      data_o  = '0;
+      for (int unsigned skip = 0; skip <= Lanes; skip++) begin
+        if (32'(skip_q) == skip) begin
+          for (int unsigned lane = 0; lane < Lanes; lane++) begin
+            valid_o[lane] = head_valid[lane+skip];
+            data_o[lane]  = head[lane+skip];
+          end
+        end
       end
       if (bypass) begin
         valid_o = slot_valid;

@@ -186,23 +186,21 @@ module thc_in_trk_snp
   // Input queues
   // ===========================================================================
 
-  // a cache answer into an empty queue can be picked in its push cycle
-  thc_in_trk_b2d #(
-      .Depth  (SnpRespDepth),
-      .Width  ($bits(fab_dat_t)),
-      .InLanes(AnsLanes),
-      .Lanes  (1),
-      .Through(1'b1)
+  thc_in_trk_queue #(
+      .Depth   (SnpRespDepth),
+      .Width   ($bits(fab_dat_t)),
+      .InLanes (AnsLanes),
+      .OutLanes(1)
   ) u_resp_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .push_i     (die_valid_i),
-      .push_data_i(die_i),
-      .valid_o    (resp_head_valid),
-      .data_o     (resp_head),
-      .ready_i    (resp_pop),
-      .count_o    (die_count_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_i      (die_valid_i),
+      .push_data_i (die_i),
+      .head_valid_o(resp_head_valid),
+      .head_o      (resp_head),
+      .pop_i       (resp_pop),
+      .count_o     (die_count_o)
   );
 
   thc_in_trk_queue #(

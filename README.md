@@ -116,7 +116,7 @@ run again.
 | Link credits of each class used up on both streams (the receiving die holds its credits) | never exceeded, returned once the hold ends | passes for SNP, RSP, response data and writeback data (credit_snp, credit_rsp, credit_rdat, credit_wdat; credit_snp also on the reduced build); REQ cannot run out (Known issues) | `make test-top` |
 | Error responses, replay limit, lane fault at training, lane spare and half width, snoop retries on plane 1 and two in one cycle, plane 1 tunneled on plane 0 | the specification's outcome at the ports | pass (err_rsp, replay_limit, lane_train, lane_train_report, lane_detect, snoop_retry_planes, tunnel_p1); lane_detect_w512 fails on its own expectation (Known issues) | `make test-top`, `make test-top-failover` |
 | Interface outcomes of design review SR-8: interrupt timing, a counter read in its event cycle, prdata outside an access, RETRAIN with PLANE_EN clear, DET_THRESHOLD 0 | as the specification now states | pass (sr8_apb, sr8_det_zero) | `make test-top` |
-| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 32 (RD_SHARED, COMP_DATA, SNP_INV, COMP of a writeback), 33 (SNP_DATA), 34 (SNP_RSP): the snoop answers miss (Known issues) | `make test-top` (latency, latency_snoop) |
+| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 32 (RD_SHARED, COMP_DATA, SNP_INV, COMP of a writeback), 34 (SNP_DATA), 35 (SNP_RSP): the snoop answers miss (Known issues) | `make test-top` (latency, latency_snoop) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` (earlier design) |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
 | Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
@@ -288,11 +288,11 @@ Targets and other items:
   change made top-level run reset_ports_mid (seed 72) deliver a stale line
   to cache 1, so it was taken out again before CI; the cause was not found.
 - The snoop answers miss the 32-cycle zero-load latency of specification
-  section 8: SNP_RSP takes 34 cycles and SNP_DATA 33 (top-level run
+  section 8: SNP_RSP takes 35 cycles and SNP_DATA 34 (top-level run
   latency_snoop, listed in `dv/top/known_failures`). Their in_trk path keeps
-  the die answer queue and lane register, the three snoop table stages and
-  the output register, and snp_retry holds each answer a cycle before its
-  check (transaction-layer document, section 7).
+  the die answer queue, lane register and cache answer queue, the three
+  snoop table stages and the output register, and snp_retry holds each
+  answer a cycle before its check (transaction-layer document, section 7).
 - Two top-level runs fail on their own expectations and are listed in
   `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
   out, but out_trk holds 256 entries a stream (specification section 1.3)
