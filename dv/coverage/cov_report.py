@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import hashlib
 import re
 import sys
 from collections import defaultdict
@@ -38,27 +39,67 @@ def read_points(path):
     return points, fields_of
 
 
-def read_exclusions(path):
-    """Rows of FILE LINE[-LAST] line|branch|all REASON and of cover BIN REASON,
-    every one with a reason."""
-    rows = []
+def normal(text):
+    return " ".join(text.split())
+
+
+def digest(lines):
+    return hashlib.sha256("\n".join(normal(line) for line in lines).encode()).hexdigest()[:12]
+
+
+def read_exclusions(path, root):
+    """Rows of FILE KIND REASON, each followed by its at, lines and digest
+    lines, and rows of cover BIN REASON. A file row's lines are found by the
+    text of its first line; problems lists every row that no longer fits."""
+    heads = []
     listed = {}
+    problems = []
     for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
-        words = text.split(None, 3)
+        if line[0].isspace():
+            field, _, value = text.partition(" ")
+            if not heads or field not in ("at", "lines", "digest") or field in heads[-1][1]:
+                sys.exit(f"coverage: exclusion line {number} is no at, lines or digest line of a file row: {text}")
+            heads[-1][1][field] = value.strip()
+            continue
+        words = text.split(None, 2)
         if words[0] == "cover":
-            words = text.split(None, 2)
             if len(words) < 3 or words[1].count(".") != 2:
                 sys.exit(f"coverage: exclusion {number} needs cover GROUP.POINT.BIN REASON: {text}")
             listed[words[1]] = (words[2], number)
             continue
-        if len(words) < 4 or words[2] not in ("line", "branch", "all"):
-            sys.exit(f"coverage: exclusion {number} needs FILE LINES KIND REASON: {text}")
-        first, _, last = words[1].partition("-")
-        rows.append((words[0], int(first), int(last or first), words[2], words[3], number))
-    return rows, listed
+        if len(words) < 3 or words[1] not in ("line", "branch", "all"):
+            sys.exit(f"coverage: exclusion {number} needs FILE KIND REASON: {text}")
+        heads.append(((words[0], words[1], words[2], number), {}))
+
+    rows = []
+    for (file, kind, reason, number), fields in heads:
+        if "at" not in fields:
+            sys.exit(f"coverage: exclusion {number} ({file}) has no at line")
+        count = int(fields.get("lines", "1"))
+        source = root / file
+        if not source.is_file():
+            problems.append(f"exclusion {number}: {file} not found")
+            continue
+        text = source.read_text(errors="replace").splitlines()
+        found = [index for index, line in enumerate(text) if normal(line) == normal(fields["at"])]
+        if len(found) != 1:
+            problems.append(f"exclusion {number}: {fields['at']!r} is found {len(found)} times in {file}, once wanted")
+            continue
+        first = found[0] + 1
+        last = first + count - 1
+        if count < 1 or last > len(text):
+            problems.append(f"exclusion {number}: {count} lines from line {first} pass the end of {file}")
+            continue
+        now = digest(text[first - 1:last])
+        if count > 1 and fields.get("digest") != now:
+            problems.append(f"exclusion {number}: lines {first}-{last} of {file} read "
+                            f"{now}, not the digest {fields.get('digest', 'missing')} of the row")
+            continue
+        rows.append((file, first, last, kind, reason, number))
+    return rows, listed, problems
 
 
 def excluded(rows, relative, line, kind, used):
@@ -108,7 +149,7 @@ def main():
 
     root = Path(args.root).resolve()
     points, _ = read_points(args.data)
-    rows, listed = read_exclusions(args.exclusions)
+    rows, listed, problems = read_exclusions(args.exclusions, root)
     used = set()
 
     # line and branch points of rtl/, per file
@@ -192,6 +233,7 @@ def main():
     unused = [row for row in rows if row[5] not in used]
     for row in unused:
         lines.append(f"exclusion {row[5]} ({row[0]} {row[1]}) matches no point")
+    lines.extend(problems)
 
     Path(args.out).write_text("\n".join(lines) + "\n")
     for name in missing:
@@ -224,6 +266,9 @@ def main():
         failed = True
     if unused:
         print(f"FAIL {len(unused)} exclusions match no point")
+        failed = True
+    for problem in problems:
+        print(f"FAIL {problem}")
         failed = True
     for name in listed_hit:
         print(f"FAIL cover point {name} is listed as not hit but was hit (exclusion {listed[name][1]})")
