@@ -724,13 +724,20 @@ module tb_top;
              ref_model.writes);
   endtask
 
-  task automatic close_test(input logic [31:0] allowed_errors);
+  // A shortfall fails the run only if the end checks find nothing else, so
+  // a data or completion fault is never hidden behind a missed figure.
+  task automatic close_test(input logic [31:0] allowed_errors, input string shortfall = "");
     string reason;
     drain(reason);
     print_traffic();
     print_counters();
     check_errors(allowed_errors, reason);
     if (reason == "" && ref_model.completions == 0) reason = "no transaction completed";
+    if (reason == "" && ref_model.errors != 0) reason = ref_model.first_error;
+    if (shortfall != "") begin
+      $display("shortfall: %s", shortfall);
+      if (reason == "" && problems.size() == 0) reason = shortfall;
+    end
     finish_test(reason);
   endtask
 
@@ -885,6 +892,8 @@ module tb_top;
              reads_before, caches[0].done[3] + caches[1].done[3] - wbs_before,
              homes[0].snoops_sent + homes[1].snoops_sent - snoops_before);
     print_occupancy();
+
+    // first short or invalid slot figure, judged after the end checks
     reason = "";
     for (int s = 0; s < NumSockets; s++) begin
       for (int p = 0; p < (both_planes ? NumPlanes : 1); p++) begin
@@ -906,12 +915,7 @@ module tb_top;
         end
       end
     end
-    if (reason != "") begin
-      print_traffic();
-      report_state();
-      finish_test(reason);
-    end
-    close_test('0);
+    close_test('0, reason);
   endtask
 
   // zero-load latency from a d2b port to the peer's b2d port, backplane excluded
