@@ -8,8 +8,9 @@ BENCHES += test-link
 LINK_DIR   := $(THC_ROOT)/build/test/link
 LINK_C     := $(THC_ROOT)/dv/common/crc_dpi.c
 
-# Runs that fail on the current design, each with its reason. They still run;
-# a listed run that passes fails the target until it is taken off the list.
+# Runs that fail on the current design, each with the FAIL line it must
+# print and its reason (format in the file). They still run; a listed run
+# that passes or fails in another way fails the target.
 LINK_KNOWN := $(THC_ROOT)/dv/link/known_failures
 
 # test:seed or test:seed:plusarg, one log each, named by test and seed
@@ -45,21 +46,10 @@ check-test-link: $(LINK_RC)
 	for run in $(LINK_RUNS); do \
 	  test=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; args=; \
 	  case $$rest in *:*) args=$${rest#*:} ;; esac; \
-	  log=$(LINK_DIR)/$$test.$$seed.log; \
-	  rc=$$(cut -d' ' -f1 $(LINK_DIR)/$$test.$$seed.rc 2>/dev/null); \
-	  result=$$(grep -E "^(PASS|FAIL) $$test" $$log 2>/dev/null | tail -n 1); \
-	  known=$$(grep -v '^#' $(LINK_KNOWN) | grep -c "^$$test:$$seed " || true); \
-	  if [ "$$rc" = 0 ] && [ "$$result" = "PASS $$test" ]; then \
-	    if [ $$known -ne 0 ]; then \
-	      echo "XPASS $$test (seed $$seed): listed in $(notdir $(LINK_KNOWN)) but passes"; status=1; \
-	    else \
-	      echo "PASS $$test (seed $$seed$${args:+ $$args})"; \
-	    fi; \
-	  elif [ $$known -ne 0 ]; then \
-	    echo "XFAIL $$test (seed $$seed$${args:+ $$args}): known issue, $${result:-no result line}"; \
-	  else \
-	    echo "FAIL $$test (seed $$seed$${args:+ $$args}): $${result:-no result line}, see $$log"; status=1; \
-	  fi; \
+	  name=$(LINK_DIR)/$$test.$$seed; \
+	  python3 $(THC_ROOT)/dv/common/run_check.py --known $(LINK_KNOWN) --key $$test:$$seed \
+	    --log $$name.log --rc $$name.rc --result $$test --label "$$test (seed $$seed$${args:+ $$args})" \
+	    || status=1; \
 	done; \
 	$(call bench_close,test-link,$(LINK_RC))
 

@@ -25,8 +25,8 @@ $(LLR_DIR)/%.rc: FORCE
 
 
 # Handoff phases that run alone, phase:seed. Runs listed in known_failures
-# fail on the current design; they still run, and a listed run that passes
-# fails the target until it is taken off the list.
+# fail on the current design with the FAIL line given there; they still run,
+# and a listed run that passes or fails in another way fails the target.
 LLR_PHASE_RUNS ?= carrier_wrap:1 carrier_wrap:2 carrier_part:1 carrier_part:2 \
                   carrier_both:1 carrier_both:2 carrier_again:1 carrier_again:2
 LLR_KNOWN      := $(THC_ROOT)/dv/llr/known_failures
@@ -54,20 +54,9 @@ check-test-llr: $(LLR_RC) $(LLR_PHASE_RC)
 	done; \
 	for run in $(LLR_PHASE_RUNS); do \
 	  phase=$${run%%:*}; seed=$${run#*:}; \
-	  log=$(LLR_DIR)/phase.$$phase.$$seed.log; \
-	  rc=$$(cut -d' ' -f1 $(LLR_DIR)/phase.$$phase.$$seed.rc 2>/dev/null); \
-	  result=$$(grep -E "^(PASS|FAIL) test-handoff" $$log 2>/dev/null | tail -n 1); \
-	  known=$$(grep -v '^#' $(LLR_KNOWN) | grep -c "^$$phase:$$seed " || true); \
-	  if [ "$$rc" = 0 ] && [ "$$result" = "PASS test-handoff" ]; then \
-	    if [ $$known -ne 0 ]; then \
-	      echo "XPASS $$phase (seed $$seed): listed in known_failures but passes"; status=1; \
-	    else \
-	      echo "PASS $$phase (seed $$seed)"; \
-	    fi; \
-	  elif [ $$known -ne 0 ]; then \
-	    echo "XFAIL $$phase (seed $$seed): known issue, $${result:-no result line}"; \
-	  else \
-	    echo "FAIL $$phase (seed $$seed): $${result:-no result line}, see $$log"; status=1; \
-	  fi; \
+	  name=$(LLR_DIR)/phase.$$phase.$$seed; \
+	  python3 $(THC_ROOT)/dv/common/run_check.py --known $(LLR_KNOWN) --key $$phase:$$seed \
+	    --log $$name.log --rc $$name.rc --result test-handoff --label "$$phase (seed $$seed)" \
+	    || status=1; \
 	done; \
 	$(call bench_close,test-llr,$(LLR_RC) $(LLR_PHASE_RC))

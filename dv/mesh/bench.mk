@@ -58,24 +58,11 @@ define mesh_check
 @status=0; \
 for run in $1; do \
   build=$$(echo $$run | cut -d: -f1); test=$$(echo $$run | cut -d: -f2); \
-  seed=$$(echo $$run | cut -d: -f3); name=$(MESH_DIR)/$$(echo $$run | cut -d: -f1-3 | tr : .); \
-  log=$$name.log; \
-  rc=$$(cut -d' ' -f1 $$name.rc 2>/dev/null); \
-  result=$$(grep -E "^(PASS|FAIL) $$test" $$log 2>/dev/null | tail -n 1); \
-  figures=$$(grep -E '^reference:' $$log 2>/dev/null | tail -n 1 | sed 's/^reference: //'); \
-  known=$$(grep -v '^#' $(MESH_KNOWN) | grep -c "^$$build:$$test:$$seed " || true); \
-  if [ "$$rc" = 0 ] && [ "$$result" = "PASS $$test" ]; then \
-    if [ $$known -ne 0 ]; then \
-      echo "XPASS $$test ($$build, seed $$seed): listed in $(notdir $(MESH_KNOWN)) but passes"; status=1; \
-    else \
-      echo "PASS $$test ($$build, seed $$seed): $$figures"; \
-    fi; \
-  elif [ $$known -ne 0 ]; then \
-    echo "XFAIL $$test ($$build, seed $$seed): known issue, $${result:-no result line}, exit $${rc:-none}"; \
-  else \
-    echo "FAIL $$test ($$build, seed $$seed): $${result:-no result line}, exit $${rc:-none}, see $$log"; \
-    status=1; \
-  fi; \
+  seed=$$(echo $$run | cut -d: -f3); name=$(MESH_DIR)/$$build.$$test.$$seed; \
+  figures=$$(grep -E '^reference:' $$name.log 2>/dev/null | tail -n 1 | sed 's/^reference: //'); \
+  python3 $(THC_ROOT)/dv/common/run_check.py --known $(MESH_KNOWN) --key $$build:$$test:$$seed \
+    --log $$name.log --rc $$name.rc --result $$test --label "$$test ($$build, seed $$seed)" \
+    --note "$$figures" || status=1; \
 done; \
 $(call bench_close,$2,$(call mesh_rc,$1))
 endef

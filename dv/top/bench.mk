@@ -78,8 +78,9 @@ TOP_LONG ?= full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
             full:peer_lost_wb_queue:68 full:reset_ports_alone:71 reduced:random:12 \
             full:hold_stream1_slow:65 reduced:reset_ports_mid:75 full:hold_stream1:65
 
-# Runs that fail on the current design, each with its reason. They still run;
-# a listed run that passes fails the target until it is taken off the list.
+# Runs that fail on the current design, each with the FAIL line it must
+# print and its reason (format in the file). They still run; a listed run
+# that passes or fails in another way fails the target.
 TOP_KNOWN := $(THC_ROOT)/dv/top/known_failures
 
 # short set for the mutants of the top-level modules
@@ -187,23 +188,10 @@ define top_check
 @status=0; \
 for run in $1; do \
   build=$$(echo $$run | cut -d: -f1); test=$$(echo $$run | cut -d: -f2); \
-  seed=$$(echo $$run | cut -d: -f3); log=$(TOP_DIR)/$$build.$$test.$$seed.log; \
-  rc=$$(cut -d' ' -f1 $(TOP_DIR)/$$build.$$test.$$seed.rc 2>/dev/null); \
-  result=$$(grep -E "^(PASS|FAIL) $$test" $$log 2>/dev/null | tail -n 1); \
-  asserts=$$(grep -c '^ERROR: .*assertion' $$log 2>/dev/null); \
-  known=$$(grep -v '^#' $(TOP_KNOWN) | grep -c "^$$build:$$test:$$seed " || true); \
-  if [ "$$rc" = 0 ] && [ "$$result" = "PASS $$test" ]; then \
-    if [ $$known -ne 0 ]; then \
-      echo "XPASS $$test ($$build, seed $$seed): listed in $(notdir $(TOP_KNOWN)) but passes"; status=1; \
-    else \
-      echo "PASS $$test ($$build, seed $$seed)"; \
-    fi; \
-  elif [ $$known -ne 0 ]; then \
-    echo "XFAIL $$test ($$build, seed $$seed): known issue, $${result:-no result line}, exit $${rc:-none}"; \
-  else \
-    echo "FAIL $$test ($$build, seed $$seed): $${result:-no result line}, exit $${rc:-none}, $${asserts:-0} assertion failures, see $$log"; \
-    status=1; \
-  fi; \
+  seed=$$(echo $$run | cut -d: -f3); name=$(TOP_DIR)/$$build.$$test.$$seed; \
+  python3 $(THC_ROOT)/dv/common/run_check.py --known $(TOP_KNOWN) --key $$build:$$test:$$seed \
+    --log $$name.log --rc $$name.rc --result $$test --label "$$test ($$build, seed $$seed)" \
+    || status=1; \
 done; \
 $(call bench_close,$2,$(call top_rc,$1))
 endef

@@ -42,16 +42,33 @@ def read_tasks(path):
 
 
 def read_known(path):
+    # a task name on a line of its own, then its expect and reason lines,
+    # indented (format in the header of the file)
     known = {}
+    name = None
     if not path.exists():
         return known
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if not line.strip() or line.lstrip().startswith("#"):
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
             continue
-        name, _, reason = line.strip().partition(" ")
-        if not reason.strip():
-            sys.exit(f"{path}:{number}: {name} has no reason")
-        known[name] = reason.strip()
+        if not raw[0].isspace():
+            name = raw.strip()
+            if " " in name or name in known:
+                sys.exit(f"{path}:{number}: {name!r} is not a new task name")
+            known[name] = {}
+            continue
+        field, _, value = raw.strip().partition(" ")
+        if name is None or field not in ("expect", "reason") or field in known[name] \
+                or not value.strip():
+            sys.exit(f"{path}:{number}: expected one expect and one reason line under a task")
+        known[name][field] = value.strip()
+    for name, entry in known.items():
+        if set(entry) != {"expect", "reason"}:
+            sys.exit(f"{path}: {name} needs an expect and a reason line")
+        try:
+            entry["pattern"] = re.compile(entry["expect"])
+        except re.error as error:
+            sys.exit(f"{path}: {name}: expect is no regular expression ({error})")
     return known
 
 
@@ -145,6 +162,9 @@ def run_task(task, root, build):
         return False, f"time-out at {task['limit']} s", seconds, log
     if task["kind"] == "sby":
         status = sby_status(workdir)
+        failed = failed_assertions(workdir) if status == "FAIL" else []
+        if failed:
+            status = f"FAIL, failed {', '.join(failed)}"
         return code == 0 and status == "PASS", status if status != "PASS" else "", seconds, log
     if task["kind"] == "reach":
         # The assertion is the negated cover, so its counterexample is the
@@ -202,10 +222,15 @@ def main():
         except OSError as error:
             passed, note, seconds, log = False, f"not run: {error}", 0.0, "-"
         name = task["name"]
-        if name in known:
-            verdict = "XPASS" if passed else "XFAIL"
-            note = ("listed in known_failures but passes" if passed
-                    else f"known failure: {known[name]}" + (f" ({note})" if note else ""))
+        if name in known and passed:
+            verdict = "XPASS"
+            note = f"listed in known_failures but passes, see {log}"
+        elif name in known and known[name]["pattern"].fullmatch(note):
+            verdict = "XFAIL"
+            note = f"known failure, {note}"
+        elif name in known:
+            verdict = "FAIL"
+            note = f"listed, but not with its expected failure: {note or 'no note'}, see {log}"
         else:
             verdict = "PASS" if passed else "FAIL"
             if not passed:

@@ -10,8 +10,9 @@ FORMAL_TASKS := $(THC_ROOT)/formal/run/tasks
 FORMAL_KNOWN := $(THC_ROOT)/formal/known_failures
 
 # One line per task with its result and run time, then the count. A task in
-# the known-failure list is reported as XFAIL and does not fail the target,
-# and a listed task that passes fails it until it is taken off the list.
+# the known-failure list that ends as its entry expects is reported as XFAIL
+# and does not fail the target. A listed task that passes or ends in another
+# way fails it.
 .PHONY: formal-tasks
 formal-tasks: $(THC_ROOT)/build/once/src/thc_pkg.sv
 	@python3 $(THC_ROOT)/formal/run/formal_run.py --root $(THC_ROOT) \
