@@ -3,7 +3,7 @@
 # pnr_report.py : layout results against the sign-off goals
 # =============================================================================
 
-# A missing report or section, an unparsed section or a missed goal exits 1.
+# A missing report or section, a line not understood or a missed goal exits 1.
 
 import argparse
 import re
@@ -12,6 +12,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+PATH_TYPES = {"setup": "max", "hold": "min"}
 
 
 class ReportError(Exception):
@@ -49,14 +50,60 @@ def routed_nets(lines):
     return counts["signal_nets"], counts["routed_nets"], unrouted
 
 
-def worst_path(lines, section):
-    text = "\n".join(lines)
-    start = re.search(r"^Startpoint: (\S+)", text, re.M)
-    end = re.search(r"^Endpoint: (\S+)", text, re.M)
-    slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", text, re.M)
-    if not (start and end and slack):
-        raise ReportError(f"section {section} holds no timed path")
-    return float(slack.group(1)), start.group(1), end.group(1)
+# Each timing section holds the worst slack of every path group, then the
+# worst path of each group. Every line must be one of these forms.
+GROUP_HEAD = re.compile(r"^Group\s+Slack$")
+GROUP_ROW = re.compile(r"^(\S+)\s+(-?\d+\.\d+)$")
+RULE = re.compile(r"^-+$")
+PATH_FIELD = re.compile(r"^(Startpoint|Endpoint|Path Group|Path Type|Corner|Scene): (\S+)(?: \(.*\))?$")
+TABLE_HEAD = re.compile(r"^Fanout\s+Delay\s+Time\s+Description$")
+TABLE_ROW = re.compile(r"^\s*(?:\d+\s+)?(?:-?\d+\.\d+\s+){1,2}(?:[\^v]\s+)?\S.*$")
+SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
+
+
+def group_slacks(lines, section, corner, path_type):
+    """Worst slack of each path group, {group: (slack, start, end)}."""
+    table = {}
+    paths = []
+    path = None
+    for number, line in enumerate(lines, 1):
+        field = PATH_FIELD.match(line)
+        slack = SLACK.match(line)
+        row = GROUP_ROW.match(line)
+        if not line.strip() or RULE.match(line) or GROUP_HEAD.match(line) or TABLE_HEAD.match(line):
+            continue
+        if field and field.group(1) == "Startpoint":
+            path = {"Startpoint": field.group(2)}
+            paths.append(path)
+        elif field and path is not None and field.group(1) not in path:
+            path[field.group(1)] = field.group(2)
+        elif slack and path is not None and "slack" not in path:
+            path["slack"] = float(slack.group(1))
+        elif row and not paths and row.group(1) not in table:
+            table[row.group(1)] = float(row.group(2))
+        elif path is not None and TABLE_ROW.match(line):
+            continue
+        else:
+            raise ReportError(f"section {section}, line {number} not understood: {line.strip()!r}")
+
+    if not table:
+        raise ReportError(f"section {section} holds no path group")
+    groups = {}
+    for path in paths:
+        missing = {"Endpoint", "Path Group", "Path Type", "slack"} - set(path)
+        if missing:
+            raise ReportError(f"section {section}: path from {path['Startpoint']} has no {', '.join(sorted(missing))}")
+        seen = path.get("Corner", path.get("Scene"))
+        if path["Path Type"] != path_type or seen not in (None, corner):
+            raise ReportError(f"section {section}: path from {path['Startpoint']} is {path['Path Type']} "
+                              f"at {seen}, not {path_type} at {corner}")
+        if path["Path Group"] in groups:
+            raise ReportError(f"section {section}: two paths of group {path['Path Group']}")
+        groups[path["Path Group"]] = (path["slack"], path["Startpoint"], path["Endpoint"])
+    if set(groups) != set(table) or any(abs(groups[name][0] - table[name]) > 0.05 for name in table):
+        raise ReportError(f"section {section}: group slacks {table} and worst paths "
+                          f"{ {name: value[0] for name, value in groups.items()} } disagree")
+    return groups
 
 
 def drc_count(path):
@@ -99,10 +146,16 @@ def main():
         for corner in CORNERS:
             for check in CHECKS:
                 name = f"{check}_{corner}"
-                slack, start, end = worst_path(sections[name], name)
-                print(f"{check:5} slack {corner:3}      {slack:8.1f} ps  {start} -> {end}")
-                if slack < 0:
-                    failures.append(f"{check} slack {slack:.1f} ps at {corner}")
+                groups = group_slacks(sections[name], name, corner, PATH_TYPES[check])
+                worst = min(groups, key=lambda group: groups[group][0])
+                slack, start, end = groups[worst]
+                print(f"{check:5} slack {corner:3}      {slack:8.1f} ps  {worst}: {start} -> {end}")
+                for group in sorted(groups):
+                    print(f"  {group:<18} {groups[group][0]:8.1f} ps")
+                for group in sorted(groups):
+                    if groups[group][0] < 0:
+                        failures.append(f"{check} slack {groups[group][0]:.1f} ps at {corner}, "
+                                        f"group {group}: {groups[group][1]} -> {groups[group][2]}")
     except (ReportError, OSError, ValueError) as error:
         print(f"FAIL pnr report: {error}")
         return 1

@@ -3,7 +3,8 @@
 # =============================================================================
 
 # Runs after the final report, on the extracted parasitics of the routed
-# design, and writes one file for syn/pnr_report.py.
+# design, and writes one file for syn/pnr_report.py. The timing sections
+# come from pnr_signoff_timing.tcl, which needs only the timer.
 
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set channel [open $report_file w]
@@ -42,20 +43,7 @@ puts $channel "end routed_nets"
 close $channel
 
 # -----------------------------------------------------------------------------
-# Worst path at each corner
+# Slack at each corner
 # -----------------------------------------------------------------------------
 
-foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set channel [open $report_file a]
-    puts $channel "section ${check}_$corner"
-    close $channel
-    sta::redirect_file_append_begin $report_file
-    report_checks -path_delay $delay -corner $corner -group_path_count 1 \
-      -fields {fanout} -digits 1
-    sta::redirect_file_end
-    set channel [open $report_file a]
-    puts $channel "end ${check}_$corner"
-    close $channel
-  }
-}
+source [file join [file dirname [info script]] pnr_signoff_timing.tcl]
