@@ -72,12 +72,12 @@ Other targets:
 | `make test` | every unit and top-level bench on fixed seeds, `TEST_JOBS` simulations at a time (6 by default); each run's log is under `build/test/<bench>/`, and `build/test/summary.txt` gives each bench's result, wall time and longest run |
 | `make test-<bench>` | one bench, its runs side by side |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | the benches of `make test` built again in Verilator: line and branch coverage of `rtl/` per file and in total (90% of each wanted, exclusions with their reasons in `dv/coverage/exclusions`) and the test plan's cover points by name; report in `build/coverage/report.txt` |
-| `make formal` | every SymbiYosys and eqy proof task, `FORMAL_JOBS` (4) at a time, one line per task with its time; tasks listed in `formal/known_failures` report XFAIL |
+| `make coverage` | the benches of `make test` built again in Verilator: line and branch coverage of `rtl/` per file and in total (90% of each wanted, exclusions with their reasons in `dv/coverage/exclusions`, each found by the text of its lines, and the report fails when that text changes) and the test plan's cover points by name; report in `build/coverage/report.txt` |
+| `make formal` | every SymbiYosys and eqy proof task, `FORMAL_JOBS` (4) at a time, one line per task with its time; a task listed in `formal/known_failures` reports XFAIL only if it ends as its entry expects |
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci`, `MUTANT_JOBS` rows at a time (2 by default) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
-| `make pnr-synth`, `make pnr`, `make pnr-report` | synthesis, place and route under the stock flow and the report check of the reduced build, or of one unit with `PNR_TOP`, `PNR_F` and `PNR_NAME` |
+| `make pnr-synth`, `make pnr`, `make pnr-report` | synthesis, place and route under the stock flow and the report check of the reduced build, or of one unit with `PNR_TOP`, `PNR_F` and `PNR_NAME`; the report check judges the worst slack of every path group (asynchronous, clk, clk_io) at each corner, setup and hold, and `syn/report_case` holds a small case that it fails on a port path |
 | `make eqcheck` | the routed (or synthesized) netlist against its RTL |
 | `make gls` | the reduced build's synthesized netlist in the two-socket bench (test smoke), started from X, with a check that every control output is known once reset ends |
 | `make test-top-failover` | the top-level failover, restore, outage, reset and peer-lost runs (part of `make test`) |
@@ -143,8 +143,8 @@ run again.
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) (earlier design) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) (earlier design) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +158.9 ps (+18.2 ps by the layout estimate), thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` (earlier design) |
-| Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps (earlier design) | `make pnr PNR_TOP=...` |
-| Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run | `make pnr-synth`, `make pnr` |
+| Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps (earlier design). The slacks were read by the earlier report check, which judged only the first path group of each corner and check, so they may be recovery and removal slack or clk-group slack alone, without the port paths (clk_io); not measured again with the corrected check | `make pnr PNR_TOP=...` |
+| Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
 | One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 5 lines gone (m10, m19, m20, m26, m29), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 13.5 minutes at 4 rows at a time | `make mutants` |
@@ -153,9 +153,11 @@ run again.
 
 ## Known issues
 
-Each line gives an open item and its reason. The listed bench runs still run
-and are reported as XFAIL (`dv/llr/known_failures`, `dv/link/known_failures`,
+Each line gives an open item and its reason. The listed bench runs and
+proof tasks still run (`dv/llr/known_failures`, `dv/link/known_failures`,
 `dv/top/known_failures`, `dv/mesh/known_failures`, `formal/known_failures`).
+Each entry gives the FAIL line or proof ending it expects, and a listed run
+is reported as XFAIL only if it ends that way with no RTL assertion error.
 
 Data loss and hangs, which a release must not have:
 
@@ -185,7 +187,10 @@ Targets and other items:
 - Target 1 on both planes is 82.8% to 83.2% against 90%, and the even mix
   68.5% to 68.8% on one plane and 52.9% to 53.4% on both, each measured over
   40,000 cycles after a 30,000-cycle warm-up (within 0.4 points of the
-  100,000-cycle window used before). The split intake lifted both-plane
+  100,000-cycle window used before). After the window these runs drain,
+  check that every transaction completed exactly once and read the error
+  log, as the other runs do, and pass those checks, so they fail on the
+  shortfall alone (`make test-top`). The split intake lifted both-plane
   target 1 from 46.2% to 47.1% and the one-plane even mix from 51.0%. The
   hold-time monitor of the target1_both run names out_trk's bank entries as
   the limiting resource (a bank full in about 15% of cycles). out_trk
@@ -248,7 +253,9 @@ Targets and other items:
   97.0% of branches (1,168 of 1,204), and hit 138 of the 147 cover points,
   with 7 listed in `dv/coverage/exclusions` with their reasons and 2
   missed (the lane-map plane bins, sampled only by the mesh build, which
-  did not finish), so the target fails. The top-level runs added since
+  did not finish), so the target fails. Those figures were taken while the
+  exclusion for the training state default named the lock decision above
+  it instead, and were not measured again. The top-level runs added since
   (credit exhaustion, error responses, snoop retries on plane 1, plane 1's
   tunnel) are not yet in its run list, and would hit bins that are listed.
   The coverage build keeps RTL functions apart and was seen to order a
@@ -263,7 +270,11 @@ Targets and other items:
   swap passed 8 GB. Two units, thc_llr and thc_train, were placed and
   routed from the same settings on an earlier design with every net
   routed, no DRC violation and positive setup and hold slack at both
-  corners. Every unit of the reduced build is proved equal to its RTL on
+  corners. Those slacks were read by the earlier report check, which
+  judged only the first path group of each corner and check, so they may
+  be recovery and removal slack or clk-group slack alone, and the port
+  paths were not judged. The layouts were not run again with the corrected
+  check. Every unit of the reduced build is proved equal to its RTL on
   its own, but the logic of thc_top, thc_plane and thc_txn between them is
   not, and whole-block equivalence ended with no answer after 3,000 s.
 - The gate-level run (`make gls`) fails on the current design: started from
