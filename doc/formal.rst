@@ -688,9 +688,11 @@ processor time is the better measure of a task's work, because the wall time
 grows with the load of the other users.
 
 A task that fails or ends undecided on the current design is listed in
-formal/known_failures with its reason. It still runs, is reported as XFAIL
-and does not fail the target. A listed task that passes is reported as XPASS
-and fails the target until its line is removed. ``FORMAL_ONLY`` names a
+formal/known_failures with its reason and the ending it is expected to
+have, the runner's time-out or the status that SymbiYosys leaves. It still
+runs, and if it ends that way it is reported as XFAIL and does not fail
+the target. A listed task that passes is reported as XPASS, and a listed
+task that ends in another way as FAIL, and either fails the target. ``FORMAL_ONLY`` names a
 subset of the tasks, for a rerun of one proof.
 
 The run times in the table below were measured task by task under
