@@ -56,6 +56,7 @@ module thc_backplane
   int unsigned skew_max    = MaxSkew;
   int unsigned reseat_req  = 0;
   bit          crc_spoil   = 1'b0;
+  int unsigned delay_now   = Delay;
 
   // injected events
   longint unsigned cnt_flip_events;
@@ -166,6 +167,12 @@ module thc_backplane
   // leaves every row and column check clean and fails the CRC.
   function automatic void set_crc_spoil(bit on);
     crc_spoil = on;
+  endfunction
+
+  // A shorter delay than the parameter, from 1 up. Set before the channel
+  // carries flits, because a change reorders the words in the ring.
+  function automatic void set_delay(int unsigned cycles);
+    delay_now = (cycles == 0) ? 1 : (cycles > Delay) ? Delay : cycles;
   endfunction
 
   // mode: 0 zeros, 1 noise
@@ -354,7 +361,7 @@ module thc_backplane
 
       // delay, skew, bit offset and lane order
       for (int i = 0; i < NumLanes; i++) begin
-        index    = (wr_ptr + Depth - (Delay - 1) - skew[i]) % Depth;
+        index    = (wr_ptr + Depth - (delay_now - 1) - skew[i]) % Depth;
         current  = ring[index][i];
         pair     = {current, last_out[i]};
         out_lane = reversed ? (NumLanes - 1 - i) : i;

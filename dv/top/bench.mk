@@ -130,7 +130,19 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:resend_meets_answer:66 \
                      full:replay_limit:87 \
                      full:snoop_retry_planes:90 \
-                     full:tunnel_p1:91
+                     full:tunnel_p1:91 \
+                     full:relink_tunnel:101 \
+                     full:lost_relink_01:102 \
+                     reduced:lost_relink_01:102 \
+                     full:lost_relink_10:103 \
+                     full:lost_relink_both:104 \
+                     full:reset_skew:105:+skew_delay=12 \
+                     full:reset_skew:106:+skew_delay=30 \
+                     full:reset_skew:107:+skew_delay=45 \
+                     full:ack_hang:108 \
+                     full:ack_hang_both:109 \
+                     full:ack_cross:110 \
+                     reduced:ack_cross:110
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

@@ -1356,6 +1356,7 @@ module tb_top;
 `include "tb_top_reset_cases.svh"
 `include "tb_top_resend_cases.svh"
 `include "tb_top_cover_cases.svh"
+`include "tb_top_relink_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1448,6 +1449,14 @@ module tb_top;
           "tunnel_p1":         test_tunnel_p1();
           "sr8_apb":           test_sr8_apb();
           "sr8_det_zero":      test_sr8_det_zero();
+          "relink_tunnel":     test_relink_tunnel();
+          "lost_relink_01":    test_lost_relink(0, 100, 1'b0);
+          "lost_relink_10":    test_lost_relink(1, 150, 1'b0);
+          "lost_relink_both":  test_lost_relink(1, 150, 1'b1);
+          "reset_skew":        test_reset_skew();
+          "ack_hang":          test_ack_hang();
+          "ack_hang_both":     test_ack_hang_both();
+          "ack_cross":         test_ack_cross();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

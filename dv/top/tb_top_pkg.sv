@@ -146,6 +146,14 @@ package tb_top_pkg;
     longint unsigned order_sent [NumSockets][2];
     longint unsigned order_seen [NumSockets][2];
 
+    // Snoops of one stream reach the cache in the order the home sent them.
+    // A retry may bring a lost snoop late, so a snoop that arrives more than
+    // snoop_span cycles after it was sent is not checked.
+    bit              check_snoop_order;
+    longint          snoop_span;
+    longint unsigned snoop_sent [NumSockets][2];
+    longint unsigned snoop_seen [NumSockets][2];
+
     longint unsigned sent_count;
     longint unsigned matched_count;
     longint unsigned completions;
@@ -162,9 +170,13 @@ package tb_top_pkg;
       foreach (cleanup_allowed[s]) cleanup_allowed[s] = 1'b0;
       cleanup_strict = 1'b0;
       check_order = 1'b0;
+      check_snoop_order = 1'b0;
+      snoop_span = 16_384;
       foreach (order_sent[s, t]) begin
         order_sent[s][t] = 0;
         order_seen[s][t] = 0;
+        snoop_sent[s][t] = 0;
+        snoop_seen[s][t] = 0;
       end
     endfunction
 
@@ -266,6 +278,10 @@ package tb_top_pkg;
         order_sent[1-src][stream_of(item.hdr.addr)]++;
         entry.order = order_sent[1-src][stream_of(item.hdr.addr)];
       end
+      if (item.hdr.op inside {FOP_SNP_SHARED, FOP_SNP_INV}) begin
+        snoop_sent[1-src][stream_of(item.hdr.addr)]++;
+        entry.order = snoop_sent[1-src][stream_of(item.hdr.addr)];
+      end
       if (item.hdr.op inside {FOP_SNP_RSP, FOP_SNP_DATA} && retry_pending.exists(item.hdr.addr)) begin
         entry.optional = 1'b1;
         retry_pending.delete(item.hdr.addr);
@@ -292,7 +308,18 @@ package tb_top_pkg;
           flight[key].delete(n);
           if (flight[key].size() == 0) flight.delete(key);
           if (!entry.optional) in_flight--;
-          if (check_order && entry.order != 0) begin
+          if (check_snoop_order && entry.order != 0 && entry.op inside {FOP_SNP_SHARED, FOP_SNP_INV}) begin
+            if (cycle - entry.sent <= snoop_span) begin
+              if (entry.order < snoop_seen[dst][stream_of(item.hdr.addr)]) begin
+                error($sformatf("die %0d got %s line %h sent at %0d after a later snoop of stream %0d",
+                                dst, item.hdr.op.name(), item.hdr.addr, entry.sent,
+                                stream_of(item.hdr.addr)));
+              end else begin
+                snoop_seen[dst][stream_of(item.hdr.addr)] = entry.order;
+              end
+            end
+          end else if (check_order && entry.order != 0 &&
+                       !(entry.op inside {FOP_SNP_SHARED, FOP_SNP_INV})) begin
             if (entry.order < order_seen[dst][stream_of(item.hdr.addr)]) begin
               error($sformatf("die %0d got %s line %h sent at %0d after a later request of stream %0d",
                               dst, item.hdr.op.name(), item.hdr.addr, entry.sent,
@@ -634,6 +661,12 @@ package tb_top_pkg;
     int unsigned answer_delay [line_addr_t];
     timed_msg_t  delayed [$];
 
+    // COMP_ACKs held for a random time in cycles, or kept until release_acks
+    int unsigned ack_hold_min = 0;
+    int unsigned ack_hold_max = 0;
+    bit          ack_keep     = 1'b0;
+    fab_dat_t    kept_acks [$];
+
     function new(int unsigned socket, top_port port, int unsigned line_count);
       this.socket = socket;
       this.port = port;
@@ -674,6 +707,7 @@ package tb_top_pkg;
       free_tags.delete();
       delayed.delete();
       answer_delay.delete();
+      kept_acks.delete();
       for (int t = 0; t < CacheTags; t++) begin
         free_tags.push_back(t);
         tag_line[t] = -1;
@@ -876,8 +910,25 @@ package tb_top_pkg;
     function void ack(fab_dat_t item);
       fab_dat_t answer;
       answer = make_msg(FOP_COMP_ACK, item.hdr.addr, item.hdr.ack_id, '0, ST_I, '0);
-      port.push(answer);
+      if (ack_keep) kept_acks.push_back(answer);
+      else if (ack_hold_max != 0) hold(answer, $urandom_range(ack_hold_max, ack_hold_min));
+      else port.push(answer);
       ref_model.send(socket, answer, ST_I, 1'b0, '0);
+    endfunction
+
+    function void release_acks();
+      while (kept_acks.size() > 0) port.push(kept_acks.pop_front());
+    endfunction
+
+    // a message for the port after a wait, in order of readiness
+    function void hold(fab_dat_t item, int unsigned wait_cycles);
+      timed_msg_t entry;
+      int unsigned at;
+      entry.msg = item;
+      entry.ready = port.now + wait_cycles;
+      at = delayed.size();
+      while (at > 0 && delayed[at-1].ready > entry.ready) at--;
+      delayed.insert(at, entry);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -936,15 +987,8 @@ package tb_top_pkg;
       end
       if (wb_phase[n] == WB_NONE) set_state(n, final_state);
       if (answer_delay.exists(item.hdr.addr)) begin
-        timed_msg_t entry;
-        entry.msg = answer;
-        entry.ready = port.now + answer_delay[item.hdr.addr];
+        hold(answer, answer_delay[item.hdr.addr]);
         answer_delay.delete(item.hdr.addr);
-        begin
-          int unsigned at = delayed.size();
-          while (at > 0 && delayed[at-1].ready > entry.ready) at--;
-          delayed.insert(at, entry);
-        end
       end else begin
         port.push(answer);
       end
