@@ -76,7 +76,8 @@ TOP_LONG ?= full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
             full:t2_control:31 full:reset_ports_short:73 full:ft3b_carrier_down:54 \
             full:retrain_mid:64 full:retrain_replay:39 full:t2_kill_p1:32 \
             full:peer_lost_wb_queue:68 full:reset_ports_alone:71 reduced:random:12 \
-            full:hold_stream1_slow:65 reduced:reset_ports_mid:75 full:hold_stream1:65
+            full:hold_stream1_slow:65 reduced:reset_ports_mid:75 full:hold_stream1:65 \
+            full:relink_tunnel:101 full:ack_hang_both:109 full:ack_hang:108
 
 # Runs that fail on the current design, each with its reason. They still run;
 # a listed run that passes fails the target until it is taken off the list.

@@ -183,8 +183,10 @@
              homes[1].open_count() + ports[0].queued() + ports[1].queued();
       if (open != 0) @(posedge clk);
     end while (open != 0 && cycle - start < bound);
-    if (open != 0) problem($sformatf("%s: %0d transactions open at the dies after %0d cycles",
-                                     what, open, bound));
+    if (open != 0)
+      problem($sformatf("%s: %0d transactions open at the dies after %0d cycles (die 0 holds %0d rsp credits with %0d rsp messages waiting, die 1 %0d with %0d)",
+                        what, open, bound, ports[0].tx_credits[ChRsp], ports[0].tx_queue[ChRsp].size(),
+                        ports[1].tx_credits[ChRsp], ports[1].tx_queue[ChRsp].size()));
   endtask
 
   // peer lost and cleanup done on socket s, by a deadline
