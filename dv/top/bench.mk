@@ -143,7 +143,10 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:ack_hang:108 \
                      full:ack_hang_both:109 \
                      full:ack_cross:110 \
-                     reduced:ack_cross:110
+                     reduced:ack_cross:110 \
+                     reduced:relink_tunnel:111:+plane0_delay=32:+relink_first=60:+relink_last=200:+relink_step=10 \
+                     reduced:ack_hang:112 \
+                     reduced:reset_skew:105:+skew_delay=12
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

@@ -298,20 +298,34 @@
     int unsigned rounds;
     longint killed;
     longint home_at;
+    longint first;
+    longint last;
+    longint step;
+    int unsigned plane0_delay;
+    if (!$value$plusargs("relink_first=%d", first)) first = RelinkFirst;
+    if (!$value$plusargs("relink_last=%d", last)) last = RelinkLast;
+    if (!$value$plusargs("relink_step=%d", step)) step = RelinkStep;
+
+    // A shorter plane 0 trains sooner, which moves its link-up into a short
+    // tunnel, as in the reduced build.
+    if ($value$plusargs("plane0_delay=%d", plane0_delay)) set_plane_delays(plane0_delay, Delay);
     reset_full_traffic();
     ref_model.check_snoop_order = 1'b1;
     run_full_traffic();
     hits = 0;
     rounds = 0;
-    for (longint after = RelinkFirst; after <= RelinkLast; after += RelinkStep) begin
+    for (longint after = first; after <= last; after += step) begin
       tun_arm();
       up_arm();
       killed = cycle;
       kill_plane(0, 1'b0);
       repeat (after) @(posedge clk);
       revive_plane(0);
+      // a side that sees plane 0 up before it asks for the tunnel sends none
       while ((up_at[0][0] < 0 || up_at[1][0] < 0 || tun_last_at[0] < 0 || tun_last_at[1] < 0) &&
-             cycle - killed < ResumeWait) @(posedge clk);
+             cycle - killed < ResumeWait &&
+             !(up_at[0][0] >= 0 && up_at[1][0] >= 0 && cycle - up_at[0][0] > Settle &&
+               cycle - up_at[1][0] > Settle)) @(posedge clk);
       tun_armed = 1'b0;
       up_armed = 1'b0;
       rounds++;
@@ -328,7 +342,8 @@
                  after, killed, s, tun_good[s], tun_len[s], r,
                  tun_header_at[s] < 0 ? -1 : tun_header_at[s] + Delay,
                  tun_last_at[s] < 0 ? -1 : tun_last_at[s] + Delay, up_at[r][0], s,
-                 up_at[s][0] < 0 ? -1 : up_at[s][0] + Delay, hit ? ", inside the tunnel" : "");
+                 up_at[s][0] < 0 ? -1 : up_at[s][0] + u_bp_p0_ab.delay_now,
+                 hit ? ", inside the tunnel" : "");
       end
       if (up_at[0][0] < 0 || up_at[1][0] < 0) begin
         problem($sformatf("plane 0 did not link again within %0d cycles of the fault at %0d",
