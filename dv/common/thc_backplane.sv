@@ -61,6 +61,7 @@ module thc_backplane
   hdr_t        inject_hdr  = '0;
   int unsigned late_lane   = 0;
   int unsigned late_cycles = 0;
+  int unsigned delay_now   = Delay;
 
   // injected events
   longint unsigned cnt_flip_events;
@@ -186,6 +187,12 @@ module thc_backplane
 
   function automatic void set_crc_spoil(bit on);
     crc_spoil = on;
+  endfunction
+
+  // A shorter delay than the parameter, from 1 up. Set before the channel
+  // carries flits, because a change reorders the words in the ring.
+  function automatic void set_delay(int unsigned cycles);
+    delay_now = (cycles == 0) ? 1 : (cycles > Delay) ? Delay : cycles;
   endfunction
 
   // mode: 0 zeros, 1 noise
@@ -424,7 +431,7 @@ module thc_backplane
 
       // delay, skew, bit offset and lane order
       for (int i = 0; i < NumLanes; i++) begin
-        index    = (wr_ptr + Depth - (Delay - 1) - skew[i] - ((i == late_lane) ? late_cycles : 0)) % Depth;
+        index    = (wr_ptr + Depth - (delay_now - 1) - skew[i] - ((i == late_lane) ? late_cycles : 0)) % Depth;
         current  = ring[index][i];
         pair     = {current, last_out[i]};
         out_lane = reversed ? (NumLanes - 1 - i) : i;

@@ -79,7 +79,8 @@ TOP_LONG ?= full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
             full:t2_control:31 full:reset_ports_short:73 full:ft3b_carrier_down:54 \
             full:retrain_mid:64 full:retrain_replay:39 full:t2_kill_p1:32 \
             full:peer_lost_wb_queue:68 full:reset_ports_alone:71 reduced:random:12 \
-            full:hold_stream1_slow:65 reduced:reset_ports_mid:75 full:hold_stream1:65
+            full:hold_stream1_slow:65 reduced:reset_ports_mid:75 full:hold_stream1:65 \
+            full:relink_tunnel:101 full:ack_hang_both:109 full:ack_hang:108
 
 # Runs that fail on the current design, each with the FAIL line it must
 # print and its reason (format in the file). They still run; a listed run
@@ -142,7 +143,22 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:wb_one_plane:105 \
                      full:wb_one_plane:106 \
                      full:t2_wb_flood_p0:111 \
-                     full:t2_wb_flood_p1:112
+                     full:t2_wb_flood_p1:112 \
+                     full:relink_tunnel:101 \
+                     full:lost_relink_01:102 \
+                     reduced:lost_relink_01:102 \
+                     full:lost_relink_10:103 \
+                     full:lost_relink_both:104 \
+                     full:reset_skew:105:+skew_delay=12 \
+                     full:reset_skew:106:+skew_delay=30 \
+                     full:reset_skew:107:+skew_delay=45 \
+                     full:ack_hang:108 \
+                     full:ack_hang_both:109 \
+                     full:ack_cross:110 \
+                     reduced:ack_cross:110 \
+                     reduced:relink_tunnel:111:+plane0_delay=32:+relink_first=60:+relink_last=200:+relink_step=10 \
+                     reduced:ack_hang:112 \
+                     reduced:reset_skew:105:+skew_delay=12
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state

@@ -1459,6 +1459,7 @@ module tb_top;
 `include "tb_top_cover_cases.svh"
 `include "tb_top_error_cases.svh"
 `include "tb_top_flood_cases.svh"
+`include "tb_top_relink_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1560,6 +1561,14 @@ module tb_top;
           "wb_one_plane":      test_wb_heavy_one_plane();
           "t2_wb_flood_p0":    test_t2_wb_flood(0);
           "t2_wb_flood_p1":    test_t2_wb_flood(1);
+          "relink_tunnel":     test_relink_tunnel();
+          "lost_relink_01":    test_lost_relink(0, 100, 1'b0);
+          "lost_relink_10":    test_lost_relink(1, 150, 1'b0);
+          "lost_relink_both":  test_lost_relink(1, 150, 1'b1);
+          "reset_skew":        test_reset_skew();
+          "ack_hang":          test_ack_hang();
+          "ack_hang_both":     test_ack_hang_both();
+          "ack_cross":         test_ack_cross();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
