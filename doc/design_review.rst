@@ -525,6 +525,130 @@ was shown by a failing case or a failing path.
      - With the timing change, dv/top runs ft2_nested_copy on seeds 51 to
        54, 57 and 58 pass; ``make test-llr`` passes, and ``make test`` and
        ``make formal-handoff`` run on the design with the fix.
+   * - F-11
+     - Plane 0 is taken down by an undecodable run and tunneled on plane 1
+       under heavy traffic, and trains again while the last tunneled items
+       still arrive. The item that reached plane 0's receiver in the cycle
+       its link started was neither counted nor delivered, the rest of the
+       tunnel then failed the number check, and later plane-1 flits of
+       stream 0 reached the die ahead of them (snoops of one stream out of
+       order).
+     - Order broken
+     - A resumed link start applies the normal receive update, so a
+       tunneled item taken in that cycle is counted and delivered, also for
+       a nested run and the end of its enclosing tunnel (section 5.6), with
+       the assertions llr_rx_start_stopped and llr_rx_tunnel_counted.
+     - dv/llr phase relink_in_tunnel (``make test-llr``); dv/top runs
+       relink_tunnel on both builds (``make test-top-failover``), with the
+       stream order of requests and snoops checked at the dies.
+   * - F-12
+     - The peer is lost by time-out and comes back empty. Plane p links
+       first and plane q trains 100 to 150 cycles later with both sides
+       kept. The cleanup had not cleared link retry, so LAST_GOOD kept its
+       old value, plane q resumed the old numbers and requests from before
+       the loss reached the dies after newer ones.
+     - Order broken, hang
+     - The peer-lost flush clears link retry of both planes (next and
+       expected number 0, empty replay buffer and tunnel state, LAST_GOOD
+       0xFF, idle fill from the seed) until a plane links (section 5.9).
+     - dv/llr phase peer_lost_clear (``make test-llr``); dv/top runs
+       lost_relink_01 on both builds, lost_relink_10 and lost_relink_both
+       (``make test-top-failover``).
+   * - F-13
+     - One bridge is reset while the other cleans up, with backplane delays
+       d and d + 1 on the two planes, so both planes link from empty one
+       cycle apart. Plane 1's start mode was taken from the side's live
+       kept state, which plane 0's link-up set in the cycle of plane 1's up
+       edge (assertion llr_resume_stable).
+     - Assertion error, start mode by timing
+     - Each plane holds the start mode that its own handshake matched from
+       the link-up edge on (section 5.3), with the assertion
+       plane_start_matched.
+     - dv/top runs reset_skew with d = 12, 30 and 45 and on the reduced
+       build (``make test-top-failover``).
+   * - F-14
+     - The peer is lost while die COMP_ACKs wait in out_trk. The COMP_ACK
+       queues were flushed only in the cycle of the loss, refilled, and
+       kept the die's rsp credits, which in_trk shares, so the home answers
+       that in_trk's cleanup waits for were never sent and the cleanup hung
+       with training held. A COMP_ACK kept across the cleanup also reached
+       the new peer after the relink.
+     - Hang
+     - From the start of the cleanup until a plane links again, out_trk
+       takes every die COMP_ACK, drops it without an error and returns its
+       credit (section 5.9).
+     - dv/outtrk cases "Peer lost" and "COMP_ACK across a loss"
+       (``make test-outtrk``); dv/top runs ack_hang on both builds,
+       ack_hang_both and ack_cross on both builds
+       (``make test-top-failover``).
+   * - F-15
+     - Each die writes back dirty lines as fast as it can while it reads
+       other lines, and plane p is killed. A WB with no free writeback line
+       place waited at the head of its stream's request queue, the stream's
+       reads waited behind it, and 32 waiting requests held the die's whole
+       request channel. One socket completed 137 to 299 reads in 16,000
+       cycles against about 10,900 for the other, and the direction that
+       carries their data was 51.8% to 55.4% busy against 85% (target 2).
+     - Target missed
+     - A WB is allocated like any other request and waits for its line
+       place in a grant queue of its stream (64 WBs, reduced build 32),
+       granted in allocation order, so reads and upgrades pass it until
+       that queue is full (sections 3.5 and 3.8).
+     - dv/outtrk case "Held lines" (``make test-outtrk``); dv/top runs
+       t2_wb_flood_p0 and t2_wb_flood_p1 (``make test-top-failover``): 99.9%
+       in each direction and about 9,700 to 10,000 reads per socket.
+   * - F-16
+     - Error log fields, one error at a time: a b2d credit return without
+       bit 30, die and link bad opcodes without the opcode or type, unknown
+       IDs and duplicates without the line's STREAM, the MTYPE or the
+       PLANE, pack and unpack credit overflows without any context, and
+       ERR_TRAIN without bit 31 for frames that do not line up (39 of 40
+       cases wrong).
+     - Minor
+     - Every field of the error table is filled for every source of each
+       code (section 6). PLANE of a link message is the plane that carries
+       its stream when the error is logged.
+     - dv/top run err_log (``make test-top``), all 40 cases; field checks in
+       ``make test-intrk``, ``make test-outtrk`` and ``make test-pack``.
+   * - F-17
+     - In a change of lane width under traffic, an idle flit that left
+       ahead of sequenced flits numbered before it raised lane control's
+       next never-sent number, so the first new flits did not count as new,
+       S-1 was taken late and flits after it left under the old map (15 in
+       8 changes).
+     - Flits undecodable until a replay
+     - The next never-sent number is taken from the first flit of a link
+       and then from first transmissions only (section 5.5).
+     - dv/link run width_turns, every flit's map over eight changes
+       (``make test-link``).
+   * - F-18
+     - Zero-load latency, die port to die port: SNP_INV 35 cycles, SNP_RSP
+       37, SNP_DATA 36, the COMP of an UPGRADE or a writeback and ERR 33,
+       against 32 (section 8).
+     - Budget missed
+     - Queues on the snoop path pass a message through when empty, in_trk's
+       snoop table takes a snoop in its arrival cycle, and in_trk's link
+       response queue passes a COMP through. The snoop retry window figures
+       of section 3.5 follow (D_tx 10). SNP_RSP (35) and SNP_DATA (34) still
+       miss after two attempts, and are listed as known failures.
+     - dv/top runs latency_all and latency_snoop (``make test-top``,
+       listed), latency, snoop_race and snoop_race_dirty.
+   * - F-19
+     - Checks that passed more than they should: the layout report judged
+       only the first path group of each corner and check (a small case
+       with a port path at -580.7 ps passed); a coverage exclusion kept its
+       line number after the line moved, so it excluded the training lock
+       decision; a listed known failure passed whatever way it failed; and
+       a throughput run that missed its figure skipped its drain and
+       exactly-once checks.
+     - Weak checks
+     - The report judges every path group of every corner and check. An
+       exclusion is found by the text of its lines and fails when that text
+       changes. A known failure names the FAIL line or proof ending it
+       expects, and an RTL assertion always fails. Every throughput run runs
+       its end checks and fails on its shortfall after them.
+     - ``syn/report_case`` (``make pnr-report`` on its reports),
+       ``make coverage``, ``make test`` and ``make formal`` judging.
 
 4 Review of the split intake
 ============================
