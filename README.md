@@ -111,12 +111,20 @@ run again.
 | Reset of the bridge alone, in mid-traffic, cut into an APB access, for one clock edge, and a first access in the cycle after it ends, with die messages and credits driven during the reset | no transfer accepted in reset, the specification's outcome after it | passes (reset_alone, reset_mid_traffic, reset_first_access, reset_peer_mid, reset_ports_alone, reset_ports_mid, reset_ports_cut, reset_ports_short, reduced reset_ports_mid) | `make test-top-failover` |
 | Peer retry meeting the die's clean snoop answer, swept one cycle at a time | the answer sent again with the retry's epoch in exactly the three cycles of specification section 3.7, one answer at the home | passes: resent at 3 consecutive offsets | `make test-top-failover` (resend_meets_answer) |
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check (earlier design) |
+| Failover (target 2) under a writeback flood: each die writes back its dirty lines at up to 2 a cycle while it reads other lines at up to 2 a cycle, 64-cycle backplane and homes, plane 0 or plane 1 killed; data slots per direction over 16,000 cycles from 2,000 cycles after the handoff | at least 85% each way, every transaction once | 99.9% and 99.9% with each plane killed, about 9,700 to 10,000 reads per socket in the window, resume 321 to 323 cycles; on the design before the writeback grant queue 55.4% and 51.8% in one direction, with 137 to 299 reads on the starved socket | `make test-top-failover` (t2_wb_flood_p0, t2_wb_flood_p1) |
+| Failover (target 2) with every dirty line written back, six operations a cycle (ten on one plane with the other disabled) | at least 85% each way | 98.7% to 99.9%, resume 309 to 320 cycles | `make test-top-failover` (t2_wb_p0, t2_wb_p1, wb_one_plane) |
+| Plane 0 links again while its tunnel on plane 1 still arrives, relink swept from 120 to 440 cycles after the fault (60 to 200 on the reduced build) | every tunneled flit once and in order, requests and snoops of a stream in order at the dies | passes on both builds; on the design before the fix the relink at 180 cycles delivered a stream-0 RD_SHARED after a later request | `make test-top-failover` (relink_tunnel), `make test-llr` (relink_in_tunnel) |
+| Peer lost by time-out, the planes brought back one after the other (100 to 150 cycles apart), also with both sides losing each other | LAST_GOOD 0xFF after the cleanup, no request from before the loss at a die | passes on both builds (lost_relink_01, lost_relink_10, lost_relink_both) | `make test-top-failover`, `make test-llr` (peer_lost_clear) |
+| Reset of one bridge for 1, 200, 3,000 and 5,800 edges with plane delays d and d + 1 (d = 12, 30, 45), planes linking one cycle apart | no assertion error, traffic as the reference model | passes on both builds (reset_skew) | `make test-top-failover` |
+| COMP_ACKs held by the caches when the peer is lost, with the die's rsp credits used up; a COMP_ACK from before the loss sent after the cleanup | the cleanup ends, training resumes, no COMP_ACK from before the loss at the new peer | passes on both builds (ack_hang, ack_hang_both, ack_cross) | `make test-top-failover`, `make test-outtrk` |
+| Error log, one error at a time from every source of each code: die credit returns and opcodes, unknown IDs from the die and the link, link header types and has_data bits, duplicates, credit overflows of the link classes, frames that do not line up | every field as specification sections 6 and 7.7 give | 40 of 40 cases | `make test-top` (err_log) |
+| Change of lane width under traffic, eight changes | flits up to S-1 under the old map, every later flit, idle ones included, under the new map | 8 changes, 1,008 flits after S-1 checked | `make test-link` (width_turns) |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) (earlier design) |
 | Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 passes, checked by the copy wait of rule R9 (specification section 5.6): with 132 copies and the tunnel header left open on plane 0 and 132 plane-1 flits owed when plane 1 retrained, socket 0 sent idle flits only on plane 1 for the 4,804 cycles until plane 0's ack covered the copies, then socket 1 delivered the copies and 400 new plane-1 numbers in 2,000 cycles, every plane-1 number once; FT-3b (plane 0 killed in that wait, 2,127 cycles in) passes: the wait ended at plane 0's link-down, the copies went as nested copies in plane 0's tunnel, and the plane-0 flit that pack had built with 254 plane-0 flits unacknowledged was parked, so that tunnel carried 255 flits (last_good 56, tunnel_last 55) and socket 1 delivered every plane-0 and plane-1 number in order; FT-5 passes (socket 1 answers the retries with epoch 5 and logs no error) | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft3b_carrier_down, ft5_retry_order) (earlier design) |
 | Link credits of each class used up on both streams (the receiving die holds its credits) | never exceeded, returned once the hold ends | passes for SNP, RSP, response data and writeback data (credit_snp, credit_rsp, credit_rdat, credit_wdat; credit_snp also on the reduced build); REQ cannot run out (Known issues) | `make test-top` |
 | Error responses, replay limit, lane fault at training, lane spare and half width, snoop retries on plane 1 and two in one cycle, plane 1 tunneled on plane 0 | the specification's outcome at the ports | pass (err_rsp, replay_limit, lane_train, lane_train_report, lane_detect, snoop_retry_planes, tunnel_p1); lane_detect_w512 fails on its own expectation (Known issues) | `make test-top`, `make test-top-failover` |
 | Interface outcomes of design review SR-8: interrupt timing, a counter read in its event cycle, prdata outside an access, RETRAIN with PLANE_EN clear, DET_THRESHOLD 0 | as the specification now states | pass (sr8_apb, sr8_det_zero) | `make test-top` |
-| Zero-load latency, die port to die port, backplane excluded | 32 cycles | 32 (RD_SHARED, COMP_DATA, SNP_INV, COMP of a writeback), 34 (SNP_DATA), 35 (SNP_RSP): the snoop answers miss (Known issues) | `make test-top` (latency, latency_snoop) |
+| Zero-load latency, die port to die port, backplane excluded, every message kind that crosses the link | 32 cycles | 32 or less for every kind except SNP_DATA (34) and SNP_RSP (35), which miss (Known issues) | `make test-top` (latency, latency_snoop, latency_all) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` (earlier design) |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
 | Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
@@ -224,6 +232,34 @@ Targets and other items:
 - The die's rsp and dat credits are shared by out_trk's and in_trk's
   receive buffers in fab_port, so while in_trk's buffer holds all 16 dat
   credits the die cannot send WB_DATA to out_trk.
+- Writebacks that wait for line places now wait in their stream's grant
+  queue (64 WBs, 32 on the reduced build). Once that queue is full, the
+  stream's requests hold the die request channel as before, so a sustained
+  writeback flood above the rate the peer's write-data buffers carry still
+  ends in that hold, later.
+- PLANE in the error log of a link message is the plane that carries the
+  message's stream when the error is logged, not the plane the message
+  arrived on. The two differ only for a message queued across a change of
+  the map or sent off its stream's plane by a peer that breaks the map.
+- COMP_ACKs are dropped from the start of a peer-lost cleanup until a
+  plane links. A COMP_ACK that a cache holds past the link-up, or that is
+  still in fab_port's port register and RAM banks in the last cycles before
+  it, reaches the new peer, which logs ERR_UNKNOWN_ID or, if the entry was
+  reused, completes the wrong entry. Requests from the die have the same
+  boundary at the link-up.
+- Found by reasoning and not tested: when the first flit after a resumed
+  link is a replay, lane control counts the replays after it as new until
+  its count catches up, so a change of width in that window could take S-1
+  from a replayed flit.
+- The error-log case has no row for a die snoop sent without an SNP
+  credit, because the die holds credits in every cycle the bench can reach
+  except the first-credit cycle after reset, which the specification leaves
+  unspecified.
+- The shorter snoop path, the writeback grant queue, the error-log fields
+  and the link retry clear were synthesized only unit by unit (in_trk
+  -10.1 ps on 5 endpoints, on a path already named below, snp_retry
+  +215.5 ps). The full-size and reduced-build synthesis figures below are
+  of the earlier design and were not run again.
 - The exactly-once completion proof (`make formal-once`) runs at 4 out_trk
   entries with per-entry link, peer and die bounds and the per-stream
   request queues. Counts and epoch are proved by k-induction (167 s and
