@@ -24,6 +24,10 @@ module thc_once_inv_tags
     localparam int unsigned ReqCntW = $clog2(InReqDepth + 1),
     localparam int unsigned WbPtrW = $clog2(InWbDepth),
     localparam int unsigned WbCntW = $clog2(InWbDepth + 1),
+    localparam int unsigned WaitPtrW = (WbWaitDepth > 1) ? $clog2(WbWaitDepth) : 1,
+    localparam logic [WaitPtrW-1:0] WaitPtrMask = WaitPtrW'(WbWaitDepth - 1),
+    localparam int unsigned WaitCntW = $clog2(WbWaitDepth + 1),
+    localparam int unsigned WaitBits = $bits(wb_wait_t),
     localparam int unsigned RspPtrW = $clog2(DieRspDepth),
     localparam int unsigned RspCntW = $clog2(DieRspDepth + 1),
     localparam int unsigned DatPtrW = $clog2(DieDatDepth),
@@ -60,6 +64,11 @@ module thc_once_inv_tags
     input logic [WbPtrW-1:0] wb_rd_i,
     input logic [WbPtrW-1:0] wb_wr_i,
     input logic [WbCntW-1:0] wb_count_i,
+    // grant queues per stream
+    input logic [WaitBits-1:0] wait0_mem_i[WbWaitDepth],
+    input logic [WaitBits-1:0] wait1_mem_i[WbWaitDepth],
+    input logic [NumStreams-1:0][WaitPtrW-1:0] wait_rd_i,
+    input logic [NumStreams-1:0][WaitCntW-1:0] wait_count_i,
     // free-row queues per bank and parity
     input logic [NumStreams-1:0][1:0][RowPtrW-1:0] rows_rd_i,
     input logic [NumStreams-1:0][1:0][RowPtrW-1:0] rows_wr_i,
@@ -184,6 +193,8 @@ module thc_once_inv_tags
   logic     [ NumStreams-1:0][InReqDepth-1:0] req_valid;
   fab_dat_t [  InWbDepth-1:0]                 wb_slot;
   logic     [  InWbDepth-1:0]                 wb_valid;
+  wb_wait_t [ NumStreams-1:0][WbWaitDepth-1:0] wait_slot;
+  logic     [ NumStreams-1:0][WbWaitDepth-1:0] wait_valid;
   fab_msg_t [DieRspDepth-1:0]                 rsp_slot;
   logic     [DieRspDepth-1:0]                 rsp_valid;
   fab_dat_t [DatBufDepth-1:0]                 buf_slot;
@@ -202,6 +213,14 @@ module thc_once_inv_tags
         offset = ReqPtrW'(slot) - req_rd_i[stream];
         req_slot[stream][slot] = req_in_t'((stream == 0) ? req0_mem_i[slot] : req1_mem_i[slot]);
         req_valid[stream][slot] = ReqCntW'(offset) < req_count_i[stream];
+      end
+    end
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned slot = 0; slot < WbWaitDepth; slot++) begin
+        logic [WaitPtrW-1:0] offset;
+        offset = WaitPtrMask & (WaitPtrW'(slot) - wait_rd_i[stream]);
+        wait_slot[stream][slot] = wb_wait_t'((stream == 0) ? wait0_mem_i[slot] : wait1_mem_i[slot]);
+        wait_valid[stream][slot] = WaitCntW'(offset) < wait_count_i[stream];
       end
     end
     for (int unsigned slot = 0; slot < InWbDepth; slot++) begin
@@ -277,7 +296,8 @@ module thc_once_inv_tags
   localparam int unsigned AtFlight = AtBuf + DatBufDepth;
   localparam int unsigned AtRam = AtFlight + DatLanes;
   localparam int unsigned TagPlaces = AtRam + DieDatDepth;
-  localparam int unsigned LineAtWb = DieRspDepth;
+  localparam int unsigned LineAtWait = DieRspDepth;
+  localparam int unsigned LineAtWb = LineAtWait + NumStreams * WbWaitDepth;
   localparam int unsigned LineAtBank = LineAtWb + InWbDepth;
   localparam int unsigned LineAtGrant = LineAtBank + NumStreams;
   localparam int unsigned LinePlaces = LineAtGrant + 1;
@@ -413,8 +433,9 @@ module thc_once_inv_tags
   // Grants and lines per entry
   // ===========================================================================
 
-  // An entry that waits for its line has exactly one of: a WB_GRANT in the
-  // die queue, a grant taken by the die, or its line on the way in.
+  // An entry that waits for its line has exactly one of: a place in its
+  // stream's grant queue, a WB_GRANT in the die queue, a grant taken by the
+  // die, or its line on the way in.
   logic [Entries-1:0][LinePlaces-1:0] stages;
   logic                               grants_agree;
 
@@ -439,6 +460,21 @@ module thc_once_inv_tags
           FOP_COMP, FOP_ERR: ;
           default: grants_agree = 1'b0;
         endcase
+      end
+    end
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned slot = 0; slot < WbWaitDepth; slot++) begin
+        if (wait_valid[stream][slot]) begin
+          index_t index;
+          index = wait_slot[stream][slot].id;
+          grants_agree &= index[OutIdW-1] == stream[0];
+          grants_agree &= wait_slot[stream][slot].tag == payload[index].tag;
+          grants_agree &= waits_line[index];
+          stages[index][LineAtWait+stream*WbWaitDepth+slot] = 1'b1;
+          if (wait_slot[stream][slot].tag == watch_i) begin
+            grants_agree &= open_i && kind_i == KindWb && !granted_i && !line_i;
+          end
+        end
       end
     end
     for (int unsigned slot = 0; slot < InWbDepth; slot++) begin
