@@ -377,7 +377,7 @@ bits lead the solver back to two slots of the cycle before. For the same
 reason every flop queue carries the window invariant, which states the
 slots the queue holds in the next cycle from its pointers, its pushes and its
 pops. It follows from the queue's lane placement alone whenever the pushes
-fit.
+fit. The grant queues of the two streams are flop queues and carry it too.
 
 ============================================  ======================  ==============
 Invariant                                     Module, needed by       In simulation
@@ -395,18 +395,22 @@ link request queue, its line in the result
 stage or a line queue, an answer in the
 bank's link register, or an answer owed by
 the peer, and its state fits that one
-Every message in the link queues and the      rows, link tasks        None
-bank's link register names an entry of its
-own stream, and the link register holds
-COMP_DATA with data or COMP or ERR_RSP
-without
-A granted writeback has exactly one of its    rows, link tasks        None
-grant in the die response queue, a grant
-held by the die, or its line in the input
-queue or the bank's line register
-The writeback places held equal the granted   rows, link tasks        None
+Every message in the link queues, the bank's  rows, link tasks        None
+link register and the grant queues names an
+entry of its own stream, and the link
+register holds COMP_DATA with data or COMP
+or ERR_RSP without
+A writeback entry (ENT_WB_DATA or             rows, link tasks        None
+ENT_WB_LOST) has exactly one of a slot in
+its stream's grant queue, its grant in the
+die response queue, a grant held by the die,
+or its line in the input queue or the bank's
+line register
+The writeback places held plus the entries    rows, link tasks        None
+of the grant queue equal the writeback
 entries plus the line in the result stage,
-and the line queue leaves room for them
+and the line queue leaves room for the
+places
 The die response and data queues hold only    rows, link tasks        None
 completions and grants of the right kind and
 have room for every result looked up
@@ -444,9 +448,11 @@ Every place of the watched tag agrees with    tags, tags task         None
 the checker's record of it (kind, grant,
 line sent, completions the record allows)
 An entry waiting for its line has exactly     tags, tags task         None
-one of a WB_GRANT in the die response queue,
-a grant taken by the die, or its line on its
-way, and the grant carries the entry's tag
+one of a slot in its stream's grant queue, a
+WB_GRANT in the die response queue, a grant
+taken by the die, or its line on its way,
+and the slot and the grant carry the entry's
+tag
 Both request queues hold only reads,          tags, tags task         None
 upgrades and writebacks, and both payload
 copies of an open entry hold the same tag
@@ -479,6 +485,13 @@ The row number of such a bank half is one bit wide and always zero, so the
 row invariants also require every row held in a register or queue to be in
 range, and they build an entry's index with the package function
 bank_index, as the banks do.
+
+A stream then has 2 entries and 16 line places, so it never runs out of
+places. A writeback enters its stream's grant queue, which has 2 slots at
+this size, only while the die response queue is over its issue limit or an
+older writeback of the stream waits there. The wait of a grant for a line
+place is therefore not reached in the proof, although the invariants count
+the places in the same way for every size.
 
 The die's COMP_ACK port is held idle, because an acknowledgement only passes
 through out_trk to the peer and completes nothing here. Lines are zero. The
@@ -577,44 +590,38 @@ yices did not within 240 s.
 ----------
 
 The results of the once tasks on the current design, with a request queue
-per stream, are given in the table below. Each is from its own run of the
-task in once.sby, as ``make formal-once`` runs it, with one or two tasks at
-a time on the shared machine at a load of 50 to 60 on 8 cores. A time is the
-clock time of the whole task, elaboration included, with its processor time
-in parentheses. Most of it is the elaboration of the model, and the
-induction step of each link task ended within 40 s.
+and a grant queue per stream, are given in the table below. Each is from its
+own run of the task under ``make formal-tasks FORMAL_ONLY=...``, with one or
+two tasks at a time on the shared machine at a load average of 1 to 12 on 8
+cores. A time is the clock time of the whole task, elaboration included,
+with its processor time in parentheses. The induction step of link_grant
+took 139 s and that of every other link task at most 13 s.
 
 ==============================  ==============================================
 Task                            Result
 ==============================  ==============================================
 link_window                     Proved, k-induction of depth 1, bitwuzla,
-                                316 s (150 s)
+                                36 s (42 s)
 link_out                        Proved, k-induction of depth 1, yices,
-                                217 s (106 s)
+                                33 s (37 s)
 link_rows                       Proved, k-induction of depth 1, yices,
-                                296 s (127 s)
+                                36 s (40 s)
 link_die                        Proved, k-induction of depth 1, bitwuzla,
-                                312 s (126 s)
+                                48 s (55 s)
 link_grant                      Proved, k-induction of depth 1, bitwuzla,
-                                323 s in a whole run of ``make formal`` on
-                                an otherwise idle machine; undecided within
-                                its 900 s limit when run alone at a load
-                                average of 50 to 60
+                                173 s (180 s)
 counts                          Proved, k-induction of depth 2, bitwuzla,
-                                167 s (93 s)
+                                25 s (27 s)
 epoch                           Proved, k-induction of depth 2, yices,
-                                89 s (35 s)
-tags                            Undecided, base case passed, the induction
-                                step of depth 1 (bitwuzla) did not end
-                                within the 900 s limit. Alone, the steps of
-                                tag_places_one, tag_grants_agree and
-                                tag_places_agree each did not end within
-                                200 s
+                                11 s (12 s)
+tags                            Proved, k-induction of depth 1, bitwuzla,
+                                685 s (699 s), of which the induction step
+                                took 636 s, within its 900 s limit
 wait                            Undecided, abc pdr stopped by its 1,200 s
-                                limit at frame 9, no counterexample, before
-                                the invariants were rewritten, and not rerun
-wait_reach                      Not run on the current design
-Cover of a read answered        Not run on the current design
+                                limit at frame 14, no counterexample,
+                                1,201 s (1,215 s)
+wait_reach                      Reached in 14 steps, abc bmc3, 80 s (97 s)
+Cover of a read answered        Both reached, yices, 20 s (22 s)
 across an epoch change, and
 of an ERR completion after a
 peer loss
@@ -627,12 +634,11 @@ from 8 push lanes and each line queue 16 lines, and every place is free
 state in the induction step. With the place bits, the window invariants and
 the link group split in five, every link task ends, and since each task
 holds the others' invariants only from the cycle before, the five together
-prove the group. The die data queue has no window invariant like the flop
-queues, and the grants that the die takes from the response queue, up to
-four in a cycle, meet the checker's grant records only in the places of
-each entry. Those are the likely missing invariants of tags. The tasks that fail are
-listed in formal/known_failures, so ``make formal`` reports them as XFAIL.
-The bound is therefore stated and argued, not proved.
+prove the group. The induction step of tags ends within its limit only
+with most of a processor to itself. At a load average of 50 to 60 it did
+not end within 900 s. The wait task is listed in formal/known_failures, so
+``make formal`` reports it as XFAIL. The bound is therefore stated and
+argued, not proved.
 
 The invariants can fail. With a copy of the bank that also returns the row
 of a writeback marked lost to the free-row queue, a deliberate test bug, the
@@ -643,8 +649,12 @@ holding row 1, which no run reaches, and the tags task on the same state.
 The range part of the row invariants now excludes it. With a request queue
 per stream, up to four entries are allocated in a cycle, and the counts step
 first failed on inv_epoch_count and inv_open_count, because the invariants
-read the three-bit allocation count through a two-bit port. No invariant
-failed its base case.
+read the three-bit allocation count through a two-bit port. With the grant
+queues, link_grant first failed its step on inv_grant_once and link_die on
+inv_line_places, both with a writeback entry in its grant queue that the
+invariants did not count. With a copy of the intake that grants the head of
+the grant queue without popping it, a deliberate test bug, link_grant fails
+its step on inv_grant_once. No invariant failed its base case.
 
 The wait task does not close. wait_bounded is bounded liveness written as a
 safety counter, and k-induction needs every open request's wait bounded by
@@ -654,8 +664,8 @@ and peer queues, and the fill of the die queues. Those invariants are not
 written. In the timed environment no other traffic can pass the watched
 request without limit. Each stream's request queue is served in order and
 allocates only in its own stream's bank, so the other stream never takes
-its entries. The link queues, the peer's answer queues, the die queues and
-the die's lines are all served in order, the two streams push into the die
+its entries. The link queues, the grant queues, the peer's answer queues,
+the die queues and the die's lines are all served in order, the two streams push into the die
 response queue in the same cycle without arbitration, and each bank takes
 responses and data in turns when both wait. No change to the arbitration of
 out_trk was therefore made. This is argued from the design, because the
@@ -696,8 +706,9 @@ subset of the tasks, for a rerun of one proof.
 The run times in the table below were measured task by task under
 ``FORMAL_ONLY`` with one or two tasks at a time, on the shared machine at a
 load average of 30 to 45, so each task had well under one processor. They
-are not from one run of ``make formal``. The once and equivalence rows are
-from earlier runs of those proofs, which sections 3 and 4 describe. The
+are not from one run of ``make formal``. The once rows were measured in the
+same way at a load average of 1 to 12 (section 4.5), and the equivalence
+rows are from earlier runs of that proof (section 3). The
 handoff rows were measured with each task run alone in SymbiYosys, at most
 two at a time, at a load average of 40 to 60.
 
@@ -719,17 +730,17 @@ route-cover            Covers reached                          5 s
 credit-prove           Proved, unbounded                       1,325 s
 credit-cover-narrow    Cover reached at step 18                1,376 s
 credit-cover-line      Cover reached at step 17                912 s
-once-link-window       Proved, unbounded                       316 s
-once-link-out          Proved, unbounded                       217 s
-once-link-rows         Proved, unbounded                       296 s
-once-link-die          Proved, unbounded                       312 s
-once-link-grant        Proved, unbounded                       323 s
-once-counts            Proved, unbounded                       167 s
-once-epoch             Proved, unbounded                       89 s
-once-tags              Undecided at its 900 s limit, XFAIL     902 s
-once-wait              Undecided, XFAIL                        1,203 s
-once-wait-reach        Reached in 14 steps                     165 s
-once-cover             Covers reached                          55 s
+once-link-window       Proved, unbounded                       36 s
+once-link-out          Proved, unbounded                       33 s
+once-link-rows         Proved, unbounded                       36 s
+once-link-die          Proved, unbounded                       48 s
+once-link-grant        Proved, unbounded                       173 s
+once-counts            Proved, unbounded                       25 s
+once-epoch             Proved, unbounded                       11 s
+once-tags              Proved, unbounded                       685 s
+once-wait              Undecided, XFAIL                        1,201 s
+once-wait-reach        Reached in 14 steps                     80 s
+once-cover             Covers reached                          20 s
 equiv                  Equivalent                              21 s
 equiv-lane             Equivalent                              85 s
 =====================  ======================================  ==========
