@@ -134,7 +134,7 @@ run again.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts); in one run of `make formal` the decoder took 516 s, the encoder 19 s and the covers 28 s | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,196 s alone and 2,542 s within `make formal` on a loaded machine), rerun on the design with the void items of rule R9 with the tunnel ports tied off, so it covers the retry path and not the tunnels | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
-| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 87 s to 323 s in one CI run); the tags task times out at 900 s and the wait bound is undecided (Known issues) | `make formal-once` |
+| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 87 s to 323 s in one CI run); the tags task is proved too, with the writeback grant queues; the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and pipeline models were not rerun | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells (before the link retry and training changes of this release, which were not synthesized at full size) | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -213.4 ps with an ideal clock on 1,756 endpoints, +9.1 ps by the layout estimate; 1,076,661 cells (the layout flow's synthesis of the same tree before the link retry and training changes) | `make pnr-synth`; `make synth SYN_F=rtl/thc_reduced.f` gave -139.7 ps on 396 endpoints on an earlier design |
@@ -261,25 +261,19 @@ Targets and other items:
   +215.5 ps). The full-size and reduced-build synthesis figures below are
   of the earlier design and were not run again.
 - The exactly-once completion proof (`make formal-once`) runs at 4 out_trk
-  entries with per-entry link, peer and die bounds and the per-stream
-  request queues. Counts and epoch are proved by k-induction (167 s and
-  89 s). The link group is proved by 1-induction in five tasks split by invariant
-  (window, out, rows, die and grant), each taking the others' invariants
-  from the cycle before (87 s to 323 s in one CI run; grant did not end
-  within 900 s alone on a loaded machine). The tags task times
-  out at 900 s, and the wait bound B = (I+E)(T+S) (Proofs and equivalence,
-  section 4.2) stays undecided, because its age invariants are not written.
-  The likely missing invariants (a window invariant of the die data queue,
-  the die's grants from the response queue tied to the checker's records)
-  are named in `formal/known_failures`, where the two tasks are listed.
-  The properties run as concurrent assertions in the top-level runs.
-  The invariants of the granted writebacks and the line places (link_grant
-  and link_die, and the places check of tags) take every entry in
-  ENT_WB_DATA as granted and every such entry as holding a line place.
-  Since writebacks wait for their grant in out_trk's grant queue, an
-  allocated entry may be in neither place, so these invariants are expected
-  to fail until they count the grant queue. The proof has not been run
-  since the grant queue was added.
+  entries with per-entry link, peer and die bounds, the per-stream request
+  queues and the writeback grant queues. The link group (window, out, rows,
+  die and grant), counts, epoch and tags are proved by induction, each link
+  task taking the others' invariants from the cycle before (11 s to 685 s
+  each, one or two tasks at a time on a lightly loaded machine; tags took
+  685 s of its 1,800 s limit, and did not end within 900 s on an earlier
+  design at a load of 50 to 60). The wait bound B = (I+E)(T+S) (Proofs and
+  equivalence, section 4.2) stays undecided, because its age invariants are
+  not written, and its argument was not derived again for a writeback
+  waiting in the grant queue. At 4 entries a stream never runs out of line
+  places, so the proof does not reach a writeback waiting for one, and no
+  invariant states the grant queue's order. The properties run as
+  concurrent assertions in the top-level runs.
 - The cross-plane handoff proof (`make formal-handoff`) lets either plane
   fail and train again, so a carrier can die holding the other plane's
   copies, and wires the cover counts so that void items are formed. It is
