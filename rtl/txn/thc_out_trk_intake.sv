@@ -43,28 +43,27 @@ module thc_out_trk_intake
 
   localparam int unsigned WaitCntW = $clog2(WbWaitDepth + 1);
 
-  logic     [  ReqLanes-1:0]             head_valid;
-  req_in_t  [  ReqLanes-1:0]             head;
-  logic     [  ReqLanes-1:0]             take;
-  logic     [  ReqLanes-1:0]             parity;
-  logic     [  ReqLanes-1:0]             reject;
-  logic     [  ReqLanes-1:0]             wait_push;
-  wb_wait_t [  ReqLanes-1:0]             wait_entry;
-  logic     [           1:0]             pop;
+  logic     [  ReqLanes-1:0] head_valid;
+  req_in_t  [  ReqLanes-1:0] head;
+  logic     [  ReqLanes-1:0] take;
+  logic     [  ReqLanes-1:0] parity;
+  logic     [  ReqLanes-1:0] reject;
+  logic     [  ReqLanes-1:0] wait_push;
+  wb_wait_t [  ReqLanes-1:0] wait_entry;
+  logic     [           1:0] pop;
 
-  logic     [  ReqLanes-1:0]             wait_valid;
-  wb_wait_t [  ReqLanes-1:0]             wait_head;
-  logic     [  ReqLanes-1:0]             grant;
-  logic     [           1:0]             wait_pop;
-  logic     [  WaitCntW-1:0]             wait_count;
-  logic     [  WaitCntW-1:0]             wait_space;
-  logic     [  ReqLanes-1:0]             direct;
-  logic     [LinkWbCntW-1:0]             places_left;
-  logic     [  ReqLanes-1:0][OutIdW-1:0] lane_id;
+  logic     [  ReqLanes-1:0] wait_valid;
+  wb_wait_t [  ReqLanes-1:0] wait_head;
+  logic     [  ReqLanes-1:0] grant;
+  logic     [           1:0] wait_pop;
+  logic     [  WaitCntW-1:0] wait_count;
+  logic     [  WaitCntW-1:0] wait_space;
+  logic     [  ReqLanes-1:0] direct;
+  logic     [LinkWbCntW-1:0] places_left;
 
   // the count is implied by the space
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [ InReqCntW-1:0]             count;
+  logic     [ InReqCntW-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -257,34 +256,29 @@ module thc_out_trk_intake
       link_msg_o[lane].body.id_a = IdW'(id);
       link_msg_o[lane].body.epoch = epoch_i;
       wait_entry[lane] = '{tag: msg.tag, addr: msg.addr, id: id};
-      lane_id[lane] = id;
     end
   end
 
   // Grants fill the die lanes from lane 0 and refusals follow them. Requests
-  // refused after a peer loss complete at once with ERR.
+  // refused after a peer loss complete at once with ERR. A queued grant and a
+  // request of this cycle carry the same fields, so one message serves both.
   always_comb begin
     die_push_o = '0;
     die_msg_o  = '0;
     for (int unsigned slot = 0; slot < ReqLanes; slot++) begin
       int unsigned lane;
-      lane = slot - 32'(wait_pop);
-      if (grant[slot]) begin
+      logic        is_grant;
+      wb_wait_t    source;
+      lane     = slot - 32'(wait_pop);
+      is_grant = grant[slot] || direct[lane];
+      source   = grant[slot] ? wait_head[slot] : wait_entry[lane];
+      if (grant[slot] || reject[lane] || direct[lane]) begin
         die_push_o[slot] = 1'b1;
         die_msg_o[slot] = '{
-            op: FOP_WB_GRANT,
-            addr: wait_head[slot].addr,
-            tag: wait_head[slot].tag,
-            ack_id: FabTagW'(wait_head[slot].id),
-            state: ST_I
-        };
-      end else if (reject[lane] || direct[lane]) begin
-        die_push_o[slot] = 1'b1;
-        die_msg_o[slot] = '{
-            op: direct[lane] ? FOP_WB_GRANT : FOP_ERR,
-            addr: head[lane].msg.addr,
-            tag: head[lane].msg.tag,
-            ack_id: direct[lane] ? FabTagW'(lane_id[lane]) : '0,
+            op: is_grant ? FOP_WB_GRANT : FOP_ERR,
+            addr: source.addr,
+            tag: source.tag,
+            ack_id: is_grant ? FabTagW'(source.id) : '0,
             state: ST_I
         };
       end
