@@ -1173,8 +1173,14 @@ plane then comes up through the handshake below.
    cleanup in progress.
 2. When it has sent ack_seen for at least four cycles and sees ack_seen from
    the peer, it sends one go block (marker 0x3A5C, other fields as before) on
-   all lanes, and flits from the next cycle on.
+   all lanes, and flits from the next cycle on. Its decision cycle is the
+   first cycle that has its fourth ack_seen block, or a later one, on its
+   transmit lanes and follows a cycle in which its deskewed blocks showed
+   the peer's ack_seen. It sends two more ack_seen blocks and then the go
+   block, in the third cycle after the decision cycle.
 3. The receiver takes the cycle after the peer's go block as the first flit.
+   A side whose deskewed blocks show the peer's go block in or before its
+   own decision cycle trains again.
 
 A training error logs ERR_TRAIN and training starts again. Training runs
 without a time limit while the plane is enabled. The peer-lost time of
