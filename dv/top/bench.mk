@@ -156,6 +156,8 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:ack_hang_both:109 \
                      full:ack_cross:110 \
                      reduced:ack_cross:110 \
+                     full:ack_stale_release:113 \
+                     reduced:ack_stale_release:113 \
                      reduced:relink_tunnel:111:+plane0_delay=32:+relink_first=60:+relink_last=200:+relink_step=10 \
                      reduced:ack_hang:112 \
                      reduced:reset_skew:105:+skew_delay=12

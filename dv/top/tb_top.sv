@@ -1569,6 +1569,7 @@ module tb_top;
           "ack_hang":          test_ack_hang();
           "ack_hang_both":     test_ack_hang_both();
           "ack_cross":         test_ack_cross();
+          "ack_stale_release": test_ack_stale_release();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end

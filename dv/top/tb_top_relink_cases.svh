@@ -16,6 +16,11 @@
   localparam int unsigned RelinkReads     = 8;
   localparam longint      RelinkQuiet     = 3_000;
   localparam int unsigned RelinkRounds    = 4;
+  localparam int unsigned StaleReads      = 240;
+  localparam longint      StaleReadBound  = 20_000;
+  localparam longint      StaleSettle     = 500;
+  localparam int unsigned DieRspCredits   = 32;
+  localparam int unsigned PeerValidBit    = 2;
 
   // The cleanup waits only for the die. The bench's homes answer within their
   // 64-cycle latency and sink every answer at once, and at most 768 ERR and
@@ -703,6 +708,171 @@
       problem($sformatf("COMP_ACK from before the peer loss sent to the new peer after the relink at %0d (%0d on the link, first at %0d, %0d at its die)",
                         relink, acks_link, acks_first, acks_die));
     forget_reset_socket(1, relink);
+    watch = 1'b1;
+    traffic(1'b1);
+    repeat (5_000) @(posedge clk);
+    close_failover(FailoverErrors | 32'h1 << ERR_PEER_LOST);
+  endtask
+
+  // Socket 0 reads lines of socket 1 and keeps every COMP_ACK. Socket 0
+  // loses socket 1 by time-out and cleans up, and socket 1 comes back reset
+  // on plane 0. From the cycle socket 0 sees its training blocks, the cache
+  // sends the COMP_ACKs one a cycle while plane 0 links. None may reach
+  // socket 1, and every credit comes back. Fresh reads of the same lines then
+  // complete with their COMP_ACKs at socket 1's home.
+  task automatic test_ack_stale_release();
+    int unsigned issued;
+    longint killed;
+    longint done_at;
+    longint revived;
+    longint peer_seen;
+    longint start;
+    longint lost_seen;
+    longint up_seen;
+    longint released_at [$];
+    int unsigned before_lost;
+    int unsigned reused;
+    int unsigned fresh_acks;
+    bit stale_tag [fab_tag_t];
+    logic [31:0] status;
+    logic [31:0] value;
+    profile_light();
+    stall_limit = FailoverStall;
+    reset_all();
+    wait_link(2'b11, LinkBound);
+    reg_write(0, thc_top_off_peer_lost_time(), 32'(RelinkLostTime));
+
+    // reads, two a cycle, COMP_ACKs kept
+    caches[0].ack_keep = 1'b1;
+    issued = 0;
+    foreach (caches[0].lines[n]) begin
+      if (issued == StaleReads) break;
+      if (caches[0].state[n] != ST_I || caches[0].busy[n]) continue;
+      caches[0].issue(n, FOP_RD_SHARED);
+      issued++;
+      if (issued % 2 == 0) @(posedge clk);
+    end
+    start = cycle;
+    while (caches[0].open_count != 0 && cycle - start < StaleReadBound) @(posedge clk);
+    $display("%0d reads of socket 0 completed by %0d, %0d COMP_ACKs kept by the cache", issued,
+             cycle, caches[0].kept_acks.size());
+    if (caches[0].kept_acks.size() != StaleReads)
+      problem($sformatf("%0d of %0d reads completed before the outage",
+                        caches[0].kept_acks.size(), StaleReads));
+    foreach (caches[0].kept_acks[k]) stale_tag[caches[0].kept_acks[k].hdr.tag] = 1'b1;
+
+    // socket 1 stops, socket 0 declares it lost and cleans up
+    killed = cycle;
+    kill_plane(0, 1'b0);
+    kill_plane(1, 1'b0);
+    ref_model.cleanup_allowed[0] = 1'b1;
+    ref_model.cleanup_strict = 1'b1;
+    homes[0].peer_reset();
+    wait_planes(0, 2'b00, ResumeWait, "after the kill");
+    reg_write(0, thc_top_off_err_log(), 32'(thc_top_err_log_valid_mask()));
+    wait_cleanup(0, killed + RelinkLostTime + CleanupBound, done_at);
+    $display("socket 0: cleanup done by %0d, %0d cycles after the kill", done_at, done_at - killed);
+    check_after_cleanup(0, 1'b0);
+
+    // socket 1 back empty on plane 0, COMP_ACKs released one a cycle
+    reset_socket1(ResetLength);
+    reg_write(1, thc_top_off_err_log(), 32'(thc_top_err_log_valid_mask()));
+    reg_write(1, thc_top_off_int_status(), 32'hFFFF_FFFF);
+    acks_link = 0;
+    acks_die = 0;
+    acks_first = -1;
+    acks_armed = 1'b1;
+    up_arm();
+    revive_plane(0);
+    revived = cycle;
+    do reg_read(0, thc_top_off_plane_status(0), value);
+    while (!value[PeerValidBit] && cycle - revived < ResumeWait);
+    peer_seen = cycle;
+    lost_seen = -1;
+    up_seen = -1;
+    fork
+      begin
+        while (caches[0].kept_acks.size() > 0) begin
+          ports[0].push(caches[0].kept_acks.pop_front());
+          released_at.push_back(cycle);
+          @(posedge clk);
+        end
+      end
+      begin
+        do begin
+          read_status(0, status);
+          if (peer_state_of(status) == 3) lost_seen = cycle;
+          if (up_seen < 0 && status[0]) up_seen = cycle;
+        end while ((up_seen < 0 || caches[0].kept_acks.size() > 0) && cycle - revived < ResumeWait);
+      end
+    join
+    caches[0].ack_keep = 1'b0;
+    before_lost = 0;
+    foreach (released_at[k]) if (released_at[k] < lost_seen - 1) before_lost++;
+    $display("plane 0 revived at %0d, socket 1's training blocks seen at %0d, STATUS last showed PEER_STATE 3 at %0d and plane 0 up at %0d",
+             revived, peer_seen, lost_seen, up_seen);
+    $display("%0d of %0d COMP_ACKs released from %0d to %0d, %0d of them before %0d",
+             released_at.size(), StaleReads, released_at[0], released_at[$], before_lost,
+             lost_seen - 1);
+    if (up_seen < 0)
+      problem($sformatf("plane 0 not up within %0d cycles of its revival", ResumeWait));
+    else if (before_lost == released_at.size())
+      problem("every COMP_ACK was released before the link-up, the case missed its window");
+
+    // nothing crossed, and every credit is back
+    start = cycle;
+    while (ports[0].tx_queue[ChRsp].size() != 0 && cycle - start < StaleSettle) @(posedge clk);
+    repeat (StaleSettle) @(posedge clk);
+    acks_armed = 1'b0;
+    reg_read(1, thc_top_off_int_status(), value);
+    $display("after the release: %0d COMP_ACKs sent by socket 0 (first at %0d), %0d at socket 1's die, socket 1 INT_STATUS %h, die 0 holds %0d rsp credits with %0d rsp messages waiting",
+             acks_link, acks_first, acks_die, value, ports[0].tx_credits[ChRsp],
+             ports[0].tx_queue[ChRsp].size());
+    if (acks_link != 0 || acks_die != 0 || value[ERR_UNKNOWN_ID])
+      problem($sformatf("COMP_ACKs from before the peer loss reached the new peer: %0d sent by socket 0 from %0d, %0d at socket 1's die, socket 1 ERR_UNKNOWN_ID %0d",
+                        acks_link, acks_first, acks_die, value[ERR_UNKNOWN_ID]));
+    if (ports[0].tx_credits[ChRsp] != DieRspCredits || ports[0].tx_queue[ChRsp].size() != 0)
+      problem($sformatf("die 0 holds %0d of %0d rsp credits with %0d rsp messages waiting after the release",
+                        ports[0].tx_credits[ChRsp], DieRspCredits, ports[0].tx_queue[ChRsp].size()));
+
+    // Socket 1's error log is cleared once read, so the end checks judge the
+    // fresh reads alone.
+    reg_write(1, thc_top_off_err_log(), 32'(thc_top_err_log_valid_mask()));
+    reg_write(1, thc_top_off_int_status(), 32'hFFFF_FFFF);
+    revive_plane(1);
+    wait_link(2'b11, LinkBound);
+    forget_reset_socket(1, first_link_up());
+    forget_sequences();
+
+    // fresh reads, their COMP_ACKs kept until all complete
+    caches[0].ack_keep = 1'b1;
+    issued = 0;
+    foreach (caches[0].lines[n]) begin
+      if (issued == StaleReads) break;
+      if (caches[0].state[n] != ST_I || caches[0].busy[n]) continue;
+      caches[0].issue(n, FOP_RD_SHARED);
+      issued++;
+      if (issued % 2 == 0) @(posedge clk);
+    end
+    start = cycle;
+    while (caches[0].open_count != 0 && cycle - start < StaleReadBound) @(posedge clk);
+    reused = 0;
+    foreach (caches[0].kept_acks[k]) if (stale_tag.exists(caches[0].kept_acks[k].hdr.tag)) reused++;
+    fresh_acks = caches[0].kept_acks.size();
+    $display("%0d fresh reads completed by %0d, %0d of their COMP_ACK tags also given before the loss",
+             fresh_acks, cycle, reused);
+    if (fresh_acks != StaleReads)
+      problem($sformatf("%0d of %0d fresh reads completed after the relink", fresh_acks,
+                        StaleReads));
+    acks_die = 0;
+    acks_armed = 1'b1;
+    caches[0].ack_keep = 1'b0;
+    caches[0].release_acks();
+    wait_dies(DrainLimit, "after the fresh COMP_ACKs");
+    acks_armed = 1'b0;
+    if (acks_die != fresh_acks)
+      problem($sformatf("%0d of %0d fresh COMP_ACKs reached socket 1's die", acks_die, fresh_acks));
+
     watch = 1'b1;
     traffic(1'b1);
     repeat (5_000) @(posedge clk);
