@@ -4,6 +4,8 @@
 # =============================================================================
 
 # Prints one line, PASS, XFAIL, XPASS or FAIL, and exits 1 on XPASS or FAIL.
+# A listed run is XFAIL only if its log counts exactly one problem and that
+# problem is the FAIL line its entry expects.
 
 import argparse
 import re
@@ -55,6 +57,33 @@ def read_known(path):
 # an $error raised from an RTL file, whichever assertion macro raised it
 RTL_ERROR = re.compile(r"^ERROR: (?:\S*/)?rtl/\S+:\d+:")
 
+# a testbench's list of failed checks: "problems: N", then "problem K: text"
+PROBLEM_COUNT = re.compile(r"^problems: (\d+)$")
+PROBLEM_ITEM = re.compile(r"^problem (\d+): (.*)$")
+PROBLEM_ANY = re.compile(r"^problems?\b")
+
+
+def read_problems(text):
+    """The listed problems, None if the log has no list, or an error text."""
+    lines = [line for line in text if PROBLEM_ANY.match(line)]
+    if not lines:
+        return None, ""
+    counts = [line for line in lines if PROBLEM_COUNT.match(line)]
+    if len(counts) != 1 or lines[0] != counts[0]:
+        return None, f"{len(counts)} problem count lines"
+    count = int(PROBLEM_COUNT.match(counts[0]).group(1))
+    items = []
+    for line in lines[1:]:
+        match = PROBLEM_ITEM.match(line)
+        if not match:
+            return None, f"unparsed problem line {line!r}"
+        if int(match.group(1)) != len(items) + 1:
+            return None, f"problem {match.group(1)} out of order"
+        items.append(match.group(2))
+    if len(items) != count:
+        return None, f"{count} problems counted, {len(items)} listed"
+    return items, ""
+
 
 def judge(log, rc_file, result_name, entry):
     """Returns (verdict, note)."""
@@ -77,8 +106,13 @@ def judge(log, rc_file, result_name, entry):
         return "FAIL", f"RTL assertion errors: {len(rtl_errors)}, first {rtl_errors[0]!r}; {result}"
     if len(results) > 1:
         return "FAIL", f"{len(results)} result lines, last {result!r}"
+    problems, broken = read_problems(text)
+    if broken:
+        return "FAIL", f"problem list not readable: {broken}; {result}"
 
     passed = result == f"PASS {result_name}"
+    if passed and problems:
+        return "FAIL", f"PASS line after {len(problems)} problems, first {problems[0]!r}"
     if passed and rc == "0":
         if entry is not None:
             return "XPASS", "listed as a known failure but passes"
@@ -89,6 +123,14 @@ def judge(log, rc_file, result_name, entry):
         return "FAIL", f"{result}, exit {rc}"
     if rc == "0":
         return "FAIL", f"{result} but exit 0"
+
+    # a listed run must fail its expected check and no other
+    if problems is None:
+        return "FAIL", f"listed, but the log counts no problems: {result}"
+    if len(problems) != 1:
+        return "FAIL", f"listed, but {len(problems)} problems: " + "; ".join(problems)
+    if result != f"FAIL {result_name}: {problems[0]}":
+        return "FAIL", f"listed, but the FAIL line is not its one problem {problems[0]!r}: {result}"
     if entry["pattern"].fullmatch(result):
         return "XFAIL", f"known issue, {result}"
     return "FAIL", f"listed, but not with its expected failure: {result}"

@@ -490,21 +490,39 @@ module tb_top;
     end
   endfunction
 
-  // checks that failed before the end, first one reported
+  // failed checks in the order found, the first one on the FAIL line
   string problems [$];
+  bit    model_counted;
 
+  // The reference model keeps the text of its first error only, so the
+  // errors after it count as one more problem.
+  function automatic void count_model_errors();
+    bit listed;
+    if (model_counted || ref_model.errors == 0) return;
+    model_counted = 1'b1;
+    listed = 1'b0;
+    foreach (problems[k]) if (problems[k] == ref_model.first_error) listed = 1'b1;
+    if (!listed) problems.push_back(ref_model.first_error);
+    if (ref_model.errors > 1)
+      problems.push_back($sformatf("%0d more reference model errors", ref_model.errors - 1));
+  endfunction
+
+  // Every problem gets a numbered line after their count, which the run
+  // check reads to tell a single known failure from several.
   function automatic void finish_test(string reason);
+    bit listed;
     if (finished) return;
     finished = 1'b1;
-    if (problems.size() > 0) begin
-      if (reason != "" && reason != problems[0]) $display("then: %s", reason);
-      reason = problems[0];
-    end
-    if (reason == "" && ref_model.errors != 0) reason = ref_model.first_error;
-    if (reason == "") begin
+    listed = 1'b0;
+    foreach (problems[k]) if (problems[k] == reason) listed = 1'b1;
+    if (reason != "" && !listed) problems.push_back(reason);
+    count_model_errors();
+    $display("problems: %0d", problems.size());
+    foreach (problems[k]) $display("problem %0d: %s", k + 1, problems[k]);
+    if (problems.size() == 0) begin
       $display("PASS %s", test_name);
     end else begin
-      $display("FAIL %s: %s", test_name, reason);
+      $display("FAIL %s: %s", test_name, problems[0]);
       $error("test %s failed", test_name);
     end
     $finish;
@@ -724,21 +742,25 @@ module tb_top;
              ref_model.writes);
   endtask
 
-  // A shortfall fails the run only if the end checks find nothing else, so
-  // a data or completion fault is never hidden behind a missed figure.
+  // Each end check that fails is a problem of its own. A figure the test
+  // missed (shortfall) comes after them, so the FAIL line names a data or
+  // completion fault ahead of it.
   task automatic close_test(input logic [31:0] allowed_errors, input string shortfall = "");
     string reason;
     drain(reason);
+    if (reason != "") problem(reason);
     print_traffic();
     print_counters();
+    reason = "";
     check_errors(allowed_errors, reason);
-    if (reason == "" && ref_model.completions == 0) reason = "no transaction completed";
-    if (reason == "" && ref_model.errors != 0) reason = ref_model.first_error;
+    if (reason != "") problem(reason);
+    if (ref_model.completions == 0) problem("no transaction completed");
+    count_model_errors();
     if (shortfall != "") begin
       $display("shortfall: %s", shortfall);
-      if (reason == "" && problems.size() == 0) reason = shortfall;
+      problems.push_back(shortfall);
     end
-    finish_test(reason);
+    finish_test("");
   endtask
 
   // ===========================================================================
@@ -1120,8 +1142,7 @@ module tb_top;
       reason = $sformatf("one-way latency %0d cycles over the %0d-cycle budget", worst,
                          LatencyBudget);
     end
-    if (reason != "") finish_test(reason);
-    close_test('0);
+    close_test('0, reason);
   endtask
 
   // Socket 1 links again when it sends flits after training on a plane. What
