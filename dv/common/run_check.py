@@ -4,8 +4,8 @@
 # =============================================================================
 
 # Prints one line, PASS, XFAIL, XPASS or FAIL, and exits 1 on XPASS or FAIL.
-# A listed run is XFAIL only if its log counts exactly one problem and that
-# problem is the FAIL line its entry expects.
+# A listed run is XFAIL only if its log counts exactly the problems that its
+# entry expects, in order, and the first of them is on its FAIL line.
 
 import argparse
 import re
@@ -22,7 +22,7 @@ class KnownError(Exception):
 # -----------------------------------------------------------------------------
 
 def read_known(path):
-    """Entries of a known_failures file: {key: {"expect": regex, "reason": text}}."""
+    """Entries of a known_failures file: {key: {"expect": [regex, ...], "reason": text}}."""
     known = {}
     key = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
@@ -35,16 +35,19 @@ def read_known(path):
             known[key] = {}
             continue
         field, _, value = raw.strip().partition(" ")
-        if key is None or field not in ("expect", "reason") or field in known[key]:
-            raise KnownError(f"{path}:{number}: expected one expect and one reason line under a run")
+        if key is None or field not in ("expect", "reason") or "reason" in known[key]:
+            raise KnownError(f"{path}:{number}: expected expect lines and then one reason line under a run")
         if not value.strip():
             raise KnownError(f"{path}:{number}: empty {field}")
-        known[key][field] = value.strip()
+        if field == "expect":
+            known[key].setdefault("expect", []).append(value.strip())
+        else:
+            known[key]["reason"] = value.strip()
     for key, entry in known.items():
         if set(entry) != {"expect", "reason"}:
             raise KnownError(f"{path}: {key} needs an expect and a reason line")
         try:
-            entry["pattern"] = re.compile(entry["expect"])
+            entry["patterns"] = [re.compile(expect) for expect in entry["expect"]]
         except re.error as error:
             raise KnownError(f"{path}: {key}: expect is no regular expression ({error})")
     return known
@@ -124,16 +127,20 @@ def judge(log, rc_file, result_name, entry):
     if rc == "0":
         return "FAIL", f"{result} but exit 0"
 
-    # a listed run must fail its expected check and no other
+    # a listed run must fail its expected checks and no other, each expect
+    # matching one problem in order, written as a FAIL line
+    patterns = entry["patterns"]
     if problems is None:
         return "FAIL", f"listed, but the log counts no problems: {result}"
-    if len(problems) != 1:
-        return "FAIL", f"listed, but {len(problems)} problems: " + "; ".join(problems)
+    if len(problems) != len(patterns):
+        return "FAIL", (f"listed with {len(patterns)} expected, but {len(problems)} problems: "
+                        + "; ".join(problems))
     if result != f"FAIL {result_name}: {problems[0]}":
-        return "FAIL", f"listed, but the FAIL line is not its one problem {problems[0]!r}: {result}"
-    if entry["pattern"].fullmatch(result):
-        return "XFAIL", f"known issue, {result}"
-    return "FAIL", f"listed, but not with its expected failure: {result}"
+        return "FAIL", f"listed, but the FAIL line is not its first problem {problems[0]!r}: {result}"
+    for pattern, problem in zip(patterns, problems):
+        if not pattern.fullmatch(f"FAIL {result_name}: {problem}"):
+            return "FAIL", f"listed, but not with its expected failure: {problem!r}"
+    return "XFAIL", f"known issue, {result}" + (f" (+{len(problems) - 1} expected)" if len(problems) > 1 else "")
 
 
 def main():
