@@ -4,6 +4,8 @@
 # =============================================================================
 
 # Prints one line, PASS, XFAIL, XPASS or FAIL, and exits 1 on XPASS or FAIL.
+# A listed run is XFAIL only if its log counts exactly the problems that its
+# entry expects, in order, and the first of them is on its FAIL line.
 
 import argparse
 import re
@@ -20,7 +22,7 @@ class KnownError(Exception):
 # -----------------------------------------------------------------------------
 
 def read_known(path):
-    """Entries of a known_failures file: {key: {"expect": regex, "reason": text}}."""
+    """Entries of a known_failures file: {key: {"expect": [regex, ...], "reason": text}}."""
     known = {}
     key = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
@@ -33,16 +35,19 @@ def read_known(path):
             known[key] = {}
             continue
         field, _, value = raw.strip().partition(" ")
-        if key is None or field not in ("expect", "reason") or field in known[key]:
-            raise KnownError(f"{path}:{number}: expected one expect and one reason line under a run")
+        if key is None or field not in ("expect", "reason") or "reason" in known[key]:
+            raise KnownError(f"{path}:{number}: expected expect lines and then one reason line under a run")
         if not value.strip():
             raise KnownError(f"{path}:{number}: empty {field}")
-        known[key][field] = value.strip()
+        if field == "expect":
+            known[key].setdefault("expect", []).append(value.strip())
+        else:
+            known[key]["reason"] = value.strip()
     for key, entry in known.items():
         if set(entry) != {"expect", "reason"}:
             raise KnownError(f"{path}: {key} needs an expect and a reason line")
         try:
-            entry["pattern"] = re.compile(entry["expect"])
+            entry["patterns"] = [re.compile(expect) for expect in entry["expect"]]
         except re.error as error:
             raise KnownError(f"{path}: {key}: expect is no regular expression ({error})")
     return known
@@ -54,6 +59,33 @@ def read_known(path):
 
 # an $error raised from an RTL file, whichever assertion macro raised it
 RTL_ERROR = re.compile(r"^ERROR: (?:\S*/)?rtl/\S+:\d+:")
+
+# a testbench's list of failed checks: "problems: N", then "problem K: text"
+PROBLEM_COUNT = re.compile(r"^problems: (\d+)$")
+PROBLEM_ITEM = re.compile(r"^problem (\d+): (.*)$")
+PROBLEM_ANY = re.compile(r"^problems?\b")
+
+
+def read_problems(text):
+    """The listed problems, None if the log has no list, or an error text."""
+    lines = [line for line in text if PROBLEM_ANY.match(line)]
+    if not lines:
+        return None, ""
+    counts = [line for line in lines if PROBLEM_COUNT.match(line)]
+    if len(counts) != 1 or lines[0] != counts[0]:
+        return None, f"{len(counts)} problem count lines"
+    count = int(PROBLEM_COUNT.match(counts[0]).group(1))
+    items = []
+    for line in lines[1:]:
+        match = PROBLEM_ITEM.match(line)
+        if not match:
+            return None, f"unparsed problem line {line!r}"
+        if int(match.group(1)) != len(items) + 1:
+            return None, f"problem {match.group(1)} out of order"
+        items.append(match.group(2))
+    if len(items) != count:
+        return None, f"{count} problems counted, {len(items)} listed"
+    return items, ""
 
 
 def judge(log, rc_file, result_name, entry):
@@ -77,8 +109,13 @@ def judge(log, rc_file, result_name, entry):
         return "FAIL", f"RTL assertion errors: {len(rtl_errors)}, first {rtl_errors[0]!r}; {result}"
     if len(results) > 1:
         return "FAIL", f"{len(results)} result lines, last {result!r}"
+    problems, broken = read_problems(text)
+    if broken:
+        return "FAIL", f"problem list not readable: {broken}; {result}"
 
     passed = result == f"PASS {result_name}"
+    if passed and problems:
+        return "FAIL", f"PASS line after {len(problems)} problems, first {problems[0]!r}"
     if passed and rc == "0":
         if entry is not None:
             return "XPASS", "listed as a known failure but passes"
@@ -89,9 +126,21 @@ def judge(log, rc_file, result_name, entry):
         return "FAIL", f"{result}, exit {rc}"
     if rc == "0":
         return "FAIL", f"{result} but exit 0"
-    if entry["pattern"].fullmatch(result):
-        return "XFAIL", f"known issue, {result}"
-    return "FAIL", f"listed, but not with its expected failure: {result}"
+
+    # a listed run must fail its expected checks and no other, each expect
+    # matching one problem in order, written as a FAIL line
+    patterns = entry["patterns"]
+    if problems is None:
+        return "FAIL", f"listed, but the log counts no problems: {result}"
+    if len(problems) != len(patterns):
+        return "FAIL", (f"listed with {len(patterns)} expected, but {len(problems)} problems: "
+                        + "; ".join(problems))
+    if result != f"FAIL {result_name}: {problems[0]}":
+        return "FAIL", f"listed, but the FAIL line is not its first problem {problems[0]!r}: {result}"
+    for pattern, problem in zip(patterns, problems):
+        if not pattern.fullmatch(f"FAIL {result_name}: {problem}"):
+            return "FAIL", f"listed, but not with its expected failure: {problem!r}"
+    return "XFAIL", f"known issue, {result}" + (f" (+{len(problems) - 1} expected)" if len(problems) > 1 else "")
 
 
 def main():
