@@ -295,12 +295,21 @@ model``).
 * One cycle later the die snoop or the answer to the peer is queued, and a
   retained line read in stage 3 returns.
 
+A cache answer needs no table word, because its entry holds everything it
+decides on. A cache answer picked while stages 1 and 2 are empty therefore
+enters stage 3 in the next cycle (a direct answer). It passes nothing picked
+before it, and under load the answer takes all three stages.
+
 The write that a SNP_RSP makes carries the answer's generation and final
-state in the bypass. A snoop that takes its word from that write (a retry
-that met the clean answer in the pipeline) finds the word free with a clean
-answer of its own generation, and sends SNP_RSP again with that final state
-and its own epoch instead of snooping the caches again. Without this the
-answer, which carries the older epoch, is dropped as stale by the peer.
+state in the bypass. Stage 2 also keeps the writes of the two cycles before
+the last one and takes the clean mark from them only when a direct answer
+made them, so the operations picked in the two cycles after a cache answer
+see its clean mark whether or not the answer took stages 1 and 2. A snoop
+that takes its word from that write (a retry that met the clean answer in
+the pipeline) finds the word free with a clean answer of its own generation,
+and sends SNP_RSP again with that final state and its own epoch instead of
+snooping the caches again. Without this the answer, which carries the older
+epoch, is dropped as stale by the peer.
 
 The outcomes of a snoop (s, g, e) in stage 3 are listed below.
 
@@ -781,14 +790,15 @@ Peer lost              Cleanup in traffic. No link message after the loss,
                        every owed COMP_ACK reaches its home, every open home
                        snoop ends with ERR, and new snoops get ERR while
                        rejected. Traffic then runs again.
-Peer lost at an event  Eleven more rounds pulse the loss in the cycle of one
+Peer lost at an event  Twelve more rounds pulse the loss in the cycle of one
                        event: an answer or a snoop answer pushed toward the
                        link, a cache answer that reaches stage 3 in the flush
-                       cycle, a COMP_ACK for acknowledgement row 0 taken from
-                       the link, a SNP_ACK pushed or accepted for the flush
-                       cycle, a retry pushed or fired for the flush cycle, a
-                       new home snoop, and a peer answer checked in the pulse
-                       or the flush cycle. The checks of the peer lost case
+                       cycle through stage 2 or directly, a COMP_ACK for
+                       acknowledgement row 0 taken from the link, a SNP_ACK
+                       pushed or accepted for the flush cycle, a retry
+                       pushed or fired for the flush cycle, a new home
+                       snoop, and a peer answer checked in the pulse or the
+                       flush cycle. The checks of the peer lost case
                        hold, no SNP_ACK leaves after the pulse cycle and the
                        next, and every entry, retained line and link queue is
                        free in the cycle ``cleanup_o`` falls. A round whose

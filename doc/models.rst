@@ -414,9 +414,9 @@ pipeline per cycle. The stages are listed in the table below.
 =======  ===============================================================================
 Stage    Work
 =======  ===============================================================================
-1        Pick one operation: a cache answer first, then a snoop acknowledgement, then the snoop at the head of a stream queue. A stream may have only one snoop in stages 1 to 3. A cache answer reads its snoop ID and generation from the snoop entry. Drive the RAM read address.
-2        Take the RAM word and replace it with the last-write register when that holds the same ID. Stall (stage 3 gets a bubble, stage 1 holds, the RAM is read again) when stage 3 holds the same ID.
-3        Decide, write the RAM, update the snoop entry and the free lists, send the die snoop or the answer, and record the write in the last-write register.
+1        Pick one operation: a cache answer first, then a snoop acknowledgement, then the snoop at the head of a stream queue. A stream may have only one snoop in stages 1 to 3. A cache answer reads its snoop ID and generation from the snoop entry, and goes to stage 3 in the next cycle when stages 1 and 2 are empty. Drive the RAM read address.
+2        Take the RAM word and replace it with the newest of the writes of the last three cycles to the same ID. The clean mark of the two older writes counts only when a cache answer that skipped stages 1 and 2 made them. Stall (stage 3 gets a bubble, stage 1 holds, the RAM is read again) when stage 3 holds the same ID.
+3        Decide, write the RAM, update the snoop entry and the free lists, send the die snoop or the answer, and record the write in the last-write registers.
 =======  ===============================================================================
 
 Stage 3 takes these decisions:
@@ -435,7 +435,7 @@ The peer-lost cleanup is modelled from its flush cycle, which the clock
 takes as a choice of its own at most twice per run. In that cycle and
 during the cleanup, stage 3 decides only cache answers, each of which frees
 its snoop entry and nothing else, and stage 1 picks only cache answers. At
-the end of the flush cycle the table, the last-write register, the snoop and
+the end of the flush cycle the table, the last-write registers, the snoop and
 acknowledgement queues and the snoops and acknowledgements in the stages are
 cleared, open snoop entries become orphans, every retained line is free and
 the peer's snoop retry unit forgets its snoops. The cleanup ends when the
@@ -474,19 +474,21 @@ The table below gives the result of ``make model`` for this model.
 ==============  ======================================================
 Item            Result
 ==============  ======================================================
-States          626,400
-Rules fired     1,856,368
-Time            53 s
+States          2,240,280
+Rules fired     6,889,096
+Time            75 s
 Outcome         No error, liveness proved, all covers reached, among
-                them a cache answer of an open entry decided in the
-                flush cycle, an orphan answered in the cleanup and a
-                second session lost
+                them a cache answer that skips stages 1 and 2, a retry
+                that takes the clean mark of such an answer from two or
+                three cycles back, a cache answer of an open entry
+                decided in the flush cycle, an orphan answered in the
+                cleanup and a second session lost
 ==============  ======================================================
 
 Two deliberate test bugs, each applied to a copy of the model and never to
 the model itself, show that both hazard paths are needed. Without the stall,
 and without the last-write merge, stage 3 takes a decision that differs from
-the reference (1,462 and 5,661 states, on the model with the cleanup).
+the reference (6,034 and 15,315 states).
 
 4 Rules and directed tests
 ==========================

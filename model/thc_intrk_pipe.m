@@ -4,9 +4,10 @@
 
 -- One stream half. One table operation enters per cycle. Stage 1 picks it
 -- and drives the RAM read address, stage 2 takes the read data and merges
--- the last write, and stage 3 decides and writes the RAM. The environment
--- rules stand for the peer's snoop retry unit, for the local caches and for
--- the other half taking a retained-line port.
+-- the writes of the last three cycles, and stage 3 decides and writes the
+-- RAM. A cache answer picked while stages 1 and 2 are empty enters stage 3
+-- at once. The environment rules stand for the peer's snoop retry unit, for
+-- the local caches and for the other half taking a retained-line port.
 
 const
   IdCount     : 2;
@@ -38,9 +39,11 @@ type
     clean : boolean;
   end;
 
-  -- snoop, ack or cache response as it travels the pipeline
+  -- snoop, ack or cache response as it travels the pipeline; direct marks
+  -- a cache answer that skipped stages 1 and 2
   Op : record
     valid  : boolean;
+    direct : boolean;
     kind   : OpKind;
     id     : Id;
     gen    : boolean;
@@ -52,9 +55,10 @@ type
   end;
 
   Write : record
-    valid : boolean;
-    id    : Id;
-    word  : Word;
+    valid  : boolean;
+    direct : boolean;
+    id     : Id;
+    word   : Word;
   end;
 
   Snoop : record
@@ -118,6 +122,7 @@ var
   ram       : array [Id] of Word;
   rdata     : Word;
   lastWrite : Write;
+  earlyWrite: array [0..1] of Write;
   stage1    : Op;
   stage2    : Op;
   stage3    : Op;
@@ -513,6 +518,10 @@ begin
   end;
   undefine lastWrite;
   lastWrite.valid := false;
+  undefine earlyWrite;
+  for age : 0..1 do
+    earlyWrite[age].valid := false;
+  end;
   stage1 := KeepResp(stage1);
   stage2 := KeepResp(stage2);
   stage3 := KeepResp(stage3);
@@ -572,6 +581,7 @@ begin
   elsif stage3.valid & !hold then
     rv := RefVerdict(stage3);
     Decide(stage3, w, v, epoch);
+    w.direct := stage3.direct;
     if v = V_RESEND & RefResendAllowed(stage3) then
       rv := V_RESEND;
     end;
@@ -599,12 +609,21 @@ begin
     end;
   end;
 
-  -- stage 2: merge the write of the last cycle, stall on a same-ID op ahead.
-  -- A RAM read never shows the clean mark.
+  -- stage 2: merge the writes of the last three cycles, stall on a same-ID
+  -- op ahead. A RAM read never shows the clean mark, and the writes of two
+  -- and three cycles ago pass it on only from a direct cache answer.
   undefine merged;
   if stage2.valid then
     merged := rdata;
     merged.clean := false;
+    if earlyWrite[1].valid & earlyWrite[1].id = stage2.id then
+      merged := earlyWrite[1].word;
+      merged.clean := earlyWrite[1].word.clean & earlyWrite[1].direct;
+    end;
+    if earlyWrite[0].valid & earlyWrite[0].id = stage2.id then
+      merged := earlyWrite[0].word;
+      merged.clean := earlyWrite[0].word.clean & earlyWrite[0].direct;
+    end;
     if lastWrite.valid & lastWrite.id = stage2.id then
       merged := lastWrite.word;
     end;
@@ -624,9 +643,11 @@ begin
   if w.valid then
     ram[w.id] := w.word;
   end;
-  -- in a hold cycle nothing is written, so the last write stays the one to
+  -- in a hold cycle nothing is written, so the last writes stay the ones to
   -- merge
   if !hold then
+    earlyWrite[1] := earlyWrite[0];
+    earlyWrite[0] := lastWrite;
     lastWrite := w;
     if !lastWrite.valid then
       undefine lastWrite;
@@ -644,6 +665,7 @@ begin
     stage3 := stage2;
     if stage3.valid then
       stage3.word := merged;
+      stage3.direct := false;
     end;
     stage2 := stage1;
     if stage2.valid then
@@ -655,6 +677,7 @@ begin
     pick := NoOp();
     if respIn.count > 0 then
       pick.valid := true;
+      pick.direct := false;
       pick.kind  := OP_RESP;
       pick.entry := respIn.slot[0].entry;
       pick.data  := respIn.slot[0].data;
@@ -665,6 +688,7 @@ begin
       -- acks and snoops wait for the flush
     elsif ackIn.count > 0 then
       pick.valid := true;
+      pick.direct := false;
       pick.kind  := OP_ACK;
       pick.id    := ackIn.slot[0].id;
       pick.gen   := ackIn.slot[0].gen;
@@ -673,6 +697,7 @@ begin
       for q : Stream do
         if !pick.valid & snoopIn[q].count > 0 & !SnoopInFlight(q) then
           pick.valid  := true;
+          pick.direct := false;
           pick.kind   := OP_SNOOP;
           pick.stream := q;
           pick.id     := snoopIn[q].slot[0].id;
@@ -681,7 +706,14 @@ begin
         end;
       end;
     end;
-    stage1 := pick;
+    -- a cache answer with nothing in stages 1 and 2 needs no table word
+    if pick.valid & pick.kind = OP_RESP & !stage2.valid & !stage3.valid then
+      stage3 := pick;
+      stage3.direct := true;
+      stage1 := NoOp();
+    else
+      stage1 := pick;
+    end;
   end;
 
   if lose then
@@ -769,6 +801,10 @@ begin
   undefine rdata;
   undefine lastWrite;
   lastWrite.valid := false;
+  undefine earlyWrite;
+  for age : 0..1 do
+    earlyWrite[age].valid := false;
+  end;
   stage1 := NoOp();
   stage2 := NoOp();
   stage3 := NoOp();
@@ -894,6 +930,14 @@ cover "clean answer and its retry wait together"
 cover "retry answered again from a clean answer in the bypass"
   stage3.valid & stage3.kind = OP_SNOOP & stage3.word.state = FREE
   & stage3.word.clean & stage3.word.gen = stage3.gen;
+
+cover "cache answer enters stage 3 directly"
+  stage3.valid & stage3.kind = OP_RESP & stage3.direct;
+
+cover "retry answered again from a direct clean answer two or three cycles back"
+  stage3.valid & stage3.kind = OP_SNOOP & stage3.word.state = FREE
+  & stage3.word.clean & stage3.word.gen = stage3.gen
+  & !(earlyWrite[0].valid & earlyWrite[0].id = stage3.id);
 
 cover "stage 3 waits for a retained-line port"
   NeedsPort(stage3) & stage2.valid;

@@ -1998,6 +1998,7 @@ module tb_intrk;
     LOST_LINK_ANSWER,
     LOST_SNOOP_ANSWER,
     LOST_CACHE_ANSWER_NEXT,
+    LOST_DIRECT_ANSWER_NEXT,
     LOST_COMP_ACK_ROW0,
     LOST_SNP_ACK,
     LOST_SNP_ACK_NEXT,
@@ -2029,6 +2030,9 @@ module tb_intrk;
           (u_in_trk.g_half[1].u_half.u_snp.st2_q.valid &&
            u_in_trk.g_half[1].u_half.u_snp.st2_q.kind == 2 &&
            !u_in_trk.g_half[1].u_half.u_snp.stall && !u_in_trk.g_half[1].u_half.u_snp.hold);
+      // the same for a cache answer that skips stages 1 and 2
+      LOST_DIRECT_ANSWER_NEXT:
+      return u_in_trk.g_half[0].u_half.u_snp.direct || u_in_trk.g_half[1].u_half.u_snp.direct;
       LOST_COMP_ACK_ROW0: begin
         for (int bank = 0; bank < NumBanks; bank++) begin
           if ((u_in_trk.g_half[0].u_half.u_link.ack_go[bank] &&
@@ -2084,6 +2088,12 @@ module tb_intrk;
         (u_in_trk.g_half[1].u_half.u_snp.st3_q.valid &&
          u_in_trk.g_half[1].u_half.u_snp.st3_q.kind == 2)))
       fail("stimulus: no cache answer in stage 3 in the flush cycle");
+    if (cue == LOST_DIRECT_ANSWER_NEXT && !(
+        (u_in_trk.g_half[0].u_half.u_snp.st3_q.valid &&
+         u_in_trk.g_half[0].u_half.u_snp.st3_q.direct) ||
+        (u_in_trk.g_half[1].u_half.u_snp.st3_q.valid &&
+         u_in_trk.g_half[1].u_half.u_snp.st3_q.direct)))
+      fail("stimulus: no direct cache answer in stage 3 in the flush cycle");
     @(posedge clk);
     #2 lost_grace = 0;
     foreach (home_due[j]) if (home_due[j] == -1) home_due[j] = cycle + 1;

@@ -7,9 +7,11 @@
 // One table operation enters a cycle: a cache answer, else a SNP_ACK, else
 // a snoop when no snoop is in flight. Stage 1 drives the table RAM read,
 // stage 2 takes the read data and merges the write of the last cycle, stage 3
-// decides and writes. An operation in stage 2 whose ID is in stage 3 stalls
-// stages 1 and 2 for a cycle and reads the RAM again. When the other half
-// holds a retained-line port that stage 3 needs, every stage waits a cycle.
+// decides and writes. A cache answer needs no table word, so it enters stage 3
+// at once when stages 1 and 2 are empty. An operation in stage 2 whose ID is
+// in stage 3 stalls stages 1 and 2 for a cycle and reads the RAM again. When
+// the other half holds a retained-line port that stage 3 needs, every stage
+// waits a cycle.
 module thc_in_trk_snp
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -84,9 +86,11 @@ module thc_in_trk_snp
   } word_t;
 
   // clean: the word was freed by a clean answer with final state fstate, a
-  // mark that reaches the next operations through the bypass only
+  // mark that reaches the next operations through the bypass only. direct:
+  // a cache answer that entered stage 3 straight from its queue.
   typedef struct packed {
     logic                   valid;
+    logic                   direct;
     op_kind_e               kind;
     logic                   known;
     logic [SnpIdW-1:0]      sid;
@@ -104,6 +108,7 @@ module thc_in_trk_snp
     logic [HalfSnpIdW-1:0] index;
     word_t                 word;
     logic                  clean;
+    logic                  direct;
     moesi_e                fstate;
   } write_t;
 
@@ -129,6 +134,7 @@ module thc_in_trk_snp
   logic      [    HalfSnpIdW-1:0]                     raddr;
   write_t                                             write;
   write_t                                             last_write_q;
+  write_t    [               1:0]                     early_write_q;
   logic                                               hold;
   verdict_e                                           decide;
 
@@ -142,6 +148,7 @@ module thc_in_trk_snp
   op_t                                                pick;
   op_t                                                merged;
   logic                                               stall;
+  logic                                               direct;
   verdict_e                                           verdict;
   epoch_t                                             answer_epoch;
   logic                                               snoop_pop;
@@ -286,6 +293,9 @@ module thc_in_trk_snp
     end
   end
 
+  // cache answer straight to stage 3
+  assign direct = pick.valid && pick.kind == OP_RESP && !st1_q.valid && !st2_q.valid;
+
   // ===========================================================================
   // Table RAM
   // ===========================================================================
@@ -315,7 +325,10 @@ module thc_in_trk_snp
 
   // A word counts only while its ID is marked used, so the peer-lost cleanup
   // can empty the table in one cycle. The clean mark comes from the bypass
-  // only.
+  // only. The writes of two and three cycles ago are in the RAM already, but
+  // they are kept so that the clean mark of a direct answer reaches the
+  // operations picked in the two cycles after it, as that of an answer
+  // through stages 1 and 2 does from the write of the last cycle.
   always_comb begin
     merged        = st2_q;
     merged.word   = rdata;
@@ -324,6 +337,13 @@ module thc_in_trk_snp
     if (!used_q[st2_q.sid[HalfSnpIdW-1:0]]) begin
       merged.word       = '0;
       merged.word.state = SID_FREE;
+    end
+    for (int age = 1; age >= 0; age--) begin
+      if (early_write_q[age].valid && early_write_q[age].index == st2_q.sid[HalfSnpIdW-1:0]) begin
+        merged.word   = early_write_q[age].word;
+        merged.clean  = early_write_q[age].clean && early_write_q[age].direct;
+        merged.fstate = early_write_q[age].fstate;
+      end
     end
     if (last_write_q.valid && last_write_q.index == st2_q.sid[HalfSnpIdW-1:0]) begin
       merged.word   = last_write_q.word;
@@ -413,6 +433,7 @@ module thc_in_trk_snp
     write        = '0;
     write.index  = st3_q.sid[HalfSnpIdW-1:0];
     write.fstate = st3_q.answer.hdr.state;
+    write.direct = st3_q.direct;
     unique case (verdict)
       V_ALLOC: begin
         write.valid      = 1'b1;
@@ -458,9 +479,14 @@ module thc_in_trk_snp
     end else if (stall) begin
       st3_d.valid = 1'b0;
     end else begin
-      st3_d = merged;
-      st2_d = st1_q;
-      st1_d = pick;
+      // stage 3 takes the pick's fields while stage 2 is empty, so only the
+      // valid bits wait for the pick
+      st3_d        = st2_q.valid ? merged : pick;
+      st3_d.valid  = st2_q.valid || direct;
+      st3_d.direct = !st2_q.valid;
+      st2_d        = st1_q;
+      st1_d        = pick;
+      st1_d.valid  = pick.valid && !direct;
     end
     if (cleanup_start_i) begin
       st1_d.valid = st1_d.valid && st1_d.kind == OP_RESP;
@@ -471,19 +497,22 @@ module thc_in_trk_snp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st1_q        <= '0;
-      st2_q        <= '0;
-      st3_q        <= '0;
-      last_write_q <= '0;
+      st1_q         <= '0;
+      st2_q         <= '0;
+      st3_q         <= '0;
+      last_write_q  <= '0;
+      early_write_q <= '0;
     end else begin
       st1_q <= st1_d;
       st2_q <= st2_d;
       st3_q <= st3_d;
-      // A held cycle writes nothing, so its last write stays the one to merge.
+      // A held cycle writes nothing, so its last writes stay the ones to merge.
       if (cleanup_start_i) begin
-        last_write_q <= '0;
+        last_write_q  <= '0;
+        early_write_q <= '0;
       end else if (!hold) begin
-        last_write_q <= write;
+        last_write_q  <= write;
+        early_write_q <= {early_write_q[0], last_write_q};
       end
     end
   end
@@ -743,10 +772,13 @@ module thc_in_trk_snp
   `THC_ASSERT(snp_hold_keeps_table, hold |-> !write.valid, clk_i, rst_ni)
   `THC_ASSERT(snp_resend_clean,
               verdict == V_RESEND |-> st3_q.word.state == SID_FREE && st3_q.clean, clk_i, rst_ni)
-  `THC_ASSERT(
-      snp_reply_active,
-      verdict == V_REPLY |-> st3_q.word.state == SID_ACTIVE && st3_q.word.entry == st3_q.entry,
-      clk_i, rst_ni)
+  // a direct answer carries no table word, only its used bit to check
+  logic reply_word_ok;
+  assign reply_word_ok = st3_q.direct ||
+                         (st3_q.word.state == SID_ACTIVE && st3_q.word.entry == st3_q.entry);
+  `THC_ASSERT(snp_reply_active,
+              verdict == V_REPLY |-> used_q[st3_q.sid[HalfSnpIdW-1:0]] && reply_word_ok, clk_i,
+              rst_ni)
   `THC_ASSERT(snp_cleanup_no_keep,
               cleanup_i |-> !keep_write_o && !keep_read_o && !keep_release_o && !keep_take_o,
               clk_i, rst_ni)
