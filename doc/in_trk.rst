@@ -510,11 +510,12 @@ Lane 0 takes SNP_DATA from the data pool of one stream a cycle and lane 1
 takes SNP_RSP from lane 0 of the response port of one stream a cycle, the
 streams taking turns. Lane 1 waits when both name IDs of one bank. The
 answers taken are held in a register and checked in the next cycle, the
-check cycle. An answer is accepted when its ID is active with the same
+check cycle. The home record of the answer's ID is read in the take cycle,
+before any check. An answer is accepted when its ID is active with the same
 generation and epoch. It frees the ID and goes to the home as rsp SNP_RSP or
-dat SNP_DATA (tag hs, final state) one cycle after the check, through die
-answer queues that fall through (section 2.5). SNP_DATA also
-sends SNP_ACK (s, g) to the SNP_ACK queue of its stream toward pack. Every
+dat SNP_DATA (tag hs, final state) in its check cycle, through die answer
+queues that fall through (section 2.5). One cycle later SNP_DATA also sends
+SNP_ACK (s, g) to the SNP_ACK queue of its stream toward pack. Every
 SNP_ACK in that queue holds a retained line of its stream at the peer, so
 the queue has as many entries as the peer has retained lines per stream (32
 in the full build and 4 in the reduced build) and never fills. The answers

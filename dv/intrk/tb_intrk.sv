@@ -2128,8 +2128,10 @@ module tb_intrk;
   // Phases
   // ===========================================================================
 
+  // The SNP_ACK of a data answer is queued a cycle after the answer goes to
+  // the home, so its register counts as well.
   function automatic bit units_empty();
-    return u_in_trk.empty == '1 && keep_empty &&
+    return u_in_trk.empty == '1 && keep_empty && !u_snp_retry.ack_q &&
            sr_empty && !it_cleanup && !sr_cleanup && it_b2d_req_valid == '0 &&
            it_b2d_snp_valid == '0 && it_b2d_rsp_valid == '0 && it_b2d_dat_valid == '0 &&
            it_pack_rsp_valid == '0 && it_pack_rdat_valid == '0 && sr_b2d_rsp_valid == '0 &&

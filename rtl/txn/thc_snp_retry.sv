@@ -116,10 +116,13 @@ module thc_snp_retry
   logic       [            1:0]                  ans_stale;
   logic       [            1:0][   SnpBankW-1:0] ans_bank;
   logic       [            1:0][SnpBankRowW-1:0] ans_row;
-  logic       [            1:0]                  accept_q;
-  txn_msg_t   [            1:0]                  ans_msg_q;
-  logic                                          ans_stream_q;
-  line_data_t                                    ans_line_q;
+  logic       [            1:0]                  ans_take;
+  logic       [            1:0][   SnpBankW-1:0] take_bank;
+  logic       [            1:0][SnpBankRowW-1:0] take_row;
+  line_data_t                                    held_line_q;
+  logic                                          ack_q;
+  txn_msg_t                                      ack_msg_q;
+  logic                                          ack_stream_q;
 
   // home records
   logic       [   SnpBanks-1:0]                  home_re;
@@ -170,7 +173,7 @@ module thc_snp_retry
 
   // The cleanup ends after the walk once no answer, SNP_ACK, retry or walk
   // closure is left in the pipeline and the link queues are empty.
-  assign quiet = !walking_q && held_q == '0 && accept_q == '0 && walk_q == '0 &&
+  assign quiet = !walking_q && held_q == '0 && !ack_q && walk_q == '0 &&
       retry_valid == '0 && new_valid == '0 && link_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,6 +245,9 @@ module thc_snp_retry
       .unpack_rdat_valid_i(unpack_rdat_valid_i),
       .unpack_rdat_i      (unpack_rdat_i),
       .unpack_rdat_ready_o(unpack_rdat_ready_o),
+      .take_o             (ans_take),
+      .take_bank_o        (take_bank),
+      .take_row_o         (take_row),
       .active_i           (active_q),
       .gen_i              (gen_q),
       .epoch_i            (epoch_q),
@@ -252,10 +258,10 @@ module thc_snp_retry
       .stale_o            (ans_stale),
       .bank_o             (ans_bank),
       .row_o              (ans_row),
-      .accept_q_o         (accept_q),
-      .msg_q_o            (ans_msg_q),
-      .stream_q_o         (ans_stream_q),
-      .line_q_o           (ans_line_q)
+      .held_line_o        (held_line_q),
+      .ack_o              (ack_q),
+      .ack_msg_o          (ack_msg_q),
+      .ack_stream_o       (ack_stream_q)
   );
 
   thc_snp_retry_sweep u_sweep (
@@ -295,10 +301,12 @@ module thc_snp_retry
       .retry_valid_i   (retry_valid),
       .retry_msg_i     (retry_msg),
       .held_i          (held_q),
-      .accept_q_i      (accept_q),
-      .ans_msg_q_i     (ans_msg_q),
-      .ans_stream_q_i  (ans_stream_q),
-      .ans_line_q_i    (ans_line_q),
+      .held_msg_i      (held_msg_q),
+      .held_line_i     (held_line_q),
+      .accept_i        (ans_accept),
+      .ack_i           (ack_q),
+      .ack_msg_i       (ack_msg_q),
+      .ack_stream_i    (ack_stream_q),
       .refuse_valid_i  (refuse_valid),
       .refuse_msg_i    (refuse_msg),
       .walk_i          (walk_q),
@@ -379,10 +387,11 @@ module thc_snp_retry
     end
   end
 
-  // Home record reads: answers, or the cleanup walk. Every held answer reads
-  // its ID's record, so the read waits for none of the checks of the accept,
-  // and only an accepted answer uses it. The two held answers name different
-  // banks.
+  // Home record reads: answers, or the cleanup walk. Every answer reads its
+  // ID's record in its take cycle, so the read waits for none of the checks
+  // of the accept, and only an accepted answer uses it in its check cycle.
+  // The two answers taken in a cycle name different banks, and no answer is
+  // taken in the cleanup.
   always_comb begin
     home_re    = '0;
     home_raddr = '0;
@@ -393,9 +402,9 @@ module thc_snp_retry
       end
     end
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (held_q[lane] && !cleanup_q) begin
-        home_re[ans_bank[lane]]    = 1'b1;
-        home_raddr[ans_bank[lane]] = ans_row[lane];
+      if (ans_take[lane]) begin
+        home_re[take_bank[lane]]    = 1'b1;
+        home_raddr[take_bank[lane]] = take_row[lane];
       end
     end
   end
@@ -580,9 +589,10 @@ module thc_snp_retry
               clk_i, rst_ni)
   `THC_ASSERT(snp_retry_held_banks, &held_q |-> ans_bank[0] != ans_bank[1], clk_i, rst_ni)
   `THC_ASSERT(snp_retry_cleanup_ends_quiet,
-              $fell(cleanup_q) |-> link_empty && held_q == '0 && accept_q == '0 && active_q == '0,
-              clk_i, rst_ni)
+              $fell(cleanup_q) |-> link_empty && held_q == '0 && !ack_q && active_q == '0, clk_i,
+              rst_ni)
   `THC_ASSERT(snp_retry_no_accept_in_cleanup, cleanup_q |-> ans_accept == '0, clk_i, rst_ni)
+  `THC_ASSERT(snp_retry_take_not_walk, ans_take != '0 |-> !walk_step, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_retry_valid_known, {peer_lost_i, reject_i}, clk_i, rst_ni)
 
 endmodule

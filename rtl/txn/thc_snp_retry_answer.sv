@@ -7,7 +7,9 @@
 // Lane 0 takes SNP_DATA and lane 1 SNP_RSP, each from one stream a cycle.
 // Lane 1 waits when both name the same bank of IDs. The answers are held
 // in a register and checked in the next cycle, which is the cycle that
-// counts as their arrival against the timer.
+// counts as their arrival against the timer. The home record of a taken
+// answer is read in its take cycle, so an accepted answer goes to the home
+// in its check cycle.
 module thc_snp_retry_answer
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -25,6 +27,10 @@ module thc_snp_retry_answer
     input  logic       [NumStreams-1:0]                  unpack_rdat_valid_i,
     input  txn_dat_t   [NumStreams-1:0]                  unpack_rdat_i,
     output logic       [NumStreams-1:0]                  unpack_rdat_ready_o,
+    // taken this cycle, for the home record read
+    output logic       [           1:0]                  take_o,
+    output logic       [           1:0][   SnpBankW-1:0] take_bank_o,
+    output logic       [           1:0][SnpBankRowW-1:0] take_row_o,
     // ID state
     input  logic       [  SnpBanks-1:0][SnpBankRows-1:0] active_i,
     input  logic       [  SnpBanks-1:0][SnpBankRows-1:0] gen_i,
@@ -37,11 +43,11 @@ module thc_snp_retry_answer
     output logic       [           1:0]                  stale_o,
     output logic       [           1:0][   SnpBankW-1:0] bank_o,
     output logic       [           1:0][SnpBankRowW-1:0] row_o,
-    // one cycle later
-    output logic       [           1:0]                  accept_q_o,
-    output txn_msg_t   [           1:0]                  msg_q_o,
-    output logic                                         stream_q_o,
-    output line_data_t                                   line_q_o
+    output line_data_t                                   held_line_o,
+    // SNP_ACK of the data answer accepted one cycle earlier
+    output logic                                         ack_o,
+    output txn_msg_t                                     ack_msg_o,
+    output logic                                         ack_stream_o
 );
 
   logic             dat_pick_q;
@@ -58,10 +64,9 @@ module thc_snp_retry_answer
   txn_msg_t   [1:0] held_msg_q;
   logic       [1:0] held_stream_q;
   line_data_t       held_line_q;
-  logic       [1:0] accept_q;
-  txn_msg_t   [1:0] ans_msg_q;
-  logic             ans_stream_q;
-  line_data_t       ans_line_q;
+  logic             ack_q;
+  txn_msg_t         ack_msg_q;
+  logic             ack_stream_q;
 
   // ===========================================================================
   // Take
@@ -91,6 +96,14 @@ module thc_snp_retry_answer
     unpack_rsp_ready_o[rsp_pick][0] = ans_take[1];
   end
 
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      take_o[lane]      = ans_take[lane];
+      take_bank_o[lane] = {ans_msg[lane].body.id_a[SnpIdW-1], ans_msg[lane].body.id_a[0]};
+      take_row_o[lane]  = ans_msg[lane].body.id_a[SnpIdW-2:1];
+    end
+  end
+
   // ===========================================================================
   // Check
   // ===========================================================================
@@ -118,7 +131,7 @@ module thc_snp_retry_answer
       dat_pick_q <= 1'b0;
       rsp_pick_q <= 1'b0;
       held_q     <= '0;
-      accept_q   <= '0;
+      ack_q      <= 1'b0;
     end else begin
       if (ans_valid[0]) begin
         dat_pick_q <= !dat_pick;
@@ -126,18 +139,21 @@ module thc_snp_retry_answer
       if (ans_valid[1]) begin
         rsp_pick_q <= !rsp_pick;
       end
-      held_q   <= ans_take;
-      accept_q <= ans_accept;
+      held_q <= ans_take;
+      ack_q  <= ans_accept[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    held_msg_q    <= ans_msg;
-    held_stream_q <= ans_stream;
-    held_line_q   <= unpack_rdat_i[dat_pick].data;
-    ans_msg_q     <= held_msg_q;
-    ans_stream_q  <= held_stream_q[0];
-    ans_line_q    <= held_line_q;
+    held_msg_q          <= ans_msg;
+    held_stream_q       <= ans_stream;
+    held_line_q         <= unpack_rdat_i[dat_pick].data;
+    ack_msg_q           <= '0;
+    ack_msg_q.mtype     <= MSG_SNP_ACK;
+    ack_msg_q.body.id_a <= held_msg_q[0].body.id_a;
+    ack_msg_q.body.gen  <= held_msg_q[0].body.gen;
+    ack_msg_q.body.addr <= held_msg_q[0].body.addr;
+    ack_stream_q        <= held_stream_q[0];
   end
 
   assign held_o        = held_q;
@@ -145,16 +161,17 @@ module thc_snp_retry_answer
   assign held_stream_o = held_stream_q;
   assign accept_o      = ans_accept;
   assign stale_o       = ans_stale;
-  assign accept_q_o    = accept_q;
-  assign msg_q_o       = ans_msg_q;
-  assign stream_q_o    = ans_stream_q;
-  assign line_q_o      = ans_line_q;
+  assign held_line_o   = held_line_q;
+  assign ack_o         = ack_q;
+  assign ack_msg_o     = ack_msg_q;
+  assign ack_stream_o  = ack_stream_q;
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
   `THC_ASSERT(snp_answer_banks, &ans_accept |-> bank_o[0] != bank_o[1], clk_i, rst_ni)
+  `THC_ASSERT(snp_answer_take_banks, &ans_take |-> take_bank_o[0] != take_bank_o[1], clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_answer_valid_known, {unpack_rsp_valid_i, unpack_rdat_valid_i}, clk_i,
                     rst_ni)
 

@@ -20,12 +20,15 @@ module thc_snp_retry_out
     input  txn_msg_t   [NumStreams-1:0]              new_msg_i,
     input  logic       [NumStreams-1:0]              retry_valid_i,
     input  txn_msg_t   [NumStreams-1:0]              retry_msg_i,
-    // answers taken, checked and accepted
+    // answers in their check cycle
     input  logic       [           1:0]              held_i,
-    input  logic       [           1:0]              accept_q_i,
-    input  txn_msg_t   [           1:0]              ans_msg_q_i,
-    input  logic                                     ans_stream_q_i,
-    input  line_data_t                               ans_line_q_i,
+    input  txn_msg_t   [           1:0]              held_msg_i,
+    input  line_data_t                               held_line_i,
+    input  logic       [           1:0]              accept_i,
+    // SNP_ACK of a data answer accepted a cycle earlier
+    input  logic                                     ack_i,
+    input  txn_msg_t                                 ack_msg_i,
+    input  logic                                     ack_stream_i,
     // refusals and walk closures
     input  logic       [NumStreams-1:0]              refuse_valid_i,
     input  fab_msg_t   [NumStreams-1:0]              refuse_msg_i,
@@ -84,13 +87,9 @@ module thc_snp_retry_out
 
   // SNP_ACK for a data answer
   always_comb begin
-    ack_msg           = '0;
-    ack_msg.mtype     = MSG_SNP_ACK;
-    ack_msg.body.id_a = ans_msg_q_i[0].body.id_a;
-    ack_msg.body.gen  = ans_msg_q_i[0].body.gen;
-    ack_msg.body.addr = ans_msg_q_i[0].body.addr;
+    ack_msg = ack_msg_i;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      ack_push[stream] = accept_q_i[0] && ans_stream_q_i == 1'(stream) && !cleanup_i && !flush_i;
+      ack_push[stream] = ack_i && ack_stream_i == 1'(stream) && !cleanup_i && !flush_i;
     end
   end
 
@@ -144,9 +143,10 @@ module thc_snp_retry_out
   // Answers to the homes
   // ===========================================================================
 
-  // The home record of an accepted answer was read in its check cycle.
-  assign dat_bank = {ans_msg_q_i[0].body.id_a[SnpIdW-1], ans_msg_q_i[0].body.id_a[0]};
-  assign rsp_bank = {ans_msg_q_i[1].body.id_a[SnpIdW-1], ans_msg_q_i[1].body.id_a[0]};
+  // The home record of an answer was read in its take cycle, and an accepted
+  // answer is queued in its check cycle.
+  assign dat_bank = {held_msg_i[0].body.id_a[SnpIdW-1], held_msg_i[0].body.id_a[0]};
+  assign rsp_bank = {held_msg_i[1].body.id_a[SnpIdW-1], held_msg_i[1].body.id_a[0]};
 
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -164,29 +164,35 @@ module thc_snp_retry_out
       die_rsp_msg[NumStreams+bank].state = ST_I;
     end
 
-    die_rsp_push[DieRspPush-1]      = accept_q_i[1];
+    die_rsp_push[DieRspPush-1]      = accept_i[1];
     die_rsp_msg[DieRspPush-1]       = '0;
     die_rsp_msg[DieRspPush-1].op    = FOP_SNP_RSP;
-    die_rsp_msg[DieRspPush-1].addr  = ans_msg_q_i[1].body.addr;
+    die_rsp_msg[DieRspPush-1].addr  = held_msg_i[1].body.addr;
     die_rsp_msg[DieRspPush-1].tag   = home_i[rsp_bank].tag;
-    die_rsp_msg[DieRspPush-1].state = ans_msg_q_i[1].body.state;
+    die_rsp_msg[DieRspPush-1].state = held_msg_i[1].body.state;
   end
 
   always_comb begin
     die_dat_msg           = '0;
     die_dat_msg.hdr.op    = FOP_SNP_DATA;
-    die_dat_msg.hdr.addr  = ans_msg_q_i[0].body.addr;
+    die_dat_msg.hdr.addr  = held_msg_i[0].body.addr;
     die_dat_msg.hdr.tag   = home_i[dat_bank].tag;
-    die_dat_msg.hdr.state = ans_msg_q_i[0].body.state;
-    die_dat_msg.data      = ans_line_q_i;
+    die_dat_msg.hdr.state = held_msg_i[0].body.state;
+    die_dat_msg.data      = held_line_i;
   end
 
-  assign die_rsp_room_o = room_for(
-      32'(die_rsp_count), $countones(die_rsp_push) + 32'(held_i[1]), DieRspOutDepth, DieRspPush
-  );
-  assign die_dat_room_o = room_for(
-      32'(die_dat_count), 32'(accept_q_i[0]) + 32'(held_i[0]), DieDatOutDepth, 1
-  );
+  // A held answer counts whether or not it is accepted, which keeps the room
+  // off the accept.
+  always_comb begin
+    int unsigned pushes;
+    pushes = 32'(held_i[1]);
+    for (int unsigned lane = 0; lane < DieRspPush - 1; lane++) begin
+      pushes += 32'(die_rsp_push[lane]);
+    end
+    die_rsp_room_o = room_for(32'(die_rsp_count), pushes, DieRspOutDepth, DieRspPush);
+  end
+
+  assign die_dat_room_o = room_for(32'(die_dat_count), 32'(held_i[0]), DieDatOutDepth, 1);
 
   thc_in_trk_b2d #(
       .Depth  (DieRspOutDepth),
@@ -216,7 +222,7 @@ module thc_snp_retry_out
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .push_i     (accept_q_i[0]),
+      .push_i     (accept_i[0]),
       .push_data_i(die_dat_msg),
       .valid_o    (b2d_dat_valid_o),
       .data_o     (b2d_dat_o),
@@ -240,5 +246,8 @@ module thc_snp_retry_out
   end
   `THC_ASSERT(snp_out_rsp_fits, 32'(die_rsp_count) + $countones(die_rsp_push) <= DieRspOutDepth,
               clk_i, rst_ni)
+  `THC_ASSERT(snp_out_dat_fits, 32'(die_dat_count) + 32'(accept_i[0]) <= DieDatOutDepth, clk_i,
+              rst_ni)
+  `THC_ASSERT(snp_out_accept_held, (accept_i & ~held_i) == '0, clk_i, rst_ni)
 
 endmodule
