@@ -649,6 +649,21 @@ was shown by a failing case or a failing path.
        its end checks and fails on its shortfall after them.
      - ``syn/report_case`` (``make pnr-report`` on its reports),
        ``make coverage``, ``make test`` and ``make formal`` judging.
+   * - F-22
+     - Zero-load latency, die port to die port: SNP_RSP 35 cycles and
+       SNP_DATA 34, against 32 (section 8). Every other message kind took
+       32 or less.
+     - Budget missed
+     - A cache answer picked while snoop table stages 1 and 2 are empty
+       enters stage 3 at once, and the writes of the two cycles before the
+       last one pass its clean mark on, so the three-cycle resend window of
+       section 3.7 stays. snp_retry reads the home record when it takes an
+       answer and queues the accepted answer for the home in its check
+       cycle. SNP_RSP takes 32 cycles and SNP_DATA 31.
+     - dv/top runs latency_snoop and latency_all (``make test-top``),
+       resend_meets_answer (``make test-top-failover``), pass; unit bench
+       round at a direct answer in the flush cycle (``make test-intrk``);
+       pipeline model (``make model``).
 
 4 Review of the split intake
 ============================

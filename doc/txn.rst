@@ -398,7 +398,7 @@ fab_port receive     Port register (not on the data          2        1     2   
 out_trk              Request queue, allocation into the      2        \-    \-     \-      \-
                      link request queue
 snp_retry            ID allocation register                  \-       \-    1      \-      \-
-in_trk               Request and answer paths below          \-       4     \-     7       3
+in_trk               Request and answer paths below          \-       4     \-     5       3
 pack                 Class queue, flit builder and flit      2        2     2      2       2
                      register
 llr transmit         Source select and RAM write, slot       4        4     4      4       4
@@ -418,11 +418,11 @@ llr receive          Slot partials, CRC compare, delivery    3        3     3   
 unpack               Slot demux register, receive queue      2        2     2      2       2
                      buffer
 in_trk               Request and snoop paths below           4        \-    5      \-      \-
-snp_retry            Answer hold register, check register    \-       \-    \-     2       \-
+snp_retry            Answer hold register                    \-       \-    \-     1       \-
 out_trk              Answer register (through                \-       3     \-     \-      3
                      rsp_dispatch), lookup, die buffer
 fab_port transmit    Arbitration and output register         1        1     1      1       1
-Total                                                        32       32    32     35, 34  32
+Total                                                        32       32    32     32, 31  32
 ===================  ======================================  =======  ====  =====  ======  ====
 
 The in_trk stages of each path are listed below.
@@ -434,7 +434,7 @@ Request   Lookup register, allocation, die request register and queue
 Data      Die data queue, lane register, lookup, link data queue
 Snoop     Snoop table stages 1, 2 and 3, output register, die snoop queue
 Answer    Die response or data queue, lane register, cache answer queue,
-          snoop table stages 1, 2 and 3, output register
+          snoop table stage 3, output register
 COMP      Die response queue, lane register, lookup
 ========  ===================================================================
 
@@ -459,15 +459,15 @@ response queues (the inbound tracker and snoop retry document, section
 2.5). in_trk's snoop table also picks a snoop from an
 empty link snoop queue in the cycle it arrives.
 
-The snoop answer misses the budget by three cycles (SNP_RSP) and two
-cycles (SNP_DATA). Its in_trk path keeps the die answer queue and lane
-register of every die answer, the cache answer queue, the three stages of
-the snoop table pipeline and the output register behind the table decision,
-and snp_retry holds each answer a cycle before its check, the check being
-the arrival that the snoop timer counts. A fall-through of the cache answer
-queue takes a cycle off, but it carries the lane register through the
-table's pick in one cycle, and in_trk then misses 480 MHz in synthesis by
-79 ps (``make synth SYN_TOP=thc_in_trk``), so the queue keeps its cycle.
+A cache answer reads no snoop table word, so when snoop table stages 1
+and 2 are empty it goes from the head of the cache answer queue straight
+into stage 3 (the inbound tracker and snoop retry document, section 2.4).
+snp_retry reads the home record of an answer in the cycle it takes the
+answer from unpack, so an accepted answer enters the die answer queue in its
+check cycle, which is still the arrival that the snoop timer counts. The
+cache answer queue has no fall-through, because that would carry the lane
+register through the table's pick in one cycle, which missed 480 MHz by
+79 ps in ``make synth SYN_TOP=thc_in_trk``.
 
 The request, snoop and response channels keep their port register. Taking
 it out of every channel took the request and data paths one cycle lower
