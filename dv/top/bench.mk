@@ -65,7 +65,8 @@ TOP_RUNS ?= full:smoke:1 \
             full:sr8_apb:92 \
             full:sr8_det_zero:93 \
             full:err_log:101 \
-            full:latency_all:102
+            full:latency_all:102 \
+            reduced:latency_all:102
 
 # Runs of two minutes or more, longest first, so that make test starts them
 # ahead of the short ones (TEST_LONG, below)
