@@ -375,6 +375,7 @@ module tb_outtrk;
     line_data_t  data;
     moesi_e      state;
     int unsigned k;
+    int unsigned gen;         // loss generation when the bridge took the answer
   } peer_rec_t;
 
   typedef struct {
@@ -407,6 +408,8 @@ module tb_outtrk;
   bit peer_open[int unsigned];
   line_addr_t peer_ack[int unsigned];
   bit peer_stale[int unsigned];
+  int unsigned old_ack[line_addr_t];  // k owed at a loss since reset, by line
+  bit old_k[int unsigned];  // k owed at the last loss
   int unsigned granted_wb[int unsigned];  // entry i of a granted writeback, to its tag
   peer_event_t peer_event_q[$];
   peer_event_t peer_rsp_q[NumStreams][$];
@@ -432,6 +435,11 @@ module tb_outtrk;
   int unsigned lost_cycle;
   int unsigned acks_in_cleanup;  // COMP_ACKs the die sent while the peer is lost
   int unsigned acks_after_cleanup;
+  int unsigned losses;  // peer losses since reset
+  int unsigned old_sent;  // COMP_ACKs from before a loss that the die sent
+  int unsigned old_unsent;  // held COMP_ACKs from eight losses back not yet sent
+  int unsigned k_reused;  // new completions with a k owed at the loss
+  bit wrap_wait;  // no completion with a handle may reach the die
   int unsigned wb_delay;
   int unsigned wb_lines;
   int unsigned acks_seen;
@@ -478,6 +486,8 @@ module tb_outtrk;
         addr
     ) || tag_of.exists(
         addr ^ 40'h1
+    ) || old_ack.exists(
+        addr
     ));
     return addr;
   endfunction
@@ -653,14 +663,23 @@ module tb_outtrk;
           if (req.op == FOP_UPGRADE ? 1'b0 : (msg.hdr.op == FOP_COMP)) begin
             fail($sformatf("tag %0d: COMP for a read", tag));
           end
-          if (msg.hdr.ack_id != FabTagW'(rec.k) || msg.hdr.state != rec.state) begin
+          if (msg.hdr.ack_id != {ack_gen_t'(rec.gen), AckIdW'(rec.k)}
+              || msg.hdr.state != rec.state) begin
             fail($sformatf(
-                 "tag %0d: ack_id %0d state %0d, expected %0d %0d",
+                 "tag %0d: ack_id %h state %0d, expected generation %0d, k %0d, state %0d",
                  tag,
                  msg.hdr.ack_id,
                  msg.hdr.state,
+                 rec.gen % AckGens,
                  rec.k,
                  rec.state
+                 ));
+          end
+          if (wrap_wait) begin
+            fail($sformatf(
+                 "tag %0d: %s given while the die holds handles from eight losses back",
+                 tag,
+                 msg.hdr.op.name()
                  ));
           end
           if (msg.hdr.op == FOP_COMP_DATA && msg.data != rec.data) begin
@@ -832,7 +851,8 @@ module tb_outtrk;
         data_seen: 1'b0,
         data: '0,
         state: ST_I,
-        k: 0
+        k: 0,
+        gen: 0
     };
     rec.i = id;
     rec.mtype = msg.mtype;
@@ -840,6 +860,9 @@ module tb_outtrk;
     rec.data = random_line();
     begin
       rec.k = alloc_ack();
+      if (old_k.exists(rec.k)) begin
+        k_reused++;
+      end
       if (chance(3) || rec.k == PeerAcks) begin
         rec.final_kind = FIN_ERR;
         schedule(addr, EV_FINAL, MSG_ERR_RSP, id, 0, ST_I, '0);
@@ -906,7 +929,8 @@ module tb_outtrk;
         data_seen: 1'b1,
         data: '0,
         state: ST_I,
-        k: 0
+        k: 0,
+        gen: 0
     };
     if (chance(5)) begin
       rec.final_kind = FIN_ERR;
@@ -923,6 +947,9 @@ module tb_outtrk;
     k = msg.body.id_a;
     if (msg.mtype != MSG_COMP_ACK) begin
       fail($sformatf("unexpected message on the response class: %p", msg));
+    end else if (old_ack.exists(msg.body.addr)) begin
+      fail($sformatf("COMP_ACK %0d of line %h from before a loss reached the link", k, msg.body.addr
+           ));
     end else if (peer_gone) begin
       fail($sformatf("COMP_ACK %0d reached the link while the peer is lost", k));
     end else if (peer_stale.exists(k)) begin
@@ -944,6 +971,7 @@ module tb_outtrk;
       EV_FINAL: begin
         if (peer_rec.exists(answer.addr)) begin
           peer_rec[answer.addr].final_sent = 1'b1;
+          peer_rec[answer.addr].gen        = losses;
           peer_open.delete(peer_rec[answer.addr].i);
         end
       end
@@ -998,6 +1026,11 @@ module tb_outtrk;
     peer_open.delete();
     peer_ack.delete();
     peer_stale.delete();
+    old_ack.delete();
+    old_k.delete();
+    losses     = 0;
+    wrap_wait  = 1'b0;
+    old_unsent = 0;
     granted_wb.delete();
     peer_event_q.delete();
     for (int unsigned channel = 0; channel < 4; channel++) begin
@@ -1048,9 +1081,13 @@ module tb_outtrk;
       die_req[tag].lost_ok = 1'b1;
     end
     peer_stale.delete();
+    old_k.delete();
     foreach (peer_ack[k]) begin
       peer_stale[k] = 1'b1;
+      old_ack[peer_ack[k]] = k;
+      old_k[k] = 1'b1;
     end
+    losses++;
     peer_ack.delete();
     granted_wb.delete();
     peer_open.delete();
@@ -1396,6 +1433,13 @@ module tb_outtrk;
                   acks_in_cleanup++;
                 end else begin
                   acks_after_cleanup++;
+                end
+              end
+              if (out.msg.hdr.op == FOP_COMP_ACK && old_ack.exists(out.msg.hdr.addr)) begin
+                old_sent++;
+                if (old_unsent != 0) begin
+                  old_unsent--;
+                  wrap_wait = (old_unsent != 0);
                 end
               end
               out_valid[channel][lane] = 1'b1;
@@ -1905,6 +1949,189 @@ module tb_outtrk;
              queued_acks, acks_in_cleanup - during_before, acks_after_cleanup - after_before);
   endtask
 
+  // held COMP_ACKs to the die's rsp queue, one a cycle from start cycles on
+  function automatic void release_spread(int unsigned count, int unsigned start);
+    for (int unsigned index = 0; index < count; index++) begin
+      die_msg_t out;
+      out     = die_ack_held_q.pop_front();
+      out.due = cycle + start + index;
+      die_out_q[ChRsp].push_back(out);
+    end
+  endfunction
+
+  task automatic wait_rsp_sent(string name);
+    int unsigned waited;
+    waited = 0;
+    while (die_out_q[ChRsp].size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DrainLimit) begin
+        fail($sformatf("%s: %0d rsp messages not sent", name, die_out_q[ChRsp].size()));
+        break;
+      end
+    end
+  endtask
+
+  // reads and upgrades whose COMP_ACKs the die keeps back, until all are done
+  task automatic collect_handles(string name, int unsigned cycles);
+    int unsigned waited;
+    no_wb       = 1'b1;
+    only_stream = -1;
+    inject_on   = 1'b0;
+    stub_pct    = 15;
+    gen_pct     = 40;
+    ack_hold    = 1'b1;
+    wait_cycles(cycles);
+    gen_pct = 0;
+    waited  = 0;
+    while (die_req.num() != 0 || die_pend_q.size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DrainLimit) begin
+        fail($sformatf("%s: %0d requests still open", name, die_req.num()));
+        break;
+      end
+    end
+    ack_hold = 1'b0;
+    no_wb    = 1'b0;
+    if (die_ack_held_q.size() < 16) begin
+      fail($sformatf("%s: the die kept only %0d COMP_ACKs back", name, die_ack_held_q.size()));
+    end
+  endtask
+
+  // The peer is lost and the link is down until the relink, which is left
+  // to the caller.
+  task automatic lose_and_clean(string name);
+    int unsigned waited;
+    link_down    = 1'b1;
+    lose_request = 1'b1;
+    @(posedge clk);
+    reject <= 1'b1;
+    wait_cycles(10);
+    waited = 0;
+    while (cleanup) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DrainLimit) begin
+        fail($sformatf("%s: cleanup not done", name));
+        break;
+      end
+    end
+    wait_cycles(20);
+  endtask
+
+  task automatic relink();
+    reject <= 1'b0;
+    peer_gone = 1'b0;
+    link_down = 1'b0;
+  endtask
+
+  // Completions with handles reach the die before the loss and it keeps
+  // their COMP_ACKs. A third of them is sent one a cycle across the relink,
+  // a third long after it, and the last third while the new peer completes
+  // new reads with the same k. None may reach the link, and every new one
+  // must, with its own k.
+  task automatic handles_across_loss();
+    int unsigned held;
+    int unsigned part;
+    int unsigned min_k;
+    int unsigned sent_before;
+    int unsigned reused_before;
+    collect_handles("handles across a loss", 600);
+    held        = die_ack_held_q.size();
+    part        = held / 3;
+    sent_before = old_sent;
+    lose_and_clean("handles across a loss");
+
+    release_spread(part, 0);
+    wait_cycles(part / 2);
+    relink();
+    wait_rsp_sent("handles across a loss, relink");
+
+    wait_cycles(500);
+    release_spread(part, 0);
+    wait_rsp_sent("handles across a loss, later");
+
+    // The new peer hands out the k of the held COMP_ACKs again.
+    min_k = PeerAcks;
+    foreach (die_ack_held_q[index]) begin
+      int unsigned k;
+      k = old_ack[die_ack_held_q[index].msg.hdr.addr];
+      if (k < min_k) min_k = k;
+    end
+    peer_stale.delete();
+    next_ack      = min_k % PeerAcks;
+    reused_before = k_reused;
+    gen_pct       = 40;
+    stub_pct      = 15;
+    no_wb         = 1'b1;
+    wait_cycles(200);
+    release_spread(die_ack_held_q.size(), 0);
+    wait_cycles(300);
+    no_wb = 1'b0;
+    drain("handles across a loss");
+    if (old_sent - sent_before != held) begin
+      fail($sformatf(
+           "handles across a loss: %0d of %0d held COMP_ACKs sent after the relink",
+           old_sent - sent_before,
+           held
+           ));
+    end
+    if (k_reused == reused_before) begin
+      fail("handles across a loss: the new peer gave no k of a held COMP_ACK again");
+    end
+    $display("handles across a loss: %0d old COMP_ACKs dropped, %0d new reads reused their k",
+             held, k_reused - reused_before);
+  endtask
+
+  // The die keeps handles across eight losses, so the generation comes back
+  // to theirs. No completion with a handle may reach the die until the die
+  // has sent them all, although the requests go out, and the held ones must
+  // not reach the link.
+  task automatic handles_across_eight_losses();
+    int unsigned held;
+    int unsigned sends_before;
+    int unsigned sent_before;
+    collect_handles("eight losses", 300);
+    held        = die_ack_held_q.size();
+    sent_before = old_sent;
+    for (int unsigned loss = 1; loss < 8; loss++) begin
+      lose_and_clean($sformatf("eight losses, loss %0d", loss));
+      relink();
+      wait_cycles(4);
+      random_traffic(200);
+      drain($sformatf("eight losses, loss %0d", loss));
+    end
+    lose_and_clean("eight losses, loss 8");
+    relink();
+    wrap_wait  = 1'b1;
+    old_unsent = held;
+    wait_cycles(4);
+
+    sends_before = sends_seen[0] + sends_seen[1];
+    no_wb        = 1'b1;
+    gen_pct      = 40;
+    wait_cycles(300);
+    gen_pct = 0;
+    wait_cycles(300);
+    if (sends_seen[0] + sends_seen[1] == sends_before) begin
+      fail("eight losses: no request reached the link after the last relink");
+    end
+    if (die_req.num() == 0) begin
+      fail("eight losses: every request completed while the die held old handles");
+    end
+
+    release_spread(held, 0);
+    drain("eight losses");
+    no_wb = 1'b0;
+    if (wrap_wait || old_sent - sent_before != held) begin
+      fail($sformatf("eight losses: %0d of %0d held COMP_ACKs sent", old_sent - sent_before, held));
+    end
+    wrap_wait = 1'b0;
+    $display("eight losses: %0d handles held across eight losses, %0d requests waited for them",
+             held, sends_seen[0] + sends_seen[1] - sends_before);
+  endtask
+
   task automatic reset_in_traffic();
     random_traffic(1000 + $urandom % 1000);
     rst_n <= 1'b0;
@@ -1944,6 +2171,7 @@ module tb_outtrk;
     link_down = 1'b0;
     ack_hold = 1'b0;
     {acks_in_cleanup, acks_after_cleanup} = '0;
+    {old_sent, k_reused} = '0;
     lose_request = 1'b0;
     lose_now = 1'b0;
     lose_settle = 0;
@@ -1982,6 +2210,14 @@ module tb_outtrk;
     acks_across_loss();
     random_traffic(1000);
     drain("after COMP_ACK loss");
+
+    handles_across_loss();
+    random_traffic(1000);
+    drain("after handles across a loss");
+
+    handles_across_eight_losses();
+    random_traffic(1000);
+    drain("after eight losses");
 
     reset_in_traffic();
     random_traffic(2000);

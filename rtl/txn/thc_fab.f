@@ -8,4 +8,5 @@ ${THC_ROOT}/rtl/txn/thc_out_trk_free.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk_bank.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk_intake.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk_open.sv
+${THC_ROOT}/rtl/txn/thc_out_trk_ack.sv
 ${THC_ROOT}/rtl/txn/thc_out_trk.sv

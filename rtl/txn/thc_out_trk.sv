@@ -89,6 +89,11 @@ module thc_out_trk
   ack_t         [   TxLanes-1:0]                            ack_head;
   logic         [ InAckCntW-1:0]                            ack_space;
   logic         [           1:0]                            ack_pop;
+  logic         [  RspLanes-1:0]                            ack_take;
+  logic         [  RspLanes-1:0]                            ack_keep;
+  ack_gen_t     [  RspLanes-1:0]                            ack_tag_gen;
+  ack_gen_t                                                 ack_gen;
+  logic                                                     ack_hold;
 
   // allocation
   logic         [NumStreams-1:0][            1:0]           avail;
@@ -144,6 +149,9 @@ module thc_out_trk
   logic         [NumStreams-1:0][            1:0]           free_valid;
   epoch_t       [NumStreams-1:0][            1:0]           free_epoch;
   logic         [NumStreams-1:0]                            bank_lost;
+  logic         [NumStreams-1:0]                            bank_ack;
+  logic         [NumStreams-1:0][    RxLanes-1:0]           bank_rsp_ready;
+  logic         [NumStreams-1:0]                            bank_rdat_ready;
   logic         [NumStreams-1:0]                            bank_unknown;
   logic         [NumStreams-1:0]                            bank_bad;
   err_info_t    [NumStreams-1:0]                            bank_unknown_info;
@@ -352,35 +360,52 @@ module thc_out_trk
   // COMP_ACK from the die
   // ===========================================================================
 
-  // The acknowledgement names the peer's table entry and only passes through.
-  // Its stream is worked out on the way into the queue, which keeps the hash
-  // off the path from the queue to the link queues. From the peer-lost pulse
-  // until reject_i falls, the input queue and the link queues are held empty,
-  // so every COMP_ACK is taken and dropped and fab_port returns its credit. A
-  // kept one would hold a die rsp credit that in_trk's cleanup needs for the
-  // homes' answers.
+  // The tag is the handle {generation, k} of the completion, and k, the
+  // peer's table entry, goes on to the link. Its stream is worked out on the
+  // way into the queue, which keeps the hash off the path from the queue to
+  // the link queues. From the peer-lost pulse until reject_i falls, the input
+  // queue and the link queues are held empty, so every COMP_ACK is taken and
+  // dropped and fab_port returns its credit. A kept one would hold a die rsp
+  // credit that in_trk's cleanup needs for the homes' answers. Later, a
+  // COMP_ACK of an older generation is taken and dropped in the same way.
   always_comb begin
     for (int unsigned lane = 0; lane < RspLanes; lane++) begin
       ack_ready_o[lane] = ack_space > InAckCntW'(lane);
       ack_entry[lane] = '{
           stream: stream_of(ack_i[lane].addr),
           addr: ack_i[lane].addr,
-          id: ack_i[lane].tag[IdW-1:0]
+          id: msg_id_t'(ack_i[lane].tag[AckIdW-1:0])
       };
+      ack_tag_gen[lane] = ack_i[lane].tag[FabTagW-1:AckIdW];
     end
   end
 
+  assign ack_take = ack_valid_i & ack_ready_o;
+
+  thc_out_trk_ack u_ack (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lost_i    (lost_q),
+      .give_i    (bank_ack),
+      .take_i    (ack_take),
+      .take_gen_i(ack_tag_gen),
+      .gen_o     (ack_gen),
+      .keep_o    (ack_keep),
+      .hold_o    (ack_hold)
+  );
+
+  // Dropped lanes leave gaps, so the queue places each pushed lane itself.
   thc_fab_port_queue #(
       .Depth   (InAckDepth),
       .Width   ($bits(ack_t)),
       .InLanes (RspLanes),
       .OutLanes(TxLanes),
-      .Packed  (1'b1)
+      .Packed  (1'b0)
   ) u_ack_in (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (ack_drop_q),
-      .push_i      (ack_valid_i & ack_ready_o),
+      .push_i      (ack_take & ack_keep),
       .push_data_i (ack_entry),
       .head_valid_o(ack_head_valid),
       .head_o      (ack_head),
@@ -419,8 +444,12 @@ module thc_out_trk
 
   // A writeback line already holds its place in the link queue of its
   // stream, so the writeback stage waits only for the die queues and never
-  // holds up the lines of the other stream.
+  // holds up the lines of the other stream. While ack_hold is up the banks
+  // take no answer from the peer.
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_bank
+    assign unpack_rsp_ready_o[stream]  = ack_hold ? '0 : bank_rsp_ready[stream];
+    assign unpack_rdat_ready_o[stream] = bank_rdat_ready[stream] && !ack_hold;
+
     thc_out_trk_bank #(
         .Bank(1'(stream))
     ) u_bank (
@@ -432,12 +461,12 @@ module thc_out_trk
         .alloc_i           (alloc[stream]),
         .alloc_state_i     (alloc_state[stream]),
         .alloc_entry_i     (alloc_entry[stream]),
-        .rsp_valid_i       (unpack_rsp_valid_i[stream]),
+        .rsp_valid_i       (ack_hold ? '0 : unpack_rsp_valid_i[stream]),
         .rsp_i             (unpack_rsp_i[stream]),
-        .rsp_ready_o       (unpack_rsp_ready_o[stream]),
-        .rdat_valid_i      (unpack_rdat_valid_i[stream]),
+        .rsp_ready_o       (bank_rsp_ready[stream]),
+        .rdat_valid_i      (unpack_rdat_valid_i[stream] && !ack_hold),
         .rdat_i            (unpack_rdat_i[stream]),
-        .rdat_ready_o      (unpack_rdat_ready_o[stream]),
+        .rdat_ready_o      (bank_rdat_ready[stream]),
         .wb_valid_i        (bank_wb_valid[stream]),
         .wb_i              (bank_wb[stream]),
         .wb_ready_o        (bank_wb_ready[stream]),
@@ -446,10 +475,12 @@ module thc_out_trk
         .walk_valid_i      (walk_q),
         .walk_index_i      (walk_index_q),
         .die_room_i        (die_room),
+        .ack_gen_i         (ack_gen),
         .die_rsp_valid_o   (bank_rsp_valid[stream]),
         .die_rsp_o         (bank_rsp[stream]),
         .die_dat_valid_o   (die_dat_push[stream]),
         .die_dat_o         (die_dat_msg[stream]),
+        .die_ack_o         (bank_ack[stream]),
         .link_wb_valid_o   (bank_link_wb_valid[stream]),
         .link_wb_o         (bank_link_wb[stream]),
         .free_valid_o      (free_valid[stream]),

@@ -41,10 +41,12 @@ module thc_out_trk_bank
     // room in the output queues
     input  logic                                  die_room_i,
     // results, one cycle after the lookup
+    input  ack_gen_t                              ack_gen_i,
     output logic         [         1:0]           die_rsp_valid_o,
     output fab_msg_t     [         1:0]           die_rsp_o,
     output logic                                  die_dat_valid_o,
     output fab_dat_t                              die_dat_o,
+    output logic                                  die_ack_o,
     output logic                                  link_wb_valid_o,
     output txn_dat_t                              link_wb_o,
     output logic         [         1:0]           free_valid_o,
@@ -104,7 +106,7 @@ module thc_out_trk_bank
   lookup_act_e                 look_act_q;
   logic                        look_free_q;
   logic                        look_parity_q;
-  msg_id_t                     look_id_b_q;
+  logic         [  AckIdW-1:0] look_k_q;
   moesi_e                      look_state_q;
   line_data_t                  look_data_q;
   logic                        wb_valid_q;
@@ -444,15 +446,15 @@ module thc_out_trk_bank
   end
 
   always_ff @(posedge clk_i) begin
-    look_act_q   <= act;
-    look_free_q  <= free;
+    look_act_q    <= act;
+    look_free_q   <= free;
     look_parity_q <= index[0];
-    look_id_b_q  <= link_msg_q.body.id_b;
-    look_state_q <= link_msg_q.body.state;
-    look_data_q  <= link_data_q;
-    wb_discard_q <= wb_discard;
-    wb_index_q   <= wb_index;
-    wb_data_q    <= wb_in_q.data;
+    look_k_q      <= link_msg_q.body.id_b[AckIdW-1:0];
+    look_state_q  <= link_msg_q.body.state;
+    look_data_q   <= link_data_q;
+    wb_discard_q  <= wb_discard;
+    wb_index_q    <= wb_index;
+    wb_data_q     <= wb_in_q.data;
   end
 
   assign look_hit = look_entry[look_parity_q];
@@ -470,7 +472,7 @@ module thc_out_trk_bank
     die_dat_o.hdr.op     = FOP_COMP_DATA;
     die_dat_o.hdr.addr   = look_hit.addr;
     die_dat_o.hdr.tag    = look_hit.tag;
-    die_dat_o.hdr.ack_id = FabTagW'(look_id_b_q);
+    die_dat_o.hdr.ack_id = {ack_gen_i, look_k_q};
     die_dat_o.hdr.state  = look_state_q;
     die_dat_o.data       = look_data_q;
     unique case (look_act_q)
@@ -478,7 +480,7 @@ module thc_out_trk_bank
       ACT_COMP: begin
         die_rsp_valid_o[0]  = look_valid_q;
         die_rsp_o[0].op     = FOP_COMP;
-        die_rsp_o[0].ack_id = FabTagW'(look_id_b_q);
+        die_rsp_o[0].ack_id = {ack_gen_i, look_k_q};
         die_rsp_o[0].state  = look_state_q;
       end
       ACT_COMP_WB: begin
@@ -511,6 +513,9 @@ module thc_out_trk_bank
     die_rsp_o[1].tag         = wb_hit.tag;
     die_rsp_o[1].state       = ST_I;
   end
+
+  // a completion that the die answers with COMP_ACK
+  assign die_ack_o = look_valid_q && (look_act_q == ACT_COMP_DATA || look_act_q == ACT_COMP);
 
   assign free_valid_o[0]  = look_valid_q && look_free_q;
   assign free_valid_o[1]  = wb_valid_q && wb_discard_q;

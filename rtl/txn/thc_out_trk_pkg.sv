@@ -36,6 +36,14 @@ package thc_out_trk_pkg;
   // bank holds
   localparam int unsigned WbWaitDepth = (BankEntries < 64) ? BankEntries : 64;
 
+  // A COMP_ACK handle given to the die is {generation, k}. The generation
+  // takes the ack_id bits above k, and each of its values counts the handles
+  // the die holds. Answers wait while the current count is 1,024 or more,
+  // which a peer with AckEntries entries never causes.
+  localparam int unsigned AckGenW = FabTagW - AckIdW;
+  localparam int unsigned AckGens = 2 ** AckGenW;
+  localparam int unsigned AckCntW = AckIdW + 2;
+
   // issue limits that leave room for every message already in flight
   localparam int unsigned DieRspIssueMax = DieRspDepth - 12;
   localparam int unsigned DieDatIssueMax = DieDatDepth - 4;
@@ -82,6 +90,8 @@ package thc_out_trk_pkg;
     line_addr_t        addr;
     logic [OutIdW-1:0] id;
   } wb_wait_t;
+
+  typedef logic [AckGenW-1:0] ack_gen_t;
 
   // COMP_ACK on its way to the link, stream taken from the address on entry
   typedef struct packed {
