@@ -649,6 +649,22 @@ was shown by a failing case or a failing path.
        its end checks and fails on its shortfall after them.
      - ``syn/report_case`` (``make pnr-report`` on its reports),
        ``make coverage``, ``make test`` and ``make formal`` judging.
+   * - F-21
+     - The die keeps the COMP_ACKs of completions given before a peer loss
+       and sends them after a plane links again. They reached the new peer
+       with id_a = k, where k names no acknowledgement entry or one that the
+       new peer has given to a new transaction. In ``make test-outtrk``
+       (seed 1) 288 such COMP_ACKs reached the link in the reduced build and
+       329 in the full build.
+     - Protocol broken
+     - The die gets the handle {g, k}, with g a loss generation in bits
+       11:9 of ack_id that each peer loss advances. A COMP_ACK of another
+       generation is dropped without a log and its credit is returned. The
+       handles held by the die are counted per generation, and after eight
+       losses no answer is taken while the die holds handles from eight
+       losses earlier (sections 3.4 and 5.9).
+     - dv/outtrk cases "Handles across a loss" and "Eight losses"
+       (``make test-outtrk``).
 
 4 Review of the split intake
 ============================

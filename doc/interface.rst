@@ -271,6 +271,13 @@ the line. The field use on the die is listed below. The addr field holds the lin
 every message in both directions. Fields marked 0 are driven zero by the
 bridge and ignored by the bridge when received.
 
+A completion that needs a COMP_ACK reaches the requesting die with the
+handle {g, k} in its ack_id. Bits 8:0 hold k, the acknowledgement entry of
+the peer bridge that sent the completion. Bits 11:9 hold g, the loss
+generation of the receiving bridge: the number of peer losses (section 5.9)
+since its reset, modulo 8, when it took the completion from the link. The
+die returns the whole handle in the tag of its COMP_ACK.
+
 =========================  =====  ==========  ==========  ===================  =====
 Message                    Dir    tag         ack_id      state                data
 =========================  =====  ==========  ==========  ===================  =====
@@ -284,11 +291,11 @@ SNP_SHARED, SNP_INV        d2b    hs          0           0                    n
 SNP_SHARED, SNP_INV        b2d    n           0           0                    no
 COMP (for UPGRADE)         d2b    j           h           granted              no
 COMP (for WB)              d2b    j           0           0                    no
-COMP (for UPGRADE)         b2d    t           k           granted              no
+COMP (for UPGRADE)         b2d    t           {g, k}      granted              no
 COMP (for WB)              b2d    t           0           0                    no
 COMP_DATA                  d2b    j           h           granted              yes
-COMP_DATA                  b2d    t           k           granted              yes
-COMP_ACK                   d2b    k           0           0                    no
+COMP_DATA                  b2d    t           {g, k}      granted              yes
+COMP_ACK                   d2b    {g, k}      0           0                    no
 COMP_ACK                   b2d    h           0           0                    no
 WB_GRANT                   d2b    j           h           0                    no
 WB_GRANT                   b2d    t           i           0                    no
@@ -307,8 +314,9 @@ A message whose tag names no bridge entry waiting for that opcode is an
 unknown-ID error (section 6). The opcode decides which table the tag
 indexes: COMP, COMP_DATA, WB_GRANT and ERR index the in_trk request
 entries, SNP_RSP and SNP_DATA the in_trk snoop entries and WB_DATA out_trk.
-The tag of a d2b COMP_ACK names an acknowledgement entry of the peer
-bridge, so it is checked there and not on this side.
+The k of a d2b COMP_ACK names an acknowledgement entry of the peer bridge,
+so it is checked there and not on this side. Its g is checked on this side
+(section 5.9).
 
 3.5 Flows
 ---------
@@ -327,9 +335,10 @@ their IDs. All messages of a flow travel in the stream of their line.
    (tag j, ack_id h, state).
 5. Bridge B stores h in acknowledgement entry k, frees j and sends
    COMP_DATA or COMP with id_a = i, id_b = k.
-6. Bridge A sends COMP_DATA or COMP (tag t, ack_id k, state) to C and frees
-   i.
-7. C sends rsp COMP_ACK (tag k). Bridge A sends COMP_ACK with id_a = k.
+6. Bridge A sends COMP_DATA or COMP (tag t, ack_id {g, k}, state) to C,
+   with g its loss generation (section 3.4), and frees i.
+7. C sends rsp COMP_ACK (tag {g, k}). Bridge A sends COMP_ACK with
+   id_a = k.
 8. Bridge B sends rsp COMP_ACK (tag h) to H and frees k.
 
 **Writeback.** On each die the data of a writeback moves only after a
@@ -1580,8 +1589,18 @@ A home must take an ERR answer to a snoop as meaning that the peer holds no
 copy. When the cleanup is done the side is empty, logs ERR_PEER_LOST and
 lets training finish. Until a plane links again (STATUS.PEER_STATE = 3),
 new requests and snoops from the die for the peer complete with ERR.
-From the start of the cleanup until a plane links again, a COMP_ACK from
-the die is dropped without an error and its credit is returned.
+A COMP_ACK from the die is dropped and its credit returned from the start
+of the cleanup until a plane links again, and after that whenever the g of
+its tag is not the current loss generation. No error is logged for it.
+Each peer loss advances the generation, so no COMP_ACK for a completion
+from before a loss reaches the link, however late the die sends it.
+
+The generation comes back to a value after eight losses. While the die
+still holds handles of that value from eight losses earlier, the bridge
+takes no answer for its out_trk entries from the link, so it gives the die
+no new handle of that value, and a COMP_ACK of that value is dropped as
+above. Answers are taken again once the die has returned every such
+handle.
 
 Each side reports in its training blocks whether it is kept or empty.
 Reset makes a side empty. A plane links only

@@ -261,14 +261,14 @@ WB_DATA), with bit 31 set for a die tag. A message type that out_trk never
 receives, or a data flag that does not match COMP_DATA, is dropped and flags
 ``err_bad_msg_o`` with the type on ``err_bad_mtype_o``.
 
-=============  ==========================  ===============================  ==============
-Message        Entry state                 To the die                       Next state
-=============  ==========================  ===============================  ==============
-COMP_DATA      READ, UPGRADE               dat COMP_DATA (t, k, state)      FREE
-COMP           UPGRADE                     rsp COMP (t, k, state)           FREE
-COMP           WB_COMP                     rsp COMP (t)                     FREE
-ERR_RSP        READ, UPGRADE, WB_COMP      rsp ERR (t)                      FREE
-=============  ==========================  ===============================  ==============
+=============  ==========================  ==================================  ==============
+Message        Entry state                 To the die                          Next state
+=============  ==========================  ==================================  ==============
+COMP_DATA      READ, UPGRADE               dat COMP_DATA (t, {g, k}, state)    FREE
+COMP           UPGRADE                     rsp COMP (t, {g, k}, state)         FREE
+COMP           WB_COMP                     rsp COMP (t)                        FREE
+ERR_RSP        READ, UPGRADE, WB_COMP      rsp ERR (t)                         FREE
+=============  ==========================  ==================================  ==============
 
 3.4 Writeback data and COMP_ACK
 -------------------------------
@@ -282,10 +282,33 @@ id_a = i and the epoch, state and address from the entry, and moves to
 ENT_WB_COMP. The line waits in the writeback queue of its stream until pack
 takes it, in the place its grant reserved.
 
-COMP_ACK from the die passes through without an entry. Its tag is the
-peer's acknowledgement entry k, and it goes to pack's response class of the
-stream of its address with id_a = k. From a peer loss until a plane links
-again it is dropped (section 3.6).
+COMP_ACK from the die needs no entry. Its tag is the handle {g, k} that
+the completion carried, and it goes to pack's response class of the stream
+of its address with id_a = k. Up to four are taken a cycle. One whose g is
+not the current generation is taken and dropped without a flag, so
+fab_port returns its credit, and from a peer loss until a plane links
+again every one is dropped (section 3.6).
+
+thc_out_trk_ack keeps the generation, a 3-bit count of peer losses since
+reset. It advances two cycles after ``lost_q``, the registered
+``peer_lost_i``, when the last answer that the banks took before the loss
+has left the result stage with the old value. The banks put the current g
+into the ack_id of each COMP_DATA and of the COMP of an upgrade. For each
+of the eight values a counter of 11 bits holds the handles pushed into the
+die queues and not yet returned. A push adds to the counter of the current
+value, and a COMP_ACK taken from fab_port subtracts from the counter of its
+own g, but not below zero, so a COMP_ACK with no handle given for it
+changes nothing. Both sides are registered first and counted a cycle
+later.
+
+At each advance the new value is marked stale, and it stays stale until
+its counter is zero, which is at once unless the die still holds handles
+of that value from eight losses earlier. While it is stale, a COMP_ACK of
+that value is dropped like an older one, and the banks take no answer from
+unpack, so no handle of it is given. The banks also take no answer while
+the counter of the current value is 1,024 or more. A peer gives at most
+512 handles before their COMP_ACKs free its entries, so this never happens
+with a peer that keeps the protocol, and the counters cannot overflow.
 
 3.5 Queues and room
 -------------------
@@ -341,8 +364,10 @@ From the cycle after the pulse until the cycle after ``reject_i`` falls,
 the COMP_ACK input queue and the link COMP_ACK queues are held flushed.
 Every COMP_ACK from fab_port is then taken and dropped without an error,
 and fab_port returns its credit. A COMP_ACK left queued would hold a die
-rsp credit that in_trk's cleanup needs for the homes' answers, and would
-reach the new peer after the relink.
+rsp credit that in_trk's cleanup needs for the homes' answers. The
+generation has advanced by the time ``reject_i`` falls, so a COMP_ACK for
+a completion from before the loss is dropped after the relink as well
+(section 3.4).
 
 3.7 Entries of older epochs
 ---------------------------
@@ -375,7 +400,8 @@ Port                          Dir    Meaning
 ``old_open_o``                out    Entries open from an older epoch
 ``old_count_o``               out    Their number
 ``open_count_o``              out    Open entries
-``peer_lost_i``               in     Pulse, start the peer-lost walk
+``peer_lost_i``               in     Pulse, start the peer-lost walk and
+                                     advance the generation
 ``reject_i``                  in     Answer new requests with ERR and drop
                                      COMP_ACK
 ``cleanup_o``                 out    Peer-lost walk or discards pending
@@ -451,6 +477,19 @@ COMP_ACK across a loss   Pack takes no response until the die has no rsp
                          credit is back and the answers have reached
                          in_trk's port. No COMP_ACK from before the loss
                          reaches the link after the relink.
+Handles across a loss    The die keeps the COMP_ACKs of its reads and
+                         upgrades, and the peer is lost. A third of them is
+                         sent one a cycle across the relink, a third 500
+                         cycles later, and the rest while the new peer hands
+                         out the same k for new reads. None reaches the
+                         link, every new one does with its own k, and each
+                         completion carries the generation that the die
+                         model counts.
+Eight losses             The die keeps handles across eight losses. After
+                         the last relink new reads reach the link, but no
+                         completion with a handle reaches the die until it
+                         has sent the held COMP_ACKs, none of which reaches
+                         the link.
 Reset in traffic         No credit and no message in reset or before
                          ready_i. The first request is sent in the cycle
                          after the first credit and completes.
@@ -483,5 +522,8 @@ The limits of this version are listed below.
   grant-to-line time of a writeback.
 * Each bank takes one answer a cycle, so lane 1 of the unpack response port
   is never taken.
+* While the die holds handles of the generation value from eight losses
+  earlier, out_trk takes no answer from the link. Responses behind one of
+  its answers in unpack, for in_trk or snp_retry, wait with it.
 * The stored plane and opcode are not read yet, because re-issue on the
   other plane is not built.
