@@ -2036,6 +2036,7 @@ module tb_outtrk;
     int unsigned part;
     int unsigned min_k;
     int unsigned sent_before;
+    int unsigned sent_at_relink;
     int unsigned reused_before;
     collect_handles("handles across a loss", 600);
     held        = die_ack_held_q.size();
@@ -2045,8 +2046,13 @@ module tb_outtrk;
 
     release_spread(part, 0);
     wait_cycles(part / 2);
+    sent_at_relink = old_sent;
     relink();
     wait_rsp_sent("handles across a loss, relink");
+    if (sent_at_relink == sent_before || old_sent == sent_at_relink) begin
+      fail($sformatf("handles across a loss: %0d held COMP_ACKs sent before the relink, %0d after",
+                     sent_at_relink - sent_before, old_sent - sent_at_relink));
+    end
 
     wait_cycles(500);
     release_spread(part, 0);
@@ -2080,8 +2086,9 @@ module tb_outtrk;
     if (k_reused == reused_before) begin
       fail("handles across a loss: the new peer gave no k of a held COMP_ACK again");
     end
-    $display("handles across a loss: %0d old COMP_ACKs dropped, %0d new reads reused their k",
-             held, k_reused - reused_before);
+    $display(
+        "handles across a loss: %0d old COMP_ACKs dropped, %0d sent before the relink, %0d new reads reused their k",
+        held, sent_at_relink - sent_before, k_reused - reused_before);
   endtask
 
   // The die keeps handles across eight losses, so the generation comes back
