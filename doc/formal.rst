@@ -493,8 +493,12 @@ older writeback of the stream waits there. The wait of a grant for a line
 place is therefore not reached in the proof, although the invariants count
 the places in the same way for every size.
 
-The die's COMP_ACK port is held idle, because an acknowledgement only passes
-through out_trk to the peer and completes nothing here. Lines are zero. The
+The die's COMP_ACK port is held idle, because an acknowledgement completes
+nothing here. It only lowers out_trk's count of the handles that the die
+holds. With the port idle the die returns no handle, so after eight peer
+losses out_trk waits for ever for the handles of the wrapped loss
+generation, and the wait property of the timed task does not hold past
+eight losses until the harness's die returns its COMP_ACKs. Lines are zero. The
 die uses 2-bit addresses, which reach both streams, and the plane of each
 request is free. Following one watched tag loses nothing, because the tag is
 free and out_trk treats every tag alike. The peer answers carry state I and
