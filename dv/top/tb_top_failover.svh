@@ -448,7 +448,6 @@
       $display("shortfall: %s", shortfall);
       problem(shortfall);
     end
-    if (problems.size() > 1) $display("%0d checks failed, the first is reported", problems.size());
     finish_test(problems.size() > 0 ? problems[0] : "");
   endtask
 
