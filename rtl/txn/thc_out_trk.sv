@@ -100,6 +100,8 @@ module thc_out_trk
   logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_places;
   logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_pending_q;
   logic         [NumStreams-1:0][     GrantW-1:0]           wb_granted;
+  logic         [NumStreams-1:0][    WbOpenW-1:0]           wb_open_q;
+  logic         [NumStreams-1:0][            1:0]           wb_open_room;
   logic         [           2:0]                            alloc_count;
   logic                                                     blocked;
   logic                                                     die_rsp_room;
@@ -142,6 +144,7 @@ module thc_out_trk
   logic         [NumStreams-1:0]                            bank_link_wb_valid;
   txn_dat_t     [NumStreams-1:0]                            bank_link_wb;
   logic         [NumStreams-1:0][            1:0]           free_valid;
+  logic         [NumStreams-1:0][            1:0]           free_wb;
   epoch_t       [NumStreams-1:0][            1:0]           free_epoch;
   logic         [NumStreams-1:0]                            bank_lost;
   logic         [NumStreams-1:0]                            bank_unknown;
@@ -232,6 +235,7 @@ module thc_out_trk
         .die_room_i   (die_rsp_room),
         .link_room_i  (link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax)),
         .wb_places_i  (wb_places[stream]),
+        .open_room_i  (wb_open_room[stream]),
         .epoch_i      (epoch_i),
         .avail_i      (avail[stream]),
         .free_row_i   (free_row[stream]),
@@ -290,6 +294,36 @@ module thc_out_trk
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         wb_pending_q[stream] <= wb_pending_q[stream] + LinkWbCntW'(wb_granted[stream])
             - LinkWbCntW'(bank_link_wb_valid[stream] || bank_rsp_valid[stream][1]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Open writebacks
+  // ===========================================================================
+
+  // Entries of granted writebacks, per stream, from the grant until the
+  // entry is freed. The bound is checked against the count of the cycle
+  // before and frees count a cycle late, which errs on the safe side.
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      if (32'(wb_open_q[stream]) + 2 <= WbOpenMax) begin
+        wb_open_room[stream] = 2'd2;
+      end else if (32'(wb_open_q[stream]) + 1 <= WbOpenMax) begin
+        wb_open_room[stream] = 2'd1;
+      end else begin
+        wb_open_room[stream] = 2'd0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_open_q <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        wb_open_q[stream] <= wb_open_q[stream] + WbOpenW'(wb_granted[stream])
+            - WbOpenW'(free_wb[stream][0]) - WbOpenW'(free_wb[stream][1]);
       end
     end
   end
@@ -453,6 +487,7 @@ module thc_out_trk
         .link_wb_valid_o   (bank_link_wb_valid[stream]),
         .link_wb_o         (bank_link_wb[stream]),
         .free_valid_o      (free_valid[stream]),
+        .free_wb_o         (free_wb[stream]),
         .free_epoch_o      (free_epoch[stream]),
         .lost_o            (bank_lost[stream]),
         .err_unknown_id_o  (bank_unknown[stream]),
@@ -651,6 +686,10 @@ module thc_out_trk
                 <= (LinkWbCntW + 1)'(LinkWbDepth),
                 clk_i, rst_ni)
     `THC_ASSERT(out_trk_wb_line_placed, bank_link_wb_valid[stream] |-> wb_pending_q[stream] != '0,
+                clk_i, rst_ni)
+    `THC_ASSERT(out_trk_wb_open_bound, 32'(wb_open_q[stream]) <= WbOpenMax, clk_i, rst_ni)
+    `THC_ASSERT(out_trk_wb_open_freed,
+                wb_open_q[stream] >= WbOpenW'(free_wb[stream][0]) + WbOpenW'(free_wb[stream][1]),
                 clk_i, rst_ni)
   end
   `THC_ASSERT_KNOWN(out_trk_outputs_known, {b2d_rsp_valid_o, b2d_dat_valid_o, pack_req_valid_o,

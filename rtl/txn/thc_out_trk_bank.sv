@@ -49,6 +49,7 @@ module thc_out_trk_bank
     output txn_dat_t                              link_wb_o,
     output logic         [         1:0]           free_valid_o,
     output epoch_t       [         1:0]           free_epoch_o,
+    output logic         [         1:0]           free_wb_o,
     output logic                                  lost_o,
     // errors
     output logic                                  err_unknown_id_o,
@@ -114,7 +115,7 @@ module thc_out_trk_bank
 
   entry_t       [         1:0] look_entry;
   entry_t       [         1:0] wb_entry;
-  // Plane and opcode are kept for a re-issue and are not read here.
+  // The plane is kept for a re-issue and is not read here.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                      look_hit;
   entry_t                      wb_hit;
@@ -516,6 +517,8 @@ module thc_out_trk_bank
   assign free_valid_o[1]  = wb_valid_q && wb_discard_q;
   assign free_epoch_o[0]  = look_hit.epoch;
   assign free_epoch_o[1]  = wb_hit.epoch;
+  assign free_wb_o[0]     = free_valid_o[0] && look_hit.op == FOP_WB[1:0];
+  assign free_wb_o[1]     = free_valid_o[1];
 
   // ===========================================================================
   // Errors

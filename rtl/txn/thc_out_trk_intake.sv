@@ -24,6 +24,7 @@ module thc_out_trk_intake
     input  logic                                    die_room_i,
     input  logic                                    link_room_i,
     input  logic         [LinkWbCntW-1:0]           wb_places_i,
+    input  logic         [           1:0]           open_room_i,
     input  epoch_t                                  epoch_i,
     // bank of this stream, one port per parity
     input  logic         [           1:0]           avail_i,
@@ -42,28 +43,33 @@ module thc_out_trk_intake
 );
 
   localparam int unsigned WaitCntW = $clog2(WbWaitDepth + 1);
+  localparam int unsigned LaneW = $clog2(ReqLanes);
 
-  logic     [  ReqLanes-1:0] head_valid;
-  req_in_t  [  ReqLanes-1:0] head;
-  logic     [  ReqLanes-1:0] take;
-  logic     [  ReqLanes-1:0] parity;
-  logic     [  ReqLanes-1:0] reject;
-  logic     [  ReqLanes-1:0] wait_push;
-  wb_wait_t [  ReqLanes-1:0] wait_entry;
-  logic     [           1:0] pop;
+  logic     [ ReqLanes-1:0]             head_valid;
+  req_in_t  [ ReqLanes-1:0]             head;
+  logic     [ ReqLanes-1:0]             take;
+  logic     [ ReqLanes-1:0]             parity;
+  logic     [ ReqLanes-1:0]             reject;
+  logic     [ ReqLanes-1:0]             wait_push;
+  wb_wait_t [ ReqLanes-1:0]             wait_entry;
+  logic     [          1:0]             pop;
 
-  logic     [  ReqLanes-1:0] wait_valid;
-  wb_wait_t [  ReqLanes-1:0] wait_head;
-  logic     [  ReqLanes-1:0] grant;
-  logic     [           1:0] wait_pop;
-  logic     [  WaitCntW-1:0] wait_count;
-  logic     [  WaitCntW-1:0] wait_space;
-  logic     [  ReqLanes-1:0] direct;
-  logic     [LinkWbCntW-1:0] places_left;
+  logic     [ ReqLanes-1:0]             wait_valid;
+  wb_wait_t [ ReqLanes-1:0]             wait_head;
+  logic     [ ReqLanes-1:0]             wait_take;
+  logic     [ ReqLanes-1:0]             grant;
+  logic     [ ReqLanes-1:0]             wait_parity;
+  logic     [          1:0]             wait_left;
+  logic     [          1:0]             wait_pop;
+  logic     [ WaitCntW-1:0]             wait_count;
+  logic     [ WaitCntW-1:0]             wait_space;
+  logic     [ ReqLanes-1:0]             direct;
+  logic     [ ReqLanes-1:0][OutIdW-1:0] lane_id;
+  logic     [ ReqLanes-1:0][OutIdW-1:0] wait_id;
 
   // the count is implied by the space
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [ InReqCntW-1:0] count;
+  logic     [InReqCntW-1:0]             count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -90,13 +96,12 @@ module thc_out_trk_intake
   );
 
   // ===========================================================================
-  // Grants
+  // Grant queue
   // ===========================================================================
 
-  // A writeback that finds no line place is allocated like any other request
-  // and then waits here, so the requests behind it are not held by the link
-  // writeback credits of the peer. Grants leave in allocation order and take
-  // the die lanes ahead of refusals.
+  // A writeback that cannot be granted at once waits here with its whole
+  // request and no entry, so the requests behind it keep the bank and the
+  // link. It takes its entry at the grant.
   thc_fab_port_queue #(
       .Depth   (WbWaitDepth),
       .Width   ($bits(wb_wait_t)),
@@ -116,79 +121,117 @@ module thc_out_trk_intake
       .space_o     (wait_space)
   );
 
-  always_comb begin
-    logic                  older;
-    logic [LinkWbCntW-1:0] places;
-    places   = wb_places_i;
-    older    = 1'b1;
-    grant    = '0;
-    wait_pop = '0;
-    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      if (wait_valid[lane] && older && places != '0 && die_room_i) begin
-        grant[lane] = 1'b1;
-        places      = places - 1'b1;
-        wait_pop    = wait_pop + 1'b1;
-      end
-      older = grant[lane];
-    end
-    places_left = places;
-  end
-
   // ===========================================================================
-  // Allocation
+  // Grants and allocation
   // ===========================================================================
 
-  // Up to two requests a cycle in order. Two requests take the even and the
-  // odd half of the bank, so every RAM sees one write. A writeback is granted
-  // at once while no older one waits and a line place is free, and otherwise
-  // needs a place in the grant queue instead of room in the link request
-  // queue. A refusal needs a die lane that no grant has taken.
+  // The grant queue goes first. Its head is granted while an entry, a line
+  // place, room under WbOpenMax and the die queue are free, up to two a cycle
+  // in order. While allocation is blocked it is refused with ERR instead.
+  // The requests of this cycle then take the bank halves that are left, up
+  // to two in order. A writeback is granted at once only while the grant
+  // queue is empty and the grant finds all it needs, and otherwise takes a
+  // slot of the grant queue. A refusal needs a die lane that the grant queue
+  // has not taken. The direct grant is decided on the inputs as they come,
+  // which an empty grant queue leaves untouched, to keep the queue's grants
+  // off the path to the die lanes.
   always_comb begin
     logic [           1:0] left;
-    logic                  older;
-    logic [  WaitCntW-1:0] waits;
     logic [LinkWbCntW-1:0] places;
-    left          = avail_i;
-    places        = places_left;
-    waits         = '0;
-    older         = 1'b1;
-    take          = '0;
-    parity        = '0;
-    reject        = '0;
-    direct        = '0;
-    wait_push     = '0;
-    alloc_o       = '0;
-    alloc_count_o = '0;
-    grant_count_o = wait_pop;
+    logic [           1:0] opens;
+    logic                  older;
+    left        = avail_i;
+    places      = wb_places_i;
+    opens       = open_room_i;
+    older       = 1'b1;
+    wait_take   = '0;
+    grant       = '0;
+    wait_parity = '0;
+    wait_pop    = '0;
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      wait_parity[lane] = !left[0];
+      if (wait_valid[lane] && older && die_room_i) begin
+        if (blocked_i) begin
+          wait_take[lane] = 1'b1;
+        end else if (left != '0 && places != '0 && opens != '0) begin
+          wait_take[lane]         = 1'b1;
+          grant[lane]             = 1'b1;
+          left[wait_parity[lane]] = 1'b0;
+          places                  = places - 1'b1;
+          opens                   = opens - 1'b1;
+        end
+      end
+      if (wait_take[lane]) begin
+        wait_pop = wait_pop + 1'b1;
+      end
+      older = wait_take[lane];
+    end
+    wait_left = left;
+  end
+
+  always_comb begin
+    logic [           1:0] left;
+    logic [           1:0] direct_left;
+    logic [LinkWbCntW-1:0] places;
+    logic [           1:0] opens;
+    logic [  WaitCntW-1:0] waits;
+    logic                  older;
+    left        = wait_left;
+    direct_left = avail_i;
+    places      = wb_places_i;
+    opens       = open_room_i;
+    waits       = '0;
+    older       = 1'b1;
+    take        = '0;
+    parity      = '0;
+    reject      = '0;
+    direct      = '0;
+    wait_push   = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       logic is_wb;
       logic now;
-      logic room;
-      is_wb        = head[lane].msg.op == FOP_WB;
+      is_wb = head[lane].msg.op == FOP_WB;
       parity[lane] = !left[0];
-      now          = wait_count == '0 && waits == '0 && places != '0 && die_room_i;
-      room         = is_wb ? (now || wait_space > waits) : link_room_i;
+      now          = wait_count == '0 && waits == '0 && direct_left != '0 && places != '0
+          && opens != '0 && die_room_i;
       if (head_valid[lane] && older) begin
         if (blocked_i) begin
           take[lane]   = die_room_i && (32'(wait_pop) + lane < ReqLanes);
           reject[lane] = take[lane];
-        end else if (left != '0 && room) begin
-          take[lane]            = 1'b1;
-          alloc_o[parity[lane]] = 1'b1;
-          left[parity[lane]]    = 1'b0;
-          alloc_count_o         = alloc_count_o + 1'b1;
-          if (is_wb && now) begin
-            direct[lane]  = 1'b1;
-            places        = places - 1'b1;
-            grant_count_o = grant_count_o + 1'b1;
-          end else if (is_wb) begin
-            wait_push[lane] = 1'b1;
-            waits           = waits + 1'b1;
+        end else if (is_wb ? now : (left != '0 && link_room_i)) begin
+          take[lane]                = 1'b1;
+          left[parity[lane]]        = 1'b0;
+          direct_left[parity[lane]] = 1'b0;
+          if (is_wb) begin
+            direct[lane] = 1'b1;
+            places       = places - 1'b1;
+            opens        = opens - 1'b1;
           end
+        end else if (is_wb && wait_space > waits) begin
+          take[lane]      = 1'b1;
+          wait_push[lane] = 1'b1;
+          waits           = waits + 1'b1;
         end
       end
       older = take[lane];
     end
+
+    // allocations on each half, and grants for the line places
+    alloc_o       = '0;
+    alloc_count_o = '0;
+    grant_count_o = '0;
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      if (grant[lane]) begin
+        alloc_o[wait_parity[lane]] = 1'b1;
+      end
+      if (take[lane] && !reject[lane] && !wait_push[lane]) begin
+        alloc_o[parity[lane]] = 1'b1;
+      end
+      alloc_count_o = alloc_count_o + 2'(grant[lane])
+          + 2'(take[lane] && !reject[lane] && !wait_push[lane]);
+      grant_count_o = grant_count_o + 2'(grant[lane]) + 2'(direct[lane]);
+    end
+
     pop = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       if (take[lane]) begin
@@ -210,14 +253,13 @@ module thc_out_trk_intake
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       // a request carries no ack_id
       /* verilator lint_off UNUSEDSIGNAL */
-      fab_msg_t                  msg;
+      fab_msg_t     msg;
       /* verilator lint_on UNUSEDSIGNAL */
-      entry_t                    entry;
-      entry_state_e              state;
-      msg_type_e                 mtype;
-      logic         [OutIdW-1:0] id;
+      entry_t       entry;
+      entry_state_e state;
+      msg_type_e    mtype;
       msg = head[lane].msg;
-      id = {Stream, bank_index(free_row_i[parity[lane]], parity[lane])};
+      lane_id[lane] = {Stream, bank_index(free_row_i[parity[lane]], parity[lane])};
       entry = '{
           plane: head[lane].plane,
           epoch: epoch_i,
@@ -245,40 +287,67 @@ module thc_out_trk_intake
         end
       endcase
 
-      if (take[lane] && !reject[lane]) begin
+      if (take[lane] && !reject[lane] && !wait_push[lane]) begin
         alloc_state_o[parity[lane]] = state;
         alloc_entry_o[parity[lane]] = entry;
-        link_push_o[lane]           = !wait_push[lane] && !direct[lane];
+        link_push_o[lane]           = !direct[lane];
       end
       link_msg_o[lane].mtype = mtype;
       link_msg_o[lane].body.addr = entry.addr;
       link_msg_o[lane].body.state = entry.state;
-      link_msg_o[lane].body.id_a = IdW'(id);
+      link_msg_o[lane].body.id_a = IdW'(lane_id[lane]);
       link_msg_o[lane].body.epoch = epoch_i;
-      wait_entry[lane] = '{tag: msg.tag, addr: msg.addr, id: id};
+      wait_entry[lane] = '{
+          plane: head[lane].plane,
+          state: msg.state,
+          tag: msg.tag,
+          addr: msg.addr
+      };
+    end
+
+    // queued grants, each on the half its lane took
+    for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+      wait_id[lane] = {Stream, bank_index(free_row_i[wait_parity[lane]], wait_parity[lane])};
+      if (grant[lane]) begin
+        alloc_state_o[wait_parity[lane]] = ENT_WB_DATA;
+        alloc_entry_o[wait_parity[lane]] = '{
+            plane: wait_head[lane].plane,
+            epoch: epoch_i,
+            state: wait_head[lane].state,
+            op: FOP_WB[1:0],
+            tag: wait_head[lane].tag,
+            addr: wait_head[lane].addr
+        };
+      end
     end
   end
 
-  // Grants fill the die lanes from lane 0 and refusals follow them. Requests
-  // refused after a peer loss complete at once with ERR. A queued grant and a
+  // Messages of the grant queue fill the die lanes from lane 0, and grants
+  // and refusals of this cycle's requests follow them. A queued grant and a
   // request of this cycle carry the same fields, so one message serves both.
   always_comb begin
     die_push_o = '0;
     die_msg_o  = '0;
     for (int unsigned slot = 0; slot < ReqLanes; slot++) begin
-      int unsigned lane;
-      logic        is_grant;
-      wb_wait_t    source;
-      lane     = slot - 32'(wait_pop);
-      is_grant = grant[slot] || direct[lane];
-      source   = grant[slot] ? wait_head[slot] : wait_entry[lane];
-      if (grant[slot] || reject[lane] || direct[lane]) begin
+      logic       [ LaneW-1:0] lane;
+      logic                    queued;
+      logic                    is_grant;
+      fab_tag_t                tag;
+      line_addr_t              addr;
+      logic       [OutIdW-1:0] id;
+      lane     = LaneW'(slot - 32'(wait_pop));
+      queued   = wait_take[slot];
+      is_grant = queued ? grant[slot] : direct[lane];
+      tag      = queued ? wait_head[slot].tag : wait_entry[lane].tag;
+      addr     = queued ? wait_head[slot].addr : wait_entry[lane].addr;
+      id       = queued ? wait_id[slot] : lane_id[lane];
+      if (queued || reject[lane] || direct[lane]) begin
         die_push_o[slot] = 1'b1;
         die_msg_o[slot] = '{
             op: is_grant ? FOP_WB_GRANT : FOP_ERR,
-            addr: source.addr,
-            tag: source.tag,
-            ack_id: is_grant ? FabTagW'(source.id) : '0,
+            addr: addr,
+            tag: tag,
+            ack_id: is_grant ? FabTagW'(id) : '0,
             state: ST_I
         };
       end
@@ -292,14 +361,15 @@ module thc_out_trk_intake
   `THC_ASSERT(intake_stream_hash, head_valid[0] |-> head[0].stream == Stream && stream_of(
                                   head[0].msg.addr) == Stream, clk_i, rst_ni)
   `THC_ASSERT(intake_in_order, (take & (take + 1'b1)) == '0, clk_i, rst_ni)
-  `THC_ASSERT(intake_one_per_half, !(alloc_count_o == 2'd2 && parity[0] == parity[1]), clk_i,
-              rst_ni)
-  `THC_ASSERT(intake_grant_in_order, (grant & (grant + 1'b1)) == '0, clk_i, rst_ni)
-  `THC_ASSERT(intake_die_lanes, 32'(grant_count_o) + 32'($countones(reject)) <= ReqLanes, clk_i,
-              rst_ni)
+  `THC_ASSERT(intake_one_per_half, 32'(alloc_count_o) == 32'($countones(alloc_o)), clk_i, rst_ni)
+  `THC_ASSERT(intake_alloc_avail, (alloc_o & ~avail_i) == '0, clk_i, rst_ni)
+  `THC_ASSERT(intake_grant_in_order, (wait_take & (wait_take + 1'b1)) == '0, clk_i, rst_ni)
+  `THC_ASSERT(intake_grant_cap, grant_count_o <= open_room_i, clk_i, rst_ni)
+  `THC_ASSERT(intake_die_lanes, 32'(wait_pop) + 32'($countones(reject | direct)) <= ReqLanes,
+              clk_i, rst_ni)
   `THC_ASSERT(intake_direct_alone, direct != '0 |-> wait_count == '0 && wait_pop == '0, clk_i,
               rst_ni)
   `THC_ASSERT(intake_wait_room, 32'($countones(wait_push)) <= 32'(wait_space), clk_i, rst_ni)
-  `THC_ASSERT_KNOWN(intake_control_known, {push_i, take, blocked_i, grant}, clk_i, rst_ni)
+  `THC_ASSERT_KNOWN(intake_control_known, {push_i, take, blocked_i, wait_take}, clk_i, rst_ni)
 
 endmodule

@@ -32,9 +32,13 @@ package thc_out_trk_pkg;
   localparam int unsigned DieRspDepth = 32;
   localparam int unsigned DieDatDepth = 8;
 
-  // allocated writebacks waiting for a grant, per stream, never more than a
-  // bank holds
+  // writebacks waiting for a grant, per stream, without an entry
   localparam int unsigned WbWaitDepth = (BankEntries < 64) ? BankEntries : 64;
+
+  // Granted writebacks of a stream hold at most half of its bank, so the
+  // other requests of the stream keep the rest while the peer holds lines.
+  localparam int unsigned WbOpenMax = BankEntries / 2;
+  localparam int unsigned WbOpenW = $clog2(WbOpenMax + 1);
 
   // issue limits that leave room for every message already in flight
   localparam int unsigned DieRspIssueMax = DieRspDepth - 12;
@@ -76,11 +80,12 @@ package thc_out_trk_pkg;
     fab_msg_t msg;
   } req_in_t;
 
-  // allocated writeback waiting for a line place and its grant
+  // writeback waiting for a line place, an entry and its grant
   typedef struct packed {
-    fab_tag_t          tag;
-    line_addr_t        addr;
-    logic [OutIdW-1:0] id;
+    logic       plane;
+    moesi_e     state;
+    fab_tag_t   tag;
+    line_addr_t addr;
   } wb_wait_t;
 
   // COMP_ACK on its way to the link, stream taken from the address on entry
