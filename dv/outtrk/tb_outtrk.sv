@@ -55,134 +55,134 @@ module tb_outtrk;
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic                                       rst_n;
-  logic                                       ready;
-  logic        [           1:0]               plane_up;
-  logic                                       peer_lost;
-  logic                                       reject;
-  int unsigned                                cycle;
-  int unsigned                                errors;
+  logic rst_n;
+  logic ready;
+  logic [1:0] plane_up;
+  logic peer_lost;
+  logic reject;
+  int unsigned cycle;
+  int unsigned errors;
 
-  int unsigned                                gen_pct;  // new die request per cycle
-  int unsigned                                stub_pct;  // stand-in traffic per cycle and channel
-  int unsigned                                pack_pct;  // pack ready
-  int unsigned                                sink_pct;  // stand-in ready
-  int unsigned                                max_delay;  // peer service time
-  int unsigned                                die_credit_max;  // b2d credits the die hands out
-  bit                                         peer_hold;
-  bit                                         peer_gone;
-  bit                                         inject_on;
-  bit                                         alternate;  // new requests take the streams in turn
-  bit                                         next_stream;
-  logic        [NumStreams-1:0]               held;  // streams pack does not take
-  bit                                         rsp_held;  // pack takes no response
-  bit                                         link_down;  // pack takes nothing
-  bit                                         ack_hold;  // the die keeps its COMP_ACKs back
-  logic        [NumStreams-1:0]               lines_held;  // streams whose lines pack does not take
-  int                                         only_stream;  // stream of new requests, or -1
-  bit                                         only_wb;  // new requests are writebacks
-  bit                                         no_wb;  // new requests are no writebacks
-  int unsigned                                grants_seen [NumStreams];
-  int unsigned                                sends_seen [NumStreams];
-  int unsigned                                die_sent_req [NumStreams];
+  int unsigned gen_pct;  // new die request per cycle
+  int unsigned stub_pct;  // stand-in traffic per cycle and channel
+  int unsigned pack_pct;  // pack ready
+  int unsigned sink_pct;  // stand-in ready
+  int unsigned max_delay;  // peer service time
+  int unsigned die_credit_max;  // b2d credits the die hands out
+  bit peer_hold;
+  bit peer_gone;
+  bit inject_on;
+  bit alternate;  // new requests take the streams in turn
+  bit next_stream;
+  logic [NumStreams-1:0] held;  // streams pack does not take
+  bit rsp_held;  // pack takes no response
+  bit link_down;  // pack takes nothing
+  bit ack_hold;  // the die keeps its COMP_ACKs back
+  logic [NumStreams-1:0] lines_held;  // streams whose lines pack does not take
+  int only_stream;  // stream of new requests, or -1
+  bit only_wb;  // new requests are writebacks
+  bit no_wb;  // new requests are no writebacks
+  int unsigned grants_seen[NumStreams];
+  int unsigned sends_seen[NumStreams];
+  int unsigned die_sent_req[NumStreams];
 
   // ===========================================================================
   // Design
   // ===========================================================================
 
-  logic        [  ReqLanes-1:0]               d2b_req_valid;
-  fab_msg_t    [  ReqLanes-1:0]               d2b_req;
-  logic        [      CrdW-1:0]               d2b_req_crd;
-  logic        [  SnpLanes-1:0]               d2b_snp_valid;
-  fab_msg_t    [  SnpLanes-1:0]               d2b_snp;
-  logic        [      CrdW-1:0]               d2b_snp_crd;
-  logic        [  RspLanes-1:0]               d2b_rsp_valid;
-  fab_msg_t    [  RspLanes-1:0]               d2b_rsp;
-  logic        [      CrdW-1:0]               d2b_rsp_crd;
-  logic        [  DatLanes-1:0]               d2b_dat_valid;
-  fab_dat_t    [  DatLanes-1:0]               d2b_dat;
-  logic        [      CrdW-1:0]               d2b_dat_crd;
-  logic        [  ReqLanes-1:0]               b2d_req_valid;
-  fab_msg_t    [  ReqLanes-1:0]               b2d_req;
-  logic        [      CrdW-1:0]               b2d_req_crd;
-  logic        [  SnpLanes-1:0]               b2d_snp_valid;
-  fab_msg_t    [  SnpLanes-1:0]               b2d_snp;
-  logic        [      CrdW-1:0]               b2d_snp_crd;
-  logic        [  RspLanes-1:0]               b2d_rsp_valid;
-  fab_msg_t    [  RspLanes-1:0]               b2d_rsp;
-  logic        [      CrdW-1:0]               b2d_rsp_crd;
-  logic        [  DatLanes-1:0]               b2d_dat_valid;
-  fab_dat_t    [  DatLanes-1:0]               b2d_dat;
-  logic        [      CrdW-1:0]               b2d_dat_crd;
+  logic [ReqLanes-1:0] d2b_req_valid;
+  fab_msg_t [ReqLanes-1:0] d2b_req;
+  logic [CrdW-1:0] d2b_req_crd;
+  logic [SnpLanes-1:0] d2b_snp_valid;
+  fab_msg_t [SnpLanes-1:0] d2b_snp;
+  logic [CrdW-1:0] d2b_snp_crd;
+  logic [RspLanes-1:0] d2b_rsp_valid;
+  fab_msg_t [RspLanes-1:0] d2b_rsp;
+  logic [CrdW-1:0] d2b_rsp_crd;
+  logic [DatLanes-1:0] d2b_dat_valid;
+  fab_dat_t [DatLanes-1:0] d2b_dat;
+  logic [CrdW-1:0] d2b_dat_crd;
+  logic [ReqLanes-1:0] b2d_req_valid;
+  fab_msg_t [ReqLanes-1:0] b2d_req;
+  logic [CrdW-1:0] b2d_req_crd;
+  logic [SnpLanes-1:0] b2d_snp_valid;
+  fab_msg_t [SnpLanes-1:0] b2d_snp;
+  logic [CrdW-1:0] b2d_snp_crd;
+  logic [RspLanes-1:0] b2d_rsp_valid;
+  fab_msg_t [RspLanes-1:0] b2d_rsp;
+  logic [CrdW-1:0] b2d_rsp_crd;
+  logic [DatLanes-1:0] b2d_dat_valid;
+  fab_dat_t [DatLanes-1:0] b2d_dat;
+  logic [CrdW-1:0] b2d_dat_crd;
 
-  logic        [  ReqLanes-1:0]               ot_req_valid;
-  fab_msg_t    [  ReqLanes-1:0]               ot_req;
-  logic        [  ReqLanes-1:0]               ot_req_ready;
-  logic        [  RspLanes-1:0]               ot_ack_valid;
-  fab_msg_t    [  RspLanes-1:0]               ot_ack;
-  logic        [  RspLanes-1:0]               ot_ack_ready;
-  logic        [  DatLanes-1:0]               ot_wb_valid;
-  fab_dat_t    [  DatLanes-1:0]               ot_wb;
-  logic        [  DatLanes-1:0]               ot_wb_ready;
-  logic        [  RspLanes-1:0]               ot_b2d_rsp_valid;
-  fab_msg_t    [  RspLanes-1:0]               ot_b2d_rsp;
-  logic        [  RspLanes-1:0]               ot_b2d_rsp_ready;
-  logic        [  DatLanes-1:0]               ot_b2d_dat_valid;
-  fab_dat_t    [  DatLanes-1:0]               ot_b2d_dat;
-  logic        [  DatLanes-1:0]               ot_b2d_dat_ready;
+  logic [ReqLanes-1:0] ot_req_valid;
+  fab_msg_t [ReqLanes-1:0] ot_req;
+  logic [ReqLanes-1:0] ot_req_ready;
+  logic [RspLanes-1:0] ot_ack_valid;
+  fab_msg_t [RspLanes-1:0] ot_ack;
+  logic [RspLanes-1:0] ot_ack_ready;
+  logic [DatLanes-1:0] ot_wb_valid;
+  fab_dat_t [DatLanes-1:0] ot_wb;
+  logic [DatLanes-1:0] ot_wb_ready;
+  logic [RspLanes-1:0] ot_b2d_rsp_valid;
+  fab_msg_t [RspLanes-1:0] ot_b2d_rsp;
+  logic [RspLanes-1:0] ot_b2d_rsp_ready;
+  logic [DatLanes-1:0] ot_b2d_dat_valid;
+  fab_dat_t [DatLanes-1:0] ot_b2d_dat;
+  logic [DatLanes-1:0] ot_b2d_dat_ready;
 
-  logic        [  RspLanes-1:0]               it_rsp_valid;
-  fab_msg_t    [  RspLanes-1:0]               it_rsp;
-  logic        [  RspLanes-1:0]               it_rsp_ready;
-  logic        [  DatLanes-1:0]               it_dat_valid;
-  fab_dat_t    [  DatLanes-1:0]               it_dat;
-  logic        [  DatLanes-1:0]               it_dat_ready;
-  logic        [  SnpLanes-1:0]               sr_snp_valid;
-  fab_msg_t    [  SnpLanes-1:0]               sr_snp;
-  logic        [  SnpLanes-1:0]               sr_snp_ready;
+  logic [RspLanes-1:0] it_rsp_valid;
+  fab_msg_t [RspLanes-1:0] it_rsp;
+  logic [RspLanes-1:0] it_rsp_ready;
+  logic [DatLanes-1:0] it_dat_valid;
+  fab_dat_t [DatLanes-1:0] it_dat;
+  logic [DatLanes-1:0] it_dat_ready;
+  logic [SnpLanes-1:0] sr_snp_valid;
+  fab_msg_t [SnpLanes-1:0] sr_snp;
+  logic [SnpLanes-1:0] sr_snp_ready;
 
   // stand-in sources, lanes padded to four
-  logic        [  NumStubs-1:0][RspLanes-1:0] stub_valid;
-  fab_dat_t    [  NumStubs-1:0][RspLanes-1:0] stub_msg;
-  logic        [  NumStubs-1:0][RspLanes-1:0] stub_ready;
-  fab_msg_t    [  NumStubs-1:0][RspLanes-1:0] stub_hdr;
+  logic [NumStubs-1:0][RspLanes-1:0] stub_valid;
+  fab_dat_t [NumStubs-1:0][RspLanes-1:0] stub_msg;
+  logic [NumStubs-1:0][RspLanes-1:0] stub_ready;
+  fab_msg_t [NumStubs-1:0][RspLanes-1:0] stub_hdr;
 
-  logic        [           3:0][         7:0] b2d_credit;
-  logic        [           3:0]               err_bad_op;
-  logic        [           3:0][3:0]          err_op;
-  logic        [           3:0]               err_d2b_ovf;
-  logic        [           3:0]               err_b2d_ovf;
+  logic [3:0][7:0] b2d_credit;
+  logic [3:0] err_bad_op;
+  logic [3:0][3:0] err_op;
+  logic [3:0] err_d2b_ovf;
+  logic [3:0] err_b2d_ovf;
 
-  logic        [NumStreams-1:0][ TxLanes-1:0] pack_req_valid;
-  txn_msg_t    [NumStreams-1:0][ TxLanes-1:0] pack_req;
-  logic        [NumStreams-1:0]               pack_req_ready;
-  logic        [NumStreams-1:0][ TxLanes-1:0] pack_rsp_valid;
-  txn_msg_t    [NumStreams-1:0][ TxLanes-1:0] pack_rsp;
-  logic        [NumStreams-1:0]               pack_rsp_ready;
-  logic        [NumStreams-1:0][ TxLanes-1:0] pack_wdat_valid;
-  txn_dat_t    [NumStreams-1:0][ TxLanes-1:0] pack_wdat;
-  logic        [NumStreams-1:0]               pack_wdat_ready;
-  logic        [NumStreams-1:0][ RxLanes-1:0] unpack_rsp_valid;
-  txn_msg_t    [NumStreams-1:0][ RxLanes-1:0] unpack_rsp;
-  logic        [NumStreams-1:0][ RxLanes-1:0] unpack_rsp_ready;
-  logic        [NumStreams-1:0]               unpack_rdat_valid;
-  txn_dat_t    [NumStreams-1:0]               unpack_rdat;
-  logic        [NumStreams-1:0]               unpack_rdat_ready;
+  logic [NumStreams-1:0][TxLanes-1:0] pack_req_valid;
+  txn_msg_t [NumStreams-1:0][TxLanes-1:0] pack_req;
+  logic [NumStreams-1:0] pack_req_ready;
+  logic [NumStreams-1:0][TxLanes-1:0] pack_rsp_valid;
+  txn_msg_t [NumStreams-1:0][TxLanes-1:0] pack_rsp;
+  logic [NumStreams-1:0] pack_rsp_ready;
+  logic [NumStreams-1:0][TxLanes-1:0] pack_wdat_valid;
+  txn_dat_t [NumStreams-1:0][TxLanes-1:0] pack_wdat;
+  logic [NumStreams-1:0] pack_wdat_ready;
+  logic [NumStreams-1:0][RxLanes-1:0] unpack_rsp_valid;
+  txn_msg_t [NumStreams-1:0][RxLanes-1:0] unpack_rsp;
+  logic [NumStreams-1:0][RxLanes-1:0] unpack_rsp_ready;
+  logic [NumStreams-1:0] unpack_rdat_valid;
+  txn_dat_t [NumStreams-1:0] unpack_rdat;
+  logic [NumStreams-1:0] unpack_rdat_ready;
 
-  line_addr_t  [  ReqLanes-1:0]               lookup_addr;
-  logic        [  ReqLanes-1:0]               lookup_stream;
-  logic        [  ReqLanes-1:0]               lookup_plane;
-  epoch_t                                     epoch;
-  logic                                       old_open;
-  logic        [  OpenCntW-1:0]               old_count;
-  logic        [  OpenCntW-1:0]               open_count;
-  logic                                       cleanup;
-  logic                                       err_unknown_id;
-  logic                                       err_bad_msg;
-  err_info_t                                  err_unknown_info;
-  msg_type_e                                  err_bad_mtype;
-  fab_tag_t                                   err_id;
-  logic                                       err_die;
+  line_addr_t [ReqLanes-1:0] lookup_addr;
+  logic [ReqLanes-1:0] lookup_stream;
+  logic [ReqLanes-1:0] lookup_plane;
+  epoch_t epoch;
+  logic old_open;
+  logic [OpenCntW-1:0] old_count;
+  logic [OpenCntW-1:0] open_count;
+  logic cleanup;
+  logic err_unknown_id;
+  logic err_bad_msg;
+  err_info_t err_unknown_info;
+  msg_type_e err_bad_mtype;
+  fab_tag_t err_id;
+  logic err_die;
 
   thc_fab_port u_fab_port (
       .clk_i                    (clk),
@@ -613,8 +613,9 @@ module tb_outtrk;
         i = msg.hdr.ack_id;
         if (req.op != FOP_WB || req.phase != 0 || have_rec || channel != ChRsp) begin
           fail($sformatf("tag %0d: unexpected WB_GRANT", tag));
-        end else if (i >= OutTrkEntries || i[OutIdW-1] != stream_of(addr)
-                     || msg.hdr.state != ST_I) begin
+        end else if (i >= OutTrkEntries || i[OutIdW-1] != stream_of(
+                addr
+            ) || msg.hdr.state != ST_I) begin
           fail($sformatf("tag %0d: WB_GRANT ack_id %0d outside the bank of %h", tag, i, addr));
         end else if (peer_open.exists(i) || granted_wb.exists(i)) begin
           fail($sformatf("tag %0d: WB_GRANT names entry %0d, which is open", tag, i));
@@ -691,8 +692,9 @@ module tb_outtrk;
           fail($sformatf("tag %0d: ERR before the granted WB_DATA was sent", tag));
         end else if (req.reject || req.lost_ok) begin
           // a grant seen after the loss leaves its entry named here
-          if (req.op == FOP_WB && req.phase != 0 && granted_wb.exists(req.i)
-              && granted_wb[req.i] == tag) begin
+          if (req.op == FOP_WB && req.phase != 0 && granted_wb.exists(
+                  req.i
+              ) && granted_wb[req.i] == tag) begin
             granted_wb.delete(req.i);
           end
           done_lost++;
@@ -890,8 +892,8 @@ module tb_outtrk;
     end
     sent_epoch = die_req[tag].epoch;
     if (epoch_t'(dat.msg.body.epoch - sent_epoch) > epoch_t'(epoch - sent_epoch)) begin
-      fail($sformatf("WB_DATA epoch %0d, sent in %0d, now %0d", dat.msg.body.epoch, sent_epoch,
-                     epoch));
+      fail($sformatf(
+           "WB_DATA epoch %0d, sent in %0d, now %0d", dat.msg.body.epoch, sent_epoch, epoch));
     end
     if (peer_rec.exists(addr)) begin
       fail($sformatf("second transaction for %h on the link", addr));
@@ -1241,8 +1243,8 @@ module tb_outtrk;
           fail("bad-message flag without an injected message");
         end else begin
           if (err_bad_mtype != bad_types[0]) begin
-            fail($sformatf("bad message logged as type %0d, sent as %0d", err_bad_mtype,
-                           bad_types[0]));
+            fail($sformatf(
+                 "bad message logged as type %0d, sent as %0d", err_bad_mtype, bad_types[0]));
           end
           void'(bad_types.pop_front());
         end
@@ -1451,10 +1453,12 @@ module tb_outtrk;
       end
 
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        pack_req_ready[stream]  <= !lose_hold && !link_down && !held[stream] && chance(pack_pct);
-        pack_rsp_ready[stream]  <= !lose_hold && !link_down && !rsp_held && chance(pack_pct);
+        pack_req_ready[stream] <= !lose_hold && !link_down && !held[stream] && chance(pack_pct);
+        pack_rsp_ready[stream] <= !lose_hold && !link_down && !rsp_held && chance(pack_pct);
         pack_wdat_ready[stream] <= !lose_hold && !link_down && !held[stream] && !lines_held[stream]
-            && chance(pack_pct);
+            && chance(
+            pack_pct
+        );
         for (int unsigned lane = 0; lane < RxLanes; lane++) begin
           unpack_rsp_valid[stream][lane] <= lane < peer_rsp_q[stream].size();
           unpack_rsp[stream][lane] <= (lane < peer_rsp_q[stream].size())
@@ -1671,10 +1675,14 @@ module tb_outtrk;
     gen_pct     = 100;
     wait_cycles(LinkWbDepth + 8);
     only_wb = 1'b0;
-    wait_cycles(16);
+    no_wb   = 1'b1;
     gen_pct = 0;
+    for (int unsigned count = 0; count < LinkReqDepth + 8; count++) begin
+      new_request();
+    end
+    no_wb = 1'b0;
     wait_cycles(2 * wb_delay + 100);
-    held_before = sends_seen[0] + grants_seen[0];
+    held_before  = sends_seen[0] + grants_seen[0];
 
     only_stream  = 1;
     gen_pct      = 100;
@@ -1682,8 +1690,8 @@ module tb_outtrk;
     taken_before = sends_seen[1] + grants_seen[1];
     space_max    = 0;
     if (u_out_trk.wb_places[0] != 0) begin
-      fail($sformatf("held stream: %0d line places of stream 0 still free",
-                     u_out_trk.wb_places[0]));
+      fail($sformatf("held stream: %0d line places of stream 0 still free", u_out_trk.wb_places[0]
+           ));
     end
     for (int unsigned count = 0; count < 2000; count++) begin
       @(posedge clk);
@@ -1699,8 +1707,9 @@ module tb_outtrk;
     // which holds 32 entries in the reduced build against a peer of up to
     // 200 cycles, so 400 is well below the rate of either build.
     if (taken < 400) begin
-      fail($sformatf("held stream: stream 1 took %0d of %0d requests while stream 0 was held",
-                     taken, offered));
+      fail($sformatf(
+           "held stream: stream 1 took %0d of %0d requests while stream 0 was held", taken, offered
+           ));
     end
     if (held_taken != 0) begin
       fail($sformatf("held stream: stream 0 sent or granted %0d requests while held", held_taken));
@@ -1733,8 +1742,7 @@ module tb_outtrk;
     no_wb   = 1'b1;
     wait_cycles(2 * wb_delay + 100);
     if (u_out_trk.wb_places[0] != 0) begin
-      fail($sformatf("held lines: %0d line places of stream 0 still free",
-                     u_out_trk.wb_places[0]));
+      fail($sformatf("held lines: %0d line places of stream 0 still free", u_out_trk.wb_places[0]));
     end
 
     sent_before    = sends_seen[0];
@@ -1746,15 +1754,63 @@ module tb_outtrk;
     offered = die_sent_req[0] - offered_before;
     $display("held lines: stream 0 sent %0d of %0d requests in 2,000 cycles", sent, offered);
     if (sent < 400) begin
-      fail($sformatf("held lines: stream 0 sent %0d of %0d requests behind its writebacks",
-                     sent, offered));
+      fail($sformatf(
+           "held lines: stream 0 sent %0d of %0d requests behind its writebacks", sent, offered));
     end
     if (grants_seen[0] != grants_before) begin
-      fail($sformatf("held lines: %0d writebacks granted without a line place",
-                     grants_seen[0] - grants_before));
+      fail($sformatf(
+           "held lines: %0d writebacks granted without a line place", grants_seen[0] - grants_before
+           ));
     end
     lines_held  = '0;
     max_delay   = 200;
+    no_wb       = 1'b0;
+    only_stream = -1;
+    gen_pct     = 40;
+  endtask
+
+  // The peer holds every answer, as a peer whose write-data buffers are all
+  // taken. Writebacks of stream 0 take the entries they may and wait for
+  // their grants beyond that. The reads of stream 0 offered behind them must
+  // still take the rest of the bank.
+  task automatic held_writebacks();
+    int unsigned writebacks;
+    int unsigned grants_before;
+    int unsigned sent_before;
+    int unsigned granted;
+    int unsigned sent;
+    peer_hold     = 1'b1;
+    only_stream   = 0;
+    only_wb       = 1'b1;
+    writebacks    = WbOpenMax + WbWaitDepth / 2;
+    grants_before = grants_seen[0];
+    for (int unsigned count = 0; count < writebacks; count++) begin
+      new_request();
+    end
+    wait_cycles(2 * wb_delay + 4 * writebacks + 200);
+
+    only_wb     = 1'b0;
+    no_wb       = 1'b1;
+    sent_before = sends_seen[0];
+    gen_pct     = 100;
+    wait_cycles(2000);
+    gen_pct = 0;
+    granted = grants_seen[0] - grants_before;
+    sent    = sends_seen[0] - sent_before;
+    $display("held writebacks: %0d of %0d writebacks granted, then %0d reads sent of stream 0",
+             granted, writebacks, sent);
+    if (granted > WbOpenMax) begin
+      fail($sformatf(
+           "held writebacks: %0d writebacks granted, at most %0d may be open", granted, WbOpenMax));
+    end
+    if (sent < BankEntries - WbOpenMax) begin
+      fail($sformatf(
+           "held writebacks: %0d reads of stream 0 took entries, expected %0d",
+           sent,
+           BankEntries - WbOpenMax
+           ));
+    end
+    peer_hold   = 1'b0;
     no_wb       = 1'b0;
     only_stream = -1;
     gen_pct     = 40;
@@ -1764,15 +1820,22 @@ module tb_outtrk;
   task automatic lose_the_peer();
     int unsigned lost_before;
     int unsigned discard_before;
+    int unsigned grants_before;
+    int unsigned waited;
     int unsigned waiting;
-    // Pack takes no writeback line until shortly before the loss, so some
-    // writebacks are granted with their data still to come and others still
-    // wait for their grants when the peer goes.
+    // Pack takes no writeback line until shortly before the loss. The peer is
+    // lost once writebacks are granted again, so some are granted with their
+    // data still to come and others still wait for their grants.
     wb_delay   = 400;
     lines_held = 2'b11;
     random_traffic(1500);
-    lines_held = '0;
-    wait_cycles(4);
+    lines_held    = '0;
+    grants_before = grants_seen[0] + grants_seen[1];
+    waited        = 0;
+    while (grants_seen[0] + grants_seen[1] < grants_before + 2 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
     waiting = u_out_trk.g_intake[0].u_intake.wait_count + u_out_trk.g_intake[1].u_intake.wait_count;
     if (waiting == 0) begin
       fail("peer lost: no writeback waits for its grant at the loss");
@@ -1974,6 +2037,10 @@ module tb_outtrk;
     held_lines();
     random_traffic(500);
     drain("held lines");
+
+    held_writebacks();
+    random_traffic(500);
+    drain("held writebacks");
 
     lose_the_peer();
     random_traffic(1000);
