@@ -49,9 +49,9 @@ module thc_once_inv_rows
     localparam int unsigned RowSumW = $clog2(Rows + 4),
     // places an entry's message or grant can take
     localparam int unsigned MsgPlaces = LinkReqDepth + LinkWbDepth + 3,
-    localparam int unsigned GrantPlaces = DieRspDepth + InWbDepth + WbWaitDepth + 2,
-    // writeback places and grant queue slots of one stream
-    localparam int unsigned HeldW = $clog2(LinkWbDepth + WbWaitDepth + BankEntries + 2),
+    localparam int unsigned GrantPlaces = DieRspDepth + InWbDepth + 2,
+    // writeback places of one stream
+    localparam int unsigned HeldW = $clog2(LinkWbDepth + BankEntries + 2),
     localparam int unsigned MaxPlaces = (MsgPlaces > GrantPlaces) ? MsgPlaces : GrantPlaces
 ) (
     input logic clk_i,
@@ -102,12 +102,10 @@ module thc_once_inv_rows
     input fab_dat_t wb_line_i[InWbDepth],
     input logic [NumStreams-1:0] bank_wb_valid_i,
     input fab_tag_t [NumStreams-1:0] bank_wb_tag_i,
-    // writebacks allocated and waiting for their grant
+    // grant queue pointers
     input logic [NumStreams-1:0][WaitPtrW-1:0] wait_read_i,
     input logic [NumStreams-1:0][WaitPtrW-1:0] wait_write_i,
     input logic [NumStreams-1:0][WaitCntW-1:0] wait_count_i,
-    input wb_wait_t wait0_i[WbWaitDepth],
-    input wb_wait_t wait1_i[WbWaitDepth],
     // die response queue
     input logic [DiePtrW-1:0] die_read_i,
     input logic [DiePtrW-1:0] die_write_i,
@@ -199,16 +197,6 @@ module thc_once_inv_rows
       later = later || has[place];
     end
     return result;
-  endfunction
-
-  function automatic wb_wait_t wait_slot(logic bank, int unsigned slot);
-    return bank ? wait1_i[slot] : wait0_i[slot];
-  endfunction
-
-  function automatic logic wait_held(logic bank, int unsigned slot);
-    logic [WaitPtrW-1:0] offset;
-    offset = WaitPtrMask & (WaitPtrW'(slot) - wait_read_i[bank]);
-    return WaitCntW'(offset) < wait_count_i[bank];
   endfunction
 
   function automatic txn_msg_t req_slot(logic bank, int unsigned slot);
@@ -408,11 +396,6 @@ module thc_once_inv_rows
           && wait_count_i[bank] <= WaitCntW'(WbWaitDepth)
           && wait_write_i[bank] == (WaitPtrMask & (wait_read_i[bank] + WaitPtrW'(wait_count_i[bank])));
       queue_banks[bank] = 1'b1;
-      for (int unsigned slot = 0; slot < WbWaitDepth; slot++) begin
-        if (wait_held(1'(bank), slot) && (wait_slot(1'(bank), slot).id >> (OutIdW - 1)) != bank) begin
-          queue_banks[bank] = 1'b0;
-        end
-      end
       for (int unsigned slot = 0; slot < LinkReqDepth; slot++) begin
         logic [ReqPtrW-1:0] offset;
         offset = ReqPtrW'(slot) - req_read_i[bank];
@@ -443,11 +426,10 @@ module thc_once_inv_rows
   // Granted writebacks
   // ===========================================================================
 
-  // A writeback entry waits in its stream's grant queue, or has its grant in
-  // the die response queue, a grant taken by the die, or its line in the
-  // input queue or the bank's line register. Writeback places are held from
-  // the grant until the result stage, so the entries of the grant queue hold
-  // none.
+  // A writeback entry has its grant in the die response queue, a grant
+  // taken by the die, or its line in the input queue or the bank's line
+  // register. A writeback in the grant queue has no entry yet. Writeback
+  // places are held from the grant until the result stage.
   always_comb begin
     logic [NumStreams-1:0][HeldW-1:0] held;
     held = '0;
@@ -478,16 +460,10 @@ module thc_once_inv_rows
       if (bank_wb_valid_i[bank] && bank_wb_tag_i[bank] == fab_tag_t'(entry)) begin
         has[1+DieRspDepth+InWbDepth] = 1'b1;
       end
-      for (int unsigned slot = 0; slot < WbWaitDepth; slot++) begin
-        if (wait_held(bank, slot) && wait_slot(bank, slot).id == index_t'(entry)) begin
-          has[2+DieRspDepth+InWbDepth+slot] = 1'b1;
-        end
-      end
       grant_once[entry] = (has != '0) == granted(view[entry]) && one_at_most(has);
     end
     for (int unsigned bank = 0; bank < NumStreams; bank++) begin
-      pending_ok[bank] = HeldW'(line_pending_i[bank]) + HeldW'(wait_count_i[bank])
-          == held[bank] + HeldW'(result_valid_i[bank]);
+      pending_ok[bank] = HeldW'(line_pending_i[bank]) == held[bank] + HeldW'(result_valid_i[bank]);
     end
   end
 

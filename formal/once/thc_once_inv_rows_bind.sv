@@ -116,8 +116,6 @@ bind thc_out_trk thc_once_inv_rows #(
     .wait_read_i({g_intake[1].u_intake.u_wait.rd_ptr_q, g_intake[0].u_intake.u_wait.rd_ptr_q}),
     .wait_write_i({g_intake[1].u_intake.u_wait.wr_ptr_q, g_intake[0].u_intake.u_wait.wr_ptr_q}),
     .wait_count_i({g_intake[1].u_intake.u_wait.count_q, g_intake[0].u_intake.u_wait.count_q}),
-    .wait0_i(g_intake[0].u_intake.u_wait.mem_q),
-    .wait1_i(g_intake[1].u_intake.u_wait.mem_q),
     .die_read_i(u_die_rsp.rd_ptr_q),
     .die_write_i(u_die_rsp.wr_ptr_q),
     .die_count_i(u_die_rsp.count_q),

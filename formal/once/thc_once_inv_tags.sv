@@ -3,8 +3,8 @@
 // =============================================================================
 
 // The watched tag sits in exactly one place while the checker has it open,
-// and in none otherwise. A place is a slot of a stream's request queue, an open entry, a
-// result stage or a completion in a die queue. Each place agrees with the
+// and in none otherwise. A place is a slot of a stream's request queue or
+// grant queue, an open entry, a result stage or a completion in a die queue. Each place agrees with the
 // checker's record of the tag. Grants and lines in flight are tied to their
 // entries for every index, because the die names a line by entry and the
 // checker learns the tag from the grant. Formal only, because a bench keeps
@@ -288,7 +288,8 @@ module thc_once_inv_tags
   // for the induction step, while two set bits point back to two slots of
   // the cycle before.
   localparam int unsigned AtReq = 0;
-  localparam int unsigned AtEntry = AtReq + NumStreams * InReqDepth;
+  localparam int unsigned AtWait = AtReq + NumStreams * InReqDepth;
+  localparam int unsigned AtEntry = AtWait + NumStreams * WbWaitDepth;
   localparam int unsigned AtLook = AtEntry + Entries;
   localparam int unsigned AtDiscard = AtLook + NumStreams;
   localparam int unsigned AtRsp = AtDiscard + NumStreams;
@@ -296,8 +297,7 @@ module thc_once_inv_tags
   localparam int unsigned AtFlight = AtBuf + DatBufDepth;
   localparam int unsigned AtRam = AtFlight + DatLanes;
   localparam int unsigned TagPlaces = AtRam + DieDatDepth;
-  localparam int unsigned LineAtWait = DieRspDepth;
-  localparam int unsigned LineAtWb = LineAtWait + NumStreams * WbWaitDepth;
+  localparam int unsigned LineAtWb = DieRspDepth;
   localparam int unsigned LineAtBank = LineAtWb + InWbDepth;
   localparam int unsigned LineAtGrant = LineAtBank + NumStreams;
   localparam int unsigned LinePlaces = LineAtGrant + 1;
@@ -346,6 +346,16 @@ module thc_once_inv_tags
           if (kind_of_op(req_slot[stream][slot].msg.op[1:0]) != kind_i || granted_i || line_i) begin
             places_agree = 1'b0;
           end
+        end
+      end
+    end
+
+    // a writeback in the grant queue has no entry and no grant yet
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      for (int unsigned slot = 0; slot < WbWaitDepth; slot++) begin
+        if (wait_valid[stream][slot] && wait_slot[stream][slot].tag == watch_i) begin
+          places[AtWait+stream*WbWaitDepth+slot] = 1'b1;
+          places_agree &= kind_i == KindWb && !granted_i && !line_i;
         end
       end
     end
@@ -433,9 +443,8 @@ module thc_once_inv_tags
   // Grants and lines per entry
   // ===========================================================================
 
-  // An entry that waits for its line has exactly one of: a place in its
-  // stream's grant queue, a WB_GRANT in the die queue, a grant taken by the
-  // die, or its line on the way in.
+  // An entry that waits for its line has exactly one of: a WB_GRANT in the
+  // die queue, a grant taken by the die, or its line on the way in.
   logic [Entries-1:0][LinePlaces-1:0] stages;
   logic                               grants_agree;
 
@@ -460,21 +469,6 @@ module thc_once_inv_tags
           FOP_COMP, FOP_ERR: ;
           default: grants_agree = 1'b0;
         endcase
-      end
-    end
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      for (int unsigned slot = 0; slot < WbWaitDepth; slot++) begin
-        if (wait_valid[stream][slot]) begin
-          index_t index;
-          index = wait_slot[stream][slot].id;
-          grants_agree &= index[OutIdW-1] == stream[0];
-          grants_agree &= wait_slot[stream][slot].tag == payload[index].tag;
-          grants_agree &= waits_line[index];
-          stages[index][LineAtWait+stream*WbWaitDepth+slot] = 1'b1;
-          if (wait_slot[stream][slot].tag == watch_i) begin
-            grants_agree &= open_i && kind_i == KindWb && !granted_i && !line_i;
-          end
-        end
       end
     end
     for (int unsigned slot = 0; slot < InWbDepth; slot++) begin
