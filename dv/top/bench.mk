@@ -144,6 +144,12 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:wb_one_plane:106 \
                      full:t2_wb_flood_p0:111 \
                      full:t2_wb_flood_p1:112 \
+                     full:t2_wb_dirty_p0:113 \
+                     full:t2_wb_dirty_p0:114 \
+                     full:t2_wb_dirty_p0:115 \
+                     full:t2_wb_dirty_p0:116 \
+                     full:t2_wb_dirty_p1:117 \
+                     full:wb_dirty_one_plane:118 \
                      full:relink_tunnel:101 \
                      full:lost_relink_01:102 \
                      reduced:lost_relink_01:102 \

@@ -45,6 +45,12 @@ module tb_top_fabric
   longint   cycle;
   bit       seeded;
 
+  // Snoop answer latency in cycles, drawn per snoop when the maximum is set.
+  // They take no initializer, because with one the simulator drew other
+  // random streams in every run.
+  int unsigned snoop_answer_min;
+  int unsigned snoop_answer_max;
+
   // the reference model must exist before the homes load their lines
   initial begin
     if (ref_model == null) ref_model = new();
@@ -88,7 +94,11 @@ module tb_top_fabric
 
     case (item.hdr.op)
       FOP_RD_SHARED, FOP_RD_UNIQUE, FOP_UPGRADE, FOP_WB: home.on_request(item);
-      FOP_SNP_SHARED, FOP_SNP_INV: cache.on_snoop(item);
+      FOP_SNP_SHARED, FOP_SNP_INV: begin
+        if (snoop_answer_max != 0)
+          cache.answer_delay[item.hdr.addr] = $urandom_range(snoop_answer_max, snoop_answer_min);
+        cache.on_snoop(item);
+      end
       FOP_COMP, FOP_WB_GRANT, FOP_COMP_DATA: cache.on_response(item);
       FOP_COMP_ACK: home.on_comp_ack(item);
       FOP_SNP_RSP, FOP_SNP_DATA: home.on_snoop_answer(item);

@@ -431,7 +431,9 @@
     problems.push_back(text);
   endfunction
 
-  task automatic close_failover(input logic [31:0] allowed_errors);
+  // A shortfall is reported only if the end checks find nothing else, so a
+  // drain, error-log or reference-model fault is never hidden behind it.
+  task automatic close_failover(input logic [31:0] allowed_errors, input string shortfall = "");
     string reason;
     drain(reason);
     print_traffic();
@@ -441,6 +443,11 @@
     check_errors(allowed_errors, reason);
     if (reason != "") problem(reason);
     if (ref_model.matched_count == 0) problem("no message crossed between the dies");
+    if (shortfall != "") begin
+      if (problems.size() == 0 && ref_model.errors != 0) problem(ref_model.first_error);
+      $display("shortfall: %s", shortfall);
+      problem(shortfall);
+    end
     if (problems.size() > 1) $display("%0d checks failed, the first is reported", problems.size());
     finish_test(problems.size() > 0 ? problems[0] : "");
   endtask
