@@ -482,6 +482,11 @@ module tb_outtrk;
     return addr;
   endfunction
 
+  // free writeback line places of a stream, from the tracker's counts
+  function automatic int unsigned places_free(int unsigned stream);
+    return LinkWbDepth - u_out_trk.link_wb_count[stream] - u_out_trk.wb_pending_q[stream];
+  endfunction
+
   function automatic int unsigned die_outstanding();
     return die_req.num();
   endfunction
@@ -1689,9 +1694,8 @@ module tb_outtrk;
     sent_before  = die_sent_req[1];
     taken_before = sends_seen[1] + grants_seen[1];
     space_max    = 0;
-    if (u_out_trk.wb_places[0] != 0) begin
-      fail($sformatf("held stream: %0d line places of stream 0 still free", u_out_trk.wb_places[0]
-           ));
+    if (places_free(0) != 0) begin
+      fail($sformatf("held stream: %0d line places of stream 0 still free", places_free(0)));
     end
     for (int unsigned count = 0; count < 2000; count++) begin
       @(posedge clk);
@@ -1741,8 +1745,8 @@ module tb_outtrk;
     only_wb = 1'b0;
     no_wb   = 1'b1;
     wait_cycles(2 * wb_delay + 100);
-    if (u_out_trk.wb_places[0] != 0) begin
-      fail($sformatf("held lines: %0d line places of stream 0 still free", u_out_trk.wb_places[0]));
+    if (places_free(0) != 0) begin
+      fail($sformatf("held lines: %0d line places of stream 0 still free", places_free(0)));
     end
 
     sent_before    = sends_seen[0];

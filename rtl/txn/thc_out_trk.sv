@@ -97,11 +97,10 @@ module thc_out_trk
   entry_state_e [NumStreams-1:0][            1:0]           alloc_state;
   entry_t       [NumStreams-1:0][            1:0]           alloc_entry;
   logic         [NumStreams-1:0][            1:0]           stream_alloc_count;
-  logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_places;
   logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_pending_q;
   logic         [NumStreams-1:0][     GrantW-1:0]           wb_granted;
   logic         [NumStreams-1:0][    WbOpenW-1:0]           wb_open_q;
-  logic         [NumStreams-1:0][            1:0]           wb_open_room;
+  logic         [NumStreams-1:0][            1:0]           grant_room;
   logic         [           2:0]                            alloc_count;
   logic                                                     blocked;
   logic                                                     die_rsp_room;
@@ -234,8 +233,7 @@ module thc_out_trk
         .blocked_i    (blocked),
         .die_room_i   (die_rsp_room),
         .link_room_i  (link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax)),
-        .wb_places_i  (wb_places[stream]),
-        .open_room_i  (wb_open_room[stream]),
+        .grant_room_i (grant_room[stream]),
         .epoch_i      (epoch_i),
         .avail_i      (avail[stream]),
         .free_row_i   (free_row[stream]),
@@ -281,12 +279,6 @@ module thc_out_trk
   // link queue or discards it, and then while it sits in the link queue. The
   // die's WB_DATA therefore never waits for link credits, which would hold up
   // snoop data behind it on the die data channel.
-  always_comb begin
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      wb_places[stream] = LinkWbCntW'(LinkWbDepth) - link_wb_count[stream] - wb_pending_q[stream];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_pending_q <= '0;
@@ -303,17 +295,32 @@ module thc_out_trk
   // ===========================================================================
 
   // Entries of granted writebacks, per stream, from the grant until the
-  // entry is freed. The bound is checked against the count of the cycle
-  // before and frees count a cycle late, which errs on the safe side.
+  // entry is freed. Frees count a cycle late, which errs on the safe side.
+
+  // Grants a stream may make in a cycle, up to two, each with a free line
+  // place and room under WbOpenMax. Both come from registers as counts, so
+  // the allocation only counts them down.
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      if (32'(wb_open_q[stream]) + 2 <= WbOpenMax) begin
-        wb_open_room[stream] = 2'd2;
-      end else if (32'(wb_open_q[stream]) + 1 <= WbOpenMax) begin
-        wb_open_room[stream] = 2'd1;
+      logic [LinkWbCntW:0] used;
+      logic [         1:0] places;
+      logic [         1:0] opens;
+      used = (LinkWbCntW + 1)'(link_wb_count[stream]) + (LinkWbCntW + 1)'(wb_pending_q[stream]);
+      if (32'(used) + 2 <= LinkWbDepth) begin
+        places = 2'd2;
+      end else if (32'(used) + 1 <= LinkWbDepth) begin
+        places = 2'd1;
       end else begin
-        wb_open_room[stream] = 2'd0;
+        places = 2'd0;
       end
+      if (32'(wb_open_q[stream]) + 2 <= WbOpenMax) begin
+        opens = 2'd2;
+      end else if (32'(wb_open_q[stream]) + 1 <= WbOpenMax) begin
+        opens = 2'd1;
+      end else begin
+        opens = 2'd0;
+      end
+      grant_room[stream] = (places < opens) ? places : opens;
     end
   end
 

@@ -9,37 +9,35 @@ module thc_out_trk_intake
   import thc_txn_pkg::*;
   import thc_out_trk_pkg::*;
 #(
-    parameter  logic        Stream     = 1'b0,
-    localparam int unsigned InReqCntW  = $clog2(InReqDepth + 1),
-    localparam int unsigned LinkWbCntW = $clog2(LinkWbDepth + 1)
+    parameter  logic        Stream    = 1'b0,
+    localparam int unsigned InReqCntW = $clog2(InReqDepth + 1)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // requests of this stream, on any lanes
-    input  logic         [  ReqLanes-1:0]           push_i,
-    input  req_in_t      [  ReqLanes-1:0]           push_data_i,
-    output logic         [ InReqCntW-1:0]           space_o,
+    input  logic         [ ReqLanes-1:0]           push_i,
+    input  req_in_t      [ ReqLanes-1:0]           push_data_i,
+    output logic         [InReqCntW-1:0]           space_o,
     // issue conditions
-    input  logic                                    blocked_i,
-    input  logic                                    die_room_i,
-    input  logic                                    link_room_i,
-    input  logic         [LinkWbCntW-1:0]           wb_places_i,
-    input  logic         [           1:0]           open_room_i,
-    input  epoch_t                                  epoch_i,
+    input  logic                                   blocked_i,
+    input  logic                                   die_room_i,
+    input  logic                                   link_room_i,
+    input  logic         [          1:0]           grant_room_i,
+    input  epoch_t                                 epoch_i,
     // bank of this stream, one port per parity
-    input  logic         [           1:0]           avail_i,
-    input  logic         [           1:0][RowW-1:0] free_row_i,
-    output logic         [           1:0]           alloc_o,
-    output entry_state_e [           1:0]           alloc_state_o,
-    output entry_t       [           1:0]           alloc_entry_o,
+    input  logic         [          1:0]           avail_i,
+    input  logic         [          1:0][RowW-1:0] free_row_i,
+    output logic         [          1:0]           alloc_o,
+    output entry_state_e [          1:0]           alloc_state_o,
+    output entry_t       [          1:0]           alloc_entry_o,
     // link request queue of this stream
-    output logic         [  ReqLanes-1:0]           link_push_o,
-    output txn_msg_t     [  ReqLanes-1:0]           link_msg_o,
+    output logic         [ ReqLanes-1:0]           link_push_o,
+    output txn_msg_t     [ ReqLanes-1:0]           link_msg_o,
     // writeback grants and refusals for the die
-    output logic         [  ReqLanes-1:0]           die_push_o,
-    output fab_msg_t     [  ReqLanes-1:0]           die_msg_o,
-    output logic         [           1:0]           grant_count_o,
-    output logic         [           1:0]           alloc_count_o
+    output logic         [ ReqLanes-1:0]           die_push_o,
+    output fab_msg_t     [ ReqLanes-1:0]           die_msg_o,
+    output logic         [          1:0]           grant_count_o,
+    output logic         [          1:0]           alloc_count_o
 );
 
   localparam int unsigned WaitCntW = $clog2(WbWaitDepth + 1);
@@ -61,15 +59,14 @@ module thc_out_trk_intake
   logic     [ ReqLanes-1:0]             wait_parity;
   logic     [          1:0]             wait_left;
   logic     [          1:0]             wait_pop;
-  logic     [ WaitCntW-1:0]             wait_count;
   logic     [ WaitCntW-1:0]             wait_space;
-  logic     [ ReqLanes-1:0]             direct;
   logic     [ ReqLanes-1:0][OutIdW-1:0] lane_id;
   logic     [ ReqLanes-1:0][OutIdW-1:0] wait_id;
 
-  // the count is implied by the space
+  // the counts are implied by the spaces
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [InReqCntW-1:0]             count;
+  logic     [ WaitCntW-1:0]             wait_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -125,24 +122,20 @@ module thc_out_trk_intake
   // Grants and allocation
   // ===========================================================================
 
-  // The grant queue goes first. Its head is granted while an entry, a line
-  // place, room under WbOpenMax and the die queue are free, up to two a cycle
-  // in order. While allocation is blocked it is refused with ERR instead.
-  // The requests of this cycle then take the bank halves that are left, up
-  // to two in order. A writeback is granted at once only while the grant
-  // queue is empty and the grant finds all it needs, and otherwise takes a
-  // slot of the grant queue. A refusal needs a die lane that the grant queue
-  // has not taken. The direct grant is decided on the inputs as they come,
-  // which an empty grant queue leaves untouched, to keep the queue's grants
-  // off the path to the die lanes.
+  // Every writeback passes through the grant queue, which takes it without
+  // an entry. Its head is granted while an entry, a line place, room under
+  // WbOpenMax and the die queue are free, up to two a cycle in order, and
+  // while allocation is blocked it is refused with ERR instead. The other
+  // requests of the cycle then take the bank halves that are left, up to
+  // two in order, and a refusal needs a die lane that the grant queue has
+  // not taken. No grant depends on the request queue's head, which keeps the
+  // head's decode off the die lanes.
   always_comb begin
-    logic [           1:0] left;
-    logic [LinkWbCntW-1:0] places;
-    logic [           1:0] opens;
-    logic                  older;
+    logic [1:0] left;
+    logic [1:0] room;
+    logic       older;
     left        = avail_i;
-    places      = wb_places_i;
-    opens       = open_room_i;
+    room        = grant_room_i;
     older       = 1'b1;
     wait_take   = '0;
     grant       = '0;
@@ -153,12 +146,11 @@ module thc_out_trk_intake
       if (wait_valid[lane] && older && die_room_i) begin
         if (blocked_i) begin
           wait_take[lane] = 1'b1;
-        end else if (left != '0 && places != '0 && opens != '0) begin
+        end else if (left != '0 && room != '0) begin
           wait_take[lane]         = 1'b1;
           grant[lane]             = 1'b1;
           left[wait_parity[lane]] = 1'b0;
-          places                  = places - 1'b1;
-          opens                   = opens - 1'b1;
+          room                    = room - 1'b1;
         end
       end
       if (wait_take[lane]) begin
@@ -170,53 +162,37 @@ module thc_out_trk_intake
   end
 
   always_comb begin
-    logic [           1:0] left;
-    logic [           1:0] direct_left;
-    logic [LinkWbCntW-1:0] places;
-    logic [           1:0] opens;
-    logic [  WaitCntW-1:0] waits;
-    logic                  older;
-    left        = wait_left;
-    direct_left = avail_i;
-    places      = wb_places_i;
-    opens       = open_room_i;
-    waits       = '0;
-    older       = 1'b1;
-    take        = '0;
-    parity      = '0;
-    reject      = '0;
-    direct      = '0;
-    wait_push   = '0;
+    logic [         1:0] left;
+    logic [WaitCntW-1:0] waits;
+    logic                older;
+    left      = wait_left;
+    waits     = '0;
+    older     = 1'b1;
+    take      = '0;
+    parity    = '0;
+    reject    = '0;
+    wait_push = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       logic is_wb;
-      logic now;
-      is_wb = head[lane].msg.op == FOP_WB;
+      is_wb        = head[lane].msg.op == FOP_WB;
       parity[lane] = !left[0];
-      now          = wait_count == '0 && waits == '0 && direct_left != '0 && places != '0
-          && opens != '0 && die_room_i;
       if (head_valid[lane] && older) begin
         if (blocked_i) begin
           take[lane]   = die_room_i && (32'(wait_pop) + lane < ReqLanes);
           reject[lane] = take[lane];
-        end else if (is_wb ? now : (left != '0 && link_room_i)) begin
-          take[lane]                = 1'b1;
-          left[parity[lane]]        = 1'b0;
-          direct_left[parity[lane]] = 1'b0;
-          if (is_wb) begin
-            direct[lane] = 1'b1;
-            places       = places - 1'b1;
-            opens        = opens - 1'b1;
-          end
-        end else if (is_wb && wait_space > waits) begin
-          take[lane]      = 1'b1;
-          wait_push[lane] = 1'b1;
-          waits           = waits + 1'b1;
+        end else if (is_wb) begin
+          take[lane]      = wait_space > waits;
+          wait_push[lane] = take[lane];
+          waits           = waits + WaitCntW'(take[lane]);
+        end else if (left != '0 && link_room_i) begin
+          take[lane]         = 1'b1;
+          left[parity[lane]] = 1'b0;
         end
       end
       older = take[lane];
     end
 
-    // allocations on each half, and grants for the line places
+    // allocations on each half
     alloc_o       = '0;
     alloc_count_o = '0;
     grant_count_o = '0;
@@ -229,7 +205,7 @@ module thc_out_trk_intake
       end
       alloc_count_o = alloc_count_o + 2'(grant[lane])
           + 2'(take[lane] && !reject[lane] && !wait_push[lane]);
-      grant_count_o = grant_count_o + 2'(grant[lane]) + 2'(direct[lane]);
+      grant_count_o = grant_count_o + 2'(grant[lane]);
     end
 
     pop = '0;
@@ -290,7 +266,7 @@ module thc_out_trk_intake
       if (take[lane] && !reject[lane] && !wait_push[lane]) begin
         alloc_state_o[parity[lane]] = state;
         alloc_entry_o[parity[lane]] = entry;
-        link_push_o[lane]           = !direct[lane];
+        link_push_o[lane]           = 1'b1;
       end
       link_msg_o[lane].mtype = mtype;
       link_msg_o[lane].body.addr = entry.addr;
@@ -322,32 +298,23 @@ module thc_out_trk_intake
     end
   end
 
-  // Messages of the grant queue fill the die lanes from lane 0, and grants
-  // and refusals of this cycle's requests follow them. A queued grant and a
-  // request of this cycle carry the same fields, so one message serves both.
+  // Grants and refusals of the grant queue fill the die lanes from lane 0,
+  // and refusals of this cycle's requests follow them.
   always_comb begin
     die_push_o = '0;
     die_msg_o  = '0;
     for (int unsigned slot = 0; slot < ReqLanes; slot++) begin
-      logic       [ LaneW-1:0] lane;
-      logic                    queued;
-      logic                    is_grant;
-      fab_tag_t                tag;
-      line_addr_t              addr;
-      logic       [OutIdW-1:0] id;
-      lane     = LaneW'(slot - 32'(wait_pop));
-      queued   = wait_take[slot];
-      is_grant = queued ? grant[slot] : direct[lane];
-      tag      = queued ? wait_head[slot].tag : wait_entry[lane].tag;
-      addr     = queued ? wait_head[slot].addr : wait_entry[lane].addr;
-      id       = queued ? wait_id[slot] : lane_id[lane];
-      if (queued || reject[lane] || direct[lane]) begin
+      logic [LaneW-1:0] lane;
+      logic             queued;
+      lane   = LaneW'(slot - 32'(wait_pop));
+      queued = wait_take[slot];
+      if (queued || reject[lane]) begin
         die_push_o[slot] = 1'b1;
         die_msg_o[slot] = '{
-            op: is_grant ? FOP_WB_GRANT : FOP_ERR,
-            addr: addr,
-            tag: tag,
-            ack_id: is_grant ? FabTagW'(id) : '0,
+            op: grant[slot] ? FOP_WB_GRANT : FOP_ERR,
+            addr: queued ? wait_head[slot].addr : head[lane].msg.addr,
+            tag: queued ? wait_head[slot].tag : head[lane].msg.tag,
+            ack_id: grant[slot] ? FabTagW'(wait_id[slot]) : '0,
             state: ST_I
         };
       end
@@ -364,11 +331,8 @@ module thc_out_trk_intake
   `THC_ASSERT(intake_one_per_half, 32'(alloc_count_o) == 32'($countones(alloc_o)), clk_i, rst_ni)
   `THC_ASSERT(intake_alloc_avail, (alloc_o & ~avail_i) == '0, clk_i, rst_ni)
   `THC_ASSERT(intake_grant_in_order, (wait_take & (wait_take + 1'b1)) == '0, clk_i, rst_ni)
-  `THC_ASSERT(intake_grant_cap, grant_count_o <= open_room_i, clk_i, rst_ni)
-  `THC_ASSERT(intake_die_lanes, 32'(wait_pop) + 32'($countones(reject | direct)) <= ReqLanes,
-              clk_i, rst_ni)
-  `THC_ASSERT(intake_direct_alone, direct != '0 |-> wait_count == '0 && wait_pop == '0, clk_i,
-              rst_ni)
+  `THC_ASSERT(intake_grant_room, grant_count_o <= grant_room_i, clk_i, rst_ni)
+  `THC_ASSERT(intake_die_lanes, 32'(wait_pop) + 32'($countones(reject)) <= ReqLanes, clk_i, rst_ni)
   `THC_ASSERT(intake_wait_room, 32'($countones(wait_push)) <= 32'(wait_space), clk_i, rst_ni)
   `THC_ASSERT_KNOWN(intake_control_known, {push_i, take, blocked_i, wait_take}, clk_i, rst_ni)
 
