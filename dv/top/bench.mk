@@ -100,6 +100,8 @@ TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
 # directed tests of the failover model (Thurso-CCB protocol models, section 4.1).
 # replay_limit takes a plane down by its replay limit, snoop_retry_planes
 # retries snoops on each plane and two in one cycle, tunnel_p1 kills plane 1.
+# In the t2_wb_dirty runs and wb_dirty_one_plane the caches write back the
+# lines that their own stores made dirty.
 TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_kill_p0:31 \
                      full:t2_kill_p1:32 \
