@@ -294,9 +294,6 @@ module thc_out_trk
   // Open writebacks
   // ===========================================================================
 
-  // Entries of granted writebacks, per stream, from the grant until the
-  // entry is freed. Frees count a cycle late, which errs on the safe side.
-
   // Grants a stream may make in a cycle, up to two, each with a free line
   // place and room under WbOpenMax. Both come from registers as counts, so
   // the allocation only counts them down.
@@ -324,6 +321,9 @@ module thc_out_trk
     end
   end
 
+  // Entries of granted writebacks, per stream, from the grant until the
+  // entry is freed. A free counts a cycle after the entry's state, which errs
+  // on the safe side.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_open_q <= '0;
