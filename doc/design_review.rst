@@ -649,6 +649,24 @@ was shown by a failing case or a failing path.
        its end checks and fails on its shortfall after them.
      - ``syn/report_case`` (``make pnr-report`` on its reports),
        ``make coverage``, ``make test`` and ``make formal`` judging.
+   * - F-20
+     - Writebacks whose answers the peer holds, as when its write-data
+       buffers are all taken, held out_trk entries from allocation, in the
+       grant queue, and once granted until the peer's COMP. With 160 such
+       writebacks of stream 0 the stream's reads took 96 of its 256 entries
+       (with 32 in the reduced build, none of 32). Under target-1 traffic
+       with dirty-line writebacks the reads then wait, the stream's request
+       queue fills and holds the die request channel, and a surviving plane
+       can fall below target 2.
+     - Target missed
+     - A writeback waits in its stream's grant queue with its whole request
+       and no entry, and takes its entry at the grant. The granted
+       writebacks of a stream hold at most half of its bank (sections 1.3,
+       3.5 and 3.8).
+     - dv/outtrk case "Held writebacks" (``make test-outtrk``): 128 granted
+       and 128 reads (16 and 16 reduced). dv/top runs t2_wb_dirty_p0 (seeds
+       113 to 116), t2_wb_dirty_p1 and wb_dirty_one_plane
+       (``make test-top-failover``): 91.9% to 100.0% in each direction.
 
 4 Review of the split intake
 ============================

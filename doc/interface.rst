@@ -69,6 +69,7 @@ Item                                        Full build  Reduced build
 out_trk entries (local requests)            512         64
 out_trk entries per stream (one bank each)  256         32
 WBs waiting for a grant, per stream         64          32
+Granted WBs open, per stream                128         16
 in_trk entries                              256         32
 in_trk snoop entries, retained lines        64          8
 in_trk request entries (the rest)           192         24
@@ -337,9 +338,9 @@ grant. On the link the line travels in the same message as the writeback
 (MSG_WB_DATA), under a writeback-pool credit of the line's stream, and the
 link carries no grant.
 
-1. C sends req WB (tag t, state M or O) to bridge A. Bridge A allocates
-   out_trk entry i and sends rsp WB_GRANT (tag t, ack_id i) to C once it
-   holds room for the line (below).
+1. C sends req WB (tag t, state M or O) to bridge A. Once it holds room
+   for the line (below), bridge A allocates out_trk entry i and sends rsp
+   WB_GRANT (tag t, ack_id i) to C.
 2. C sends dat WB_DATA (tag i). Bridge A sends WB_DATA with id_a = i, the
    epoch of i, the state of the req WB, the address and the line.
 3. Bridge B takes the WB_DATA from its queue (the writeback credit
@@ -357,11 +358,17 @@ holds up to 4 more lines of the stream while they wait for writeback
 credits, so at most 20 writebacks of a stream are granted while the peer
 returns no writeback credit. A place is counted as used from
 the WB_GRANT on, so the WB_DATA of step 2 is always sunk, whatever the
-state of the link credits. A WB that finds no free place is allocated and
-waits for its grant in its stream's grant queue (64 WBs, section 1.3), also
-while the WB's stream is held for a failover (section 5.6). Grants of one
-stream are sent in allocation order, and the other requests are passed on
-without waiting for them (section 3.8).
+state of the link credits. The granted WBs of a stream hold at most 128 of
+its 256 out_trk entries (section 1.3) from the grant until step 6, so its
+other requests keep the rest while the peer holds the lines. Every WB
+waits for its grant in its stream's grant queue (64 WBs, section 1.3)
+without an out_trk entry, for at least one cycle and until a place is free
+and its stream is below that bound, also while the WB's stream is held for
+a failover (section 5.6). Grants of one stream are sent in arrival order,
+and the other requests are passed on without waiting for them (section
+3.8). A WB still in the grant queue
+while bridge A answers new requests with ERR after a peer loss (section
+5.9) is answered with ERR (tag t) without a grant.
 
 H may answer the req WB of step 3 with COMP at once, without WB_GRANT, when
 it does not need the data (section 3.7). Bridge B then frees the buffer
@@ -658,10 +665,10 @@ Messages at one d2b port                     Order inside the bridge
 ===========================================  ==========================================
 Two requests other than WB of one stream,    Kept
 or two WBs of one stream
-A WB and another request of one stream       Free. A WB waiting for a writeback line
-                                             place is passed by every other request
-                                             until its stream's grant queue is full
-                                             (section 1.3).
+A WB and another request of one stream       Free. A WB waiting for its grant is
+                                             passed by every other request until its
+                                             stream's grant queue is full (section
+                                             1.3).
 Two requests of different streams            Free. A request that waits for an out_trk
                                              entry, a full grant queue or the link (as
                                              in a failover hold) is passed by the
@@ -673,9 +680,10 @@ COMP_ACK and another rsp message, or         Free. Each waits only for its own
 WB_DATA and another dat message              tracker.
 ===========================================  ==========================================
 
-A die's WBs that wait for writeback line places, and so for the peer's
-write-data buffers, hold up none of its other requests until the grant
-queue of their stream is full.
+A die's WBs that wait for the peer's write-data buffers hold no out_trk
+entry until their grant and at most half of their stream's entries after
+it, and hold up none of its other requests until the grant queue of their
+stream is full.
 
 4 Link format
 =============

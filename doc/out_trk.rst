@@ -215,32 +215,38 @@ of the waiting stream stays in fab_port's request buffer, and the die's
 request channel stops behind it. A full tracker stops the channel in the
 same way, by keeping its credits.
 
-A writeback is allocated like any other request and is granted in the
-same cycle while its stream has a free line place, the die response queue
-has room and no older writeback of the stream waits. rsp WB_GRANT (tag t,
-ack_id i) is then pushed into the die response queue in that cycle. Each
-stream has 16 places, one per line of its link writeback queue. A
-writeback that cannot be granted at once needs, in place of room in the
-link request queue, room in its stream's grant queue (64 entries, 32 in
-the reduced build), which holds its tag, address and entry until the
-grant. The head of the grant queue is granted under the same conditions.
-Up to two writebacks of a stream are granted a cycle, in allocation order,
-and grants from the queue take the stream's die lanes ahead of refusals. A
-place is held from the grant until the bank passes the line to the link
+A writeback needs, in place of an entry and room in the link request
+queue, room in its stream's grant queue (64 slots, 32 in the reduced
+build). The grant queue holds the whole request (plane, state, tag and
+address) and no entry. Its head is granted from the cycle after it
+arrives, when the grant finds what it needs: a free entry, a free line
+place, room under the bound on open writebacks and room in the die
+response queue. The grant allocates entry i with the epoch of that cycle
+and pushes rsp WB_GRANT (tag t, ack_id i) into the die response queue. Up
+to two writebacks of a stream are granted a cycle, in arrival order. The
+grant queue takes the bank halves ahead of the requests of the same cycle,
+and the stream's die lanes ahead of their refusals.
+
+Each stream has 16 line places, one per line of its link writeback queue.
+A place is held from the grant until the bank passes the line to the link
 queue or discards it, and then for as long as the line waits there. The
 die's WB_DATA therefore always finds room and never waits for link
 credits, so the snoop data behind it on the die data channel does not wait
-either.
+either. The granted writebacks of a stream may hold at most WbOpenMax
+entries of its bank (128, or 16 in the reduced build), counted from the
+grant until the entry is freed, so the other requests of the stream always
+keep the rest.
 
-A writeback that waits for a place holds up only the writebacks behind it
-in the grant queue. The other requests of its stream are allocated and
+A writeback that waits for its grant holds up only the writebacks behind
+it in the grant queue. The other requests of its stream are allocated and
 sent past it, so a peer whose write-data buffers are all held slows the
 writebacks of the die but not its reads. Only a writeback that finds the
 grant queue full waits at the head of its stream's queue, like a request
 whose bank is full.
 
 While ``reject_i``, ``peer_lost_i`` or the peer-lost walk is active, a
-request is not allocated. It is answered at once with ERR (tag t).
+request is not allocated. It is answered at once with ERR (tag t), and so
+is every writeback that reaches the head of a grant queue.
 
 3.3 Answers from the peer
 -------------------------
@@ -325,12 +331,11 @@ large (16 lines of 620 bits), and it is stored in three slices.
 A pulse on ``peer_lost_i`` flushes the link queues and the lookup input
 registers one cycle later, and starts a walk that visits one entry of each
 bank every cycle in which the die queues have room. An open entry is
-completed with ERR (tag t) and freed. An entry in ENT_WB_DATA, granted or
-still in the grant queue, moves to ENT_WB_LOST and is completed with ERR
-when its WB_DATA arrives. The grant queues keep granting after the loss,
-so the WB_DATA of every allocated writeback arrives. Writeback data that
-arrives while the walk runs is discarded in the same way. ``cleanup_o``
-stays high until the walk is done and no entry is left in ENT_WB_LOST.
+completed with ERR (tag t) and freed. An entry in ENT_WB_DATA moves to
+ENT_WB_LOST and is completed with ERR when its WB_DATA arrives, because the
+die has its grant. Writeback data that arrives while the walk runs is
+discarded in the same way. ``cleanup_o`` stays high until the walk is done
+and no entry is left in ENT_WB_LOST.
 
 ``reject_i`` must be held from the peer loss until a plane links again, so
 that new requests are answered with ERR. It also acts one cycle late.
@@ -423,8 +428,8 @@ Full tracker             The peer holds its answers and the die's requests
                          count as old after the epoch advances.
 Held stream              Pack takes nothing of stream 0, as in a failover.
                          Writebacks of stream 0 take all 16 line places and
-                         wait for grants, with reads behind them that wait
-                         for the link. Stream 1 then gets one request a
+                         wait for grants, with 16 reads behind them that
+                         wait for the link. Stream 1 then gets one request a
                          cycle for 2,000 cycles and at least 400 of them
                          must be allocated, while stream 0 sends and grants
                          none and its queue never runs empty.
@@ -434,12 +439,18 @@ Held lines               Pack takes no writeback line of stream 0 and the
                          grants. Stream 0 then gets one read or upgrade a
                          cycle for 2,000 cycles, and at least 400 of them
                          must reach the link while no writeback is granted.
-Peer lost                Pack takes no writeback line until four cycles
-                         before the loss, so writebacks wait for their
-                         grants then. Every open request completes, with
-                         ERR unless its answer was taken before the loss,
-                         including writebacks granted or allocated before
-                         the loss whose data the die sends after it.
+Held writebacks          The peer holds every answer. Stream 0 gets
+                         WbOpenMax + WbWaitDepth / 2 writebacks and then one
+                         read a cycle for 2,000 cycles. At most WbOpenMax
+                         writebacks are granted, and at least BankEntries -
+                         WbOpenMax reads reach the link.
+Peer lost                Pack takes no writeback line until shortly before
+                         the loss, and the peer is lost once writebacks are
+                         granted again, so some wait for their grants then.
+                         Every open request completes, with ERR unless its
+                         answer was taken before the loss, including
+                         writebacks granted before the loss whose data the
+                         die sends after it.
                          No request, writeback line or COMP_ACK reaches the
                          link after the loss.
 COMP_ACK across a loss   Pack takes no response until the die has no rsp
@@ -483,5 +494,5 @@ The limits of this version are listed below.
   grant-to-line time of a writeback.
 * Each bank takes one answer a cycle, so lane 1 of the unpack response port
   is never taken.
-* The stored plane and opcode are not read yet, because re-issue on the
-  other plane is not built.
+* The stored plane is not read yet, because re-issue on the other plane is
+  not built.
