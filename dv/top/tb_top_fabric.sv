@@ -51,6 +51,15 @@ module tb_top_fabric
   int unsigned snoop_answer_min;
   int unsigned snoop_answer_max;
 
+  // The same for a WB_GRANT, which reaches the cache after its delay, so
+  // its WB_DATA leaves that much later.
+  int unsigned grant_answer_min;
+  int unsigned grant_answer_max;
+  timed_msg_t  held_grants [$];
+
+  // requests taken by the bridge, per stream
+  longint unsigned requests_taken [2];
+
   // the reference model must exist before the homes load their lines
   initial begin
     if (ref_model == null) ref_model = new();
@@ -99,7 +108,11 @@ module tb_top_fabric
           cache.answer_delay[item.hdr.addr] = $urandom_range(snoop_answer_max, snoop_answer_min);
         cache.on_snoop(item);
       end
-      FOP_COMP, FOP_WB_GRANT, FOP_COMP_DATA: cache.on_response(item);
+      FOP_WB_GRANT: begin
+        if (grant_answer_max != 0) hold_grant(item, $urandom_range(grant_answer_max, grant_answer_min));
+        else cache.on_response(item);
+      end
+      FOP_COMP, FOP_COMP_DATA: cache.on_response(item);
       FOP_COMP_ACK: home.on_comp_ack(item);
       FOP_SNP_RSP, FOP_SNP_DATA: home.on_snoop_answer(item);
       FOP_WB_DATA: home.on_wb_data(item);
@@ -112,6 +125,17 @@ module tb_top_fabric
 
     // response and data are sunk at once; requests and snoops on the hold knob
     port.release_credit(channel);
+  endfunction
+
+  // held grants in order of readiness
+  function automatic void hold_grant(fab_dat_t item, int unsigned wait_cycles);
+    timed_msg_t entry;
+    int unsigned at;
+    entry.msg = item;
+    entry.ready = cycle + wait_cycles;
+    at = held_grants.size();
+    while (at > 0 && held_grants[at-1].ready > entry.ready) at--;
+    held_grants.insert(at, entry);
   endfunction
 
   // ===========================================================================
@@ -132,6 +156,7 @@ module tb_top_fabric
       if (port != null) begin
         port.reset();
         cache.reset();
+        held_grants.delete();
         home.reset();
       end
       d2b_req_valid_o <= '0;
@@ -186,12 +211,16 @@ module tb_top_fabric
       for (int l = 0; l < RspLanes; l++) if (b2d_rsp_valid_i[l]) arrive(ChRsp, as_dat(b2d_rsp_i[l]));
       for (int l = 0; l < DatLanes; l++) if (b2d_dat_valid_i[l]) arrive(ChDat, b2d_dat_i[l]);
 
+      while (held_grants.size() > 0 && held_grants[0].ready <= cycle)
+        cache.on_response(held_grants.pop_front().msg);
+
       // new traffic
       home.step(SnpLanes);
       cache.step(ReqLanes);
 
       // d2b messages within the credits held
       count = port.pop_ready(ChReq, ReqLanes, out);
+      for (int l = 0; l < count; l++) requests_taken[stream_of(out[l].hdr.addr)]++;
       for (int l = 0; l < ReqLanes; l++) begin
         d2b_req_valid_o[l] <= (l < count);
         d2b_req_o[l]       <= (l < count) ? out[l].hdr : '0;

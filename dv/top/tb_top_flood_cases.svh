@@ -221,7 +221,14 @@
   // Each home has DirtyLines lines a stream that are read and written, and
   // DirtyReadOnly a stream that nobody writes. The cache of the peer acts on
   // a line by its state, so lines made dirty by stores are written back.
+  // Plusargs choose how the load is read: +dirty_tries (lines picked per
+  // operation until one sends a request), +dirty_any_home (picks over the
+  // lines of both homes, an own-homed pick sends nothing), +dirty_answers=all
+  // (the answer delay also on COMP_ACK and WB_DATA), +dirty_grant_e and
+  // +dirty_keep_owned (in percent).
   int unsigned dirty_ops;
+  int unsigned dirty_tries;
+  bit          dirty_any_home;
   int unsigned dirty_pool      [NumSockets][$];
   bit          dirty_read_only [NumSockets][int unsigned];
   bit          dirty_written   [NumSockets][];
@@ -380,8 +387,11 @@
     cache = caches[s];
     for (int op = 0; op < dirty_ops; op++) begin
       if (!flood_room(cache)) break;
-      for (int attempt = 0; attempt < 8; attempt++) begin
-        if (dirty_touch(s, dirty_pool[1-s][$urandom_range(dirty_pool[1-s].size() - 1)])) break;
+      for (int attempt = 0; attempt < dirty_tries; attempt++) begin
+        int unsigned pick;
+        pick = $urandom_range((dirty_any_home ? 2 : 1) * dirty_pool[1-s].size() - 1);
+        if (pick >= dirty_pool[1-s].size()) continue;
+        if (dirty_touch(s, dirty_pool[1-s][pick])) break;
       end
     end
   endfunction
@@ -395,6 +405,47 @@
     end
   end
 
+  // Writebacks of each socket and stream, sampled every DirtySample cycles
+  // of the window: granted and not complete, sent to the bridge and not
+  // granted (out_trk allocation or grant queue), and still in the die queue.
+  localparam int unsigned DirtySample = 16;
+  longint unsigned dirty_samples;
+  longint unsigned dirty_wb_granted [NumSockets][2];
+  longint unsigned dirty_wb_bridge  [NumSockets][2];
+  longint unsigned dirty_wb_die     [NumSockets][2];
+
+  function automatic void dirty_census();
+    dirty_samples++;
+    for (int s = 0; s < NumSockets; s++) begin
+      int unsigned waiting [2];
+      int unsigned queued  [2];
+      waiting = '{0, 0};
+      queued = '{0, 0};
+      foreach (dirty_pool[1-s][k]) begin
+        int unsigned n;
+        n = dirty_pool[1-s][k];
+        if (caches[s].wb_phase[n] == WB_WAIT_COMP) dirty_wb_granted[s][stream_of(caches[s].lines[n])]++;
+        else if (caches[s].wb_phase[n] == WB_WAIT_GRANT) waiting[stream_of(caches[s].lines[n])]++;
+      end
+      foreach (ports[s].tx_queue[ChReq][k])
+        if (ports[s].tx_queue[ChReq][k].msg.hdr.op == FOP_WB)
+          queued[stream_of(ports[s].tx_queue[ChReq][k].msg.hdr.addr)]++;
+      for (int st = 0; st < 2; st++) begin
+        dirty_wb_die[s][st] += queued[st];
+        dirty_wb_bridge[s][st] += waiting[st] - queued[st];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (dirty_on && measuring && cycle % DirtySample == 0) dirty_census();
+  end
+
+  function automatic longint unsigned requests_taken(int unsigned s, int unsigned stream);
+    return (s == 0) ? g_socket[0].u_fabric.requests_taken[stream] :
+                      g_socket[1].u_fabric.requests_taken[stream];
+  endfunction
+
   function automatic longint unsigned dirty_completed(int unsigned s);
     return caches[s].done[0] + caches[s].done[1] + caches[s].done[2] + caches[s].done[3];
   endfunction
@@ -406,10 +457,16 @@
   // The models issue nothing of their own, and the dies return every b2d
   // credit at once.
   task automatic dirty_setup(input int unsigned ops, input int unsigned open);
+    string answers;
     reset_full_traffic();
     if (!$value$plusargs("ops=%d", dirty_ops)) dirty_ops = ops;
+    if (!$value$plusargs("dirty_tries=%d", dirty_tries)) dirty_tries = 8;
+    dirty_any_home = $test$plusargs("dirty_any_home");
+    if (!$value$plusargs("dirty_answers=%s", answers)) answers = "snoop";
     void'($value$plusargs("open=%d", open));
     for (int s = 0; s < NumSockets; s++) begin
+      void'($value$plusargs("dirty_grant_e=%d", homes[s].grant_e_pct));
+      void'($value$plusargs("dirty_keep_owned=%d", caches[s].keep_owned_pct));
       caches[s].issue_pct = 0;
       caches[s].max_open = open;
       caches[s].queue_cap = open;
@@ -420,10 +477,23 @@
     g_socket[0].u_fabric.snoop_answer_max = DirtyAnswerMax;
     g_socket[1].u_fabric.snoop_answer_min = DirtyAnswerMin;
     g_socket[1].u_fabric.snoop_answer_max = DirtyAnswerMax;
+    if (answers == "all") begin
+      for (int s = 0; s < NumSockets; s++) begin
+        caches[s].ack_hold_min = DirtyAnswerMin;
+        caches[s].ack_hold_max = DirtyAnswerMax;
+      end
+      g_socket[0].u_fabric.grant_answer_min = DirtyAnswerMin;
+      g_socket[0].u_fabric.grant_answer_max = DirtyAnswerMax;
+      g_socket[1].u_fabric.grant_answer_min = DirtyAnswerMin;
+      g_socket[1].u_fabric.grant_answer_max = DirtyAnswerMax;
+    end
     dirty_make_pools();
     dirty_clear_counts();
     $display("dirty-line load: up to %0d operations a cycle per die, %0d open, %0d lines a stream and %0d read-only per home",
              dirty_ops, open, DirtyLines, DirtyReadOnly);
+    $display("dirty-line load: %0d tries an operation%s, cache answer delay on %s answers, RD_SHARED granted E %0d%%, M kept as O on SNP_SHARED %0d%%",
+             dirty_tries, dirty_any_home ? " over the lines of both homes" : "", answers,
+             homes[0].grant_e_pct, caches[0].keep_owned_pct);
   endtask
 
   // data slots of one plane over the window, each direction against 85%
@@ -431,13 +501,19 @@
     longint unsigned completed_before [NumSockets];
     longint unsigned reads_before     [NumSockets];
     longint unsigned wbs_before       [NumSockets];
+    longint unsigned taken_before     [NumSockets][2];
     for (int s = 0; s < NumSockets; s++) begin
       completed_before[s] = dirty_completed(s);
       reads_before[s] = flood_reads(s);
       wbs_before[s] = caches[s].done[3];
+      taken_before[s] = '{requests_taken(s, 0), requests_taken(s, 1)};
       flood_req_stalled[s] = 0;
       flood_req_waiting[s] = 0;
+      dirty_wb_granted[s] = '{0, 0};
+      dirty_wb_bridge[s] = '{0, 0};
+      dirty_wb_die[s] = '{0, 0};
     end
+    dirty_samples = 0;
     measure_plane(plane, WbHeavyWindow, 0, what);
     for (int s = 0; s < NumSockets; s++) begin
       $display("socket %0d in the window: transactions completed %0d, reads %0d, writebacks %0d",
@@ -445,6 +521,15 @@
                caches[s].done[3] - wbs_before[s]);
       $display("socket %0d die request channel in the window: no credit with requests waiting in %0d cycles, mean %0d requests waiting",
                s, flood_req_stalled[s], flood_req_waiting[s] / WbHeavyWindow);
+      $display("socket %0d die requests taken by the bridge in the window: stream 0 %0d, stream 1 %0d",
+               s, requests_taken(s, 0) - taken_before[s][0], requests_taken(s, 1) - taken_before[s][1]);
+      if (dirty_samples != 0) begin
+        for (int st = 0; st < 2; st++) begin
+          $display("socket %0d stream %0d writebacks in the window: mean %0d granted and open, %0d at the bridge without a grant, %0d in the die queue",
+                   s, st, dirty_wb_granted[s][st] / dirty_samples, dirty_wb_bridge[s][st] / dirty_samples,
+                   dirty_wb_die[s][st] / dirty_samples);
+        end
+      end
       if (probe_training[s][plane] != 0) problem($sformatf("%s: plane %0d retrained in the window",
                                                            what, plane));
     end
