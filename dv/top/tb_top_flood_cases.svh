@@ -221,11 +221,13 @@
   // Each home has DirtyLines lines a stream that are read and written, and
   // DirtyReadOnly a stream that nobody writes. The cache of the peer acts on
   // a line by its state, so lines made dirty by stores are written back.
-  // Plusargs choose how the load is read: +dirty_tries (lines picked per
-  // operation until one sends a request), +dirty_any_home (picks over the
-  // lines of both homes, an own-homed pick sends nothing), +dirty_answers=all
-  // (the answer delay also on COMP_ACK and WB_DATA), +dirty_grant_e and
-  // +dirty_keep_owned (in percent).
+  // Every operation picks one line, so a load or store is an operation, and
+  // every cache answer (snoop answer, COMP_ACK, WB_DATA) waits 1 to 4 cycles.
+  // Plusargs change that: +dirty_tries=N picks up to N lines an operation
+  // until one sends a request, +dirty_answers=snoop delays snoop answers
+  // only, +dirty_any_home picks over the lines of both homes (an own-homed
+  // pick sends nothing), and +dirty_grant_e and +dirty_keep_owned set those
+  // shares in percent.
   int unsigned dirty_ops;
   int unsigned dirty_tries;
   bit          dirty_any_home;
@@ -460,9 +462,9 @@
     string answers;
     reset_full_traffic();
     if (!$value$plusargs("ops=%d", dirty_ops)) dirty_ops = ops;
-    if (!$value$plusargs("dirty_tries=%d", dirty_tries)) dirty_tries = 8;
+    if (!$value$plusargs("dirty_tries=%d", dirty_tries)) dirty_tries = 1;
     dirty_any_home = $test$plusargs("dirty_any_home");
-    if (!$value$plusargs("dirty_answers=%s", answers)) answers = "snoop";
+    if (!$value$plusargs("dirty_answers=%s", answers)) answers = "all";
     void'($value$plusargs("open=%d", open));
     for (int s = 0; s < NumSockets; s++) begin
       void'($value$plusargs("dirty_grant_e=%d", homes[s].grant_e_pct));
@@ -491,7 +493,7 @@
     dirty_clear_counts();
     $display("dirty-line load: up to %0d operations a cycle per die, %0d open, %0d lines a stream and %0d read-only per home",
              dirty_ops, open, DirtyLines, DirtyReadOnly);
-    $display("dirty-line load: %0d tries an operation%s, cache answer delay on %s answers, RD_SHARED granted E %0d%%, M kept as O on SNP_SHARED %0d%%",
+    $display("dirty-line load: up to %0d lines picked an operation%s, cache answer delay on %s answers, RD_SHARED granted E %0d%%, M kept as O on SNP_SHARED %0d%%",
              dirty_tries, dirty_any_home ? " over the lines of both homes" : "", answers,
              homes[0].grant_e_pct, caches[0].keep_owned_pct);
   endtask
