@@ -666,7 +666,11 @@ was shown by a failing case or a failing path.
      - dv/outtrk case "Held writebacks" (``make test-outtrk``): 128 granted
        and 128 reads (16 and 16 reduced). dv/top runs t2_wb_dirty_p0 (seeds
        113 to 116), t2_wb_dirty_p1 and wb_dirty_one_plane
-       (``make test-top-failover``): 91.9% to 100.0% in each direction.
+       (``make test-top-failover``): 90.1% to 100.0% in each direction, and
+       the starved stream's granted writebacks averaged 95 to 126 open,
+       against 128 to 175 before the fix. These runs also pass on the design
+       before the fix (91.0% to 99.8% on seeds 113, 114, 117 and 118), so
+       they cover target 2 under this load but do not isolate the fault.
 
 4 Review of the split intake
 ============================
