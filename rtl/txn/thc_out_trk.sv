@@ -102,9 +102,10 @@ module thc_out_trk
   entry_state_e [NumStreams-1:0][            1:0]           alloc_state;
   entry_t       [NumStreams-1:0][            1:0]           alloc_entry;
   logic         [NumStreams-1:0][            1:0]           stream_alloc_count;
-  logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_places;
   logic         [NumStreams-1:0][ LinkWbCntW-1:0]           wb_pending_q;
   logic         [NumStreams-1:0][     GrantW-1:0]           wb_granted;
+  logic         [NumStreams-1:0][    WbOpenW-1:0]           wb_open_q;
+  logic         [NumStreams-1:0][            1:0]           grant_room;
   logic         [           2:0]                            alloc_count;
   logic                                                     blocked;
   logic                                                     die_rsp_room;
@@ -147,6 +148,7 @@ module thc_out_trk
   logic         [NumStreams-1:0]                            bank_link_wb_valid;
   txn_dat_t     [NumStreams-1:0]                            bank_link_wb;
   logic         [NumStreams-1:0][            1:0]           free_valid;
+  logic         [NumStreams-1:0][            1:0]           free_wb;
   epoch_t       [NumStreams-1:0][            1:0]           free_epoch;
   logic         [NumStreams-1:0]                            bank_lost;
   logic         [NumStreams-1:0]                            bank_ack;
@@ -239,7 +241,7 @@ module thc_out_trk
         .blocked_i    (blocked),
         .die_room_i   (die_rsp_room),
         .link_room_i  (link_req_count[stream] <= LinkReqCntW'(LinkReqIssueMax)),
-        .wb_places_i  (wb_places[stream]),
+        .grant_room_i (grant_room[stream]),
         .epoch_i      (epoch_i),
         .avail_i      (avail[stream]),
         .free_row_i   (free_row[stream]),
@@ -285,12 +287,6 @@ module thc_out_trk
   // link queue or discards it, and then while it sits in the link queue. The
   // die's WB_DATA therefore never waits for link credits, which would hold up
   // snoop data behind it on the die data channel.
-  always_comb begin
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      wb_places[stream] = LinkWbCntW'(LinkWbDepth) - link_wb_count[stream] - wb_pending_q[stream];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_pending_q <= '0;
@@ -298,6 +294,51 @@ module thc_out_trk
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         wb_pending_q[stream] <= wb_pending_q[stream] + LinkWbCntW'(wb_granted[stream])
             - LinkWbCntW'(bank_link_wb_valid[stream] || bank_rsp_valid[stream][1]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Open writebacks
+  // ===========================================================================
+
+  // Grants a stream may make in a cycle, up to two, each with a free line
+  // place and room under WbOpenMax. Both come from registers as counts, so
+  // the allocation only counts them down.
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      logic [LinkWbCntW:0] used;
+      logic [         1:0] places;
+      logic [         1:0] opens;
+      used = (LinkWbCntW + 1)'(link_wb_count[stream]) + (LinkWbCntW + 1)'(wb_pending_q[stream]);
+      if (32'(used) + 2 <= LinkWbDepth) begin
+        places = 2'd2;
+      end else if (32'(used) + 1 <= LinkWbDepth) begin
+        places = 2'd1;
+      end else begin
+        places = 2'd0;
+      end
+      if (32'(wb_open_q[stream]) + 2 <= WbOpenMax) begin
+        opens = 2'd2;
+      end else if (32'(wb_open_q[stream]) + 1 <= WbOpenMax) begin
+        opens = 2'd1;
+      end else begin
+        opens = 2'd0;
+      end
+      grant_room[stream] = (places < opens) ? places : opens;
+    end
+  end
+
+  // Entries of granted writebacks, per stream, from the grant until the
+  // entry is freed. A free counts a cycle after the entry's state, which errs
+  // on the safe side.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_open_q <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        wb_open_q[stream] <= wb_open_q[stream] + WbOpenW'(wb_granted[stream])
+            - WbOpenW'(free_wb[stream][0]) - WbOpenW'(free_wb[stream][1]);
       end
     end
   end
@@ -484,6 +525,7 @@ module thc_out_trk
         .link_wb_valid_o   (bank_link_wb_valid[stream]),
         .link_wb_o         (bank_link_wb[stream]),
         .free_valid_o      (free_valid[stream]),
+        .free_wb_o         (free_wb[stream]),
         .free_epoch_o      (free_epoch[stream]),
         .lost_o            (bank_lost[stream]),
         .err_unknown_id_o  (bank_unknown[stream]),
@@ -682,6 +724,10 @@ module thc_out_trk
                 <= (LinkWbCntW + 1)'(LinkWbDepth),
                 clk_i, rst_ni)
     `THC_ASSERT(out_trk_wb_line_placed, bank_link_wb_valid[stream] |-> wb_pending_q[stream] != '0,
+                clk_i, rst_ni)
+    `THC_ASSERT(out_trk_wb_open_bound, 32'(wb_open_q[stream]) <= WbOpenMax, clk_i, rst_ni)
+    `THC_ASSERT(out_trk_wb_open_freed,
+                wb_open_q[stream] >= WbOpenW'(free_wb[stream][0]) + WbOpenW'(free_wb[stream][1]),
                 clk_i, rst_ni)
   end
   `THC_ASSERT_KNOWN(out_trk_outputs_known, {b2d_rsp_valid_o, b2d_dat_valid_o, pack_req_valid_o,

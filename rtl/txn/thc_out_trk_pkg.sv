@@ -32,8 +32,7 @@ package thc_out_trk_pkg;
   localparam int unsigned DieRspDepth = 32;
   localparam int unsigned DieDatDepth = 8;
 
-  // allocated writebacks waiting for a grant, per stream, never more than a
-  // bank holds
+  // writebacks waiting for a grant, per stream, without an entry
   localparam int unsigned WbWaitDepth = (BankEntries < 64) ? BankEntries : 64;
 
   // A COMP_ACK handle given to the die is {generation, k}. The generation
@@ -43,6 +42,11 @@ package thc_out_trk_pkg;
   localparam int unsigned AckGenW = FabTagW - AckIdW;
   localparam int unsigned AckGens = 2 ** AckGenW;
   localparam int unsigned AckCntW = AckIdW + 2;
+
+  // Granted writebacks of a stream hold at most half of its bank, so the
+  // other requests of the stream keep the rest while the peer holds lines.
+  localparam int unsigned WbOpenMax = BankEntries / 2;
+  localparam int unsigned WbOpenW = $clog2(WbOpenMax + 1);
 
   // issue limits that leave room for every message already in flight
   localparam int unsigned DieRspIssueMax = DieRspDepth - 12;
@@ -84,11 +88,12 @@ package thc_out_trk_pkg;
     fab_msg_t msg;
   } req_in_t;
 
-  // allocated writeback waiting for a line place and its grant
+  // writeback waiting for a line place, an entry and its grant
   typedef struct packed {
-    fab_tag_t          tag;
-    line_addr_t        addr;
-    logic [OutIdW-1:0] id;
+    logic       plane;
+    moesi_e     state;
+    fab_tag_t   tag;
+    line_addr_t addr;
   } wb_wait_t;
 
   typedef logic [AckGenW-1:0] ack_gen_t;
