@@ -661,8 +661,9 @@ was shown by a failing case or a failing path.
      - Target missed
      - A writeback waits in its stream's grant queue with its whole request
        and no entry, and takes its entry at the grant. The granted
-       writebacks of a stream hold at most half of its bank (sections 1.3,
-       3.5 and 3.8).
+       writebacks of a stream hold at most 180 of its 256 entries, enough
+       to use every writeback credit (16 of 32 in the reduced build)
+       (sections 1.3, 3.5 and 3.8).
      - dv/outtrk case "Held writebacks" (``make test-outtrk``): 128 granted
        and 128 reads (16 and 16 reduced). dv/top runs t2_wb_dirty_p0 (seeds
        113 to 116), t2_wb_dirty_p1 and wb_dirty_one_plane

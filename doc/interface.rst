@@ -69,7 +69,7 @@ Item                                        Full build  Reduced build
 out_trk entries (local requests)            512         64
 out_trk entries per stream (one bank each)  256         32
 WBs waiting for a grant, per stream         64          32
-Granted WBs open, per stream                128         16
+Granted WBs open, per stream                180         16
 in_trk entries                              256         32
 in_trk snoop entries, retained lines        64          8
 in_trk request entries (the rest)           192         24
@@ -367,9 +367,11 @@ holds up to 4 more lines of the stream while they wait for writeback
 credits, so at most 20 writebacks of a stream are granted while the peer
 returns no writeback credit. A place is counted as used from
 the WB_GRANT on, so the WB_DATA of step 2 is always sunk, whatever the
-state of the link credits. The granted WBs of a stream hold at most 128 of
+state of the link credits. The granted WBs of a stream hold at most 180 of
 its 256 out_trk entries (section 1.3) from the grant until step 6, so its
-other requests keep the rest while the peer holds the lines. Every WB
+other requests keep the rest while the peer holds the lines. The bound
+covers the 16 line places, 4 builder lines, 128 writeback credits and 32
+write-data buffers of the peer that a stream's writebacks can fill. Every WB
 waits for its grant in its stream's grant queue (64 WBs, section 1.3)
 without an out_trk entry, for at least one cycle and until a place is free
 and its stream is below that bound, also while the WB's stream is held for
@@ -577,7 +579,8 @@ Writeback waiting at bridge B    A WB_DATA from the link that finds no free requ
                                  homes can therefore finish reads that wait for snoop data from
                                  the writing side, and free the entries the writeback waits for.
 Writeback waiting for room at    The req WB waits in its stream's grant queue in bridge A until its
-bridge A                         stream's writeback line queue has a free place. The other requests
+bridge A                         stream's writeback line queue has a free place and its granted WBs
+                                 are below their bound (section 3.5). The other requests
                                  of both streams pass it (section 3.8). A WB_DATA from the die is
                                  never refused or held for link credits, so SNP_DATA behind it on
                                  the data channel never waits for it.
@@ -690,9 +693,9 @@ WB_DATA and another dat message              tracker.
 ===========================================  ==========================================
 
 A die's WBs that wait for the peer's write-data buffers hold no out_trk
-entry until their grant and at most half of their stream's entries after
-it, and hold up none of its other requests until the grant queue of their
-stream is full.
+entry until their grant and at most 180 of their stream's 256 entries (16
+of 32 in the reduced build) after it, and hold up none of its other
+requests until the grant queue of their stream is full.
 
 4 Link format
 =============

@@ -233,7 +233,7 @@ queue or discards it, and then for as long as the line waits there. The
 die's WB_DATA therefore always finds room and never waits for link
 credits, so the snoop data behind it on the die data channel does not wait
 either. The granted writebacks of a stream may hold at most WbOpenMax
-entries of its bank (128, or 16 in the reduced build), counted from the
+entries of its bank (180, or 16 in the reduced build), counted from the
 grant until the entry is freed, so the other requests of the stream always
 keep the rest.
 
@@ -325,23 +325,23 @@ data buffer. A stage issues only while its queue has room for every message
 already in flight behind it, so no stage needs a ready from its queue. The
 queues are listed below.
 
-=====================  =====  ===========  ===================================
-Queue                  Depth  Lanes in     Issue rule
-=====================  =====  ===========  ===================================
-Requests in            32 per 2            Ready for lane k with room for it
-                       stream              and the older lanes of its stream
-COMP_ACK in            8      4            Ready for lane k with k+1 free
-WB_DATA in             4      2            Ready for lane k with k+1 free
-Die responses          32     8            Lookups and allocation issue at
-                                           20 or fewer
-Die data               8      2            Lookups issue at 4 or fewer
-Link requests          8      2 per        Allocation at 6 or fewer
-                              stream
-Link COMP_ACK          8      2 per        Taken while free lanes remain
-                              stream
-Link writeback data    16     1 per        One place per granted writeback
-                              stream       (section 3.2)
-=====================  =====  ===========  ===================================
+=====================  ======  ===========  ===================================
+Queue                  Depth   Lanes in     Issue rule
+=====================  ======  ===========  ===================================
+Requests in            32 per  2            Ready for lane k with room for it
+                       stream               and the older lanes of its stream
+COMP_ACK in            8       4            Ready for lane k with k+1 free
+WB_DATA in             4       2            Ready for lane k with k+1 free
+Die responses          32      8            Lookups and allocation issue at
+                                            20 or fewer
+Die data               8       2            Lookups issue at 4 or fewer
+Link requests          8       2 per        Allocation at 6 or fewer
+                               stream
+Link COMP_ACK          8       2 per        Taken while free lanes remain
+                               stream
+Link writeback data    16      1 per        One place per granted writeback
+                               stream       (section 3.2)
+=====================  ======  ===========  ===================================
 
 A flop queue whose storage would pass 4,096 bits, the largest flop array
 that synthesis accepts, keeps it in slices of at most that size, split by

@@ -45,7 +45,12 @@ package thc_out_trk_pkg;
 
   // Granted writebacks of a stream hold at most half of its bank, so the
   // other requests of the stream keep the rest while the peer holds lines.
-  localparam int unsigned WbOpenMax = BankEntries / 2;
+  // A bank with room to spare lets them fill the line places, the builder's
+  // 4 lines, the link's writeback pool and the peer's write-data buffers of
+  // the stream, so that every writeback credit can be in use.
+  localparam int unsigned WbPoolFill = LinkWbDepth + 4 + thc_txn_pkg::WdatCredits + WrBufLines / 2;
+  localparam int unsigned WbOpenMax =
+      (BankEntries / 2 < WbPoolFill && BankEntries > WbPoolFill) ? WbPoolFill : BankEntries / 2;
   localparam int unsigned WbOpenW = $clog2(WbOpenMax + 1);
 
   // issue limits that leave room for every message already in flight
