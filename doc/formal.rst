@@ -401,16 +401,14 @@ entry of its own stream, and the link
 register holds COMP_DATA with data or COMP
 or ERR_RSP without
 A writeback entry (ENT_WB_DATA or             rows, link tasks        None
-ENT_WB_LOST) has exactly one of a slot in
-its stream's grant queue, its grant in the
-die response queue, a grant held by the die,
-or its line in the input queue or the bank's
-line register
-The writeback places held plus the entries    rows, link tasks        None
-of the grant queue equal the writeback
-entries plus the line in the result stage,
-and the line queue leaves room for the
-places
+ENT_WB_LOST) has exactly one of its grant in
+the die response queue, a grant held by the
+die, or its line in the input queue or the
+bank's line register
+The writeback places held equal the           rows, link tasks        None
+writeback entries plus the line in the
+result stage, and the line queue leaves room
+for the places
 The die response and data queues hold only    rows, link tasks        None
 completions and grants of the right kind and
 have room for every result looked up
@@ -442,17 +440,17 @@ to the free-row queue name the same row
 The watched tag sits in exactly one place     tags, tags task (given  None
 while the checker has it open and in none     in the wait task)
 otherwise: a slot of a stream's request
-queue, an open entry, a result stage or a
-completion in a die queue
+queue or grant queue, an open entry, a
+result stage or a completion in a die queue
 Every place of the watched tag agrees with    tags, tags task         None
 the checker's record of it (kind, grant,
 line sent, completions the record allows)
 An entry waiting for its line has exactly     tags, tags task         None
-one of a slot in its stream's grant queue, a
-WB_GRANT in the die response queue, a grant
-taken by the die, or its line on its way,
-and the slot and the grant carry the entry's
-tag
+one of a WB_GRANT in the die response queue,
+a grant taken by the die, or its line on its
+way, and the grant carries the entry's tag.
+A writeback in a grant queue has no entry,
+no grant and no line
 Both request queues hold only reads,          tags, tags task         None
 upgrades and writebacks, and both payload
 copies of an open entry hold the same tag
