@@ -664,14 +664,17 @@ was shown by a failing case or a failing path.
        writebacks of a stream hold at most 180 of its 256 entries, enough
        to use every writeback credit (16 of 32 in the reduced build)
        (sections 1.3, 3.5 and 3.8).
-     - dv/outtrk case "Held writebacks" (``make test-outtrk``): 128 granted
-       and 128 reads (16 and 16 reduced). dv/top runs t2_wb_dirty_p0 (seeds
-       113 to 116), t2_wb_dirty_p1 and wb_dirty_one_plane
-       (``make test-top-failover``): 90.1% to 100.0% in each direction, and
-       the starved stream's granted writebacks averaged 95 to 126 open,
-       against 128 to 175 before the fix. These runs also pass on the design
-       before the fix (91.0% to 99.8% on seeds 113, 114, 117 and 118), so
-       they cover target 2 under this load but do not isolate the fault.
+     - dv/outtrk case "Held writebacks" (``make test-outtrk``): 180
+       granted and 76 reads sent (16 and 16 reduced); with a bound of 128
+       the same case failed on the design before the fix (160 granted, 96
+       reads, and 32 granted and 0 reads reduced). dv/top runs
+       t2_wb_dirty_p0 (seeds 113 to 116), t2_wb_dirty_p1 and
+       wb_dirty_one_plane (``make test-top-failover``): 91.1% to 100.0% in
+       each direction.
+       These runs also pass on the design before the fix (91.0% to 99.8% on
+       seeds 113, 114, 117 and 118), so they cover target 2 under this load
+       but do not isolate the fault. credit_wdat (``make test-top``) uses
+       every writeback credit under the bound.
    * - F-21
      - The die keeps the COMP_ACKs of completions given before a peer loss
        and sends them after a plane links again. They reached the new peer
