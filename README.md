@@ -98,7 +98,7 @@ run again.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 99.9% and 93.8% (the two directions) | `make test-top` (target1) |
+| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 94.4% and 99.9% (the two directions) | `make test-top` (target1) |
 | Data slots busy, both planes | at least 90% each | 82.8% to 83.2% over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (target1_both) |
 | Data slots busy, even read, writeback and snoop mix | at least 90% | 68.8% and 68.5% on one plane, 52.9% to 53.4% on both, over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 314 and 318 cycles (plane 0), 314 and 306 (plane 1), 350 and 450 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) |
@@ -110,10 +110,13 @@ run again.
 | Failover (target 2), survivor data slots busy after the kill, each direction, over 100,000 cycles | at least 85% | 94.0% and 94.0% (plane 0 killed), 92.0% and 92.9% (plane 1), 93.5% and 93.7% (one direction) | `make test-top-extra` (t2_long_p0, t2_long_p1, t2_long_one_way); the t2_kill runs print it over 5,000 cycles without a check (earlier design) |
 | Failover (target 2) under a writeback flood: each die writes back its dirty lines at up to 2 a cycle while it reads other lines at up to 2 a cycle, 64-cycle backplane and homes, plane 0 or plane 1 killed; data slots per direction over 16,000 cycles from 2,000 cycles after the handoff | at least 85% each way, every transaction once | 99.9% and 99.9% with each plane killed, about 9,700 to 10,000 reads per socket in the window, resume 321 to 323 cycles; on the design before the writeback grant queue 55.4% and 51.8% in one direction, with 137 to 299 reads on the starved socket | `make test-top-failover` (t2_wb_flood_p0, t2_wb_flood_p1) |
 | Failover (target 2) with every dirty line written back, six operations a cycle (ten on one plane with the other disabled) | at least 85% each way | 98.7% to 99.9%, resume 309 to 320 cycles | `make test-top-failover` (t2_wb_p0, t2_wb_p1, wb_one_plane) |
+| Failover (target 2) with caches that store to lines and write back the lines their stores made dirty: six operations a cycle per die on 768 lines a stream per home, up to 1,100 open, every cache answer 1 to 4 cycles late, home accesses at 0.15 a cycle, plane 0 or plane 1 killed; ten operations and 2,000 open on one plane with the other disabled; data slots per direction over 16,000 cycles from 2,000 cycles after the handoff | at least 85% each way, every transaction once | 91.1% to 99.9% in the short direction with a plane killed (seeds 113 to 117), 91.7% on one plane (seed 118); the same runs gave 91.0% to 99.8% on the design before the writeback bound, so they do not show the fault that the bound mends (design review F-20) | `make test-top-failover` (t2_wb_dirty_p0, t2_wb_dirty_p1, wb_dirty_one_plane) |
 | Plane 0 links again while its tunnel on plane 1 still arrives, relink swept from 120 to 440 cycles after the fault (60 to 200 on the reduced build) | every tunneled flit once and in order, requests and snoops of a stream in order at the dies | passes on both builds; on the design before the fix the relink at 180 cycles delivered a stream-0 RD_SHARED after a later request | `make test-top-failover` (relink_tunnel), `make test-llr` (relink_in_tunnel) |
 | Peer lost by time-out, the planes brought back one after the other (100 to 150 cycles apart), also with both sides losing each other | LAST_GOOD 0xFF after the cleanup, no request from before the loss at a die | passes on both builds (lost_relink_01, lost_relink_10, lost_relink_both) | `make test-top-failover`, `make test-llr` (peer_lost_clear) |
 | Reset of one bridge for 1, 200, 3,000 and 5,800 edges with plane delays d and d + 1 (d = 12, 30, 45), planes linking one cycle apart | no assertion error, traffic as the reference model | passes on both builds (reset_skew) | `make test-top-failover` |
 | COMP_ACKs held by the caches when the peer is lost, with the die's rsp credits used up; a COMP_ACK from before the loss sent after the cleanup | the cleanup ends, training resumes, no COMP_ACK from before the loss at the new peer | passes on both builds (ack_hang, ack_hang_both, ack_cross) | `make test-top-failover`, `make test-outtrk` |
+| 240 COMP_ACKs from before a peer loss released one a cycle across the link-up, then 240 fresh reads | none reaches the new peer, every rsp credit returns, the fresh reads complete with their COMP_ACKs | passes on both builds (ack_stale_release); before the loss generation in the handle, 91 of 240 reached the reset peer, which logged ERR_UNKNOWN_ID | `make test-top-failover` |
+| COMP_ACKs from before a loss sent across the relink, 500 cycles later and among new reads to which the new peer gives the same k; handles held across eight losses | no COMP_ACK from before a loss on the link, every new one with its own k; no completion handed out while the die holds handles of its generation from eight losses back | passes at both tracker sizes, seeds 1 to 3 (216 to 245 old COMP_ACKs dropped per run, 108 to 142 handles held across eight losses); before the change 288 (reduced) and 329 (full) old COMP_ACKs reached the link on seed 1 | `make test-outtrk` |
 | Error log, one error at a time from every source of each code: die credit returns and opcodes, unknown IDs from the die and the link, link header types and has_data bits, duplicates, credit overflows of the link classes, frames that do not line up | every field as specification sections 6 and 7.7 give | 40 of 40 cases | `make test-top` (err_log) |
 | Change of lane width under traffic, eight changes | flits up to S-1 under the old map, every later flit, idle ones included, under the new map | 8 changes, 1,008 flits after S-1 checked | `make test-link` (width_turns) |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) (earlier design) |
@@ -121,7 +124,7 @@ run again.
 | Link credits of each class used up on both streams (the receiving die holds its credits) | never exceeded, returned once the hold ends | passes for SNP, RSP, response data and writeback data (credit_snp, credit_rsp, credit_rdat, credit_wdat; credit_snp also on the reduced build); REQ cannot run out (Known issues) | `make test-top` |
 | Error responses, replay limit, lane fault at training, lane spare and half width, snoop retries on plane 1 and two in one cycle, plane 1 tunneled on plane 0 | the specification's outcome at the ports | pass (err_rsp, replay_limit, lane_train, lane_train_report, lane_detect, snoop_retry_planes, tunnel_p1); lane_detect_w512 fails on its own expectation (Known issues) | `make test-top`, `make test-top-failover` |
 | Interface outcomes of design review SR-8: interrupt timing, a counter read in its event cycle, prdata outside an access, RETRAIN with PLANE_EN clear, DET_THRESHOLD 0 | as the specification now states | pass (sr8_apb, sr8_det_zero) | `make test-top` |
-| Zero-load latency, die port to die port, backplane excluded, every message kind that crosses the link | 32 cycles | 32 or less for every kind except SNP_DATA (34) and SNP_RSP (35), which miss (Known issues) | `make test-top` (latency, latency_snoop, latency_all) |
+| Zero-load latency, die port to die port, backplane excluded, every message kind that crosses the link | 32 cycles | 32 or less for every kind on both builds (SNP_RSP 32, SNP_DATA 31); before the snoop table's direct answer SNP_RSP took 35 and SNP_DATA 34 | `make test-top` (latency, latency_snoop, latency_all) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` (earlier design) |
 | Single-lane fault at 1% of flits, lanes 0, 7 and 16 | on the spare within 65,536 flits | 4,055 to 4,200 flits | `make test-link` (ones1, trans1) |
 | Transition fault masked by repeated data, lanes 9, 3, 12, 8, 15 and 16 | on the spare within 65,536 flits | 3,703 to 4,296 flits | `make test-link` (masked, masked_rows) |
@@ -131,8 +134,8 @@ run again.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts); in one run of `make formal` the decoder took 516 s, the encoder 19 s and the covers 28 s | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,196 s alone and 2,542 s within `make formal` on a loaded machine), rerun on the design with the void items of rule R9 with the tunnel ports tied off, so it covers the retry path and not the tunnels | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
-| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 87 s to 323 s in one CI run); the tags task is proved too, with the writeback grant queues; the wait bound is undecided (Known issues) | `make formal-once` |
-| Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup passes (626,400 states, 53 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and pipeline models were not rerun | `make model` |
+| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, ends undecided at its 1,800 s limit on the grant queue without entries, and the wait bound is undecided (Known issues) | `make formal-once` |
+| Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells (before the link retry and training changes of this release, which were not synthesized at full size) | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -213.4 ps with an ideal clock on 1,756 endpoints, +9.1 ps by the layout estimate; 1,076,661 cells (the layout flow's synthesis of the same tree before the link retry and training changes) | `make pnr-synth`; `make synth SYN_F=rtl/thc_reduced.f` gave -139.7 ps on 396 endpoints on an earlier design |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
@@ -161,8 +164,11 @@ run again.
 Each line gives an open item and its reason. The listed bench runs and
 proof tasks still run (`dv/llr/known_failures`, `dv/link/known_failures`,
 `dv/top/known_failures`, `dv/mesh/known_failures`, `formal/known_failures`).
-Each entry gives the FAIL line or proof ending it expects, and a listed run
-is reported as XFAIL only if it ends that way with no RTL assertion error.
+Each entry gives the FAIL line or proof ending it expects. A listed run is
+reported as XFAIL only if it ends that way with no RTL assertion error, and
+a listed top-level run must also have run its end checks and count exactly
+the problems its entry expects. The link, handoff and mesh benches print no
+problem count, so a run listed there fails.
 
 Data loss and hangs, which a release must not have:
 
@@ -221,29 +227,33 @@ Targets and other items:
   that bound and prints its limiting resource.
 - A stream whose requests wait (full bank, full writeback grant queue,
   failover hold) holds the die request channel once 32 of its requests are
-  queued, and the other stream then waits too. Writebacks that wait only
-  for line places are allocated and wait in the grant queue, so they hold
-  up none of the die's other requests. in_trk's die ready needs room
+  queued, and the other stream then waits too. Writebacks wait for their
+  grant in the grant queue without an out_trk entry, and a stream's
+  granted writebacks hold at most 180 of its 256 entries (16 of 32
+  reduced), so they hold up none of the die's other requests until the
+  grant queue is full. in_trk's die ready needs room
   in both stream halves, so a full half also holds the other half's answers
   (design review IR-7).
 - The die's rsp and dat credits are shared by out_trk's and in_trk's
   receive buffers in fab_port, so while in_trk's buffer holds all 16 dat
   credits the die cannot send WB_DATA to out_trk.
-- Writebacks that wait for line places now wait in their stream's grant
-  queue (64 WBs, 32 on the reduced build). Once that queue is full, the
-  stream's requests hold the die request channel as before, so a sustained
-  writeback flood above the rate the peer's write-data buffers carry still
-  ends in that hold, later.
+- Once a stream's grant queue (64 writebacks, 32 reduced) is full, its
+  requests hold the die request channel, so a sustained writeback flood
+  above the rate of the peer's write-data buffers still ends in that hold:
+  in t2_wb_flood the die had no request credit, with requests waiting, in
+  about 8,200 of 16,000 cycles.
 - PLANE in the error log of a link message is the plane that carries the
   message's stream when the error is logged, not the plane the message
   arrived on. The two differ only for a message queued across a change of
   the map or sent off its stream's plane by a peer that breaks the map.
-- COMP_ACKs are dropped from the start of a peer-lost cleanup until a
-  plane links. A COMP_ACK that a cache holds past the link-up, or that is
-  still in fab_port's port register and RAM banks in the last cycles before
-  it, reaches the new peer, which logs ERR_UNKNOWN_ID or, if the entry was
-  reused, completes the wrong entry. Requests from the die have the same
-  boundary at the link-up.
+- The COMP_ACK handle's loss generation has three bits. While the die
+  still holds handles of a generation from eight peer losses back, out_trk
+  takes no answer from the peer, and the peer's answers for in_trk and
+  snp_retry queued behind one of its answers wait too. A die that keeps a
+  COMP_ACK across eight losses therefore stops its socket's traffic to
+  that peer until it sends it. The exactly-once harness holds the die's
+  COMP_ACK port idle, so its timed task (once-wait) is false past eight
+  losses as well as undecided.
 - Found by reasoning and not tested: when the first flit after a resumed
   link is a replay, lane control counts the replays after it as new until
   its count catches up, so a change of width in that window could take S-1
@@ -252,19 +262,26 @@ Targets and other items:
   credit, because the die holds credits in every cycle the bench can reach
   except the first-credit cycle after reset, which the specification leaves
   unspecified.
-- The shorter snoop path, the writeback grant queue, the error-log fields
-  and the link retry clear were synthesized only unit by unit (in_trk
-  -10.1 ps on 5 endpoints, on a path already named below, snp_retry
-  +215.5 ps). The full-size and reduced-build synthesis figures below are
-  of the earlier design and were not run again.
+- The changes since the last full-size synthesis were synthesized only
+  unit by unit (`make synth SYN_TOP=<unit>`, ideal clock): thc_in_trk
+  +81.2 ps, thc_snp_retry +142.6 ps (+215.5 ps before the snoop answer
+  change), thc_out_trk +1.3 ps (-12.9 ps on 22 endpoints before the
+  writeback and COMP_ACK changes), its reduced build -29.5 ps on 94
+  endpoints (-77.4 ps on 499 before), and thc_txn -0.3 ps on one endpoint
+  (in_trk's unknown-ID error information from its lane register, on the
+  tree before the out_trk changes). The
+  full-size and reduced-build synthesis figures below are of the earlier
+  design and were not run again.
 - The exactly-once completion proof (`make formal-once`) runs at 4 out_trk
   entries with per-entry link, peer and die bounds, the per-stream request
   queues and the writeback grant queues. The link group (window, out, rows,
-  die and grant), counts, epoch and tags are proved by induction, each link
-  task taking the others' invariants from the cycle before (11 s to 685 s
-  each, one or two tasks at a time on a lightly loaded machine; tags took
-  685 s of its 1,800 s limit, and did not end within 900 s on an earlier
-  design at a load of 50 to 60). The wait bound B = (I+E)(T+S) (Proofs and
+  die and grant), counts and epoch are proved by induction, each link task
+  taking the others' invariants from the cycle before (14 s to 151 s each,
+  three tasks at a time). tags passed in 797 s with the COMP_ACK handle
+  generations, but on the design whose writebacks wait in the grant queue
+  without an entry and are granted a cycle or more after they arrive it
+  reached its 1,800 s limit in four runs, so it is listed as undecided.
+  The wait bound B = (I+E)(T+S) (Proofs and
   equivalence, section 4.2) stays undecided, because its age invariants are
   not written, and its argument was not derived again for a writeback
   waiting in the grant queue. At 4 entries a stream never runs out of line
@@ -343,17 +360,12 @@ Targets and other items:
   its answer grant queue, but with the rest of this release's tree that
   change made top-level run reset_ports_mid (seed 72) deliver a stale line
   to cache 1, so it was taken out again before CI; the cause was not found.
-- The snoop answers miss the 32-cycle zero-load latency of specification
-  section 8: SNP_RSP takes 35 cycles and SNP_DATA 34 (top-level run
-  latency_snoop, listed in `dv/top/known_failures`). Their in_trk path keeps
-  the die answer queue, lane register and cache answer queue, the three
-  snoop table stages and the output register, and snp_retry holds each
-  answer a cycle before its check (transaction-layer document, section 7).
 - Two top-level runs fail on their own expectations and are listed in
   `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
   out, but out_trk holds 256 entries a stream (specification section 1.3)
   against 256 REQ credits that in_trk returns as it takes each request, so
-  they cannot run out and the cover bin is out of reach. lane_detect_w512
+  they cannot run out and the cover bin is out of reach. It fails that
+  check once per stream, and its entry expects both. lane_detect_w512
   expects a ones fault on 2% of flits to be spared with a 512-flit
   detector window, which the detector window rule of section 5.4 does not
   give (about 2.6 raw-copy counts a window against a threshold of 4).
