@@ -54,8 +54,8 @@ each part with its log in `build/ci/`. The proofs take three slots of their
 own and the other parts share the rest through one make job server. It
 ends with one line, `N passed, N failed`, over the parts and fails if any
 part fails. On the current design, with an empty HOME, the whole
-script passed in 2,273 s: lint 50 s, elaboration 7 s, the tests 1,505 s,
-the mutants 1,631 s and the proofs 2,273 s (6,133 s of processor time at
+script passed in 2,189 s: lint 82 s, elaboration 4 s, the tests 1,358 s,
+the mutants 1,449 s and the proofs 2,189 s (4,433 s of processor time at
 3 jobs), against the half hour aimed at. Coverage is a part of the same script
 (`CI_PARTS="lint test elab coverage formal mutants"`) but not of its
 default parts, because its builds alone outlast the rest of CI and it has
@@ -299,13 +299,13 @@ Targets and other items:
   proved the no_header assertions unbounded and was stopped with the order
   assertions open after 42 minutes. An outage of both planes, a second
   outage of one plane and side B's own tunnels are not in the harness.
-- `make formal` is part of CI and runs every task, the listed once-wait to
-  its limit. In CI at 3 jobs it took 2,273 s of wall time and 6,133 s of
-  processor time, past the 20 to 25 minutes aimed at, and it sets the
-  length of the whole CI run. llr-prove took 1,043 s in that run (2,615 s
-  in an earlier, more loaded one) and has no inductive invariants
-  of its own (section 7 of that document lists them), and the credit tasks
-  11 to 22 minutes each.
+- `make formal` is part of CI and runs every task, the listed once-wait
+  and once-tags to their limits. In CI at 3 jobs it took 2,189 s of wall
+  time and 4,433 s of processor time, past the 20 to 25 minutes aimed at,
+  and it sets the length of the whole CI run. llr-prove took 640 s in that
+  run (2,615 s in an earlier, more loaded one) and has no inductive
+  invariants of its own (section 7 of that document lists them), and the
+  credit tasks 5 to 8 minutes each.
 - Coverage (`make coverage`) has not been run as a whole and is not in the
   default CI parts. Its builds keep modules and functions apart, and on
   the loaded machine the top-level build took 1,989 s and the link build
