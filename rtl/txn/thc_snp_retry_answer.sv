@@ -99,8 +99,8 @@ module thc_snp_retry_answer
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
       take_o[lane]      = ans_take[lane];
-      take_bank_o[lane] = {ans_msg[lane].body.id_a[SnpIdW-1], ans_msg[lane].body.id_a[0]};
-      take_row_o[lane]  = ans_msg[lane].body.id_a[SnpIdW-2:1];
+      take_bank_o[lane] = snp_bank(ans_msg[lane].body.id_a[SnpIdW-1:0]);
+      take_row_o[lane]  = snp_row(ans_msg[lane].body.id_a[SnpIdW-1:0]);
     end
   end
 
@@ -114,8 +114,8 @@ module thc_snp_retry_answer
       logic              fits;
       logic              match;
       sid = held_msg_q[lane].body.id_a[SnpIdW-1:0];
-      bank_o[lane] = {sid[SnpIdW-1], sid[0]};
-      row_o[lane] = sid[SnpIdW-2:1];
+      bank_o[lane] = snp_bank(sid);
+      row_o[lane] = snp_row(sid);
       fits = answer_fits(held_msg_q[lane], lane, gen_i[bank_o[lane]][row_o[lane]],
                          epoch_i[bank_o[lane]][row_o[lane]]);
       match = held_msg_q[lane].body.id_a[IdW-1:SnpIdW] == '0 &&

@@ -145,8 +145,8 @@ module thc_snp_retry_out
 
   // The home record of an answer was read in its take cycle, and an accepted
   // answer is queued in its check cycle.
-  assign dat_bank = {held_msg_i[0].body.id_a[SnpIdW-1], held_msg_i[0].body.id_a[0]};
-  assign rsp_bank = {held_msg_i[1].body.id_a[SnpIdW-1], held_msg_i[1].body.id_a[0]};
+  assign dat_bank = snp_bank(held_msg_i[0].body.id_a[SnpIdW-1:0]);
+  assign rsp_bank = snp_bank(held_msg_i[1].body.id_a[SnpIdW-1:0]);
 
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin

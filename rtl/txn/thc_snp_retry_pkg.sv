@@ -51,6 +51,17 @@ package thc_snp_retry_pkg;
     return {bank[1], row, bank[0]};
   endfunction
 
+  function automatic logic [SnpBankW-1:0] snp_bank(logic [SnpIdW-1:0] sid);
+    return {sid[SnpIdW-1], sid[0]};
+  endfunction
+
+  // the top and bottom bits of the ID name the bank, not the row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SnpBankRowW-1:0] snp_row(logic [SnpIdW-1:0] sid);
+    return sid[SnpIdW-2:1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Lane 0 holds data answers and lane 1 the others. An answer fits an ID
   // whose generation and epoch it carries.
   function automatic logic answer_fits(txn_msg_t msg, int unsigned lane, logic gen, epoch_t epoch);
