@@ -49,6 +49,7 @@ module thc_out_trk_intake
   logic     [ ReqLanes-1:0]             parity;
   logic     [ ReqLanes-1:0]             reject;
   logic     [ ReqLanes-1:0]             wait_push;
+  logic     [ ReqLanes-1:0]             entry_take;
   wb_wait_t [ ReqLanes-1:0]             wait_entry;
   logic     [          1:0]             pop;
 
@@ -193,6 +194,7 @@ module thc_out_trk_intake
     end
 
     // allocations on each half
+    entry_take    = take & ~reject & ~wait_push;
     alloc_o       = '0;
     alloc_count_o = '0;
     grant_count_o = '0;
@@ -200,11 +202,10 @@ module thc_out_trk_intake
       if (grant[lane]) begin
         alloc_o[wait_parity[lane]] = 1'b1;
       end
-      if (take[lane] && !reject[lane] && !wait_push[lane]) begin
+      if (entry_take[lane]) begin
         alloc_o[parity[lane]] = 1'b1;
       end
-      alloc_count_o = alloc_count_o + 2'(grant[lane])
-          + 2'(take[lane] && !reject[lane] && !wait_push[lane]);
+      alloc_count_o = alloc_count_o + 2'(grant[lane]) + 2'(entry_take[lane]);
       grant_count_o = grant_count_o + 2'(grant[lane]);
     end
 
@@ -263,7 +264,7 @@ module thc_out_trk_intake
         end
       endcase
 
-      if (take[lane] && !reject[lane] && !wait_push[lane]) begin
+      if (entry_take[lane]) begin
         alloc_state_o[parity[lane]] = state;
         alloc_entry_o[parity[lane]] = entry;
         link_push_o[lane]           = 1'b1;

@@ -265,8 +265,8 @@ Targets and other items:
 - The changes since the last full-size synthesis were synthesized only
   unit by unit (`make synth SYN_TOP=<unit>`, ideal clock): thc_in_trk
   +81.2 ps, thc_snp_retry +142.6 ps (+215.5 ps before the snoop answer
-  change), thc_out_trk +1.3 ps (-12.9 ps on 22 endpoints before the
-  writeback and COMP_ACK changes), its reduced build -29.5 ps on 94
+  change), thc_out_trk +18.2 ps (-12.9 ps on 22 endpoints before the
+  writeback and COMP_ACK changes), its reduced build -10.2 ps on 34
   endpoints (-77.4 ps on 499 before), and thc_txn -0.3 ps on one endpoint
   (in_trk's unknown-ID error information from its lane register, on the
   tree before the out_trk changes). The
