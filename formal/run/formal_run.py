@@ -254,6 +254,11 @@ def main():
     expected = verdicts.count("XFAIL")
     failed = len(verdicts) - passed - expected
     cpu = sum(task.get("cpu", 0.0) for task in tasks)
+    # the failing lines again, so that a log cut to its last lines names them
+    for task in tasks:
+        verdict, line = results[task["name"]]
+        if verdict not in ("PASS", "XFAIL"):
+            print(f"failing: {line}")
     print(f"formal: {wall:.0f} s wall time at {options.jobs} jobs, {cpu:.0f} s of processor "
           f"time, {expected} known failures (XFAIL), which do not fail the target")
     print(f"{passed} passed, {failed} failed")
