@@ -25,6 +25,7 @@ LINK_RUNS  ?= backplane:1 \
               stuck:37:+lane=0 stuck:38:+lane=7 stuck:39:+lane=16 trans100:40:+lane=7 \
               masked_rows:41:+lane=8 masked_rows:42:+lane=15 masked_rows:43:+lane=16 \
               noise:44 noise:45 width_s1:46 width_ack:47 width_kill:48 width_turns:49 \
+              width_resume:50 \
               twolane:1001 twolane:1002 twolane:1003 twolane:1004 twolane:1005 \
               twolane:1006 twolane:1007 twolane:1008 twolane:1009 twolane:1010
 

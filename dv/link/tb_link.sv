@@ -1165,6 +1165,7 @@ module tb_link;
       "width_ack": test_width_replay("ack");
       "width_kill": test_width_kill();
       "width_turns": test_width_turns();
+      "width_resume": test_width_resume();
       "reverse": test_reverse();
       "reset":   test_reset();
       "first":   test_first();
@@ -1190,5 +1191,8 @@ module tb_link;
     end
     if (rst_b_n && u_b.u_lane.rx_drop) b_held++;
   end
+
+  // last, so that the processes above keep their seeds
+  `include "tb_link_width_resume.svh"
 
 endmodule
