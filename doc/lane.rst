@@ -526,6 +526,13 @@ width_turns                 Eight changes under 70% traffic, half width without
                             model of the handshake (flits up to S-1 under the old
                             map, later and idle flits under the new map, the
                             width of each flit on the wire), no link-down
+width_resume                Change to half width requested 0 to 84 cycles into a
+                            resumed link that replays 254 undelivered flits:
+                            every flit's map against S-1 from a count of
+                            never-sent numbers kept across the resume, replays
+                            with LC_GO under the old map, the lane outputs
+                            against the code under that map, no link-down,
+                            every flit once
 width_kill                  The a to b direction dies (noise) once b has started
                             a change to half width: b's link-down within
                             2 x 32 x UNDEC_LIMIT + 256 cycles, at least 32 flits
