@@ -56,6 +56,7 @@ module tb_handoff;
   logic                resume                [2][2];
   logic                freeze                [2][2];
   logic                clear                 [2][2];
+  logic                park                  [2][2] = '{default: 1'b0};
   logic                tunnel_valid          [2][2];
   seq_t                tunnel_from           [2][2];
 
@@ -124,6 +125,7 @@ module tb_handoff;
           .cnt_corrected_o   (),
           .idle_o            (llr_idle[s][p]),
           .freeze_i          (freeze[s][p]),
+          .park_i            (park[s][p]),
           .clear_i           (clear[s][p]),
           .tunnel_valid_i    (tunnel_valid[s][p]),
           .tunnel_from_i     (tunnel_from[s][p]),
@@ -537,6 +539,7 @@ module tb_handoff;
         resume[s][p]            = 1'b0;
         freeze[s][p]            = 1'b0;
         clear[s][p]             = 1'b0;
+        park[s][p]              = 1'b0;
         tunnel_valid[s][p]      = 1'b0;
         done_seen[s][p]         = 1'b0;
         tunnel_from[s][p]       = '0;
