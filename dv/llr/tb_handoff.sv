@@ -1198,6 +1198,8 @@ module tb_handoff;
     end
   endtask
 
+  `include "tb_handoff_carrier_cut.svh"
+
   task automatic finish_run();
     if (errors == 0) begin
       $display("PASS test-handoff");
@@ -1226,6 +1228,7 @@ module tb_handoff;
         "both_back_cut1_run": test_both_back_cut(1, 20);
         "relink_in_tunnel": test_relink_sweep();
         "peer_lost_clear": test_peer_lost_clear();
+        "carrier_cut_header": test_carrier_cut_sweep();
         default: begin
           $error("unknown phase %s", only);
           errors++;
