@@ -191,6 +191,8 @@
     $display(
         "%s: plane 0 back in cycle %0d, plane-1 tunnel from cycle %0d to %0d, plane 1 back in cycle %0d",
         phase_name, dropped_at, requested_at, done_at, cycle);
+    $display("%s: plane-1 last good at the link-up %0d on side A and %0d on side B", phase_name,
+             last_good[0][1], last_good[1][1]);
     for (int s = 0; s < 2; s++) begin
       park[s][1]   <= 1'b0;
       up[s][1]     <= 1'b1;
