@@ -4,6 +4,14 @@
 
 `include "thc_assert.svh"
 
+// a failed check: its error line, and its entry in the problem list by site
+`define HANDOFF_FAIL(text) \
+  begin \
+    $error("%s", text); \
+    errors++; \
+    list_problem(`__FILE__, `__LINE__, text); \
+  end
+
 module tb_handoff;
   import thc_pkg::*;
 
@@ -31,9 +39,8 @@ module tb_handoff;
   always @(posedge clk) begin
     cycle++;
     if (rst_n && cycle - phase_start > PhaseLimit) begin
-      $error("watchdog: phase %s ran %0d cycles", phase_name, cycle - phase_start);
-      $display("FAIL test-handoff: watchdog");
-      $finish;
+      `HANDOFF_FAIL($sformatf("watchdog: phase %s ran %0d cycles", phase_name, cycle - phase_start))
+      finish_run();
     end
   end
 
@@ -246,10 +253,11 @@ module tb_handoff;
             && delivered[s][1-tunnel_plane] >= later_from[1-s]
             && delivered[s][tunnel_plane] < owed[1-s]) begin
           if (overtaken[1-s] == 0) begin
-            $error("%s: side %0d delivered plane-%0d flit %0d before plane-%0d flit %0d of the tunnel",
-                   phase_name, s, 1 - tunnel_plane, delivered[s][1-tunnel_plane], tunnel_plane,
-                   delivered[s][tunnel_plane]);
-            errors++;
+            `HANDOFF_FAIL(
+                $sformatf(
+                    "%s: side %0d delivered plane-%0d flit %0d before plane-%0d flit %0d of the tunnel",
+                    phase_name, s, 1 - tunnel_plane, delivered[s][1-tunnel_plane], tunnel_plane,
+                    delivered[s][tunnel_plane]))
           end
           overtaken[1-s]++;
         end
@@ -273,15 +281,15 @@ module tb_handoff;
           // deliveries on side s come from side 1 - s, plane by plane
           if (dlv_valid[s][p]) begin
             if (sent[1-s][p].size() == 0) begin
-              $error("%s: side %0d plane %0d delivered a flit never sent", phase_name, s, p);
-              errors++;
+              `HANDOFF_FAIL($sformatf("%s: side %0d plane %0d delivered a flit never sent",
+                                      phase_name, s, p))
             end else begin
               slots_t expected;
               expected = sent[1-s][p].pop_front();
               if (dlv_slots[s][p] !== expected) begin
-                $error("%s: side %0d plane %0d delivery %0d differs from the sent flit",
-                       phase_name, s, p, delivered[s][p]);
-                errors++;
+                `HANDOFF_FAIL($sformatf(
+                                  "%s: side %0d plane %0d delivery %0d differs from the sent flit",
+                                  phase_name, s, p, delivered[s][p]))
               end
             end
             delivered[s][p]++;
@@ -300,8 +308,8 @@ module tb_handoff;
             crc_msg_t msg;
             msg = {out_payload[s][p].slots, out_payload[s][p].ctrl};
             if (out_payload[s][p].crc !== crc_t'(llr_crc32_ref(msg))) begin
-              $error("%s: side %0d plane %0d sent a flit with a bad CRC", phase_name, s, p);
-              errors++;
+              `HANDOFF_FAIL($sformatf("%s: side %0d plane %0d sent a flit with a bad CRC",
+                                      phase_name, s, p))
             end
           end
 
@@ -333,9 +341,10 @@ module tb_handoff;
             done_numbered[s][p] = numbered[s][1-p];
             tunnels_done[s][p]++;
             if (tunnel_items[s][p] != tunnel_expect[s][p] + 1) begin
-              $error("%s: side %0d tunnel of plane %0d took %0d items, expected header and %0d",
-                     phase_name, s, p, tunnel_items[s][p], tunnel_expect[s][p]);
-              errors++;
+              `HANDOFF_FAIL(
+                  $sformatf(
+                      "%s: side %0d tunnel of plane %0d took %0d items, expected header and %0d",
+                      phase_name, s, p, tunnel_items[s][p], tunnel_expect[s][p]))
             end
           end
         end
@@ -349,9 +358,10 @@ module tb_handoff;
       if (rst_n && watch_copies[s] && up[s][0] && up[s][1] && out_valid[s][0] && lane_ready[s][0]
           && out_payload[s][0].ctrl.seqd && wire_count[1-s][1] < carry_target[s]) begin
         if (early_flits[s] == 0) begin
-          $error("%s: side %0d plane 0 sent seq %0d with its copies open on plane 1 (%0d of %0d)",
-                 phase_name, s, out_payload[s][0].ctrl.seq, wire_count[1-s][1], carry_target[s]);
-          errors++;
+          `HANDOFF_FAIL(
+              $sformatf(
+                  "%s: side %0d plane 0 sent seq %0d with its copies open on plane 1 (%0d of %0d)",
+                  phase_name, s, out_payload[s][0].ctrl.seq, wire_count[1-s][1], carry_target[s]))
         end
         early_flits[s]++;
       end
@@ -411,9 +421,10 @@ module tb_handoff;
         end else begin
           copy_prev[s][p] <= dlv_valid[s][p] && !dlv_wire[s][p];
           if (dlv_valid[s][p] && !dlv_wire[s][p] && dlv_valid[s][1-p]) begin
-            $error("%s: side %0d delivered a copy of plane %0d in the cycle of a plane-%0d flit",
-                   phase_name, s, p, 1 - p);
-            errors++;
+            `HANDOFF_FAIL(
+                $sformatf(
+                    "%s: side %0d delivered a copy of plane %0d in the cycle of a plane-%0d flit",
+                    phase_name, s, p, 1 - p))
           end
           if (copy_prev[s][p] && dlv_valid[s][1-p]) begin
             copy_then_wire[s]++;
@@ -605,9 +616,8 @@ module tb_handoff;
     for (int s = 0; s < 2; s++) begin
       for (int p = 0; p < 2; p++) begin
         if (sent[s][p].size() != 0) begin
-          $error("%s: %0d flits of side %0d plane %0d never delivered", phase_name,
-                 sent[s][p].size(), s, p);
-          errors++;
+          `HANDOFF_FAIL($sformatf("%s: %0d flits of side %0d plane %0d never delivered",
+                                  phase_name, sent[s][p].size(), s, p))
         end
       end
     end
@@ -618,21 +628,20 @@ module tb_handoff;
     for (int s = 0; s < 2; s++) begin
       min_items = (s == 0) ? min_a : min_b;
       if (bubbles[s][plane] != 0) begin
-        $error("%s: side %0d tunnel of plane %0d idled %0d cycles the survivor could take",
-               phase_name, s, plane, bubbles[s][plane]);
-        errors++;
+        `HANDOFF_FAIL(
+            $sformatf("%s: side %0d tunnel of plane %0d idled %0d cycles the survivor could take",
+                      phase_name, s, plane, bubbles[s][plane]))
       end
       $display("%s: side %0d tunneled %0d flits of plane %0d, delivered %0d and %0d", phase_name,
                s, tunnel_expect[s][plane], plane, delivered[s][0], delivered[s][1]);
       if (tunnels_done[s][plane] != 1) begin
-        $error("%s: side %0d finished %0d tunnels of plane %0d, expected one", phase_name, s,
-               tunnels_done[s][plane], plane);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d finished %0d tunnels of plane %0d, expected one",
+                                phase_name, s, tunnels_done[s][plane], plane))
       end
       if (tunnel_expect[s][plane] < min_items) begin
-        $error("%s: side %0d tunnel of plane %0d carried %0d flits, wanted at least %0d",
-               phase_name, s, plane, tunnel_expect[s][plane], min_items);
-        errors++;
+        `HANDOFF_FAIL(
+            $sformatf("%s: side %0d tunnel of plane %0d carried %0d flits, wanted at least %0d",
+                      phase_name, s, plane, tunnel_expect[s][plane], min_items))
       end
     end
   endtask
@@ -692,9 +701,8 @@ module tb_handoff;
     int unsigned base;
     repeat (300) @(posedge clk);
     if (pass_items != 0 && (forwarded[1][1] == 0 || forwarded[1][1] >= tunnel_expect[0][0])) begin
-      $error("%s: side B forwarded %0d of %0d copies, wanted a cut run", phase_name,
-             forwarded[1][1], tunnel_expect[0][0]);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: side B forwarded %0d of %0d copies, wanted a cut run",
+                              phase_name, forwarded[1][1], tunnel_expect[0][0]))
     end
     base = numbered[0][0];
     // the wait ends with plane 1's link
@@ -704,8 +712,8 @@ module tb_handoff;
     kill_plane(1, 20);
     repeat (200) @(posedge clk);
     if (numbered[0][0] == base && tx_valid[0][0]) begin
-      $error("%s: side A plane 0 still holds its flits after plane 1 went down", phase_name);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: side A plane 0 still holds its flits after plane 1 went down",
+                              phase_name))
     end
     wait_done(1);
     set_drop(0, 1, 0);
@@ -762,8 +770,8 @@ module tb_handoff;
     set_drop(0, 0, 100);
     repeat (200) @(posedge clk);
     if (((last_good[1][0] + 1 - first_left) % 256) >= left) begin
-      $error("%s: side B took every copy on plane 0 itself, wanted part of them", phase_name);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: side B took every copy on plane 0 itself, wanted part of them",
+                              phase_name))
     end
   endtask
 
@@ -824,14 +832,13 @@ module tb_handoff;
     $display("%s: side A numbered %0d plane-0 flits with plane 1 down, side B expects %0d",
              phase_name, numbered[0][0] - base, (last_good[1][0] + 1) % 256);
     if (((last_good[1][0] + 1 - first_left) % 256) >= left) begin
-      $error("%s: side B expects plane-0 number %0d, outside the copies left from %0d", phase_name,
-             (last_good[1][0] + 1) % 256, first_left % 256);
-      errors++;
+      `HANDOFF_FAIL($sformatf(
+                        "%s: side B expects plane-0 number %0d, outside the copies left from %0d",
+                        phase_name, (last_good[1][0] + 1) % 256, first_left % 256))
     end
     carrier_return(1'b0);
     if (voided[0][1] == 0) begin
-      $error("%s: side A plane 1 replayed no copy as a void item", phase_name);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: side A plane 1 replayed no copy as a void item", phase_name))
     end
   endtask
 
@@ -848,9 +855,8 @@ module tb_handoff;
     cut_own_replay(first_left, left);
     carrier_return(1'b0);
     if (voided[0][1] == 0 || forwarded[1][1] == earlier) begin
-      $error("%s: plane 1 sent %0d void items and %0d copies in full, wanted both", phase_name,
-             voided[0][1], forwarded[1][1] - earlier);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: plane 1 sent %0d void items and %0d copies in full, wanted both",
+                              phase_name, voided[0][1], forwarded[1][1] - earlier))
     end
   endtask
 
@@ -873,9 +879,8 @@ module tb_handoff;
     repeat (60) @(posedge clk);
     carrier_return(1'b1);
     if (voided[0][1] == 0 || forwarded[1][1] == earlier) begin
-      $error("%s: plane 1 sent %0d void items and %0d copies in full, wanted both", phase_name,
-             voided[0][1], forwarded[1][1] - earlier);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: plane 1 sent %0d void items and %0d copies in full, wanted both",
+                              phase_name, voided[0][1], forwarded[1][1] - earlier))
     end
   endtask
 
@@ -920,15 +925,15 @@ module tb_handoff;
     $display("%s: side A plane 1 sent %0d void items, side B forwarded %0d copies", phase_name,
              voided[0][1], forwarded[1][1]);
     if (tunnels_done[0][0] != 1 || tunnels_done[1][0] != 1) begin
-      $error("%s: second tunnel of plane 0 finished %0d and %0d times, expected once", phase_name,
-             tunnels_done[0][0], tunnels_done[1][0]);
-      errors++;
+      `HANDOFF_FAIL($sformatf(
+                        "%s: second tunnel of plane 0 finished %0d and %0d times, expected once",
+                        phase_name, tunnels_done[0][0], tunnels_done[1][0]))
     end
     $display("%s: side A plane 1 held the second header back for %0d cycles", phase_name,
              header_waits);
     if (header_waits == 0) begin
-      $error("%s: the second header never waited behind the held copies", phase_name);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: the second header never waited behind the held copies",
+                              phase_name))
     end
     replay_limit = 8'd8;
   endtask
@@ -973,14 +978,14 @@ module tb_handoff;
     repeat (20 + $urandom_range(30)) @(posedge clk);
     for (int s = 0; s < 2; s++) begin
       if (tunnel_items[s][first] == 0 || tunnel_items[s][first] > tunnel_expect[s][first]) begin
-        $error("%s: side %0d took %0d of %0d tunnel items when plane %0d died, wanted a cut run",
-               phase_name, s, tunnel_items[s][first], tunnel_expect[s][first] + 1, other);
-        errors++;
+        `HANDOFF_FAIL(
+            $sformatf(
+                "%s: side %0d took %0d of %0d tunnel items when plane %0d died, wanted a cut run",
+                phase_name, s, tunnel_items[s][first], tunnel_expect[s][first] + 1, other))
       end
       if (pass_items != 0 && forwarded[s][other] == 0) begin
-        $error("%s: side %0d had taken no tunneled flit when plane %0d died", phase_name, s,
-               other);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d had taken no tunneled flit when plane %0d died",
+                                phase_name, s, other))
       end
     end
     for (int s = 0; s < 2; s++) begin
@@ -1092,8 +1097,8 @@ module tb_handoff;
     end
     $display("relink_in_tunnel: %0d of %0d link starts met a tunneled flit at side B", hits, runs);
     if (hits < 10) begin
-      $error("relink_in_tunnel: only %0d of %0d link starts met a tunneled flit", hits, runs);
-      errors++;
+      `HANDOFF_FAIL($sformatf("relink_in_tunnel: only %0d of %0d link starts met a tunneled flit",
+                              hits, runs))
     end
   endtask
 
@@ -1157,10 +1162,11 @@ module tb_handoff;
       for (int p = 0; p < 2; p++) begin
         if (last_good[s][p] !== 8'hFF || exp_seq[s][p] !== 8'h00 || llr_idle[s][p] !== 1'b1
             || tunnel_open[s][p] !== 1'b0) begin
-          $error("%s: side %0d plane %0d after the clear: last good %0h, expected %0h, idle %0b, items open %0b",
-                 phase_name, s, p, last_good[s][p], exp_seq[s][p], llr_idle[s][p],
-                 tunnel_open[s][p]);
-          errors++;
+          `HANDOFF_FAIL(
+              $sformatf(
+                  "%s: side %0d plane %0d after the clear: last good %0h, expected %0h, idle %0b, items open %0b",
+                  phase_name, s, p, last_good[s][p], exp_seq[s][p], llr_idle[s][p],
+                  tunnel_open[s][p]))
         end
       end
     end
@@ -1191,9 +1197,8 @@ module tb_handoff;
       $display("%s: side %0d delivered %0d and %0d flits after the clear, first plane-0 number sent %0d",
                phase_name, s, delivered[s][0], delivered[s][1], first_watch[s] ? -1 : int'(first_seq[s]));
       if (first_watch[s] || first_seq[s] != 0) begin
-        $error("%s: side %0d resumed plane 0 from number %0d, not from 0", phase_name, s,
-               first_seq[s]);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d resumed plane 0 from number %0d, not from 0",
+                                phase_name, s, first_seq[s]))
       end
     end
   endtask
@@ -1201,11 +1206,7 @@ module tb_handoff;
   `include "tb_handoff_carrier_cut.svh"
 
   task automatic finish_run();
-    if (errors == 0) begin
-      $display("PASS test-handoff");
-    end else begin
-      $display("FAIL test-handoff: %0d errors", errors);
-    end
+    close_run();
     $finish;
   endtask
 
@@ -1230,8 +1231,7 @@ module tb_handoff;
         "peer_lost_clear": test_peer_lost_clear();
         "carrier_cut_header": test_carrier_cut_sweep();
         default: begin
-          $error("unknown phase %s", only);
-          errors++;
+          `HANDOFF_FAIL($sformatf("unknown phase %s", only))
         end
       endcase
       finish_run();
@@ -1267,8 +1267,8 @@ module tb_handoff;
     drain(20000);
     expect_done(1, 254, 0);
     if (tunnel_expect[0][1] != 254) begin
-      $error("%s: expected a tunnel of 254 flits, got %0d", phase_name, tunnel_expect[0][1]);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: expected a tunnel of 254 flits, got %0d", phase_name,
+                              tunnel_expect[0][1]))
     end
 
     // 3. no flit to tunnel: plane 0 dies after its flits are all delivered
@@ -1282,9 +1282,8 @@ module tb_handoff;
     drain(20000);
     for (int s = 0; s < 2; s++) begin
       if (tunnel_expect[s][0] != 0) begin
-        $error("%s: side %0d expected an empty tunnel, got %0d flits", phase_name, s,
-               tunnel_expect[s][0]);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d expected an empty tunnel, got %0d flits", phase_name,
+                                s, tunnel_expect[s][0]))
       end
     end
     expect_done(0, 0, 0);
@@ -1326,8 +1325,8 @@ module tb_handoff;
     expect_done(0, 50, 50);
     for (int s = 0; s < 2; s++) begin
       if (replays_in_tunnel[s][0] == 0) begin
-        $error("%s: side %0d survivor did not replay during the tunnel", phase_name, s);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d survivor did not replay during the tunnel",
+                                phase_name, s))
       end
     end
 
@@ -1459,8 +1458,8 @@ module tb_handoff;
     repeat (200) @(posedge clk);
     for (int s = 0; s < 2; s++) begin
       if (tunnel_items[s][0] != 0) begin
-        $error("%s: side %0d tunnel items went out with the survivor stopped", phase_name, s);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d tunnel items went out with the survivor stopped",
+                                phase_name, s))
       end
       lane_stop[s][1] = 1'b0;
     end
@@ -1501,8 +1500,8 @@ module tb_handoff;
       offering_on[0][0] = 1'b0;
       repeat (600) @(posedge clk);
       if (tunnel_open[0][1] !== 1'b1) begin
-        $error("%s: side A plane 1 shows no open copies while they are dropped", phase_name);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side A plane 1 shows no open copies while they are dropped",
+                                phase_name))
       end
       set_drop(0, 1, 0);
       repeat (1500) @(posedge clk);
@@ -1511,9 +1510,8 @@ module tb_handoff;
       $display("%s: side A numbered %0d plane-0 flits after the resume, %0d of them early",
                phase_name, numbered[0][0] - base, early_flits[0]);
       if (numbered[0][0] < base + 300) begin
-        $error("%s: side A numbered only %0d plane-0 flits after the resume", phase_name,
-               numbered[0][0] - base);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side A numbered only %0d plane-0 flits after the resume",
+                                phase_name, numbered[0][0] - base))
       end
     end
     drain(20000);
@@ -1585,8 +1583,8 @@ module tb_handoff;
     drain(20000);
     expect_done(0, 1, 0);
     if (copy_then_wire[1] == 0) begin
-      $error("%s: side B delivered no plane-1 flit right behind a copy", phase_name);
-      errors++;
+      `HANDOFF_FAIL($sformatf("%s: side B delivered no plane-1 flit right behind a copy",
+                              phase_name))
     end
 
     // 14. to 17. both planes down with a started tunnel, and both train in
@@ -1608,14 +1606,143 @@ module tb_handoff;
     crc_msg_t msg;
     msg = '0;
     if (llr_crc32_ref(msg) != 32'h2BCC01E5) begin
-      $error("crc reference: all-zero message");
-      errors++;
+      `HANDOFF_FAIL("crc reference: all-zero message")
     end
     msg[23:0] = 24'h01052A;
     if (llr_crc32_ref(msg) != 32'hCEEA131C) begin
-      $error("crc reference: second value");
-      errors++;
+      `HANDOFF_FAIL("crc reference: second value")
+    end
+  end
+
+  // ===========================================================================
+  // Problem list
+  // ===========================================================================
+
+  // Declared last, so that no process ahead of them takes a new seed.
+  // Every failed check is a problem of its site, which keeps the text of its
+  // first failure and counts the rest. The run check reads the count line
+  // and the numbered lines, and takes the first problem for the FAIL line.
+  string       problem_site  [$];
+  string       problem_text  [$];
+  int unsigned problem_more  [$];
+  int unsigned listed_errors;
+  bit          run_closed;
+
+  function automatic void list_problem(string file, int line, string text);
+    string site;
+    site = $sformatf("%s:%0d", file, line);
+    listed_errors++;
+    foreach (problem_site[k]) begin
+      if (problem_site[k] == site) begin
+        problem_more[k]++;
+        return;
+      end
+    end
+    problem_site.push_back(site);
+    problem_text.push_back(text);
+    problem_more.push_back(0);
+  endfunction
+
+  function automatic string problem_line(int k);
+    if (problem_more[k] == 0) return problem_text[k];
+    return $sformatf("%s (%0d more)", problem_text[k], problem_more[k]);
+  endfunction
+
+  // An error counted without its entry would leave a listed run passing the
+  // run check, so any gap between the two counts is a problem of its own.
+  function automatic void close_run();
+    if (run_closed) return;
+    run_closed = 1'b1;
+    if (errors != listed_errors) begin
+      problem_site.push_back("");
+      problem_text.push_back($sformatf("unlisted errors: %0d", int'(errors) - int'(listed_errors)));
+      problem_more.push_back(0);
+    end
+    $display("errors: %0d", errors);
+    $display("problems: %0d", problem_text.size());
+    foreach (problem_text[k]) $display("problem %0d: %s", k + 1, problem_line(k));
+    if (problem_text.size() == 0) begin
+      $display("PASS test-handoff");
+    end else begin
+      $display("FAIL test-handoff: %s", problem_line(0));
+    end
+  endfunction
+
+  // The order checkers raise their own errors, which the bench cannot count.
+  // Their properties are repeated here on the checkers' own signals, with the
+  // same clock, reset and sampling, to list each failure.
+  for (genvar s = 0; s < 2; s++) begin : g_listed
+    for (genvar p = 0; p < 2; p++) begin : g_plane
+      logic            deliver;
+      logic            restarting;
+      logic            header;
+      logic [TagW-1:0] deliver_tag;
+      logic [TagW-1:0] accepted_tag;
+      logic [TagW-1:0] delivered_tag;
+      logic [TagW-1:0] pending;
+
+      assign deliver       = g_side[s].u_check.g_plane[p].u_order.deliver_i;
+      assign restarting    = g_side[s].u_check.g_plane[p].u_order.restart_i;
+      assign header        = g_side[s].u_check.g_plane[p].header_delivered;
+      assign deliver_tag   = g_side[s].u_check.g_plane[p].u_order.deliver_tag_i;
+      assign accepted_tag  = g_side[s].u_check.g_plane[p].u_order.accepted_q;
+      assign delivered_tag = g_side[s].u_check.g_plane[p].u_order.delivered_q;
+      assign pending       = g_side[s].u_check.g_plane[p].u_order.pending;
+
+      order_next :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          deliver && !restarting |-> deliver_tag == delivered_tag)
+      else
+        checker_failed(`__FILE__, `__LINE__, $sformatf(
+                       "%s: side %0d plane %0d order check order_next: tag %0d delivered, %0d due",
+                       phase_name, s, p, $sampled(deliver_tag), $sampled(delivered_tag)));
+
+      order_ahead :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          deliver && !restarting |-> accepted_tag != delivered_tag)
+      else
+        checker_failed(`__FILE__, `__LINE__, $sformatf(
+                       "%s: side %0d plane %0d order check order_ahead: delivery with none pending",
+                       phase_name, s, p));
+
+      order_window :
+      assert property (@(posedge clk) disable iff (!rst_n) pending <= TagW'(MaxOutstanding))
+      else
+        checker_failed(`__FILE__, `__LINE__, $sformatf(
+                       "%s: side %0d plane %0d order check order_window: %0d pending", phase_name,
+                       s, p, $sampled(pending)));
+
+      no_header :
+      assert property (@(posedge clk) disable iff (!rst_n) !header)
+      else
+        checker_failed(`__FILE__, `__LINE__, $sformatf(
+                       "%s: side %0d plane %0d delivered a tunnel header (no_header)", phase_name,
+                       s, p));
+    end
+  end
+
+  // the checkers' parameter check, order_tag_space
+  initial begin
+    if (!(MaxOutstanding < (1 << TagW))) begin
+      checker_failed(`__FILE__, `__LINE__,
+                     "order check order_tag_space: window not below the tags");
+    end
+  end
+
+  function automatic void checker_failed(string file, int line, string text);
+    errors++;
+    list_problem(file, line, text);
+  endfunction
+
+  // a run that ends early, on a fatal error or a finish elsewhere
+  final begin
+    if (!run_closed) begin
+      `HANDOFF_FAIL($sformatf("run ended in phase %s at cycle %0d before its end checks",
+                              phase_name, cycle))
+      close_run();
     end
   end
 
 endmodule
+
+`undef HANDOFF_FAIL

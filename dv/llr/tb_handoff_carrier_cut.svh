@@ -116,9 +116,8 @@
         taken[t] = tunnel_expect[t][0];
       end
       if (tunnel_items[t][0] != carried[t]) begin
-        $error("%s: side %0d plane 1 took %0d plane-0 tunnel items while down", phase_name, t,
-               tunnel_items[t][0] - carried[t]);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d plane 1 took %0d plane-0 tunnel items while down",
+                                phase_name, t, tunnel_items[t][0] - carried[t]))
       end
     end
 
@@ -204,16 +203,15 @@
     expect_done(1, 1, 1);
     for (int t = 0; t < 2; t++) begin
       if (cut_parks[t] > 1) begin
-        $error("%s: side %0d plane 1 parked %0d flits, at most one is built", phase_name, t,
-               cut_parks[t]);
-        errors++;
+        `HANDOFF_FAIL($sformatf("%s: side %0d plane 1 parked %0d flits, at most one is built",
+                                phase_name, t, cut_parks[t]))
       end
       if (cut_park_dlv[t] != cut_parks[t]) begin
-        $error(
-            "%s: side %0d parked plane-1 flit %0d (seq %0d) in cycle %0d, side %0d delivered it %0d times",
-            phase_name, t, cut_park_index[t], cut_park_index[t] % 256, cut_park_cycle[t], 1 - t,
-            cut_park_dlv[t]);
-        errors++;
+        `HANDOFF_FAIL(
+            $sformatf(
+                "%s: side %0d parked plane-1 flit %0d (seq %0d) in cycle %0d, side %0d delivered it %0d times",
+                phase_name, t, cut_park_index[t], cut_park_index[t] % 256, cut_park_cycle[t], 1 - t,
+                cut_park_dlv[t]))
       end
     end
     tunnel_order_on = 1'b0;
@@ -234,7 +232,6 @@
         "carrier_cut_header: %0d of %0d runs cut a tunnel after its header was taken (side B %0d, side A %0d)",
         hit_runs, runs, hits[0], hits[1]);
     if (hit_runs == 0) begin
-      $error("carrier_cut_header: no run cut a tunnel after its header was taken");
-      errors++;
+      `HANDOFF_FAIL("carrier_cut_header: no run cut a tunnel after its header was taken")
     end
   endtask
