@@ -211,7 +211,8 @@ module thc_llr_core #(
       .SlotW    (SlotW),
       .LimitW   (LimitW),
       .LaneCodeW(LaneCodeW),
-      .CrcChunks(CrcChunks)
+      .CrcChunks(CrcChunks),
+      .Plane    (Plane)
   ) u_rx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

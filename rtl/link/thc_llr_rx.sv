@@ -10,6 +10,7 @@ module thc_llr_rx #(
     parameter  int unsigned LimitW    = 8,
     parameter  int unsigned LaneCodeW = 6,
     parameter  int unsigned CrcChunks = 14,
+    parameter  int unsigned Plane     = 0,
     localparam int unsigned CtrlW     = 2 * SeqW + 2 + LaneCodeW,
     localparam int unsigned CrcW      = 32,
     localparam int unsigned PayloadW  = SlotW + CrcW + CtrlW
@@ -76,6 +77,7 @@ module thc_llr_rx #(
   // tunnel header fields, at the positions of the plane-down body
   localparam int unsigned TypeW = 5;
   localparam logic [TypeW-1:0] TypePlaneDown = TypeW'(2);
+  localparam int unsigned PlaneBit = 7;
   localparam int unsigned GoodLo = 8;
   localparam int unsigned TunnelBit = GoodLo + SeqW;
   localparam int unsigned LastLo = TunnelBit + 1;
@@ -136,6 +138,7 @@ module thc_llr_rx #(
   logic  [SlotW-1:0] r2_slots_q;
   logic              r2_header_q;
   logic              r2_void_q;
+  logic              r2_cut_q;
   seq_t              r2_count_q;
   seq_t              r2_first_q;
   logic  [SlotW-1:0] r1_slots;
@@ -183,6 +186,8 @@ module thc_llr_rx #(
     r2_header_q <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit];
     r2_void_q   <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
                    && (r1_word[VoidLo+:OutageW] != '0);
+    r2_cut_q    <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
+                   && (r1_word[VoidLo+:OutageW] == '0) && (r1_word[PlaneBit] != 1'(Plane));
     r2_count_q <= r1_word[LastLo+:SeqW] - r1_word[GoodLo+:SeqW];
     r2_first_q <= r1_word[GoodLo+:SeqW] + SeqOne;
   end
@@ -198,6 +203,9 @@ module thc_llr_rx #(
   logic in_tunnel_q;
   logic forward;
   logic void_take;
+  logic cut_take;
+  logic tunnel_other;
+  logic tunnel_cut;
   logic item_take;
   logic header;
   logic tunnel_take;
@@ -223,20 +231,28 @@ module thc_llr_rx #(
   // next sink_left flits belong to the other plane, numbered from sink_seq.
   // Header and flits are withheld from this plane's delivery.
   assign in_tunnel     = in_tunnel_q;
-  assign forward       = deliver && in_tunnel && !r2_void_q;
+  assign forward       = deliver && in_tunnel && !r2_void_q && !r2_cut_q;
   // A void item stands for a copy already delivered on its own plane. It is
   // counted as the next item and not passed on.
   assign void_take     = deliver && in_tunnel && r2_void_q;
-  assign item_take     = forward || void_take;
+  // A header of the tunneled plane among its items is a held item that the
+  // carrier sent again after its own tunnel had started. It is counted, not
+  // passed on, and ends the count, because every held item left goes the
+  // same way and the flits after them are this plane's own.
+  assign cut_take      = deliver && in_tunnel && r2_cut_q;
+  assign item_take     = forward || void_take || cut_take;
   assign header        = deliver && !in_tunnel && r2_header_q;
   assign local_direct  = deliver && !in_tunnel && !r2_header_q;
 
   // A tunneled flit of this plane counts only as the next expected one. One
   // that is itself a tunnel header, and the flits it announces, belong to the
   // other plane, which has replayed them directly since, so they are counted
-  // and dropped. The end of the tunnel ends any such nested run.
+  // and dropped. The end of the tunnel ends any such nested run, and so does
+  // a header of the other plane met inside it, as on the wire.
   assign tunnel_take   = tunnel_rx_valid_i && !deliver && (tunnel_rx_seq_i == exp_q);
   assign nested_header = tunnel_take && !in_tunnel && tunnel_rx_header_i;
+  assign tunnel_other  = tunnel_rx_slots_i[PlaneBit] != 1'(Plane);
+  assign tunnel_cut    = tunnel_take && in_tunnel && tunnel_rx_header_i && tunnel_other;
   assign local_tunnel  = tunnel_take && !in_tunnel && !tunnel_rx_header_i;
   assign count_up      = deliver || tunnel_take;
   assign count_seq     = deliver ? r2_ctrl_q.seq : tunnel_rx_seq_i;
@@ -247,11 +263,15 @@ module thc_llr_rx #(
     if (header) begin
       sink_left_d = r2_count_q;
       sink_seq_d  = r2_first_q;
+    end else if (cut_take) begin
+      sink_left_d = '0;
     end else if (item_take) begin
       sink_left_d = sink_left_q - SeqOne;
       sink_seq_d  = sink_seq_q + SeqOne;
     end else if (nested_header) begin
       sink_left_d = tunnel_rx_count_i;
+    end else if (tunnel_cut) begin
+      sink_left_d = '0;
     end else if (tunnel_take && in_tunnel) begin
       sink_left_d = sink_left_q - SeqOne;
     end
@@ -384,7 +404,9 @@ module thc_llr_rx #(
   // taken a cycle later would meet that flit in the same stream. The output
   // holds no delivery of this plane while the tunnel count is open, so the
   // slot select comes straight from a register.
-  assign sink_last       = (item_take && sink_left_q == SeqOne) || (header && r2_count_q == '0);
+  // Every tunnel header taken ends the other plane's count of items that
+  // this plane's carrier held, as the end of a tunnel does.
+  assign sink_last       = (item_take && sink_left_q == SeqOne) || cut_take || header;
   assign dlv_slots_o     = in_tunnel_q ? r2_slots_q : dlv_slots_q;
   assign sink_valid_o    = forward && !start_i;
   assign sink_seq_o      = sink_seq_q;
@@ -424,17 +446,21 @@ module thc_llr_rx #(
   `THC_ASSERT(llr_rx_dlv_known, dlv_valid_o |-> !$isunknown(dlv_slots_o), clk_i, rst_ni)
   // a wire delivery beside a tunneled flit passes the wire flit's slots
   `THC_ASSERT(llr_rx_wire_first, $past(deliver) |-> dlv_slots_q == $past(r2_slots_q), clk_i, rst_ni)
-  `THC_ASSERT(llr_rx_frozen_count, freeze_i && !tunnel_rx_valid_i && !start_i && !clear_i |=>
-                                   $stable(last_good_o), clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_frozen_count,
+              freeze_i && !tunnel_rx_valid_i && !start_i && !clear_i |=> $stable(last_good_o),
+              clk_i, rst_ni)
   // a link starts stopped, so a start delivers nothing from the wire
   `THC_ASSERT(llr_rx_start_stopped, start_i |-> !run_i, clk_i, rst_ni)
   // a tunneled flit of this plane is counted in every cycle but a clear
-  `THC_ASSERT(llr_rx_tunnel_counted, tunnel_take && !clear |=> last_good_o == $past(tunnel_rx_seq_i),
-              clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_tunnel_counted,
+              tunnel_take && !clear |=> last_good_o == $past(tunnel_rx_seq_i), clk_i, rst_ni)
   `THC_ASSERT(llr_rx_sink_not_local, in_tunnel_q |-> !dlv_valid_o, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_tunnel_flag, in_tunnel_q == (sink_left_q != '0), clk_i, rst_ni)
   // a void item comes only inside a tunnel and is never passed on
   `THC_ASSERT(llr_rx_void_in_tunnel, deliver && r2_void_q |-> in_tunnel, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_void_kept, sink_valid_o |-> !r2_void_q, clk_i, rst_ni)
+  // a held item sent again ends the count it meets
+  `THC_ASSERT(llr_rx_cut_ends, (cut_take || tunnel_cut) && !header && !clear |=> !in_tunnel_q,
+              clk_i, rst_ni)
 
 endmodule

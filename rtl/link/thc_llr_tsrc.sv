@@ -22,6 +22,7 @@ module thc_llr_tsrc #(
     output logic             busy_o,
     output logic             ram_read_o,
     output logic [AddrW-1:0] ram_addr_o,
+    output logic [ SeqW-1:0] ram_seq_o,
     input  logic [SlotW-1:0] ram_rdata_i,
     output logic             out_valid_o,
     output logic [SlotW-1:0] out_slots_o,
@@ -93,6 +94,7 @@ module thc_llr_tsrc #(
 
   assign ram_read_o = read;
   assign ram_addr_o = ptr_q[AddrW-1:0];
+  assign ram_seq_o = ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

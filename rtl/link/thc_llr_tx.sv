@@ -173,6 +173,7 @@ module thc_llr_tx #(
   // that waits on them.
   logic carry_held_q;
   logic carry_open_q;
+  logic carry_dropped_q;
   logic header_next_q;
   logic header_wait;
 
@@ -380,7 +381,7 @@ module thc_llr_tx #(
   assign ptr_dist = replay_ptr_q - acked_q;
   assign replay_item = carry_window && (ptr_dist <= carry_dist) && (item_index != '0)
                        && (item_index <= item_count);
-  assign replay_void = replay_item && (item_index <= void_bound);
+  assign replay_void = replay_item && (item_index <= void_bound) && !carry_dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,6 +503,7 @@ module thc_llr_tx #(
   logic [SlotW-1:0] ram_word;
   logic             tunnel_read;
   logic [AddrW-1:0] tunnel_addr;
+  seq_t             tunnel_seq;
 
   // A read is issued only when stage 1 moves, so the read data waits in the
   // RAM output across a hold. The tunnel source reads only while the
@@ -541,6 +543,46 @@ module thc_llr_tx #(
     end
   end
 
+  // ===========================================================================
+  // Items dropped by the own tunnel
+  // ===========================================================================
+
+  // The own tunnel header ends the peer's count of the held items, because
+  // the other plane carries this plane's flits only once it has resumed its
+  // own. From the tunnel start on, every held item that is sent again, the
+  // header included, goes as an empty tunnel header of the other plane. The
+  // peer counts it on this plane and delivers nothing, and a first one that
+  // meets a count still open ends it, so a flit parked behind the items is
+  // delivered as this plane's own.
+  seq_t read_seq;
+  seq_t read_dist;
+  seq_t read_index;
+  logic read_held;
+  logic read_dropped_q;
+
+  assign read_seq = tunnel_read ? tunnel_seq : replay_ptr_q;
+  assign read_dist = read_seq - acked_q;
+  assign read_index = read_seq - carry_hdr_q;
+
+  assign read_held  = carry_window && (read_dist != '0) && (read_dist <= carry_dist)
+                      && (read_index <= item_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_dropped_q <= 1'b0;
+      read_dropped_q  <= 1'b0;
+    end else begin
+      if (clear || carry_header) begin
+        carry_dropped_q <= 1'b0;
+      end else if (tsrc_start && carry_held_q) begin
+        carry_dropped_q <= 1'b1;
+      end
+      if (ram_req && !accept) begin
+        read_dropped_q <= carry_dropped_q && read_held;
+      end
+    end
+  end
+
   logic [HeaderWideW-1:0] read_wide;
   seq_t                   read_good;
   seq_t                   read_last;
@@ -549,13 +591,29 @@ module thc_llr_tx #(
   assign read_good = read_wide[GoodLo+:SeqW];
   assign read_last = read_wide[LastLo+:SeqW];
 
+  localparam int unsigned TypeW = 5;
+  localparam logic [TypeW-1:0] TypePlaneDown = TypeW'(2);
+  localparam int unsigned PlaneBit = 7;
+  localparam int unsigned TunnelBit = GoodLo + SeqW;
+
+  function automatic logic [SlotW-1:0] empty_header();
+    logic [HeaderWideW-1:0] word;
+    word            = '0;
+    word[TypeW-1:0] = TypePlaneDown;
+    word[PlaneBit]  = 1'(1 - Plane);
+    word[TunnelBit] = 1'b1;
+    return word[SlotW-1:0];
+  endfunction
+
+  localparam logic [SlotW-1:0] EmptySlots = empty_header();
+
   always_comb begin
     logic [HeaderWideW-1:0] word;
     word = read_wide;
     if (read_header_q && carry_parked_q && carry_held_q) begin
       word[LastLo+:SeqW] = carry_tlast_q;
     end
-    ram_word = word[SlotW-1:0];
+    ram_word = read_dropped_q ? EmptySlots : word[SlotW-1:0];
   end
 
   // ===========================================================================
@@ -577,6 +635,7 @@ module thc_llr_tx #(
       .busy_o        (tunnel_busy),
       .ram_read_o    (tunnel_read),
       .ram_addr_o    (tunnel_addr),
+      .ram_seq_o     (tunnel_seq),
       .ram_rdata_i   (ram_word),
       .out_valid_o   (tunnel_out_valid_o),
       .out_slots_o   (tunnel_out_slots_o),
