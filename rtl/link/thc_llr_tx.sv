@@ -549,11 +549,15 @@ module thc_llr_tx #(
 
   // The own tunnel header ends the peer's count of the held items, because
   // the other plane carries this plane's flits only once it has resumed its
-  // own. From the tunnel start on, every held item that is sent again, the
-  // header included, goes as an empty tunnel header of the other plane. The
-  // peer counts it on this plane and delivers nothing, and a first one that
-  // meets a count still open ends it, so a flit parked behind the items is
-  // delivered as this plane's own.
+  // own. A tunnel that starts at or after the held header, so that the peer
+  // took it, sends every held item again as an empty tunnel header of the
+  // other plane, also in a later replay. The peer counts it on this plane
+  // and delivers nothing, and a first one that meets a count still open
+  // ends it, so a flit parked behind the items is delivered as this plane's
+  // own. A tunnel that starts before the header carries it and its items as
+  // nested copies.
+  seq_t from_index;
+  logic from_held;
   seq_t read_seq;
   seq_t read_dist;
   seq_t read_index;
@@ -563,6 +567,9 @@ module thc_llr_tx #(
   assign read_seq = tunnel_read ? tunnel_seq : replay_ptr_q;
   assign read_dist = read_seq - acked_q;
   assign read_index = read_seq - carry_hdr_q;
+
+  assign from_index = tsrc_from - carry_hdr_q;
+  assign from_held = carry_held_q && (from_index <= item_count);
 
   assign read_held  = carry_window && (read_dist != '0) && (read_dist <= carry_dist)
                       && (read_index <= item_count);
@@ -574,7 +581,7 @@ module thc_llr_tx #(
     end else begin
       if (clear || carry_header) begin
         carry_dropped_q <= 1'b0;
-      end else if (tsrc_start && carry_held_q) begin
+      end else if (tsrc_start && from_held) begin
         carry_dropped_q <= 1'b1;
       end
       if (ram_req && !accept) begin
