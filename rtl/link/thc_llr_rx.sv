@@ -204,6 +204,7 @@ module thc_llr_rx #(
   logic forward;
   logic void_take;
   logic cut_take;
+  logic [WideW-1:0] tunnel_word;
   logic tunnel_other;
   logic tunnel_cut;
   logic item_take;
@@ -251,7 +252,8 @@ module thc_llr_rx #(
   // a header of the other plane met inside it, as on the wire.
   assign tunnel_take   = tunnel_rx_valid_i && !deliver && (tunnel_rx_seq_i == exp_q);
   assign nested_header = tunnel_take && !in_tunnel && tunnel_rx_header_i;
-  assign tunnel_other  = tunnel_rx_slots_i[PlaneBit] != 1'(Plane);
+  assign tunnel_word   = WideW'(tunnel_rx_slots_i);
+  assign tunnel_other  = tunnel_word[PlaneBit] != 1'(Plane);
   assign tunnel_cut    = tunnel_take && in_tunnel && tunnel_rx_header_i && tunnel_other;
   assign local_tunnel  = tunnel_take && !in_tunnel && !tunnel_rx_header_i;
   assign count_up      = deliver || tunnel_take;
