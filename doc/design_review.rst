@@ -520,11 +520,22 @@ was shown by a failing case or a failing path.
        abandoned header again, in a replay or in the other plane's tunnel,
        with tunnel_last cut to the items it took, while that header is
        unacknowledged (section 5.8). A receiver that took the header on the
-       carrier's own link before it died is not sent the cut header again;
-       that case is reasoned, not tested.
+       carrier's own link before it died is never sent it again. For that
+       case the header of the carrier's own tunnel ends the receiver's
+       count of the items, and a carrier whose tunnel starts at or after
+       the held header sends the items it still holds as empty items,
+       which also end a count they meet (section 5.8).
      - With the timing change, dv/top runs ft2_nested_copy on seeds 51 to
-       54, 57 and 58 pass; ``make test-llr`` passes, and ``make test`` and
-       ``make formal-handoff`` run on the design with the fix.
+       54, 57 and 58 passed with the cut header. dv/llr phase
+       carrier_cut_header (``make test-llr``) sweeps the carrier's loss
+       over the tunnel: 11 of 17 runs of seed 1 and 12 of 17 of seed 2
+       have the header taken, and every run delivers the parked flit once
+       and in order. Before the empty items each of those runs lost the
+       parked flit on both sides. With them, dv/top runs ft2_nested_copy
+       (seeds 51, 57, 58), ft3_stale_copy, ft3b_carrier_down,
+       relink_tunnel, t2_kill_p0, t2_kill_p1, tunnel_p1 and both_back_cut0
+       pass on the full build, and relink_tunnel and lost_relink_01 on the
+       reduced build.
    * - F-11
      - Plane 0 is taken down by an undecodable run and tunneled on plane 1
        under heavy traffic, and trains again while the last tunneled items

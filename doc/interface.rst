@@ -1478,16 +1478,19 @@ so every flit of p up to tunnel_last is delivered before any later flit of
 q. The cases are covered as follows.
 
 * Plane q is tunneled over p (step 3 for plane q, or section 5.8). The
-  items travel in q's tunnel behind p's own replay on p, as q read them
-  from its replay buffer. The receiver counts them on q and drops them, as
-  nested copies after a tunnel header or as the rest of a tunnel whose
-  header it has already taken (section 5.8). Every flit of p that the
-  receive count of p does not cover is still in p's replay buffer, so
-  nothing is lost or repeated.
+  items travel in q's tunnel behind p's own replay on p. If the receiver
+  had not taken their tunnel header, they go as q read them from its replay
+  buffer, and the receiver counts them on q and drops them as nested copies
+  after that header. If it had, they go as empty items, and the header of
+  q's tunnel ends the count of them that the receiver holds (section 5.8).
+  Every flit of p that the receive count of p does not cover is still in
+  p's replay buffer, so nothing is lost or repeated.
 * Plane q trains before its tunnel is requested, or comes back first after
   an outage of both planes, and replays the items on its own link. Covered
   items go as void items and the others in full, with p in the copy wait.
-  This holds for any count of new flits of p while q was down.
+  This holds for any count of new flits of p while q was down. Once q's
+  own tunnel has started at or after the items' header, every item goes
+  as an empty item instead (section 5.8).
 * Both planes link in one cycle. p's cover count starts from the
   last_good of the training blocks, and q's replay waits for the copy wait
   as above.
@@ -1556,15 +1559,39 @@ flits still to come across the resume. When the plane that failed
 first comes back first instead, the interrupted tunnel is abandoned. That
 plane resumes its own flits from the peer's last_good, and then carries the
 other plane's flits from the peer's last_good of that plane as a tunnel.
-From the abandon on, the carrying plane sends the abandoned tunnel's header,
-wherever it sends it again, with tunnel_last set to the number of the last
-flit it had tunneled. The header then announces only the tunneled flits that
-follow it in the carrying plane's sequence, so a flit parked behind them
-(section 5.6) is delivered as a flit of the carrying plane. A
-tunnel header found among these tunneled flits, and the flits it announces,
-are counted on the other plane and not delivered, because they are flits of
-the returned plane that its resume has already delivered. The last flit of
-the enclosing tunnel ends such a run.
+The carrying plane's flits can then start inside the abandoned tunnel. The
+receiver may have taken that tunnel's header and part of its items on the
+carrying plane's own link before it died, and still counts the rest of
+tunnel_last. A flit parked behind the items (section 5.6) must be delivered
+as a flit of the carrying plane all the same. The rules below, with p the
+returned plane and q the carrying plane, stop the count at the last item
+that q had taken.
+
+* A receiver that takes the header of q's tunnel on p ends any count it
+  holds on q of items of a tunnel of p. Plane p carries q's flits only once
+  it has resumed its own, so every such item that q still holds is a copy
+  that p has delivered or replays itself.
+* A tunnel of q whose last_good is at or after the header of p's tunnel
+  that q holds shows that the receiver has taken that header. From the
+  start of such a tunnel on, q sends every item of p's tunnel that it still
+  holds as an empty item, in its tunnel and in any replay on its own link.
+  An empty item is a tunnel header of plane p with last_good, tunnel_last
+  and outage zero in header slot 0 and the other slots zero. Outside a
+  count the receiver takes it as a header of no flits. Inside a count it is
+  counted on q as the next item, delivered nowhere, and ends the count,
+  because every item left is sent the same way. No other item of a count
+  of p's items is a non-void header of plane p, since a copy of a flit of p
+  that is a tunnel header names q.
+* A carrying plane that has parked a flit behind items it holds, and does
+  not send them as empty items, sends the abandoned tunnel's header,
+  wherever it sends it again, with tunnel_last set to the number of the
+  last flit it had tunneled, so the header announces only the items that
+  follow it.
+
+A tunnel header found among these tunneled flits, and the flits it
+announces, are counted on the other plane and not delivered, because they
+are flits of the returned plane that its resume has already delivered. The
+last flit of the enclosing tunnel ends such a run.
 
 5.9 Peer lost
 -------------

@@ -561,7 +561,7 @@ and carrier_both failed there only by their check for void items, because
 their numbers do not wrap, and carrier_again passed, so these three check
 the mechanism rather than reproduce a loss.
 
-Two more phases run alone in the same way, each from reset.
+Three more phases run alone in the same way, each from reset.
 
 * relink_in_tunnel. Plane 0 dies with about 130 flits of each side
   unacknowledged, its tunnels start on plane 1, and plane 0 trains again on
@@ -583,6 +583,20 @@ Two more phases run alone in the same way, each from reset.
   unit shows last good 0xFF, expected number 0 and nothing unacknowledged or
   open after the clear, each side's first sequenced flit on plane 0 is
   numbered 0, and no flit from before the clear is delivered.
+* carrier_cut_header. Plane 0 dies with about 120 flits of each side
+  unacknowledged and is tunneled on plane 1. Plane 1 dies at an offset
+  swept over side A's tunnel in steps of 10 cycles from a random first
+  offset, each in a run of its own, while pack still offers a plane-1 flit.
+  Plane 0 then comes back first, so the plane-0 tunnel is abandoned, plane
+  1 parks the offered flit behind the items it took, and the stand-in
+  requests plane 1's tunnel over plane 0 one cycle after the park. Plane 1
+  links once that tunnel is done. The parked flit must be delivered exactly
+  once, in order. A run hits the case when the receiver took the plane-0
+  header on plane 1's own link and not every item behind it, and the
+  carrier parked a flit while its tunnel was unfinished. The phase fails
+  unless some run hits it (11 of 17 runs in seed 1, 12 of 17 in seed 2).
+  Before the empty items every hit run lost the parked flit on both sides
+  (section 10.2).
 
 The checks are listed below.
 
@@ -660,8 +674,9 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      254 in phase 2 of every seed.
                      carrier_wrap, carrier_part,
                      carrier_both, carrier_again,
-                     relink_in_tunnel and peer_lost_clear
-                     pass, seeds 1 and 2
+                     relink_in_tunnel, peer_lost_clear
+                     and carrier_cut_header pass, seeds
+                     1 and 2
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
@@ -804,13 +819,27 @@ of its own behind the items it took. The header in its replay RAM still
 announces the full tunnel, so a receiver would count the parked flit as one
 of the header's items and drop it. The survivor therefore keeps the header's
 last_good plus the number of items taken, and once it has parked a flit
-behind held items it sends the header, when it is read again for a replay
-or for the other plane's tunnel, with tunnel_last set to that value. The
-header then announces exactly the items that follow it. The header counts
-as read only while it is unacknowledged, because its RAM address can hold a
-newer flit after that. A tunnel that goes on after an outage of its carrier
-never meets a park, since the hold keeps pack's flit out, so its header is
-sent as written.
+behind held items it sends the header, when it is read again for a replay,
+with tunnel_last set to that value. The header then announces exactly the
+items that follow it. The header counts as read only while it is
+unacknowledged, because its RAM address can hold a newer flit after that. A
+tunnel that goes on after an outage of its carrier never meets a park,
+since the hold keeps pack's flit out, so its header is sent as written.
+
+The cut header does not help a receiver that took the header before the
+carrier died, because the header is not sent again. The carrier therefore
+marks its held items as dropped when its own tunnel source starts from a
+number at or after the held header, which is the case in which the peer
+took it. From then on every read of a held item, for its tunnel or for a
+replay, returns an empty item in place of the RAM word: a tunnel header of
+the other plane with last_good, tunnel_last and outage zero (interface
+specification, section 5.8). The read flag is registered with the read,
+like the header's, and the select sits on the RAM output ahead of both
+readers. A dropped item is never sent as a void item. The mark is cleared
+with the held items by the next tunnel header taken, a link that starts
+empty or ``clear_i``. A tunnel that starts before the held header carries
+the header, cut if a flit is parked, and its items as nested copies. The
+receiver side of the rule is in section 10.3.
 
 Pack must build no further flit for a plane once the plane has parked,
 because a full window leaves room for one park only, and a second flit
@@ -835,7 +864,9 @@ stream, and passes each of them on ``sink_o`` with its number on the other
 plane, counting from last_good + 1. The header and these flits advance this
 plane's own receive count and ack like any in-order flit, and pulse
 ``dlv_wire_o``, but not ``dlv_valid_o``. ``sink_o.last`` marks the last
-tunneled flit, or comes alone with a header of no flits.
+tunneled flit, and comes alone with every tunnel header taken, because the
+start of this plane's tunnel ends the other plane's count of items it held
+(interface specification, section 5.8).
 
 ``sink_o`` is driven from the third stage, in the cycle of the decision, and
 ``sink_o.slots`` is ``dlv_slots_o``, which carries the forwarded flit in that
@@ -857,7 +888,15 @@ clear is counted. A tunneled flit that is itself a
 tunnel header (only possible after an outage of both planes, section 10.4) is
 counted and not delivered, and so are the flits it announces, since the other
 plane has replayed them directly since. The last flit of the enclosing
-tunnel ends such a run. The tunnel count follows the tunneled flits in the
+tunnel ends such a run, as does a tunnel header taken on the other plane.
+
+An empty item is a tunnel header that names the other plane and has a zero
+outage field. Met inside a run, on the wire or from ``tunnel_rx_i``, it is
+counted as the next item, is not passed on and ends the run, which pulses
+``sink_o.last``. Outside a run it is a header of no flits. The receiver
+takes the plane it belongs to from its parameter Plane, which
+thc_llr_core passes down. An assertion checks that an empty item ends the
+run it meets. The tunnel count follows the tunneled flits in the
 cycle of a resumed start too, is kept across a resumed link, and is cleared
 by a link that starts empty and by ``clear_i``.
 
@@ -894,7 +933,8 @@ with the sequence numbers of both planes from the training blocks
   its own flits from the peer's last good number. Route then freezes the
   other plane and tunnels it over the returned plane from the peer's last
   good number of that plane (``peer_last_good_o``). Tunneled flits of the
-  returned plane inside this stream are dropped as section 10.3 states.
+  returned plane inside this stream, as nested copies or as empty items
+  (section 10.2), are dropped as section 10.3 states.
 * When no tunnel had started, the first plane back resumes and route then
   tunnels the other plane from its peer's last good number.
 
