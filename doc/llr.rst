@@ -680,17 +680,23 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
-synth (thc_llr)      Slack +193.4 ps ideal clock, +19.5 ps  Slow corner,
+synth (thc_llr)      Slack +50.8 ps ideal clock, +12.3 ps   Slow corner,
                      layout estimate, 2083 ps period        480 MHz
 ==================== ====================================== ==================
 
 The synthesis figure was measured with ``make synth SYN_TOP=thc_llr
 SYN_F="rtl/common/common.f rtl/link/thc_llr.f"``, with the replay RAM on four
-256 x 256 macros. By the layout estimate the worst path runs from ``up_i``
-through the pacing select of the stage 2 slots (section 3) into the first
-CRC stage. The margin is small because ``up_i`` is timed as a port with an
-input delay of 417 ps, while in the plane it comes from a register of
-thc_train. The tunnel ports, ``tunnel_out_open_i`` among them, are timed as
+256 x 256 macros. By the layout estimate the worst path runs from the lane
+pacing (``tx_ready_i`` or ``up_i``) through the pacing select of the stage 2
+slots (section 3) into the first CRC stage. The margin is small because
+these are timed as ports with an input delay of 417 ps, while in the plane
+they come from registers. With an ideal clock the worst path runs from the
+next sequence number through the window compare into the ready flag. The
+design before the empty items gave +191.5 ps with an ideal clock and
++2.3 ps by the layout estimate in a run of the same day, so the window
+compare now meets the clock with less spare, and the read flag of the
+empty items is among the 200 worst endpoints at +298.5 ps, from
+``tunnel_valid_i``. The tunnel ports, ``tunnel_out_open_i`` among them, are timed as
 ports in the same way, and no path from them is among the 200 worst
 endpoints. That also holds for ``sink_o.valid``, which leaves the
 receiver's decision stage through the sequence compare, for ``dlv_slots_o``
@@ -700,8 +706,8 @@ the cover count of ``tunnel_rx_i``, which leaves the other plane from a
 register and reaches the carrier's void decision, whose result is
 registered in stage 1. None of the void or cover registers is among the 200
 worst endpoints. The figure moves between runs by tens of picoseconds
-(+4.8 ps, +16.4 ps, +29.8 ps and +18.2 ps by the layout estimate in earlier
-runs, the last before the void items).
+(+4.8 ps, +16.4 ps, +29.8 ps, +18.2 ps and +19.5 ps by the layout estimate
+in earlier runs, the fourth before the void items).
 
 10 Plane handoff
 ================
