@@ -534,8 +534,13 @@ was shown by a failing case or a failing path.
        parked flit on both sides. With them, dv/top runs ft2_nested_copy
        (seeds 51, 57, 58), ft3_stale_copy, ft3b_carrier_down,
        relink_tunnel, t2_kill_p0, t2_kill_p1, tunnel_p1 and both_back_cut0
-       pass on the full build, and relink_tunnel and lost_relink_01 on the
-       reduced build.
+       pass on the full build, and relink_tunnel, lost_relink_01 and
+       t2_kill_p1 on the reduced build. A copy of the design that sends
+       the held items in full fails the phase (308 errors, seed 1). A copy
+       in which the carrier's tunnel header does not end the count still
+       passes, because in no hit run had the receiver taken every item the
+       carrier held, so an empty item always ends the count first. That
+       case is reasoned, not tested.
    * - F-11
      - Plane 0 is taken down by an undecodable run and tunneled on plane 1
        under heavy traffic, and trains again while the last tunneled items

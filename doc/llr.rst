@@ -596,7 +596,10 @@ Three more phases run alone in the same way, each from reset.
   carrier parked a flit while its tunnel was unfinished. The phase fails
   unless some run hits it (11 of 17 runs in seed 1, 12 of 17 in seed 2).
   Before the empty items every hit run lost the parked flit on both sides
-  (section 10.2).
+  (section 10.2), and a copy of the design that sends the held items in
+  full fails the phase. In no run does the receiver take every item the
+  carrier held, so the end of the count at the carrier's own tunnel header
+  is not exercised here (a copy without it passes).
 
 The checks are listed below.
 
