@@ -9,6 +9,7 @@ epoch       induct_task
 tags        induct_task split_task
 wait        pdr_task
 wait_reach
+wait_ack_reach
 cover
 
 [options]
@@ -28,6 +29,9 @@ cover: depth 40
 wait_reach: mode bmc
 wait_reach: depth 40
 wait_reach: vcd_sim on
+wait_ack_reach: mode bmc
+wait_ack_reach: depth 40
+wait_ack_reach: vcd_sim on
 
 [engines]
 pdr_task: abc pdr
@@ -41,6 +45,7 @@ epoch: smtbmc yices
 tags: smtbmc bitwuzla
 cover: smtbmc yices
 wait_reach: abc bmc3
+wait_ack_reach: abc bmc3
 
 [script]
 # One property group per prove task, the cover task keeps them all. The
@@ -57,10 +62,12 @@ epoch: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CH
 tags: read_slang -DFORMAL -DTHC_ONCE_WINDOW_GIVEN=1 -DTHC_ONCE_ROWS_GIVEN=1 -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=1 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_LINK_BOUND=2 -DTHC_ONCE_PEER_BOUND=2 -DTHC_ONCE_DIE_BOUND=2 -DTHC_ONCE_RESTART_LATE=0 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_ack.sv thc_out_trk_intake.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_rows.sv thc_once_inv_rows_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_window.sv thc_once_window_bind.sv thc_once_formal.sv --top thc_once_formal
 wait: read_slang -DFORMAL -DTHC_ONCE_WINDOW_GIVEN=1 -DTHC_ONCE_TIMED -DTHC_ONCE_TAGS_GIVEN=1 -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=1 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_LINK_BOUND=2 -DTHC_ONCE_PEER_BOUND=2 -DTHC_ONCE_DIE_BOUND=2 -DTHC_ONCE_RESTART_LATE=0 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_ack.sv thc_out_trk_intake.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_window.sv thc_once_window_bind.sv thc_once_formal.sv --top thc_once_formal
 wait_reach: read_slang -DFORMAL -DTHC_ONCE_WINDOW_GIVEN=1 -DTHC_ONCE_TIMED -DTHC_ONCE_REACH -DTHC_ONCE_TAGS_GIVEN=1 -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_LINK_BOUND=2 -DTHC_ONCE_PEER_BOUND=2 -DTHC_ONCE_DIE_BOUND=2 -DTHC_ONCE_RESTART_LATE=0 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_ack.sv thc_out_trk_intake.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_window.sv thc_once_window_bind.sv thc_once_formal.sv --top thc_once_formal
+wait_ack_reach: read_slang -DFORMAL -DTHC_ONCE_WINDOW_GIVEN=1 -DTHC_ONCE_TIMED -DTHC_ONCE_REACH_ACK -DTHC_ONCE_TAGS_GIVEN=1 -DTHC_NO_ASSERT -DTHC_ONCE_CHECK_ONCE=0 -DTHC_ONCE_CHECK_LINK=0 -DTHC_ONCE_CHECK_EPOCH=0 -DTHC_ONCE_CHECK_WAIT=0 -DTHC_ONCE_ASSUME_REST=1 -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_LINK_BOUND=2 -DTHC_ONCE_PEER_BOUND=2 -DTHC_ONCE_DIE_BOUND=2 -DTHC_ONCE_RESTART_LATE=0 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_ack.sv thc_out_trk_intake.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_inv_tags.sv thc_once_inv_tags_bind.sv thc_once_window.sv thc_once_window_bind.sv thc_once_formal.sv --top thc_once_formal
 cover: read_slang -DFORMAL -DTHC_NO_ASSERT -DTHC_ONCE_TAG_W=3 -DTHC_ONCE_WATCH_ONE=1 -DTHC_ONCE_WATCH=thc_once_formal.watch_i -DTHC_ONCE_LINK_BOUND=2 -DTHC_ONCE_PEER_BOUND=2 -DTHC_ONCE_DIE_BOUND=2 -DTHC_ONCE_RESTART_LATE=0 -I common thc_pkg.sv thc_ram_1r1w.sv thc_txn_pkg.sv thc_fab_port_queue.sv thc_fab_port_lines.sv thc_out_trk_pkg.sv thc_out_trk_free.sv thc_out_trk_open.sv thc_out_trk_ack.sv thc_out_trk_intake.sv thc_out_trk_bank.sv thc_out_trk.sv thc_once_check.sv thc_once_bind.sv thc_once_formal.sv --top thc_once_formal
 prep -flatten -top thc_once_formal
 pdr_task: chformal -cover -remove
 wait_reach: chformal -cover -remove
+wait_ack_reach: chformal -cover -remove
 induct_task: chformal -cover -remove
 # The epoch invariants need only the free-row part of the row invariants.
 counts: chformal -remove thc_once_formal/u_out_trk.u_once_inv_rows.inv_* thc_once_formal/u_out_trk.u_once_inv_rows.inv_rows_* %d thc_once_formal/u_out_trk.u_once_inv_rows.inv_alloc_free %d

@@ -31,6 +31,8 @@ module thc_once_formal
     input logic     [     DatLanes-1:0][OutIdW-1:0] wb_index_i,
     input logic     [     RspLanes-1:0]             b2d_rsp_ready_i,
     input logic     [     DatLanes-1:0]             b2d_dat_ready_i,
+    // COMP_ACK lanes the die offers in the timed environment
+    input logic     [     RspLanes-1:0]             ack_valid_i,
     // link
     input logic     [   NumStreams-1:0]             pack_req_ready_i,
     input logic     [   NumStreams-1:0]             pack_rsp_ready_i,
@@ -64,6 +66,9 @@ module thc_once_formal
   fab_msg_t   [RspLanes-1:0] b2d_rsp;
   logic       [DatLanes-1:0] b2d_dat_valid;
   fab_dat_t   [DatLanes-1:0] b2d_dat;
+  logic       [RspLanes-1:0] ack_valid;
+  fab_msg_t   [RspLanes-1:0] ack;
+  logic       [RspLanes-1:0] ack_ready;
 
   always_comb begin
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
@@ -115,7 +120,6 @@ module thc_once_formal
   txn_dat_t [NumStreams-1:0][TxLanes-1:0] pack_wdat;
   logic     [NumStreams-1:0][RxLanes-1:0] unpack_rsp_ready;
   logic     [NumStreams-1:0]              unpack_rdat_ready;
-  logic     [  RspLanes-1:0]              ack_ready;
   logic                                   old_open;
   logic     [  OpenCntW-1:0]              old_count;
   logic     [  OpenCntW-1:0]              open_count;
@@ -132,8 +136,8 @@ module thc_once_formal
       .req_valid_i        (req_valid_i),
       .req_i              (req),
       .req_ready_o        (req_ready),
-      .ack_valid_i        ('0),
-      .ack_i              ('0),
+      .ack_valid_i        (ack_valid),
+      .ack_i              (ack),
       .ack_ready_o        (ack_ready),
       .wb_valid_i         (wb_valid_i),
       .wb_i               (wb),
@@ -174,6 +178,12 @@ module thc_once_formal
       .err_bad_msg_o      (err_bad_msg),
       .err_bad_mtype_o    (err_bad_mtype)
   );
+
+`ifndef THC_ONCE_TIMED
+  // the die sends no COMP_ACK
+  assign ack_valid = '0;
+  assign ack       = '0;
+`endif
 
   // ===========================================================================
   // Environment
@@ -230,14 +240,20 @@ module thc_once_formal
   // data queue within PeerBound cycles of the send, in any order, and the
   // link delivers each queue in order. The die takes each head of a die
   // queue within DieBound cycles and sends the lines in grant order, each
-  // within DieBound cycles of its grant. Pack takes each head within
-  // LinkBound cycles. A request is refused only from a peer loss on.
+  // within DieBound cycles of its grant. It sends the COMP_ACK of every
+  // completion that needs one, in completion order, each within DieBound
+  // cycles of taking the completion. Pack takes each head within LinkBound
+  // cycles. A request is refused only from a peer loss on.
   localparam int unsigned Entries = OutTrkEntries;
   localparam int unsigned LinkBound = `THC_ONCE_LINK_BOUND;
   localparam int unsigned PeerBound = `THC_ONCE_PEER_BOUND;
   localparam int unsigned DieBound = `THC_ONCE_DIE_BOUND;
   localparam int unsigned PeerCntW = $clog2(BankEntries + 1);
   localparam int unsigned LineCntW = $clog2(Entries + 1);
+  localparam int unsigned HeldAcks = DieRspDepth + DieDatDepth;
+  localparam int unsigned HeldCntW = $clog2(HeldAcks + 1);
+  localparam int unsigned HeldAgeW = $clog2(DieBound + 1);
+  localparam int unsigned PackWaitW = $clog2(LinkBound + 1);
 
   typedef logic [BankIdxW-1:0] local_t;
   typedef logic [OutIdW-1:0] index_t;
@@ -249,6 +265,12 @@ module thc_once_formal
   logic   [   Entries-1:0]                       queued_q;
   index_t [   Entries-1:0]                       line_q;
   logic   [  LineCntW-1:0]                       line_count_q;
+  fab_tag_t [HeldAcks-1:0]                       held_handle_q;
+  logic     [HeldAcks-1:0][   AddrW-1:0]         held_addr_q;
+  logic     [HeldAcks-1:0][HeldAgeW-1:0]         held_age_q;
+  logic     [HeldCntW-1:0]                       held_count_q;
+  logic                                          held_over_q;
+  logic     [NumStreams-1:0][PackWaitW-1:0]      ack_wait_q;
 
   // peer queues, one per stream for responses (0) and one for data (1)
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,6 +348,104 @@ module thc_once_formal
     end
   end
 
+  // COMP_ACKs the die holds, oldest first. A COMP needs one only for an
+  // upgrade, which the die knows from its own tag, so in this environment an
+  // upgrade always has the top tag bit set and no other request has. The
+  // queue has the room of both die queues, and die_acks_room checks that it
+  // never runs over.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_handle_q <= '0;
+      held_addr_q   <= '0;
+      held_age_q    <= '0;
+      held_count_q  <= '0;
+      held_over_q   <= 1'b0;
+    end else begin
+      fab_tag_t [HeldAcks-1:0]                handle;
+      logic     [HeldAcks-1:0][   AddrW-1:0]  addr;
+      logic     [HeldAcks-1:0][HeldAgeW-1:0]  age;
+      logic     [HeldCntW-1:0]                count;
+      logic                                   over;
+      logic     [RspLanes+DatLanes-1:0]       needs;
+      fab_msg_t [RspLanes+DatLanes-1:0]       done;
+      handle = held_handle_q;
+      addr   = held_addr_q;
+      count  = held_count_q;
+      over   = held_over_q;
+      for (int unsigned slot = 0; slot < HeldAcks; slot++) begin
+        age[slot] = (held_age_q[slot] == HeldAgeW'(DieBound)) ? held_age_q[slot]
+                                                              : held_age_q[slot] + 1'b1;
+      end
+
+      // sent and taken, from the head
+      for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+        if (ack_valid[lane] && ack_ready[lane]) begin
+          for (int unsigned slot = 0; slot + 1 < HeldAcks; slot++) begin
+            handle[slot] = handle[slot+1];
+            addr[slot]   = addr[slot+1];
+            age[slot]    = age[slot+1];
+          end
+          count = count - 1'b1;
+        end
+      end
+
+      // completions that carry a handle
+      for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+        needs[lane] = b2d_rsp_valid[lane] && b2d_rsp_ready_i[lane] && b2d_rsp[lane].op == FOP_COMP
+            && b2d_rsp[lane].tag[TagW-1];
+        done[lane] = b2d_rsp[lane];
+      end
+      for (int unsigned lane = 0; lane < DatLanes; lane++) begin
+        needs[RspLanes+lane] = b2d_dat_valid[lane] && b2d_dat_ready_i[lane]
+            && b2d_dat[lane].hdr.op == FOP_COMP_DATA;
+        done[RspLanes+lane] = b2d_dat[lane].hdr;
+      end
+      for (int unsigned lane = 0; lane < RspLanes + DatLanes; lane++) begin
+        if (needs[lane]) begin
+          if (count >= HeldCntW'(HeldAcks)) begin
+            over = 1'b1;
+          end else begin
+            handle[count] = done[lane].ack_id;
+            addr[count]   = AddrW'(done[lane].addr);
+            age[count]    = '0;
+            count         = count + 1'b1;
+          end
+        end
+      end
+
+      held_handle_q <= handle;
+      held_addr_q   <= addr;
+      held_age_q    <= age;
+      held_count_q  <= count;
+      held_over_q   <= over;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      ack_valid[lane]  = ack_valid_i[lane] && rst_ni && !init_q;
+      ack[lane]        = '0;
+      ack[lane].op     = FOP_COMP_ACK;
+      ack[lane].tag    = held_handle_q[lane];
+      ack[lane].addr   = line_addr_t'(held_addr_q[lane]);
+    end
+  end
+
+  // cycles a COMP_ACK has waited at the head of each link queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_wait_q <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (!pack_rsp_valid[stream][0] || pack_rsp_ready_i[stream]) begin
+          ack_wait_q[stream] <= '0;
+        end else if (ack_wait_q[stream] != PackWaitW'(LinkBound)) begin
+          ack_wait_q[stream] <= ack_wait_q[stream] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni && !init_q) begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -376,6 +496,34 @@ module thc_once_formal
       if (reject_i && !reject_q) begin
         assume (peer_lost_i);
       end
+      // die COMP_ACKs, lanes from lane 0, each lane the next held one
+      for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+        if (ack_valid_i[lane]) begin
+          assume (held_count_q > HeldCntW'(lane));
+        end
+        if (held_count_q > HeldCntW'(lane) && held_age_q[lane] >= HeldAgeW'(DieBound)) begin
+          assume (ack_valid_i[lane]);
+        end
+      end
+      for (int unsigned lane = 1; lane < RspLanes; lane++) begin
+        assume (ack_valid_i[lane-1] || !ack_valid_i[lane]);
+      end
+      for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
+        if (req_valid_i[lane]) begin
+          assume (req_tag_i[lane][TagW-1] == (req_op_i[lane] == 2'(FOP_UPGRADE)));
+        end
+      end
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (ack_wait_q[stream] >= PackWaitW'(LinkBound)) begin
+          assume (pack_rsp_ready_i[stream]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      die_acks_room : assert (!held_over_q);
     end
   end
 
@@ -396,6 +544,35 @@ module thc_once_formal
       reach_timed_done : assert (!(long_q && !u_out_trk.u_once_check.tag_open_q[0]));
 `else
       cover_timed_done : cover (long_q && !u_out_trk.u_once_check.tag_open_q[0]);
+`endif
+    end
+  end
+
+  // A handle of generation 0 given to the die comes back: its COMP_ACK is
+  // taken, the count of the generation falls back to zero and pack takes the
+  // COMP_ACK on to the link.
+  logic given_q;
+  logic ack_out;
+  always_comb begin
+    ack_out = 1'b0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      if (pack_rsp_valid[stream][0] && pack_rsp_ready_i[stream]) begin
+        ack_out = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      given_q <= 1'b0;
+    end else begin
+      given_q <= given_q || u_out_trk.u_ack.count_q[0] != '0;
+    end
+    if (rst_ni) begin
+`ifdef THC_ONCE_REACH_ACK
+      reach_ack_back : assert (!(given_q && u_out_trk.u_ack.count_q[0] == '0 && ack_out));
+`else
+      cover_ack_back : cover (given_q && u_out_trk.u_ack.count_q[0] == '0 && ack_out);
 `endif
     end
   end
