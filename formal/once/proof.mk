@@ -27,8 +27,9 @@ $(ONCE_PROOF_DIR)/src/thc_pkg.sv: $(THC_ROOT)/rtl/common/thc_pkg.sv $(THC_ROOT)/
 # task is abc pdr. Only a PASS is a proof, and an unbounded one. The target passes only
 # when all nine pass. A failed property, a time-out or an engine error fails
 # it. The tasks run one after the other, each under its own limit in
-# seconds. The wait task runs in the timed environment of the harness, and
-# its reach task shows a writeback completed there. The cover task shows a
+# seconds. The wait task runs in the timed environment of the harness, where
+# the die returns its COMP_ACKs. Its reach tasks show a writeback completed
+# there and a COMP_ACK handle returned. The cover task shows a
 # read answered across a failover and a request completed with ERR after a
 # peer loss.
 ONCE_TASKS  := link_window link_out link_rows link_die link_grant counts epoch tags wait

@@ -112,22 +112,22 @@ module thc_once_formal
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [NumStreams-1:0][TxLanes-1:0] pack_req_valid;
-  txn_msg_t [NumStreams-1:0][TxLanes-1:0] pack_req;
-  logic     [NumStreams-1:0][TxLanes-1:0] pack_rsp_valid;
-  txn_msg_t [NumStreams-1:0][TxLanes-1:0] pack_rsp;
-  logic     [NumStreams-1:0][TxLanes-1:0] pack_wdat_valid;
-  txn_dat_t [NumStreams-1:0][TxLanes-1:0] pack_wdat;
-  logic     [NumStreams-1:0][RxLanes-1:0] unpack_rsp_ready;
-  logic     [NumStreams-1:0]              unpack_rdat_ready;
-  logic                                   old_open;
-  logic     [  OpenCntW-1:0]              old_count;
-  logic     [  OpenCntW-1:0]              open_count;
-  logic                                   cleanup;
-  logic                                   err_unknown_id;
-  logic                                   err_bad_msg;
-  err_info_t                              err_unknown_info;
-  msg_type_e                              err_bad_mtype;
+  logic      [NumStreams-1:0][TxLanes-1:0] pack_req_valid;
+  txn_msg_t  [NumStreams-1:0][TxLanes-1:0] pack_req;
+  logic      [NumStreams-1:0][TxLanes-1:0] pack_rsp_valid;
+  txn_msg_t  [NumStreams-1:0][TxLanes-1:0] pack_rsp;
+  logic      [NumStreams-1:0][TxLanes-1:0] pack_wdat_valid;
+  txn_dat_t  [NumStreams-1:0][TxLanes-1:0] pack_wdat;
+  logic      [NumStreams-1:0][RxLanes-1:0] unpack_rsp_ready;
+  logic      [NumStreams-1:0]              unpack_rdat_ready;
+  logic                                    old_open;
+  logic      [  OpenCntW-1:0]              old_count;
+  logic      [  OpenCntW-1:0]              open_count;
+  logic                                    cleanup;
+  logic                                    err_unknown_id;
+  logic                                    err_bad_msg;
+  err_info_t                               err_unknown_info;
+  msg_type_e                               err_bad_mtype;
   /* verilator lint_on UNUSEDSIGNAL */
 
   thc_out_trk u_out_trk (
@@ -258,19 +258,19 @@ module thc_once_formal
   typedef logic [BankIdxW-1:0] local_t;
   typedef logic [OutIdW-1:0] index_t;
 
-  logic   [NumStreams-1:0][1:0][BankEntries-1:0] peer_slot_q;
-  local_t [NumStreams-1:0][1:0][BankEntries-1:0] peer_index_q;
-  logic   [NumStreams-1:0][1:0][BankEntries-1:0] peer_err_q;
-  logic   [NumStreams-1:0][1:0][   PeerCntW-1:0] peer_count_q;
-  logic   [   Entries-1:0]                       queued_q;
-  index_t [   Entries-1:0]                       line_q;
-  logic   [  LineCntW-1:0]                       line_count_q;
-  fab_tag_t [HeldAcks-1:0]                       held_handle_q;
-  logic     [HeldAcks-1:0][   AddrW-1:0]         held_addr_q;
-  logic     [HeldAcks-1:0][HeldAgeW-1:0]         held_age_q;
-  logic     [HeldCntW-1:0]                       held_count_q;
-  logic                                          held_over_q;
-  logic     [NumStreams-1:0][PackWaitW-1:0]      ack_wait_q;
+  logic     [NumStreams-1:0][          1:0][BankEntries-1:0] peer_slot_q;
+  local_t   [NumStreams-1:0][          1:0][BankEntries-1:0] peer_index_q;
+  logic     [NumStreams-1:0][          1:0][BankEntries-1:0] peer_err_q;
+  logic     [NumStreams-1:0][          1:0][   PeerCntW-1:0] peer_count_q;
+  logic     [   Entries-1:0]                                 queued_q;
+  index_t   [   Entries-1:0]                                 line_q;
+  logic     [  LineCntW-1:0]                                 line_count_q;
+  fab_tag_t [  HeldAcks-1:0]                                 held_handle_q;
+  logic     [  HeldAcks-1:0][    AddrW-1:0]                  held_addr_q;
+  logic     [  HeldAcks-1:0][ HeldAgeW-1:0]                  held_age_q;
+  logic     [  HeldCntW-1:0]                                 held_count_q;
+  logic                                                      held_over_q;
+  logic     [NumStreams-1:0][PackWaitW-1:0]                  ack_wait_q;
 
   // peer queues, one per stream for responses (0) and one for data (1)
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -361,13 +361,13 @@ module thc_once_formal
       held_count_q  <= '0;
       held_over_q   <= 1'b0;
     end else begin
-      fab_tag_t [HeldAcks-1:0]                handle;
-      logic     [HeldAcks-1:0][   AddrW-1:0]  addr;
-      logic     [HeldAcks-1:0][HeldAgeW-1:0]  age;
-      logic     [HeldCntW-1:0]                count;
-      logic                                   over;
-      logic     [RspLanes+DatLanes-1:0]       needs;
-      fab_msg_t [RspLanes+DatLanes-1:0]       done;
+      fab_tag_t [         HeldAcks-1:0]               handle;
+      logic     [         HeldAcks-1:0][   AddrW-1:0] addr;
+      logic     [         HeldAcks-1:0][HeldAgeW-1:0] age;
+      logic     [         HeldCntW-1:0]               count;
+      logic                                           over;
+      logic     [RspLanes+DatLanes-1:0]               needs;
+      fab_msg_t [RspLanes+DatLanes-1:0]               done;
       handle = held_handle_q;
       addr   = held_addr_q;
       count  = held_count_q;
@@ -423,11 +423,11 @@ module thc_once_formal
 
   always_comb begin
     for (int unsigned lane = 0; lane < RspLanes; lane++) begin
-      ack_valid[lane]  = ack_valid_i[lane] && rst_ni && !init_q;
-      ack[lane]        = '0;
-      ack[lane].op     = FOP_COMP_ACK;
-      ack[lane].tag    = held_handle_q[lane];
-      ack[lane].addr   = line_addr_t'(held_addr_q[lane]);
+      ack_valid[lane] = ack_valid_i[lane] && rst_ni && !init_q;
+      ack[lane]       = '0;
+      ack[lane].op    = FOP_COMP_ACK;
+      ack[lane].tag   = held_handle_q[lane];
+      ack[lane].addr  = line_addr_t'(held_addr_q[lane]);
     end
   end
 
@@ -548,11 +548,13 @@ module thc_once_formal
     end
   end
 
-  // A handle of generation 0 given to the die comes back: its COMP_ACK is
-  // taken, the count of the generation falls back to zero and pack takes the
-  // COMP_ACK on to the link.
+  // A handle of generation 0 given to the die comes back with no peer loss:
+  // its COMP_ACK is taken, the count of the generation falls back to zero
+  // and pack takes the COMP_ACK on to the link.
   logic given_q;
+  logic lost_seen_q;
   logic ack_out;
+
   always_comb begin
     ack_out = 1'b0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -564,15 +566,19 @@ module thc_once_formal
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      given_q <= 1'b0;
+      given_q     <= 1'b0;
+      lost_seen_q <= 1'b0;
     end else begin
-      given_q <= given_q || u_out_trk.u_ack.count_q[0] != '0;
+      given_q     <= given_q || u_out_trk.u_ack.count_q[0] != '0;
+      lost_seen_q <= lost_seen_q || peer_lost_i;
     end
     if (rst_ni) begin
 `ifdef THC_ONCE_REACH_ACK
-      reach_ack_back : assert (!(given_q && u_out_trk.u_ack.count_q[0] == '0 && ack_out));
+      reach_ack_back :
+      assert (!(given_q && !lost_seen_q && !peer_lost_i && u_out_trk.u_ack.count_q[0] == '0 && ack_out));
 `else
-      cover_ack_back : cover (given_q && u_out_trk.u_ack.count_q[0] == '0 && ack_out);
+      cover_ack_back :
+      cover (given_q && !lost_seen_q && !peer_lost_i && u_out_trk.u_ack.count_q[0] == '0 && ack_out);
 `endif
     end
   end
