@@ -304,14 +304,16 @@ other traffic can hold back the watched request's own answer or line.
 ==========  ==================================================================
 Bound       Rule
 ==========  ==================================================================
-L           Pack takes the message at the head of each link queue (request
-            and line) within L cycles
+L           Pack takes the message at the head of each link queue (request,
+            COMP_ACK and line) within L cycles
 P           The peer queues the answer to every message within P cycles of
             its send, in any order. The link delivers each stream's
             response and data queues in order
 D           The die takes the head of each die queue (response and data)
             within D cycles, and sends the lines in grant order, each within
-            D cycles of its grant
+            D cycles of its grant. It offers the COMP_ACK of every completion
+            that carries a handle within D cycles of taking the completion,
+            in completion order
 ==========  ==================================================================
 
 The bound is built from the life of one entry and from the stall of a die
@@ -491,12 +493,12 @@ older writeback of the stream waits there. The wait of a grant for a line
 place is therefore not reached in the proof, although the invariants count
 the places in the same way for every size.
 
-The die's COMP_ACK port is held idle, because an acknowledgement completes
-nothing here. It only lowers out_trk's count of the handles that the die
-holds. With the port idle the die returns no handle, so after eight peer
-losses out_trk waits for ever for the handles of the wrapped loss
-generation, and the wait property of the timed task does not hold past
-eight losses until the harness's die returns its COMP_ACKs. Lines are zero. The
+Outside the timed environment the die's COMP_ACK port is held idle,
+because an acknowledgement completes nothing. It only lowers out_trk's
+count of the handles that the die holds, which the other properties never
+read. In the timed environment the die returns every handle, because
+without them out_trk would wait for ever after eight peer losses for the
+handles of the wrapped loss generation. Lines are zero. The
 die uses 2-bit addresses, which reach both streams, and the plane of each
 request is free. Following one watched tag loses nothing, because the tag is
 free and out_trk treats every tag alike. The peer answers carry state I and
@@ -534,11 +536,26 @@ stream for responses and one for data, puts each owed answer into one of
 them within P cycles of its send, in any order, and offers the heads in
 order until out_trk takes them. The die sends its lines in the order of the
 grants it took. A request is refused only from a peer loss on, so a refused
-message is always one that the loss handles. These rules only remove
-behaviour from the free environment, so the other tasks, proved in the free
-environment, hold in the timed one. The reach task (wait_reach) shows that
-the timed rules leave runs in which a writeback of the watched tag waits
-eight cycles or more and then completes.
+message is always one that the loss handles.
+
+The die of the timed environment keeps the handle and address of every
+COMP_DATA and of every COMP of an upgrade that it takes, in a queue in
+completion order with room for 40, the places of both die queues. It offers
+them on its COMP_ACK lanes from the head, lane 0 first, and offers each one
+at the latest D cycles after taking its completion. The die knows an
+upgrade from its own tag. Since the harness's tags need not be unique, an
+upgrade there always carries the top tag bit and no other request does,
+which out_trk never reads. The assertion die_acks_room checks that the
+queue never runs over, because a die that could not keep a handle would
+break the rule rather than the design.
+
+These rules only remove behaviour from the free environment, so the other
+tasks, proved in the free environment, hold in the timed one. The reach task
+wait_reach shows that the timed rules leave runs in which a writeback of the
+watched tag waits eight cycles or more and then completes. The reach task
+wait_ack_reach shows a handle of generation 0 returned with no peer loss:
+the die's COMP_ACK is taken, out_trk's count of the generation falls back
+to zero and pack takes the COMP_ACK.
 
 The epoch group is proved in two tasks. The counts task proves the epoch
 invariants and the free-row part of the row invariants for one epoch, left
@@ -620,9 +637,10 @@ tags                            Proved, k-induction of depth 1, bitwuzla,
                                 685 s (699 s), of which the induction step
                                 took 636 s, within its 900 s limit
 wait                            Undecided, abc pdr stopped by its 1,200 s
-                                limit at frame 14, no counterexample,
-                                1,201 s (1,215 s)
-wait_reach                      Reached in 14 steps, abc bmc3, 80 s (97 s)
+                                limit at frame 8, no counterexample,
+                                1,202 s (1,223 s)
+wait_reach                      Reached in 14 steps, abc bmc3, 357 s (348 s)
+wait_ack_reach                  Reached in 13 steps, abc bmc3, 234 s (226 s)
 Cover of a read answered        Both reached, yices, 20 s (22 s)
 across an epoch change, and
 of an ERR completion after a
@@ -662,8 +680,14 @@ The wait task does not close. wait_bounded is bounded liveness written as a
 safety counter, and k-induction needs every open request's wait bounded by
 its progress: its place in its stream's request queue, the ages of the
 entries of its stream, of the messages and answers ahead of it in the link
-and peer queues, and the fill of the die queues. Those invariants are not
-written. In the timed environment no other traffic can pass the watched
+and peer queues, and the fill of the die queues. The COMP_ACKs add two
+more: the age of every handle in the die's queue, bounded by D and the
+drain of out_trk's COMP_ACK queues, and out_trk's count of each generation,
+equal to the handles of that generation in the die queues and the die's
+queue. None of these invariants is written. With the die returning its
+COMP_ACKs, abc pdr reaches frame 8 within 1,200 s, where it reached frame
+14 with the COMP_ACK port idle, and die_acks_room is undecided with
+wait_bounded. In the timed environment no other traffic can pass the watched
 request without limit. Each stream's request queue is served in order and
 allocates only in its own stream's bank, so the other stream never takes
 its entries. The link queues, the grant queues, the peer's answer queues,
@@ -672,6 +696,15 @@ response queue in the same cycle without arbitration, and each bank takes
 responses and data in turns when both wait. No change to the arbitration of
 out_trk was therefore made. This is argued from the design, because the
 proof is undecided.
+
+The derivation of B does not count one hold. After the eighth peer loss
+out_trk takes no answer until the die has returned every handle of the
+wrapped generation, and such a handle can still wait in a die queue when
+the recovery ends, if the eight losses came close together. The hold then
+lasts until the die has taken those completions and out_trk has taken their
+COMP_ACKs, at most about (Q + Qd) * (D + 1) + D cycles and the time the
+COMP_ACK queues need to take them. No trace shows a wait beyond B, and the
+bound is unchanged.
 
 The concurrent assertions of the checker are compiled into the top-level
 bench from ``formal/once/once_sim.f``, where the real link and peer must
