@@ -611,7 +611,7 @@ yices did not within 240 s.
 The results of the once tasks on the current design, with a request queue
 and a grant queue per stream, are given in the table below. Each is from its
 own run of the task under ``make formal-tasks FORMAL_ONLY=...``, with one or
-two tasks at a time on the shared machine at a load average of 1 to 12 on 8
+two tasks at a time on the shared machine at a load average of 1 to 16 on 8
 cores. A time is the clock time of the whole task, elaboration included,
 with its processor time in parentheses. The induction step of link_grant
 took 139 s and that of every other link task at most 13 s.
@@ -744,7 +744,7 @@ The run times in the table below were measured task by task under
 ``FORMAL_ONLY`` with one or two tasks at a time, on the shared machine at a
 load average of 30 to 45, so each task had well under one processor. They
 are not from one run of ``make formal``. The once rows were measured in the
-same way at a load average of 1 to 12 (section 4.5), and the equivalence
+same way at a load average of 1 to 16 (section 4.5), and the equivalence
 rows are from earlier runs of that proof (section 3). The
 handoff rows were measured with each task run alone in SymbiYosys, at most
 two at a time, at a load average of 40 to 60.
@@ -775,8 +775,9 @@ once-link-grant        Proved, unbounded                       173 s
 once-counts            Proved, unbounded                       25 s
 once-epoch             Proved, unbounded                       11 s
 once-tags              Proved, unbounded                       685 s
-once-wait              Undecided, XFAIL                        1,201 s
-once-wait-reach        Reached in 14 steps                     80 s
+once-wait              Undecided, XFAIL                        1,202 s
+once-wait-reach        Reached in 14 steps                     357 s
+once-wait-ack-reach    Reached in 13 steps                     234 s
 once-cover             Covers reached                          20 s
 equiv                  Equivalent                              21 s
 equiv-lane             Equivalent                              85 s
