@@ -15,20 +15,22 @@ COV_LINE_MIN   ?= 90
 COV_BRANCH_MIN ?= 90
 COVERAGE_JOBS  ?= $(TEST_JOBS)
 
-# Each build runs its own compiler jobs beside the COVERAGE_JOBS slots: its
-# compile is started without this make's job server, which it would
-# otherwise share with the runs. The top-level and mesh builds are the long
-# ones at the start and get more jobs. Module inlining is turned off, so
-# that every module is compiled once however often it is instantiated, and
-# the C++ is compiled with little optimization, because the build time
-# saved is far more than the run time lost. The top-level and mesh
-# testbenches also keep their tasks as functions, which read module
-# variables (IMPURE); inlined, every call of a register access is copied
-# into one function of 200,000 lines.
-COV_BUILD_JOBS     ?= 2
-COV_TOP_BUILD_JOBS ?= 3
-COV_BUILD_OPTS     ?= -fno-inline --output-split 20000 --output-split-cfuncs 2000 --output-groups 24 \
-                      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+# Each build compiles on its own jobs, started without this make's job
+# server, which it would otherwise share with the runs. Loops are kept rolled
+# (--unroll-count 1): unrolled with line coverage, the lane testbench's
+# checking loops made one function of 670,000 lines (40 MB of C++) that the
+# compiler had not finished after 72 minutes. Unrolling adds no coverage
+# point, it only copies the counters. Module inlining is turned off, so that
+# every module is compiled once however often it is instantiated. The
+# top-level and mesh testbenches also keep their tasks as functions, which
+# read module variables (IMPURE); inlined, every call of a register access
+# is copied into one function of 35 MB. The C++ is compiled at -O1, and its
+# constructors at -O0: the default -Os took the lane build from 48 s to 69 s
+# and saved 1 s of its 9 s run.
+COV_BUILD_JOBS     ?= 1
+COV_TOP_BUILD_JOBS ?= 1
+COV_BUILD_OPTS     ?= -fno-inline --unroll-count 1 --output-split 20000 --output-split-cfuncs 2000 \
+                      --output-groups 24 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 cov_jobs = $(if $(filter top_reduced mesh_reduced,$1),$(COV_TOP_BUILD_JOBS),$(COV_BUILD_JOBS))
 COV_TASK_OPTS  ?= -fno-inline-funcs -Wno-IMPURE
 COV_REDUCED_NOTE := the top-level and mesh runs and so every cover point are on the reduced build \
@@ -111,14 +113,18 @@ cov_field = $(word $2,$(subst :, ,$1))
 # target1, dr1_wb_burst and replay_full are left out: their checks hold the
 # full build's figures (90% of data slots busy, 256 dirty lines before the
 # burst, 255 unacknowledged flits within 2,000 cycles), which the reduced
-# build's smaller trackers do not reach in either simulator.
+# build's smaller trackers do not reach in either simulator. Of the credit
+# runs only credit_snp is taken, because the others stop at once on the
+# reduced build with their class out of reach.
 COV_TOP_RUNS ?= smoke:1 random:2 latency:4 reset_mid_traffic:7 reset_peer_mid:62 \
                 retrain_mid:64 plane_disable_mid:69 dr2_snp_id_reuse:9 \
                 t2_kill_p0:31 t2_kill_p1:32 t2_kill_one_way:33 restore:34 snoop_race_failover:36 \
                 wb_snoop_failover:38 retrain_replay:39 both_down_report:40 peer_lost:44 \
                 recovery_timeout:45 prelink:46 ft4_snoop_retry:50 ft3_stale_copy:52 \
                 ft3b_carrier_down:54 ft5_retry_order:53 hold_stream1:65 retry_meets_answer:66 \
-                kill_slow_detect:67 both_back_cut0:55
+                kill_slow_detect:67 both_back_cut0:55 credit_snp:82 err_rsp:86 replay_limit:87 \
+                lane_train:88 lane_detect:89 snoop_retry_planes:90 tunnel_p1:91 sr8_apb:92 \
+                sr8_det_zero:93 err_log:101
 COV_MESH_RUNS ?= lane_faults:3:+fault_ppm=100000 random:1 plane_kill:2 reset_socket:4
 COV_LINK_RUNS ?= clean:1 flips:2 heavy:4 wrap:6 ones1:7 ones100:8 trans:9 reverse:10 reset:11 first:13 \
                  kill:14 killzero:15 nak:21 masked:23:+lane=9 masked_rows:25:+lane=3 stuck:37:+lane=0 \
@@ -190,11 +196,13 @@ cov-report:
 	  build=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; \
 	  log=$(COV_DIR)/$$build/$$name.log; \
 	  rc=$$(cut -d' ' -f1 $(COV_DIR)/$$build/$$name.rc 2>/dev/null); \
-	  known=$$(grep -v '^#' $(COV_KNOWN) | grep -c "^$$build:$$name " || true); \
+	  expect=$$(awk -v key="$$build:$$name" '/^[^ #]/ { listed = ($$1 == key) } \
+	    listed && $$1 == "expect" { sub(/^ *expect /, ""); print; exit }' $(COV_KNOWN)); \
+	  last=$$(grep '^FAIL' $$log 2>/dev/null | tail -n 1); \
 	  if [ "$$rc" = 0 ] && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
-	    if [ $$known -ne 0 ]; then echo "XPASS $$build $$name: listed in $(notdir $(COV_KNOWN)) but passes"; status=1; fi; \
-	  elif [ $$known -ne 0 ]; then \
-	    echo "XFAIL $$build $$name: known issue, exit $${rc:-none}"; \
+	    if [ -n "$$expect" ]; then echo "XPASS $$build $$name: listed in $(notdir $(COV_KNOWN)) but passes"; status=1; fi; \
+	  elif [ -n "$$expect" ] && [ -n "$$rc" ] && [ "$$rc" != 0 ] && printf '%s\n' "$$last" | grep -Eqx -- "$$expect"; then \
+	    echo "XFAIL $$build $$name: known issue, $$last"; \
 	  else \
 	    echo "FAIL $$build $$name: exit $${rc:-none}, see $$log"; status=1; \
 	  fi; \
