@@ -101,7 +101,10 @@ module thc_snp_retry
 
   // intake
   logic       [   SnpBanks-1:0]                  bank_alloc;
-  fab_msg_t   [ NumStreams-1:0]                  in_head;
+  logic       [   SnpBanks-1:0]                  commit;
+  logic       [   SnpBanks-1:0][SnpBankRowW-1:0] commit_row;
+  fab_msg_t   [ NumStreams-1:0]                  commit_head;
+  epoch_t                                        commit_epoch;
   logic       [ NumStreams-1:0]                  new_valid;
   txn_msg_t   [ NumStreams-1:0]                  new_msg;
   logic       [ NumStreams-1:0]                  refuse_valid;
@@ -131,6 +134,7 @@ module thc_snp_retry
   home_rec_t  [   SnpBanks-1:0]                  home_wdata;
 
   // sweep
+  logic       [   SnpBanks-1:0]                  due_next;
   logic       [   SnpBanks-1:0]                  due_q;
   logic       [   SnpBanks-1:0]                  answered;
   logic       [   SnpBanks-1:0]                  rewritten;
@@ -221,11 +225,14 @@ module thc_snp_retry
       .id_avail_i    (id_avail),
       .id_row_i      (id_row),
       .gen_i         (gen_q),
-      .retry_write_i (due_q),
+      .retry_next_i  (due_next),
       .snp_room_i    (snp_room),
       .die_rsp_room_i(die_rsp_room),
       .bank_alloc_o  (bank_alloc),
-      .head_o        (in_head),
+      .commit_o      (commit),
+      .commit_row_o  (commit_row),
+      .commit_head_o (commit_head),
+      .commit_epoch_o(commit_epoch),
       .new_valid_o   (new_valid),
       .new_msg_o     (new_msg),
       .refuse_valid_o(refuse_valid),
@@ -248,6 +255,8 @@ module thc_snp_retry
       .take_o             (ans_take),
       .take_bank_o        (take_bank),
       .take_row_o         (take_row),
+      .commit_i           (commit),
+      .commit_row_i       (commit_row),
       .active_i           (active_q),
       .gen_i              (gen_q),
       .epoch_i            (epoch_q),
@@ -269,9 +278,9 @@ module thc_snp_retry
       .rst_ni       (rst_ni),
       .cleanup_i    (cleanup_q),
       .cfg_timeout_i(cfg_timeout_i),
-      .bank_alloc_i (bank_alloc),
-      .id_row_i     (id_row),
-      .head_i       (in_head),
+      .commit_i     (commit),
+      .commit_row_i (commit_row),
+      .commit_head_i(commit_head),
       .active_i     (active_q),
       .gen_i        (gen_q),
       .epoch_i      (epoch_q),
@@ -279,6 +288,7 @@ module thc_snp_retry
       .held_i       (held_q),
       .held_msg_i   (held_msg_q),
       .snp_room_i   (snp_room),
+      .due_next_o   (due_next),
       .due_o        (due_q),
       .answered_o   (answered),
       .rewritten_o  (rewritten),
@@ -346,6 +356,9 @@ module thc_snp_retry
     end
   end
 
+  // A new ID takes its state in the commit cycle, one cycle after it leaves
+  // the free list, to keep the die snoop path off the per-row enables. Its
+  // snoop leaves in that cycle, so no answer to it can be checked before.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q  <= '0;
@@ -354,11 +367,11 @@ module thc_snp_retry
       epoch_q   <= '0;
     end else begin
       for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
-        if (bank_alloc[bank]) begin
-          active_q[bank][id_row[bank]]  <= 1'b1;
-          gen_q[bank][id_row[bank]]     <= !gen_q[bank][id_row[bank]];
-          epoch_q[bank][id_row[bank]]   <= epoch_i;
-          expired_q[bank][id_row[bank]] <= 1'b0;
+        if (commit[bank]) begin
+          active_q[bank][commit_row[bank]]  <= 1'b1;
+          gen_q[bank][commit_row[bank]]     <= !gen_q[bank][commit_row[bank]];
+          epoch_q[bank][commit_row[bank]]   <= commit_epoch;
+          expired_q[bank][commit_row[bank]] <= 1'b0;
         end
         if (fire[bank]) begin
           epoch_q[bank][due_row_q[bank]]   <= next_epoch[bank];
@@ -382,8 +395,8 @@ module thc_snp_retry
 
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
-      home_wdata[bank].addr = in_head[bank/2].addr;
-      home_wdata[bank].tag  = in_head[bank/2].tag;
+      home_wdata[bank].addr = commit_head[bank/2].addr;
+      home_wdata[bank].tag  = commit_head[bank/2].tag;
     end
   end
 
@@ -428,8 +441,8 @@ module thc_snp_retry
         .Width($bits(home_rec_t))
     ) u_home (
         .clk_i  (clk_i),
-        .we_i   (bank_alloc[bank]),
-        .waddr_i(id_row[bank]),
+        .we_i   (commit[bank]),
+        .waddr_i(commit_row[bank]),
         .wdata_i(home_wdata[bank]),
         .re_i   (home_re[bank]),
         .raddr_i(home_raddr[bank]),
@@ -460,7 +473,9 @@ module thc_snp_retry
   // ===========================================================================
 
   // An ID is old from the first epoch change after its last send until it
-  // is sent again or freed. Its own epoch no longer follows route's.
+  // is sent again or freed. Its own epoch no longer follows route's. A new
+  // ID carries the epoch of its allocation cycle, so it is old at once when
+  // the epoch moves in its commit cycle.
   assign epoch_moved = epoch_i != route_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,9 +489,11 @@ module thc_snp_retry
           if (epoch_moved) begin
             old_q[bank][row] <= 1'b1;
           end
-          if ((bank_alloc[bank] && id_row[bank] == SnpBankRowW'(row)) ||
-              (fire[bank] && due_row_q[bank] == SnpBankRowW'(row))) begin
+          if (fire[bank] && due_row_q[bank] == SnpBankRowW'(row)) begin
             old_q[bank][row] <= 1'b0;
+          end
+          if (commit[bank] && commit_row[bank] == SnpBankRowW'(row)) begin
+            old_q[bank][row] <= epoch_moved;
           end
         end
       end
@@ -571,15 +588,34 @@ module thc_snp_retry
   // the due row's answer check in the sweep agrees with the answer lookup
   for (genvar bank = 0; bank < SnpBanks; bank++) begin : g_check
     logic [1:0] hit;
+    logic [1:0] used;
     logic       accepted;
+    logic       old_read_q;
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
       assign hit[lane] = ans_accept[lane] && ans_bank[lane] == SnpBankW'(bank) &&
                          ans_row[lane] == due_row_q[bank];
+      assign used[lane] = ans_accept[lane] && ans_bank[lane] == SnpBankW'(bank);
     end
     assign accepted = |hit;
 
+    // a home record read in the commit cycle of its row is never used
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        old_read_q <= 1'b0;
+      end else begin
+        old_read_q <= home_re[bank] && commit[bank] && home_raddr[bank] == commit_row[bank];
+      end
+    end
+
+    `THC_ASSERT(snp_retry_old_record_unused, old_read_q |-> used == '0 && !walk_q[bank], clk_i,
+                rst_ni)
+
     `THC_ASSERT(snp_retry_alloc_free, bank_alloc[bank] |-> !active_q[bank][id_row[bank]], clk_i,
                 rst_ni)
+    `THC_ASSERT(snp_retry_commit_free, commit[bank] |-> !active_q[bank][commit_row[bank]], clk_i,
+                rst_ni)
+    `THC_ASSERT(snp_retry_commit_not_retired, commit[bank] |-> !id_free[bank][commit_row[bank]],
+                clk_i, rst_ni)
     `THC_ASSERT(snp_retry_due_answered,
                 due_q[bank] && !rewritten[bank] && active_q[bank][due_row_q[bank]] |->
                 answered[bank] == accepted,
@@ -593,6 +629,7 @@ module thc_snp_retry
               rst_ni)
   `THC_ASSERT(snp_retry_no_accept_in_cleanup, cleanup_q |-> ans_accept == '0, clk_i, rst_ni)
   `THC_ASSERT(snp_retry_take_not_walk, ans_take != '0 |-> !walk_step, clk_i, rst_ni)
+  `THC_ASSERT(snp_retry_commit_not_walk, commit != '0 |-> !walk_step && !cleanup_q, clk_i, rst_ni)
   `THC_ASSERT_KNOWN(snp_retry_valid_known, {peer_lost_i, reject_i}, clk_i, rst_ni)
 
 endmodule

@@ -31,6 +31,9 @@ module thc_snp_retry_answer
     output logic       [           1:0]                  take_o,
     output logic       [           1:0][   SnpBankW-1:0] take_bank_o,
     output logic       [           1:0][SnpBankRowW-1:0] take_row_o,
+    // new IDs whose home records are written this cycle
+    input  logic       [  SnpBanks-1:0]                  commit_i,
+    input  logic       [  SnpBanks-1:0][SnpBankRowW-1:0] commit_row_i,
     // ID state
     input  logic       [  SnpBanks-1:0][SnpBankRows-1:0] active_i,
     input  logic       [  SnpBanks-1:0][SnpBankRows-1:0] gen_i,
@@ -60,6 +63,8 @@ module thc_snp_retry_answer
   logic       [1:0] ans_take;
   logic       [1:0] ans_accept;
   logic       [1:0] ans_stale;
+  logic       [1:0] early;
+  logic       [1:0] early_q;
   logic       [1:0] held_q;
   txn_msg_t   [1:0] held_msg_q;
   logic       [1:0] held_stream_q;
@@ -96,11 +101,16 @@ module thc_snp_retry_answer
     unpack_rsp_ready_o[rsp_pick][0] = ans_take[1];
   end
 
+  // An answer taken in the commit cycle of its ID reads the record of the
+  // ID's last generation, and cannot answer the new snoop, which leaves in
+  // that cycle. It is marked, and dropped as stale in its check cycle.
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      take_o[lane]      = ans_take[lane];
+      take_o[lane] = ans_take[lane];
       take_bank_o[lane] = snp_bank(ans_msg[lane].body.id_a[SnpIdW-1:0]);
-      take_row_o[lane]  = snp_row(ans_msg[lane].body.id_a[SnpIdW-1:0]);
+      take_row_o[lane] = snp_row(ans_msg[lane].body.id_a[SnpIdW-1:0]);
+      early[lane]       = commit_i[take_bank_o[lane]] &&
+                          commit_row_i[take_bank_o[lane]] == take_row_o[lane];
     end
   end
 
@@ -119,7 +129,7 @@ module thc_snp_retry_answer
       fits = answer_fits(held_msg_q[lane], lane, gen_i[bank_o[lane]][row_o[lane]],
                          epoch_i[bank_o[lane]][row_o[lane]]);
       match = held_msg_q[lane].body.id_a[IdW-1:SnpIdW] == '0 &&
-              active_i[bank_o[lane]][row_o[lane]] && fits;
+              active_i[bank_o[lane]][row_o[lane]] && fits && !early_q[lane];
       // an answer held when the walk starts is dropped, the walk closes its ID
       ans_accept[lane] = held_q[lane] && match && !cleanup_i;
       ans_stale[lane] = held_q[lane] && !match && !cleanup_i;
@@ -146,6 +156,7 @@ module thc_snp_retry_answer
 
   always_ff @(posedge clk_i) begin
     held_msg_q          <= ans_msg;
+    early_q             <= early;
     held_stream_q       <= ans_stream;
     held_line_q         <= unpack_rdat_i[dat_pick].data;
     ack_msg_q           <= '0;

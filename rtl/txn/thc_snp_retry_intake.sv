@@ -5,7 +5,9 @@
 `include "thc_assert.svh"
 
 // Each stream has its own input queue and allocates from its own two banks,
-// so both streams can allocate an ID in the same cycle.
+// so both streams can allocate an ID in the same cycle. The allocation takes
+// the ID from its free list at once and writes the ID's state and records in
+// the next cycle, the commit cycle, from registers.
 module thc_snp_retry_intake
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -25,13 +27,16 @@ module thc_snp_retry_intake
     input  logic     [  SnpBanks-1:0]                  id_avail_i,
     input  logic     [  SnpBanks-1:0][SnpBankRowW-1:0] id_row_i,
     input  logic     [  SnpBanks-1:0][SnpBankRows-1:0] gen_i,
-    input  logic     [  SnpBanks-1:0]                  retry_write_i,
+    input  logic     [  SnpBanks-1:0]                  retry_next_i,
     input  logic     [NumStreams-1:0]                  snp_room_i,
     input  logic                                       die_rsp_room_i,
     // allocation
     output logic     [  SnpBanks-1:0]                  bank_alloc_o,
-    output fab_msg_t [NumStreams-1:0]                  head_o,
     // one cycle later
+    output logic     [  SnpBanks-1:0]                  commit_o,
+    output logic     [  SnpBanks-1:0][SnpBankRowW-1:0] commit_row_o,
+    output fab_msg_t [NumStreams-1:0]                  commit_head_o,
+    output epoch_t                                     commit_epoch_o,
     output logic     [NumStreams-1:0]                  new_valid_o,
     output txn_msg_t [NumStreams-1:0]                  new_msg_o,
     output logic     [NumStreams-1:0]                  refuse_valid_o,
@@ -106,23 +111,22 @@ module thc_snp_retry_intake
   // ===========================================================================
 
   // A stream allocates in its even bank unless that bank is empty or its
-  // sweep record is rewritten by a retry this cycle, and else in its odd bank.
+  // sweep record is rewritten by a retry in the commit cycle, and else in its
+  // odd bank.
   always_comb begin
     bank_alloc_o = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       logic [SnpBankW-1:0] bank;
-      in_half[stream] = !(id_avail_i[2*stream] && !retry_write_i[2*stream]);
+      in_half[stream] = !(id_avail_i[2*stream] && !retry_next_i[2*stream]);
       bank = {1'(stream), in_half[stream]};
       in_alloc[stream] = in_head_valid[stream] && !reject_i && id_avail_i[bank] &&
-                         !retry_write_i[bank] && snp_room_i[stream];
+                         !retry_next_i[bank] && snp_room_i[stream];
       in_refuse[stream] = in_head_valid[stream] && reject_i && die_rsp_room_i;
       if (in_alloc[stream]) begin
         bank_alloc_o[bank] = 1'b1;
       end
     end
   end
-
-  assign head_o = in_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,8 +151,18 @@ module thc_snp_retry_intake
   end
 
   // ===========================================================================
-  // Stage 1
+  // Commit cycle
   // ===========================================================================
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
+      commit_o[bank]     = alloc_q[bank/2] && alloc_half_q[bank/2] == 1'(bank % 2);
+      commit_row_o[bank] = alloc_row_q[bank/2];
+    end
+  end
+
+  assign commit_head_o  = in_msg_q;
+  assign commit_epoch_o = in_epoch_q;
 
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin

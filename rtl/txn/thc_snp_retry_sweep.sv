@@ -11,7 +11,9 @@
 // the due stage in the cycle before its expiry, and the retry stage sends the
 // retry exactly SNP_TIMEOUT + 1 cycles after the issue. An answer checked in
 // the cycle of the retry stage wins. The read starts one row ahead, so row 0
-// is at the due stage in the first cycle after reset.
+// is at the due stage in the first cycle after reset. A new ID's record is
+// written in its commit cycle, one cycle after the allocation, with the
+// allocation cycle as its issue time.
 module thc_snp_retry_sweep
   import thc_pkg::*;
   import thc_txn_pkg::*;
@@ -22,10 +24,10 @@ module thc_snp_retry_sweep
     input  logic                                       rst_ni,
     input  logic                                       cleanup_i,
     input  logic     [  TimeoutW-1:0]                  cfg_timeout_i,
-    // allocation
-    input  logic     [  SnpBanks-1:0]                  bank_alloc_i,
-    input  logic     [  SnpBanks-1:0][SnpBankRowW-1:0] id_row_i,
-    input  fab_msg_t [NumStreams-1:0]                  head_i,
+    // commit of new IDs
+    input  logic     [  SnpBanks-1:0]                  commit_i,
+    input  logic     [  SnpBanks-1:0][SnpBankRowW-1:0] commit_row_i,
+    input  fab_msg_t [NumStreams-1:0]                  commit_head_i,
     // ID state
     input  logic     [  SnpBanks-1:0][SnpBankRows-1:0] active_i,
     input  logic     [  SnpBanks-1:0][SnpBankRows-1:0] gen_i,
@@ -35,7 +37,8 @@ module thc_snp_retry_sweep
     input  logic     [           1:0]                  held_i,
     input  txn_msg_t [           1:0]                  held_msg_i,
     input  logic     [NumStreams-1:0]                  snp_room_i,
-    // retry stage
+    // retry stage, and its banks one cycle ahead
+    output logic     [  SnpBanks-1:0]                  due_next_o,
     output logic     [  SnpBanks-1:0]                  due_o,
     output logic     [  SnpBanks-1:0]                  answered_o,
     output logic     [  SnpBanks-1:0]                  rewritten_o,
@@ -52,6 +55,7 @@ module thc_snp_retry_sweep
 
   // time
   logic       [     StampW-1:0]                  now_q;
+  logic       [     StampW-1:0]                  prev_q;
   logic       [     StampW-1:0]                  due_step_q;
   logic       [      SlotW-1:0]                  slot_step_q;
   logic       [      SlotW-1:0]                  slot_fwd_q;
@@ -60,15 +64,23 @@ module thc_snp_retry_sweep
   logic                                          due_fwd_q;
   logic       [     StampW-1:0]                  expect_q;
   logic                                          window_fwd_q;
+  logic       [      SlotW-1:0]                  slot_aged_q;
+  logic                                          due_aged_q;
+  logic                                          window_aged_q;
 
   // sweep
   logic       [SnpBankRowW-1:0]                  sweep_q;
   sweep_rec_t [   SnpBanks-1:0]                  sweep_rdata;
   logic       [SnpBankRowW-1:0]                  timer_row_q;
   logic       [   SnpBanks-1:0]                  write_q;
+  logic       [   SnpBanks-1:0]                  write_new_q;
   logic       [   SnpBanks-1:0][SnpBankRowW-1:0] write_row_q;
   sweep_rec_t [   SnpBanks-1:0]                  write_rec_q;
+  sweep_rec_t [   SnpBanks-1:0]                  commit_rec;
   sweep_rec_t [   SnpBanks-1:0]                  timer_rec;
+  logic       [   SnpBanks-1:0]                  fresh;
+  logic       [   SnpBanks-1:0]                  written;
+  logic       [   SnpBanks-1:0]                  aged;
   logic       [   SnpBanks-1:0]                  overdue;
   logic       [   SnpBanks-1:0][     StampW-1:0] to_due;
   logic       [   SnpBanks-1:0]                  window;
@@ -97,6 +109,7 @@ module thc_snp_retry_sweep
   logic       [   SnpBanks-1:0]                  due;
   logic       [   SnpBanks-1:0][SnpBankRowW-1:0] due_row;
   logic       [   SnpBanks-1:0]                  due_q;
+  logic       [   SnpBanks-1:0]                  wheel_q;
   logic       [   SnpBanks-1:0][SnpBankRowW-1:0] due_row_q;
   sweep_rec_t [   SnpBanks-1:0]                  due_rec_q;
   logic       [   SnpBanks-1:0]                  due_gen_q;
@@ -128,25 +141,33 @@ module thc_snp_retry_sweep
   // the issue time of an ID whose expiry is the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q        <= '0;
-      ring_q       <= SnpBankRows'(1);
-      due_step_q   <= '0;
-      due_base_q   <= '0;
-      expect_q     <= '0;
-      slot_step_q  <= '0;
-      slot_fwd_q   <= '0;
-      due_fwd_q    <= 1'b0;
-      window_fwd_q <= 1'b0;
+      now_q         <= '0;
+      prev_q        <= '0;
+      ring_q        <= SnpBankRows'(1);
+      due_step_q    <= '0;
+      due_base_q    <= '0;
+      expect_q      <= '0;
+      slot_step_q   <= '0;
+      slot_fwd_q    <= '0;
+      due_fwd_q     <= 1'b0;
+      window_fwd_q  <= 1'b0;
+      slot_aged_q   <= '0;
+      due_aged_q    <= 1'b0;
+      window_aged_q <= 1'b0;
     end else begin
-      now_q        <= now_q + 1'b1;
-      ring_q       <= {ring_q[SnpBankRows-2:0], ring_q[SnpBankRows-1]};
-      due_step_q   <= StampW'(2) - StampW'(cfg_timeout_i);
-      due_base_q   <= now_q + due_step_q;
-      expect_q     <= due_base_q;
-      slot_step_q  <= SlotW'(cfg_timeout_i) - 1'b1;
-      slot_fwd_q   <= SlotW'(now_q) + slot_step_q;
-      due_fwd_q    <= cfg_timeout_i <= TimeoutW'(2);
+      now_q <= now_q + 1'b1;
+      prev_q <= now_q;
+      ring_q <= {ring_q[SnpBankRows-2:0], ring_q[SnpBankRows-1]};
+      due_step_q <= StampW'(2) - StampW'(cfg_timeout_i);
+      due_base_q <= now_q + due_step_q;
+      expect_q <= due_base_q;
+      slot_step_q <= SlotW'(cfg_timeout_i) - 1'b1;
+      slot_fwd_q <= SlotW'(now_q) + slot_step_q;
+      due_fwd_q <= cfg_timeout_i <= TimeoutW'(2);
       window_fwd_q <= cfg_timeout_i >= TimeoutW'(4) && cfg_timeout_i <= TimeoutW'(SnpBankRows + 3);
+      slot_aged_q <= SlotW'(prev_q) + slot_step_q;
+      due_aged_q <= cfg_timeout_i <= TimeoutW'(3);
+      window_aged_q <= cfg_timeout_i >= TimeoutW'(5) && cfg_timeout_i <= TimeoutW'(SnpBankRows + 4);
     end
   end
 
@@ -154,11 +175,19 @@ module thc_snp_retry_sweep
   // Issue times
   // ===========================================================================
 
-  // sweep record writes: allocation, or a retry
+  // Sweep record writes: a new ID in its commit cycle, or a retry. A new ID
+  // was issued in the cycle before its commit.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
-      sweep_we[bank] = bank_alloc_i[bank] || fire[bank];
-      sweep_waddr[bank] = fire[bank] ? due_row_q[bank] : id_row_i[bank];
+      commit_rec[bank] = '{
+          stamp: prev_q,
+          retries: '0,
+          addr: commit_head_i[bank/2].addr,
+          inv: commit_head_i[bank/2].op == FOP_SNP_INV,
+          stream: 1'(bank / 2)
+      };
+      sweep_we[bank] = commit_i[bank] || fire[bank];
+      sweep_waddr[bank] = fire[bank] ? due_row_q[bank] : commit_row_i[bank];
       sweep_wdata[bank] = fire[bank] ?
       '{
           stamp: now_q,
@@ -167,14 +196,7 @@ module thc_snp_retry_sweep
           inv: due_rec_q[bank].inv,
           stream: due_rec_q[bank].stream
       }
-      :
-      '{
-          stamp: now_q,
-          retries: '0,
-          addr: head_i[bank/2].addr,
-          inv: head_i[bank/2].op == FOP_SNP_INV,
-          stream: 1'(bank / 2)
-      };
+      : commit_rec[bank];
     end
   end
 
@@ -226,22 +248,39 @@ module thc_snp_retry_sweep
   // ===========================================================================
 
   // A write in the cycle of the read is not seen by it, so its record is
-  // forwarded. That stamp is exactly two cycles old at the due stage. An ID
-  // is overdue when it is no cycles from being due, which holds while its
-  // time since issue stays below T + 2^20. It is placed in the wheel when its
-  // pick is 1 to SnpIds/4 cycles after the due stage, 2 to SnpIds/4 + 1 from
-  // being due. Both compare to_due with constants only. The slot of a
-  // forwarded record, issued in the cycle before, is formed a cycle ahead.
+  // forwarded, and so is a new ID committed in the timer cycle. A retry
+  // written in the read cycle and a new ID committed in the timer cycle were
+  // issued in the cycle before the timer stage, so their stamps are exactly
+  // two cycles old at the due stage. A new ID committed in the read cycle is
+  // one cycle older. An ID is overdue when it is no cycles from being due,
+  // which holds while its time since issue stays below T + 2^20. It is placed
+  // in the wheel when its pick is 1 to SnpIds/4 cycles after the due stage,
+  // 2 to SnpIds/4 + 1 from being due. Both compare to_due with constants
+  // only. The figures of a forwarded record are formed a cycle ahead from
+  // its age alone, so no forwarding mux stands in front of the subtraction.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
-      logic forward;
-      forward = write_q[bank] && write_row_q[bank] == timer_row_q;
-      timer_rec[bank] = forward ? write_rec_q[bank] : sweep_rdata[bank];
+      logic fast;
+      fresh[bank] = commit_i[bank] && commit_row_i[bank] == timer_row_q;
+      written[bank] = write_q[bank] && write_row_q[bank] == timer_row_q;
+      aged[bank] = written[bank] && write_new_q[bank];
+      fast = fresh[bank] || (written[bank] && !write_new_q[bank]);
+      timer_rec[bank] = fresh[bank] ? commit_rec[bank] :
+          written[bank] ? write_rec_q[bank] : sweep_rdata[bank];
       to_due[bank] = sweep_rdata[bank].stamp - due_base_q;
-      overdue[bank] = forward ? due_fwd_q : $signed(to_due[bank]) <= 0;
-      slot[bank] = forward ? slot_fwd_q : SlotW'(sweep_rdata[bank].stamp) + slot_step_q;
-      window[bank] = forward ? window_fwd_q :
-          to_due[bank] >= StampW'(2) && to_due[bank] <= StampW'(SnpBankRows + 1);
+      if (fast) begin
+        overdue[bank] = due_fwd_q;
+        slot[bank]    = slot_fwd_q;
+        window[bank]  = window_fwd_q;
+      end else if (aged[bank]) begin
+        overdue[bank] = due_aged_q;
+        slot[bank]    = slot_aged_q;
+        window[bank]  = window_aged_q;
+      end else begin
+        overdue[bank] = $signed(to_due[bank]) <= 0;
+        slot[bank] = SlotW'(sweep_rdata[bank].stamp) + slot_step_q;
+        window[bank] = to_due[bank] >= StampW'(2) && to_due[bank] <= StampW'(SnpBankRows + 1);
+      end
     end
   end
 
@@ -263,7 +302,8 @@ module thc_snp_retry_sweep
   // Due stage
   // ===========================================================================
 
-  // A record written in the cycle of the timer stage is stale.
+  // A retry's record written in the cycle of the timer stage is stale. A new
+  // ID committed in that cycle was forwarded.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       logic reused;
@@ -336,9 +376,10 @@ module thc_snp_retry_sweep
 
   // A row written in the due cycle was allocated or sent again there, so its
   // registered copy is out of date. One retry a stream a cycle: when both
-  // banks of a stream are live they take turns, and the one that gives way
-  // is retried at its next visit, as is an ID whose stream's snoop queue is
-  // full.
+  // banks of a stream are live, an ID from the wheel goes ahead of one found
+  // by the sweep, which is late already, and two of a kind take turns. The
+  // one that gives way is retried at its next visit, as is an ID whose
+  // stream's snoop queue is full.
   always_comb begin
     for (int unsigned bank = 0; bank < SnpBanks; bank++) begin
       rewritten[bank] = write_q[bank] && write_row_q[bank] == due_row_q[bank];
@@ -348,8 +389,14 @@ module thc_snp_retry_sweep
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       logic odd;
       clash[stream] = live[2*stream] && live[2*stream+1];
-      odd = clash[stream] ? turn_q[stream] : live[2*stream+1];
-      fire[2*stream] = live[2*stream] && !odd && snp_room_i[stream];
+      if (!clash[stream]) begin
+        odd = live[2*stream+1];
+      end else if (wheel_q[2*stream] != wheel_q[2*stream+1]) begin
+        odd = wheel_q[2*stream+1];
+      end else begin
+        odd = turn_q[stream];
+      end
+      fire[2*stream]   = live[2*stream] && !odd && snp_room_i[stream];
       fire[2*stream+1] = live[2*stream+1] && odd && snp_room_i[stream];
     end
     late = live & ~fire;
@@ -369,20 +416,24 @@ module thc_snp_retry_sweep
       sweep_q       <= SnpBankRowW'(1);
       timer_row_q   <= '0;
       write_q       <= '0;
+      write_new_q   <= '0;
       hazard_q      <= '0;
       pick_valid_q  <= '0;
       sweep_valid_q <= 1'b0;
       due_q         <= '0;
+      wheel_q       <= '0;
       fire_q        <= '0;
       turn_q        <= '0;
     end else begin
       sweep_q       <= sweep_q + 1'b1;
       timer_row_q   <= sweep_q;
       write_q       <= sweep_we;
-      hazard_q      <= sweep_we;
+      write_new_q   <= commit_i;
+      hazard_q      <= fire;
       pick_valid_q  <= pick_valid;
       sweep_valid_q <= !cleanup_i;
       due_q         <= due;
+      wheel_q       <= expiring;
       fire_q        <= fire;
       turn_q        <= turn_q ^ (clash & snp_room_i);
     end
@@ -406,6 +457,7 @@ module thc_snp_retry_sweep
     end
   end
 
+  assign due_next_o   = due;
   assign due_o        = due_q;
   assign answered_o   = answered;
   assign rewritten_o  = rewritten;
@@ -418,7 +470,8 @@ module thc_snp_retry_sweep
   // Checks
   // ===========================================================================
 
-  `THC_ASSERT(snp_sweep_no_alloc_on_retry_write, (bank_alloc_i & fire) == '0, clk_i, rst_ni)
+  `THC_ASSERT(snp_sweep_no_commit_on_retry_write, (commit_i & fire) == '0, clk_i, rst_ni)
+  `THC_ASSERT(snp_sweep_one_forward, (fresh & written) == '0, clk_i, rst_ni)
   `THC_ASSERT(snp_sweep_retry_bound, (fire & spent) == '0, clk_i, rst_ni)
 
   for (genvar bank = 0; bank < SnpBanks; bank++) begin : g_check
