@@ -489,13 +489,17 @@ bank, and an ID is {stream, row, bank}, so the full build has four banks of
 Die snoops are sorted by the stream of their line (the XOR of the address
 bits) into an input queue of four per stream. Each stream allocates an ID
 for the snoop at the head of its queue every cycle, in its even bank when
-that bank has a free ID and is not rewritten by a retry in this cycle, and
+that bank has a free ID whose sweep record is not rewritten by a retry in
+the next cycle, and
 otherwise in its odd bank. Both streams can allocate in the same cycle. The
 die lanes are ready while both queues have room for them. The generation bit
 of an ID is 0 at its first allocation after reset and toggles at each later
-one. The ID records ``epoch_i``, the home tag and line in a home record RAM,
-and the issue time, line, kind and stream in a sweep RAM. The snoop goes to
-the snoop queue of its stream one cycle after the allocation. The input
+one. The allocation takes the ID from its free list. In the next cycle, the
+commit cycle, the ID becomes active with the ``epoch_i`` of the allocation
+cycle, its home tag and line are written into a home record RAM, and its
+issue time (the allocation cycle), line, kind and stream into a sweep RAM.
+The snoop goes to the snoop queue of its stream in the commit cycle. The
+input
 queues and the snoop queues fall through (section 2.5), so a snoop that
 finds both empty is allocated in its arrival cycle and offered to pack one
 cycle later.
@@ -512,7 +516,9 @@ streams taking turns. Lane 1 waits when both name IDs of one bank. The
 answers taken are held in a register and checked in the next cycle, the
 check cycle. The home record of the answer's ID is read in the take cycle,
 before any check. An answer is accepted when its ID is active with the same
-generation and epoch. It frees the ID and goes to the home as rsp SNP_RSP or
+generation and epoch. An answer taken in its ID's commit cycle is dropped
+as stale, because it read the record of the ID's last generation. An
+accepted answer frees the ID and goes to the home as rsp SNP_RSP or
 dat SNP_DATA (tag hs, final state) in its check cycle, through die answer
 queues that fall through (section 2.5). One cycle later SNP_DATA also sends
 SNP_ACK (s, g) to the SNP_ACK queue of its stream toward pack. Every
@@ -539,12 +545,13 @@ The sweep runs in four stages:
 
 1. The sweep RAMs are read.
 2. The time since issue and the distance to the expiry are formed for each
-   bank. A sweep record written in the read cycle is forwarded.
+   bank. A sweep record written in the read cycle is forwarded, and so is
+   the record of an ID committed in the cycle of stage 2.
 3. An active ID whose expiry lies 3 to SnpIds/4 + 2 cycles ahead is placed
    in its bank's wheel. An active ID is due when it is marked expired or the
    time since its issue is at least T. Neither applies once the retry count
    in the sweep record has reached 15, nor to an ID whose record was
-   written in the cycle of stage 2.
+   written by a retry in the cycle of stage 2.
 4. The retry stage, below.
 
 The wheel of a bank has SnpIds/4 slots and a pointer that steps once a
@@ -559,7 +566,8 @@ visit. The generation and epoch of the due row are registered for stage 4.
 In stage 4 the retry is sent if the ID is still active, its row was not
 written in the cycle before, no answer for it is accepted in this cycle, and
 the stream's snoop queue has room. A stream sends one retry a cycle, and
-when both its banks have one the banks take turns. The held answer is
+when both its banks have one, an ID from the wheel goes first and two of
+the same kind take turns. The held answer is
 compared with the registered generation and epoch of the due ID instead of
 the tables, so the check is not on the path into the ID's own epoch and
 expired bits. The ID takes its own epoch plus one (modulo 16) and a new
