@@ -34,7 +34,7 @@ The items below are built and covered by the tests named.
 | Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send | `make test-intrk` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
-| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap, an abandoned tunnel's header sent again cut to the items taken | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
+| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap, an abandoned tunnel's header sent again cut to the items taken, and once the receiver has taken that header its items sent again as empty items, the count ended by the carrier's own tunnel header | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
 | Three sockets in a full mesh (six bridges) with a fabric model per socket and one reference model of every line's value and holders: snoops to both peers, die backpressure, socket reset with peer-lost cleanup, writebacks already in the receive queues completed with the home | `make test-mesh` |
 
 Plane failover, restore and the outage of both planes run end to end at the
@@ -48,18 +48,16 @@ run's limiting resource.
 ## Use
 
 `make lint test elab` is the test command. CI (`.ci/run`) installs the
-packages it needs and runs lint, the tests, the elaboration check, the
-proofs (`make formal`) and the mutants side by side on an 8-core machine,
+packages it needs and runs lint, the tests, the elaboration check,
+coverage, the proofs (`make formal`) and the mutants side by side on an 8-core machine,
 each part with its log in `build/ci/`. The proofs take three slots of their
 own and the other parts share the rest through one make job server. It
 ends with one line, `N passed, N failed`, over the parts and fails if any
 part fails. On the current design, with an empty HOME, the whole
 script passed in 2,189 s: lint 82 s, elaboration 4 s, the tests 1,358 s,
 the mutants 1,449 s and the proofs 2,189 s (4,433 s of processor time at
-3 jobs), against the half hour aimed at. Coverage is a part of the same script
-(`CI_PARTS="lint test elab coverage formal mutants"`) but not of its
-default parts, because its builds alone outlast the rest of CI and it has
-not passed (Known issues). The tools and their versions are listed in
+3 jobs), against the half hour aimed at. Coverage joined the default parts
+after that run (`CI_PARTS` chooses the parts). The tools and their versions are listed in
 `tools/README.rst`.
 Other targets:
 
@@ -104,6 +102,7 @@ run again.
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 314 and 318 cycles (plane 0), 314 and 306 (plane 1), 350 and 450 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Rule R9: tunneled copies replayed by the carrier after more than 256 - k new numbers of the copied plane | every flit once, in order | passes: 148 of 159 copies sent as void items after 183 new plane-0 numbers (carrier_wrap); 77 void items and 71 full copies (carrier_part), 78 and 70 with both planes back in one cycle (carrier_both), a second tunnel header held 151 cycles behind held copies (carrier_again); before the fix carrier_wrap lost 73 flits | `make test-llr` |
+| Carrier of a tunnel lost after the receiver took the tunnel header, the tunneled plane back first, a flit parked behind the carried items (loss swept over the tunnel) | every flit once, in order, the parked flit included | passes: 11 of 17 runs (seed 1) and 12 of 17 (seed 2) take the header and deliver the parked flit once; before the repair each of those runs lost it on both sides | `make test-llr` (carrier_cut_header) |
 | Peer lost with 96 writeback lines in the home side's receive queues | the home's memory holds each written value | 96 of 96 (both the two-socket bench and the mesh) | `make test-top-failover`, `make test-mesh` (peer_lost_wb_queue) |
 | Reset of the bridge alone, in mid-traffic, cut into an APB access, for one clock edge, and a first access in the cycle after it ends, with die messages and credits driven during the reset | no transfer accepted in reset, the specification's outcome after it | passes (reset_alone, reset_mid_traffic, reset_first_access, reset_peer_mid, reset_ports_alone, reset_ports_mid, reset_ports_cut, reset_ports_short, reduced reset_ports_mid) | `make test-top-failover` |
 | Peer retry meeting the die's clean snoop answer, swept one cycle at a time | the answer sent again with the retry's epoch in exactly the three cycles of specification section 3.7, one answer at the home | passes: resent at 3 consecutive offsets | `make test-top-failover` (resend_meets_answer) |
@@ -119,6 +118,7 @@ run again.
 | COMP_ACKs from before a loss sent across the relink, 500 cycles later and among new reads to which the new peer gives the same k; handles held across eight losses | no COMP_ACK from before a loss on the link, every new one with its own k; no completion handed out while the die holds handles of its generation from eight losses back | passes at both tracker sizes, seeds 1 to 3 (216 to 245 old COMP_ACKs dropped per run, 108 to 142 handles held across eight losses); before the change 288 (reduced) and 329 (full) old COMP_ACKs reached the link on seed 1 | `make test-outtrk` |
 | Error log, one error at a time from every source of each code: die credit returns and opcodes, unknown IDs from the die and the link, link header types and has_data bits, duplicates, credit overflows of the link classes, frames that do not line up | every field as specification sections 6 and 7.7 give | 40 of 40 cases | `make test-top` (err_log) |
 | Change of lane width under traffic, eight changes | flits up to S-1 under the old map, every later flit, idle ones included, under the new map | 8 changes, 1,008 flits after S-1 checked | `make test-link` (width_turns) |
+| Change of lane width while a resumed link replays its 254 undelivered flits, requested 0 to 84 cycles after the receiver's first flit | flits up to S-1 under the old map, replays with LC_GO included, every later flit under the new map; every flit once and in order | 8 changes, 416 replays with LC_GO before S-1 (10 to 94 per change), 3,344 flits checked, none under another map; the first flit of a resumed link is the idle flit with the next never-sent number, as specified, so a link whose very first flit is a replay is not reached | `make test-link` (width_resume) |
 | Writeback crossing a snoop during failover: in each of 4 rounds socket 0 writes back 24 dirty stream-0 lines in the same cycle as home 1's local agent reads them unique, and plane 0 dies 20 to 140 cycles later | snoops meet open writebacks and are answered with SNP_DATA, final state I; every line keeps its value | 96 of 96 snoops met an open writeback after its WB_DATA, all answered with data; home 1 completed all 96 writebacks without a write; every line read back with its value | `make test-top-failover` (wb_snoop_failover) (earlier design) |
 | Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 passes, checked by the copy wait of rule R9 (specification section 5.6): with 132 copies and the tunnel header left open on plane 0 and 132 plane-1 flits owed when plane 1 retrained, socket 0 sent idle flits only on plane 1 for the 4,804 cycles until plane 0's ack covered the copies, then socket 1 delivered the copies and 400 new plane-1 numbers in 2,000 cycles, every plane-1 number once; FT-3b (plane 0 killed in that wait, 2,127 cycles in) passes: the wait ended at plane 0's link-down, the copies went as nested copies in plane 0's tunnel, and the plane-0 flit that pack had built with 254 plane-0 flits unacknowledged was parked, so that tunnel carried 255 flits (last_good 56, tunnel_last 55) and socket 1 delivered every plane-0 and plane-1 number in order; FT-5 passes (socket 1 answers the retries with epoch 5 and logs no error) | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft3b_carrier_down, ft5_retry_order) (earlier design) |
 | Link credits of each class used up on both streams (the receiving die holds its credits) | never exceeded, returned once the hold ends | passes for SNP, RSP, response data and writeback data (credit_snp, credit_rsp, credit_rdat, credit_wdat; credit_snp also on the reduced build); REQ cannot run out (Known issues) | `make test-top` |
@@ -136,6 +136,7 @@ run again.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, ends undecided at its 1,800 s limit on the grant queue without entries, and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.3% of lines (1,168 of 1,188), 97.7% of branches (1,276 of 1,306), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells (before the link retry and training changes of this release, which were not synthesized at full size) | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -213.4 ps with an ideal clock on 1,756 endpoints, +9.1 ps by the layout estimate; 1,076,661 cells (the layout flow's synthesis of the same tree before the link retry and training changes) | `make pnr-synth`; `make synth SYN_F=rtl/thc_reduced.f` gave -139.7 ps on 396 endpoints on an earlier design |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
@@ -150,7 +151,7 @@ run again.
 | Mesh, plane 0 between sockets 0 and 1 killed, then a ones-only fault at 1% of flits on a lane of plane 1 from socket 0 to 1 once plane 1 carries both streams, plane 0 restored once the lane is on the spare | as above | passed; resume 283 and 289 cycles, spared after 3,125 cycles | `make test-mesh-long` (kill_fault_ones:43) (earlier design) |
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) (earlier design) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) (earlier design) |
-| Link units alone, same corner and clock | no negative slack | thc_llr +158.9 ps (+18.2 ps by the layout estimate), thc_train +206 ps, thc_lane +158 ps (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` (earlier design) |
+| Link units alone, same corner and clock | no negative slack | thc_llr +50.8 ps (+12.3 ps by the layout estimate) with the empty items of the tunnel repair; thc_train +206 ps and thc_lane +158 ps on an earlier design (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps (earlier design). The slacks were read by the earlier report check, which judged only the first path group of each corner and check, so they may be recovery and removal slack or clk-group slack alone, without the port paths (clk_io); not measured again with the corrected check | `make pnr PNR_TOP=...` |
 | Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
@@ -166,9 +167,12 @@ proof tasks still run (`dv/llr/known_failures`, `dv/link/known_failures`,
 `dv/top/known_failures`, `dv/mesh/known_failures`, `formal/known_failures`).
 Each entry gives the FAIL line or proof ending it expects. A listed run is
 reported as XFAIL only if it ends that way with no RTL assertion error, and
-a listed top-level run must also have run its end checks and count exactly
-the problems its entry expects. The link, handoff and mesh benches print no
-problem count, so a run listed there fails.
+a listed top-level or handoff run must also have run its end checks and
+count exactly the problems its entry expects. The handoff bench lists one
+problem for each check that failed, with the count of its further failures,
+so a new failure of a check that already fails in a listed run only raises
+that count. The link and mesh benches print no problem count, so a run
+listed there fails.
 
 Data loss and hangs, which a release must not have:
 
@@ -180,11 +184,14 @@ Data loss and hangs, which a release must not have:
   had reached the home side's receive queues are completed with the home
   (`make test-top-failover` and `make test-mesh`, peer_lost_wb_queue).
 
-- Found by reasoning and not tested: when a carrier dies after the
-  receiver took its tunnel header on the carrier's own link, the header
-  cut to the items taken (design review F-10) is not sent to that receiver
-  again, so it still waits for the rest of the tunnel and a flit parked
-  behind the items would be dropped.
+- Found by reasoning and not tested: when the receiver has taken every item
+  the carrier of an abandoned tunnel held, the carrier's own tunnel header
+  is what ends the receiver's count (design review F-10). If the other
+  plane dies before the receiver takes that header, and the carrier comes
+  back first and replays from exactly the flit parked behind the items,
+  that flit is still counted as an item and dropped. The case needs three
+  plane losses inside one handoff, and carrier_cut_header never has the
+  receiver take every held item.
 
 - The intake timing change described under synthesis below, applied to
   this tree, gave a stale line value in reset_ports_mid seed 72, while the
@@ -251,13 +258,15 @@ Targets and other items:
   takes no answer from the peer, and the peer's answers for in_trk and
   snp_retry queued behind one of its answers wait too. A die that keeps a
   COMP_ACK across eight losses therefore stops its socket's traffic to
-  that peer until it sends it. The exactly-once harness holds the die's
-  COMP_ACK port idle, so its timed task (once-wait) is false past eight
-  losses as well as undecided.
-- Found by reasoning and not tested: when the first flit after a resumed
-  link is a replay, lane control counts the replays after it as new until
-  its count catches up, so a change of width in that window could take S-1
-  from a replayed flit.
+  that peer until it sends it. The die of the exactly-once harness's
+  timed environment returns the COMP_ACK of every completion that carries a
+  handle within the die bound, and once-wait-ack-reach shows a handle
+  returned. once-wait stays undecided: abc pdr reaches frame 8 within its
+  1,200 s limit, and the age invariants for k-induction, including those of
+  the held handles and the per-generation counts, are not written. The
+  derivation of the wait bound B leaves out the hold after the eighth peer
+  loss while the die still holds handles of the wrapped generation (argued,
+  no trace).
 - The error-log case has no row for a die snoop sent without an SNP
   credit, because the die holds credits in every cycle the bench can reach
   except the first-credit cycle after reset, which the specification leaves
@@ -306,24 +315,28 @@ Targets and other items:
   run (2,615 s in an earlier, more loaded one) and has no inductive
   invariants of its own (section 7 of that document lists them), and the
   credit tasks 5 to 8 minutes each.
-- Coverage (`make coverage`) has not been run as a whole and is not in the
-  default CI parts. Its builds keep modules and functions apart, and on
-  the loaded machine the top-level build took 1,989 s and the link build
-  4,740 s of wall time, while the lane build was still compiling one
-  40 MB file after 72 minutes. Over partial data (15 of its 18 builds and
-  89 of its 108 runs) it measured 98.0% of lines (1,079 of 1,101) and
-  97.0% of branches (1,168 of 1,204), and hit 138 of the 147 cover points,
-  with 7 listed in `dv/coverage/exclusions` with their reasons and 2
-  missed (the lane-map plane bins, sampled only by the mesh build, which
-  did not finish), so the target fails. Those figures were taken while the
-  exclusion for the training state default named the lock decision above
-  it instead, and were not measured again. The top-level runs added since
-  (credit exhaustion, error responses, snoop retries on plane 1, plane 1's
-  tunnel) are not yet in its run list, and would hit bins that are listed.
-  The coverage build keeps RTL functions apart and was seen to order a
-  function that read module registers wrongly (out_trk's bank lookup, now
-  written with arguments), so an RTL function must read only its
-  arguments.
+- Coverage (`make coverage`) passes. With 2 jobs on the loaded machine the
+  whole target took 1,769 s (18 builds in 2,189 s of processor time, the
+  longest the mesh build at 708 s, and 122 runs in 813 s). Five files are
+  below 90% on their own: thc_top and thc_in_trk_link in lines (88.9% and
+  86.7%), and thc_report_hold, thc_in_trk_half and thc_rsp_dispatch in
+  branches (87.5%, 75.0% and 50.0%). One cover point is excluded with its
+  reason (cg_failover_states.streams.p1_x_p0), and the reason amounts to no
+  run making that sequence, not to a rule of the design. The top-level and
+  mesh runs are on the reduced build, where credit_req, credit_rsp,
+  credit_rdat and credit_wdat are left out because their credit classes
+  cannot run out there. The coverage build keeps RTL functions apart and
+  was seen to order a function that read module registers wrongly (out_trk's
+  bank lookup, now written with arguments), so an RTL function must read
+  only its arguments.
+- Three top-level runs fail on the reduced build in both simulators and are
+  listed in `dv/coverage/known_failures`, so they give no coverage data:
+  hold_stream1 (seed 65, socket 0 took no stream-1 request in cycles 7,429
+  to 7,610 of the stream-0 hold), both_back_cut0 (seed 55, socket 0 never
+  held plane 0's tunnel while the plane was up) and snoop_race_failover
+  (seed 36, a snoop never answered). `make test` runs them on the full
+  build only, where they pass. Whether the testbench or the RTL at the
+  reduced sizes is at fault was not found.
 - Place and route of the reduced build has not been completed. With its
   195 RAM macros fixed in columns by a script, the flow reached detailed
   placement (1,076,661 cells, 47% utilization, WNS -1,127.4 ps at the slow
