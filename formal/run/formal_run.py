@@ -222,7 +222,11 @@ def main():
         except OSError as error:
             passed, note, seconds, log = False, f"not run: {error}", 0.0, "-"
         name = task["name"]
-        if name in known and passed:
+        if name in known and passed and known[name]["pattern"].fullmatch("PASS"):
+            # an undecided task whose entry allows it to end either way
+            verdict = "PASS"
+            note = "listed as undecided, passed this time"
+        elif name in known and passed:
             verdict = "XPASS"
             note = f"listed in known_failures but passes, see {log}"
         elif name in known and known[name]["pattern"].fullmatch(note):
