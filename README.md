@@ -134,11 +134,11 @@ run again.
 | Product code | every single flip corrected, every double flagged | proved at full flit size (encoder and decoder in two parts); in one run of `make formal` the decoder took 516 s, the encoder 19 s and the covers 28 s | `make formal-pc` |
 | Link delivery, 3-bit sequence space, 4-flit replay buffer | exactly once, in order | proved unbounded (abc pdr, 2,196 s alone and 2,542 s within `make formal` on a loaded machine), rerun on the design with the void items of rule R9 with the tunnel ports tied off, so it covers the retry path and not the tunnels | `make formal-llr` |
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
-| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, ends undecided at its 1,800 s limit on the grant queue without entries, and the wait bound is undecided (Known issues) | `make formal-once` |
+| Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, reached its 1,800 s limit on the grant queue without entries on this machine and ended within it on a CI machine (its entry accepts either), once-wait-ack-reach shows the timed die return a COMP_ACK handle, and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
 | Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.3% of lines (1,168 of 1,188), 97.7% of branches (1,276 of 1,306), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -101.9 ps with an ideal clock on 8 endpoints (TNS -550 ps), +45.4 ps by the layout estimate; 1,244,483 cells (before the link retry and training changes of this release, which were not synthesized at full size) | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | -213.4 ps with an ideal clock on 1,756 endpoints, +9.1 ps by the layout estimate; 1,076,661 cells (the layout flow's synthesis of the same tree before the link retry and training changes) | `make pnr-synth`; `make synth SYN_F=rtl/thc_reduced.f` gave -139.7 ps on 396 endpoints on an earlier design |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -74.7 ps with an ideal clock on 129 endpoints (TNS -5,145.7 ps), +50.8 ps by the layout estimate; 1,301,292 cells. Earlier runs of nearly the same tree gave -66.4 ps on 120 endpoints before snp_retry's commit cycle and -84.7 ps on 3 endpoints with it, before the link retry repair: the fab_port head select ahead of the stream hash varies by about 150 ps from run to run | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | -99.0 ps with an ideal clock on 42 endpoints (TNS -992.1 ps), +0.1 ps by the layout estimate; 1,127,875 cells. The layout flow's synthesis (`make pnr-synth`) gave -213.4 ps on 1,756 endpoints on an earlier design and was not run again | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) (earlier design) |
@@ -271,16 +271,13 @@ Targets and other items:
   credit, because the die holds credits in every cycle the bench can reach
   except the first-credit cycle after reset, which the specification leaves
   unspecified.
-- The changes since the last full-size synthesis were synthesized only
-  unit by unit (`make synth SYN_TOP=<unit>`, ideal clock): thc_in_trk
-  +81.2 ps, thc_snp_retry +142.6 ps (+215.5 ps before the snoop answer
-  change), thc_out_trk +18.2 ps (-12.9 ps on 22 endpoints before the
-  writeback and COMP_ACK changes), its reduced build -10.2 ps on 34
-  endpoints (-77.4 ps on 499 before), and thc_txn -0.3 ps on one endpoint
-  (in_trk's unknown-ID error information from its lane register, on the
-  tree before the out_trk changes). The
-  full-size and reduced-build synthesis figures below are of the earlier
-  design and were not run again.
+- Unit synthesis (`make synth SYN_TOP=<unit>`, ideal clock) of the units
+  changed in this release: thc_in_trk +81.2 ps, thc_snp_retry +142.6 ps
+  before its commit cycle (not measured alone after it), thc_out_trk
+  +18.2 ps and its reduced build -10.2 ps on 34 endpoints, thc_llr +50.8 ps,
+  and thc_txn -17.8 ps on 4 endpoints (snp_retry's die response queue from
+  in_trk's response queue count). Unit figures do not predict the paths fed
+  by fab_port: on them unit and full-size slack differed by 150 to 320 ps.
 - The exactly-once completion proof (`make formal-once`) runs at 4 out_trk
   entries with per-entry link, peer and die bounds, the per-stream request
   queues and the writeback grant queues. The link group (window, out, rows,
@@ -289,7 +286,14 @@ Targets and other items:
   three tasks at a time). tags passed in 797 s with the COMP_ACK handle
   generations, but on the design whose writebacks wait in the grant queue
   without an entry and are granted a cycle or more after they arrive it
-  reached its 1,800 s limit in four runs, so it is listed as undecided.
+  reached its 1,800 s limit in four runs on this machine, while it ended
+  within the limit on a CI machine, so its entry accepts either ending.
+  Split by invariant group, with the others held from the cycle before,
+  every part that was run passed in 79 s to 808 s, but the part with the
+  once properties and both place invariants reached 1,500 s and the front
+  part of the agreement invariant was not run. The parts that move a place
+  from one structure to another need a same-cycle lemma tying each grant and
+  each completion pushed into the die response queue to its source place.
   The wait bound B = (I+E)(T+S) (Proofs and
   equivalence, section 4.2) stays undecided, because its age invariants are
   not written, and its argument was not derived again for a writeback
@@ -362,17 +366,20 @@ Targets and other items:
   whether it is the pessimism of the netlist's X model or a real use of an
   unset value was not found. The RTL with the macro models passes the same
   test from the same start.
-- Synthesis misses 480 MHz with an ideal clock: full size by 101.9 ps on
-  8 endpoints, the reduced build by 213.4 ps in the layout flow's
-  synthesis. The remaining paths run from out_trk's intake queue through
-  its grants into the die response queue, from fab_port's request queue
-  through the stream hash into the intake, and through in_trk's unknown-ID
-  error sources. Registering the intake's grants, carrying the stream bit
-  from fab_port and registering the error sources closed the reduced build
-  (+43.6 ps) and left full size 65.2 ps short on in_trk's lane register to
-  its answer grant queue, but with the rest of this release's tree that
-  change made top-level run reset_ports_mid (seed 72) deliver a stale line
-  to cache 1, so it was taken out again before CI; the cause was not found.
+- Synthesis misses 480 MHz with an ideal clock: full size by 74.7 ps on
+  129 endpoints and the reduced build by 99.0 ps on 42. Nearly all of them
+  run from fab_port's request queue through the stream hash into out_trk's
+  intake queue; the others run from fab_port's snoop queue into
+  snp_retry's die snoop input queue count, from out_trk's free rows into
+  its die response queue, from snp_retry's held answer into the die
+  response queues, and in the link retry window compare. snp_retry's commit
+  cycle took 104 failing endpoints of its home record writes off the
+  snoop path. Carrying the stream bit from fab_port would take the hash off
+  both intake paths. Registering the intake's grants, carrying the stream
+  bit and registering in_trk's error sources closed the reduced build on an
+  earlier tree (+43.6 ps), but with that tree's other changes it made
+  top-level run reset_ports_mid (seed 72) deliver a stale line to cache 1,
+  so it was taken out again; the cause was not found.
 - Two top-level runs fail on their own expectations and are listed in
   `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
   out, but out_trk holds 256 entries a stream (specification section 1.3)
