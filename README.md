@@ -54,10 +54,10 @@ each part with its log in `build/ci/`. The proofs take three slots of their
 own and the other parts share the rest through one make job server. It
 ends with one line, `N passed, N failed`, over the parts and fails if any
 part fails. On the current design, with an empty HOME, the whole
-script passed in 2,189 s: lint 82 s, elaboration 4 s, the tests 1,358 s,
-the mutants 1,449 s and the proofs 2,189 s (4,433 s of processor time at
-3 jobs), against the half hour aimed at. Coverage joined the default parts
-after that run (`CI_PARTS` chooses the parts). The tools and their versions are listed in
+script passed in 2,555 s: lint 82 s, elaboration 3 s, the tests 2,526 s,
+coverage 2,298 s, the mutants 2,165 s and the proofs 2,555 s (5,846 s of
+processor time at 3 jobs), against the half hour aimed at. `CI_PARTS`
+chooses the parts. The tools and their versions are listed in
 `tools/README.rst`.
 Other targets:
 
@@ -136,7 +136,7 @@ run again.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, reached its 1,800 s limit on the grant queue without entries on this machine and ended within it on a CI machine (its entry accepts either), once-wait-ack-reach shows the timed die return a COMP_ACK handle, and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.3% of lines (1,168 of 1,188), 97.7% of branches (1,276 of 1,306), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.1% of lines (1,179 of 1,202), 97.9% of branches (1,286 of 1,314), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` (in CI) |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -74.7 ps with an ideal clock on 129 endpoints (TNS -5,145.7 ps), +50.8 ps by the layout estimate; 1,301,292 cells. Earlier runs of nearly the same tree gave -66.4 ps on 120 endpoints before snp_retry's commit cycle and -84.7 ps on 3 endpoints with it, before the link retry repair: the fab_port head select ahead of the stream hash varies by about 150 ps from run to run | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -99.0 ps with an ideal clock on 42 endpoints (TNS -992.1 ps), +0.1 ps by the layout estimate; 1,127,875 cells. The layout flow's synthesis (`make pnr-synth`) gave -213.4 ps on 1,756 endpoints on an earlier design and was not run again | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
@@ -156,7 +156,7 @@ run again.
 | Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 5 lines gone (m10, m19, m20, m26, m29), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 13.5 minutes at 4 rows at a time | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 32 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 13.5 minutes at 4 rows at a time | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 | Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
 
@@ -319,10 +319,8 @@ Targets and other items:
   run (2,615 s in an earlier, more loaded one) and has no inductive
   invariants of its own (section 7 of that document lists them), and the
   credit tasks 5 to 8 minutes each.
-- Coverage (`make coverage`) passes. With 2 jobs on the loaded machine the
-  whole target took 1,769 s (18 builds in 2,189 s of processor time, the
-  longest the mesh build at 708 s, and 122 runs in 813 s). Five files are
-  below 90% on their own: thc_top and thc_in_trk_link in lines (88.9% and
+- Coverage (`make coverage`) passes, in CI in 2,298 s. Five files were
+  below 90% on their own in the run before its last merges: thc_top and thc_in_trk_link in lines (88.9% and
   86.7%), and thc_report_hold, thc_in_trk_half and thc_rsp_dispatch in
   branches (87.5%, 75.0% and 50.0%). One cover point is excluded with its
   reason (cg_failover_states.streams.p1_x_p0), and the reason amounts to no
