@@ -23,13 +23,19 @@ module thc_in_trk_merge #(
     output logic [      1:0][ PopW-1:0]            pop_o
 );
 
+  logic passed_q;
+  logic passed_half_q;
   logic lead;
   logic [PopW-1:0] lead_count;
   logic [PopW-1:0] taken;
 
   // the valid lanes never look at ready
   always_comb begin
-    lead       = valid_i[first_i][0] ? first_i : !first_i;
+    if (passed_q && valid_i[passed_half_q][0]) begin
+      lead = passed_half_q;
+    end else begin
+      lead = valid_i[first_i][0] ? first_i : !first_i;
+    end
     lead_count = PopW'($countones(valid_i[lead]));
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       if (lane < 32'(lead_count)) begin
@@ -49,8 +55,31 @@ module thc_in_trk_merge #(
     pop_o[!lead] = taken - pop_o[lead];
   end
 
+  // A half passed over in a cycle that takes a message leads in the next
+  // one. The turn changes every cycle, so without this it could fall in step
+  // with credits that come back every other cycle and favour one half.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q      <= 1'b0;
+      passed_half_q <= 1'b0;
+    end else if (taken != '0) begin
+      passed_q      <= valid_i[!lead][0] && pop_o[!lead] == '0;
+      passed_half_q <= !lead;
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
   `THC_ASSERT(merge_valid_prefix, (valid_o & (valid_o + 1'b1)) == '0, clk_i, rst_ni)
   `THC_ASSERT(merge_ready_prefix, ((valid_o & ready_i) & ((valid_o & ready_i) + 1'b1)) == '0,
               clk_i, rst_ni)
+  for (genvar half = 0; half < 2; half++) begin : g_check
+    `THC_ASSERT(merge_wait_one_take,
+                valid_i[half][0] && taken != '0 && pop_o[half] == '0 |=>
+                lead == 1'(half) || !valid_i[half][0],
+                clk_i, rst_ni)
+  end
 
 endmodule
