@@ -722,6 +722,25 @@ was shown by a failing case or a failing path.
        resend_meets_answer (``make test-top-failover``), pass; unit bench
        round at a direct answer in the flush cycle (``make test-intrk``);
        pipeline model (``make model``).
+   * - F-25
+     - A die that gives a b2d channel one credit and returns it in the cycle
+       of its message frees that credit every other cycle. in_trk's turn
+       between its stream halves changes every cycle, so the same half led
+       in every cycle with credit, and the other half's messages waited as
+       long as the first half had one. In the b2d bench (seed 1) half 0
+       was passed over in 1,008 sends in a row and delivered 8 messages to
+       1,008 of half 1. Two credits returned at once, and one credit
+       returned two cycles late, starved half 0 in the same way.
+     - Unbounded wait
+     - Each b2d channel of in_trk marks a half whose message is passed
+       over in a cycle in which the channel takes a message, and that half
+       leads in the next such cycle, whatever the turn. An assertion of
+       thc_in_trk_merge checks it.
+     - dv/b2d cases (``make test-b2d``), every half passed over at most
+       once between its sends. ``make test-intrk`` and the dv/top runs
+       latency_all, latency_snoop, smoke, random, wb_dirty_one_plane and
+       t2_wb_dirty_p0 (seed 113) pass with the assertion, and the
+       latencies are unchanged.
 
 4 Review of the split intake
 ============================
