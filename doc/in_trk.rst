@@ -348,8 +348,8 @@ cycle each. A stage 3 operation that needs a port the other half takes in
 that cycle holds its whole pipeline for one cycle.
 
 The snoop section of each half has answer queues of its own, four deep per
-class, whose messages fill the pack lanes of its stream that the request
-section leaves free. An operation enters stage 1 only while the answer
+class, which share the pack lanes of its stream with the request section
+(section 2.5). An operation enters stage 1 only while the answer
 queues have room for every operation already in flight, so stage 3 never
 waits for them.
 
@@ -406,6 +406,19 @@ message, and the lanes above it take the next messages of the same half and
 then of the other, so the valid lanes stay contiguous. The b2d channels keep
 no order between the halves, as the interface specification allows for
 messages of different streams.
+
+The answers of the request section and of the snoop section of a half share
+the two pack lanes of each path of its stream. The response path carries
+COMP, ERR_RSP and SNP_RSP, and the response-data path carries COMP_DATA and
+SNP_DATA. Each path holds a turn bit that names its favoured class. The
+favoured class takes the lanes from lane 0, one for each answer at its head,
+and the other class takes the lanes left. A class with an answer at its head
+that gets no lane in a cycle in which pack is ready on the path becomes the
+favoured class. An answer at the head of either class therefore goes to pack
+no later than the second cycle in which pack is ready on its path, and when
+both classes are busy each takes half the lanes. A class alone on its path
+takes both lanes whatever the turn, so the order adds no latency at zero
+load. Each class keeps its own order.
 
 The snoop answer queues and the link response queue of each half fall
 through, as do the queues of snp_retry (section 3). While such a queue holds nothing that has
@@ -824,6 +837,18 @@ rate                   a cycle for 3,000 cycles with every ready high, and
                        cycle, and in the full build both halves in the same
                        cycle. The answers per cycle of each half are
                        printed.
+Answer order           Pack is ready in 15% of cycles on both paths while
+                       both peers send two upgrades a cycle and a snoop every
+                       four cycles, and then in 8% of cycles on one path at a
+                       time while they send two snoops a cycle and an
+                       upgrade every eight cycles. Each run lasts 4,000
+                       cycles. Every answer meets the bound of section 2.5,
+                       and on each loaded path the waiting class meets two
+                       answers of the busy class at least 50 times with
+                       pack ready. The peer sends each COMP_ACK at least 16
+                       cycles after its completion here, because a
+                       completion's record can wait in its own queue for up
+                       to 8 cycles at this load.
 Retry meeting a clean  Run within the table collision rounds below. At least
 answer                 one clean round must end with two answers, the second
                        with the retry's epoch, and one snoop at the caches,

@@ -303,6 +303,11 @@ module tb_intrk;
   bit force_data;  // caches answer with data
   bit retained_auto;  // the peer acknowledges and retries retained answers itself
   bit hold_for_retry;  // a cache answers only after the retry of its snoop is taken
+  // pack ready rates toward the peer, pct_ready when negative
+  int pack_rsp_pct = -1;
+  int pack_rdat_pct = -1;
+  bit ack_prompt;  // the peer acknowledges each retained answer at once
+  int ack_min = 1;  // fewest cycles from a completion to its COMP_ACK
 
   // ===========================================================================
   // Records
@@ -702,7 +707,7 @@ module tb_intrk;
       k = msg.body.id_b;
       if (ack_h.exists(k)) fail($sformatf("acknowledgement entry %0d handed out twice", k));
       ack_h[k] = entry.exp_h;
-      sched_ack.push_back(cycle + $urandom_range(1, 80));
+      sched_ack.push_back(cycle + $urandom_range(ack_min, 80));
       sched_ack_msg.push_back(link_msg(MSG_COMP_ACK, k, 0, entry.addr));
     end
     addr_req.delete(entry.addr);
@@ -1078,6 +1083,171 @@ module tb_intrk;
   int        race_sid;
   bit        race_hit;
 
+  // ===========================================================================
+  // Answer order toward pack
+  // ===========================================================================
+
+  // An answer at the head of its class goes to pack within this many cycles
+  // in which pack is ready on its path, counting the one it goes in.
+  localparam int OrderBound = 2;
+  localparam int ClassReq = 0;
+  localparam int ClassSnp = 1;
+
+  // head lanes of the answer classes, by half, path (response, data) and class
+  logic [NumStreams-1:0][1:0][1:0][TxLanes-1:0] order_head;
+
+  assign order_head[0][0] = {
+    u_in_trk.g_half[0].u_half.u_link.snp_rsp_valid_i,
+    u_in_trk.g_half[0].u_half.u_link.u_rsp_out.valid_o
+  };
+  assign order_head[0][1] = {
+    u_in_trk.g_half[0].u_half.u_link.snp_rdat_valid_i,
+    u_in_trk.g_half[0].u_half.u_link.u_rdat_out.head_valid_o
+  };
+  assign order_head[1][0] = {
+    u_in_trk.g_half[1].u_half.u_link.snp_rsp_valid_i,
+    u_in_trk.g_half[1].u_half.u_link.u_rsp_out.valid_o
+  };
+  assign order_head[1][1] = {
+    u_in_trk.g_half[1].u_half.u_link.snp_rdat_valid_i,
+    u_in_trk.g_half[1].u_half.u_link.u_rdat_out.head_valid_o
+  };
+
+  bit order_mode;
+  int order_wait [NumStreams][2][2];  // ready cycles the current head has waited
+  int order_max  [NumStreams][2][2];  // longest wait of a head, in ready cycles
+  int order_ready[NumStreams][2][2];  // ready cycles with an answer at the head
+  int order_full [NumStreams][2][2];  // of those, cycles the other class offered two
+  int order_held [NumStreams][2][2];  // of those, cycles the head got no lane
+
+  function automatic bit snoop_class(msg_type_e mtype);
+    return mtype inside {MSG_SNP_RSP, MSG_SNP_DATA};
+  endfunction
+
+  task automatic order_observe();
+    for (int half = 0; half < NumStreams; half++) begin
+      for (int path = 0; path < 2; path++) begin
+        logic               ready;
+        logic [TxLanes-1:0] valid;
+        int                 lanes [2];
+        ready = path == 0 ? it_pack_rsp_ready[half] : it_pack_rdat_ready[half];
+        valid = path == 0 ? it_pack_rsp_valid[half] : it_pack_rdat_valid[half];
+        if (!ready) continue;
+        lanes = '{0, 0};
+        for (int lane = 0; lane < TxLanes; lane++) begin
+          if (valid[lane]) begin
+            msg_type_e mtype;
+            mtype = path == 0 ? it_pack_rsp[half][lane].mtype : it_pack_rdat[half][lane].msg.mtype;
+            lanes[snoop_class(mtype)]++;
+          end
+        end
+        for (int class_index = 0; class_index < 2; class_index++) begin
+          if (!order_head[half][path][class_index][0]) continue;
+          order_ready[half][path][class_index]++;
+          if (order_head[half][path][1-class_index] == '1) order_full[half][path][class_index]++;
+          order_wait[half][path][class_index]++;
+          if (order_wait[half][path][class_index] > order_max[half][path][class_index]) begin
+            order_max[half][path][class_index] = order_wait[half][path][class_index];
+          end
+          if (lanes[class_index] > 0) begin
+            order_wait[half][path][class_index] = 0;
+          end else begin
+            order_held[half][path][class_index]++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // The busy class is offered at the peer's full rate and the other class at
+  // a low one. Pack is ready in few cycles on the loaded paths and in every
+  // cycle on the others.
+  task automatic order_run(bit requests_busy, bit [1:0] loaded);
+    string path_name [2] = '{"response", "data"};
+    string class_name[2] = '{"request", "snoop"};
+    int    waiting;
+    waiting       = requests_busy ? ClassSnp : ClassReq;
+    pct_ready     = 100;
+    pack_rsp_pct  = loaded[0] ? (requests_busy ? 15 : 8) : 100;
+    pack_rdat_pct = loaded[1] ? (requests_busy ? 15 : 8) : 100;
+    answer_delay  = 6;
+    ack_prompt    = 1;
+    // A completion's record can wait in its own queue for up to its depth in
+    // cycles at this load, well within a link round trip, so the peer's
+    // COMP_ACK comes no sooner than that.
+    ack_min       = OwnDepth + 8;
+    order_wait    = '{default: 0};
+    order_max     = '{default: 0};
+    order_ready   = '{default: 0};
+    order_full    = '{default: 0};
+    order_held    = '{default: 0};
+    order_mode    = 1;
+    for (int step = 0; step < 4000; step++) begin
+      #2;
+      // Upgrades, answered with COMP or COMP_DATA. The streams take turns
+      // going first, because they share the requester IDs.
+      for (int index = 0; index < 2 * NumStreams; index++) begin
+        int stream;
+        stream = (index + step) % NumStreams;
+        if ((requests_busy || step % 8 == 0 && index < NumStreams) && id_pool.size() > 0) begin
+          issue_request(60, stream);
+        end
+      end
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        if (!requests_busy || step % 4 == 0) begin
+          repeat (requests_busy ? 1 : 2) begin
+            int stream_sid;
+            stream_sid = pop_sid(stream);
+            if (stream_sid >= 0) issue_peer_snoop(stream_sid, stream);
+          end
+        end
+      end
+      @(posedge clk);
+    end
+    order_mode    = 0;
+    pct_ready     = 80;
+    pack_rsp_pct  = -1;
+    pack_rdat_pct = -1;
+    answer_delay  = 60;
+    quiesce();
+    ack_prompt = 0;
+    ack_min    = 1;
+
+    for (int half = 0; half < NumStreams; half++) begin
+      for (int path = 0; path < 2; path++) begin
+        $display("%s, half %0d, %s path: longest wait %0d (request) and %0d (snoop), %s", phase,
+                 half, path_name[path], order_max[half][path][ClassReq],
+                 order_max[half][path][ClassSnp],
+                 $sformatf("%s heads in %0d ready cycles, %0d with two %s answers, %0d held",
+                           class_name[waiting], order_ready[half][path][waiting],
+                           order_full[half][path][waiting], class_name[1-waiting],
+                           order_held[half][path][waiting]));
+        for (int class_index = 0; class_index < 2; class_index++) begin
+          if (order_max[half][path][class_index] > OrderBound) begin
+            fail($sformatf(
+                 "%s answer of half %0d waited %0d ready cycles at the head of the %s path, bound %0d",
+                 class_name[class_index],
+                 half,
+                 order_max[half][path][class_index],
+                 path_name[path],
+                 OrderBound
+                 ));
+          end
+        end
+        // without a full path the case shows nothing
+        if (loaded[path] && order_full[half][path][waiting] < 50) begin
+          fail($sformatf(
+               "half %0d, %s path: the %s answers met two others in %0d cycles only",
+               half,
+               path_name[path],
+               class_name[waiting],
+               order_full[half][path][waiting]
+               ));
+        end
+      end
+    end
+  endtask
+
   function automatic int taken_lanes(logic [3:0] valid, logic [3:0] ready, int lanes);
     int count;
     count = 0;
@@ -1129,6 +1299,8 @@ module tb_intrk;
       repeat (count) ack_taken(q_ack[stream].pop_front());
       if (it_wdat_valid[stream] && it_wdat_ready[stream]) void'(q_wdat[stream].pop_front());
     end
+
+    if (order_mode) order_observe();
 
     // die into in_trk
     count = taken_lanes(4'(it_die_rsp_valid), 4'(it_die_rsp_ready), RspLanes);
@@ -1422,6 +1594,13 @@ module tb_intrk;
     end
     if (chance(pct_home) && hsnp.size() < 2 * SnpIds) issue_home_snoop();
 
+    if (ack_prompt) begin
+      foreach (psnp[sid]) begin
+        if (psnp[sid].phase == S_RETAINED && !psnp[sid].ack_sent && psnp[sid].retained_retries == 0)
+          peer_snoop_ack(sid);
+      end
+    end
+
     // retained answers: retries, acknowledgements and early reuse
     if (retained_auto && chance(20)) begin
       foreach (psnp[sid]) begin
@@ -1497,8 +1676,8 @@ module tb_intrk;
       it_wdat[stream]            = it_wdat_valid[stream] ? q_wdat[stream][0] : '0;
       sr_rdat_valid[stream]      = q_ans_dat[stream].size() > 0;
       sr_rdat[stream]            = sr_rdat_valid[stream] ? q_ans_dat[stream][0] : '0;
-      it_pack_rsp_ready[stream]  = chance(pct_ready);
-      it_pack_rdat_ready[stream] = chance(pct_ready);
+      it_pack_rsp_ready[stream]  = chance(pack_rsp_pct >= 0 ? pack_rsp_pct : pct_ready);
+      it_pack_rdat_ready[stream] = chance(pack_rdat_pct >= 0 ? pack_rdat_pct : pct_ready);
       sr_pack_snp_ready[stream]  = snp_ready_all || chance(pct_snp_ready);
       sr_pack_rsp_ready[stream]  = chance(pct_ready);
     end
@@ -2447,6 +2626,16 @@ module tb_intrk;
     if (rate_both == 0) fail("the halves never took three answers each in one cycle");
 `endif
     quiesce();
+
+    // -------------------------------------------------------------------------
+    // Request answers fill both pack paths of each stream while the snoop
+    // answers wait for lanes, and then the reverse, one path at a time.
+    phase = "answer order, requests busy";
+    order_run(1, 2'b11);
+    phase = "answer order, snoops busy on the response path";
+    order_run(0, 2'b01);
+    phase = "answer order, snoops busy on the data path";
+    order_run(0, 2'b10);
 
     // -------------------------------------------------------------------------
     phase = "dr2";

@@ -66,6 +66,9 @@ module thc_in_trk_link
 
   localparam int unsigned LinkInDepth = 4;
   localparam int unsigned LinkInCntW = $clog2(LinkInDepth + 1);
+  localparam int unsigned NumPaths = 2;
+  localparam int unsigned PathRsp = 0;
+  localparam int unsigned PathRdat = 1;
 
   logic      [LinkInCntW-1:0]                  req_in_count;
   logic      [LinkInCntW-1:0]                  snp_in_count;
@@ -92,6 +95,15 @@ module thc_in_trk_link
   txn_msg_t  [   TxLanes-1:0]                  rsp_out_head;
   logic      [   TxLanes-1:0]                  rdat_out_valid;
   txn_dat_t  [   TxLanes-1:0]                  rdat_out_head;
+  logic      [   TxLanes-1:0]                  rsp_out_ready;
+  logic      [           1:0]                  rdat_out_pop;
+  logic      [  NumPaths-1:0][    TxLanes-1:0] req_valid;
+  logic      [  NumPaths-1:0][    TxLanes-1:0] snp_valid;
+  logic      [  NumPaths-1:0]                  path_ready;
+  logic      [  NumPaths-1:0][            1:0] req_lanes;
+  logic      [  NumPaths-1:0][            1:0] snp_lanes;
+  logic      [  NumPaths-1:0]                  snp_first_q;
+  logic      [  NumPaths-1:0]                  snp_first_d;
 
   // ===========================================================================
   // Link inputs
@@ -272,7 +284,7 @@ module thc_in_trk_link
       .push_data_i(rsp_i),
       .valid_o    (rsp_out_valid),
       .data_o     (rsp_out_head),
-      .ready_i    ({TxLanes{pack_rsp_ready_i}}),
+      .ready_i    (rsp_out_ready),
       .count_o    (rsp_count_o)
   );
 
@@ -289,43 +301,96 @@ module thc_in_trk_link
       .push_data_i (rdat_i),
       .head_valid_o(rdat_out_valid),
       .head_o      (rdat_out_head),
-      .pop_i       (pack_rdat_ready_i ? 2'($countones(rdat_out_valid)) : 2'd0),
+      .pop_i       (rdat_out_pop),
       .count_o     (rdat_count_o)
   );
 
-  // request answers first, snoop answers in the lanes left
+  // ===========================================================================
+  // Answer order toward pack
+  // ===========================================================================
+
+  // The favoured class of a path takes the lanes from lane 0 and the other
+  // class the lanes left. A class that gets no lane in a cycle with pack ready
+  // is favoured from then on, so an answer at the head of either class goes
+  // to pack within two cycles in which pack is ready on its path.
   always_comb begin
-    pack_rsp_valid_o = rsp_out_valid;
-    pack_rsp_o       = rsp_out_head;
-    snp_rsp_pop_o    = '0;
-    if (!rsp_out_valid[0]) begin
-      pack_rsp_valid_o = snp_rsp_valid_i;
-      pack_rsp_o       = snp_rsp_i;
-      snp_rsp_pop_o    = 2'($countones(snp_rsp_valid_i));
-    end else if (!rsp_out_valid[1]) begin
-      pack_rsp_valid_o[1] = snp_rsp_valid_i[0];
-      pack_rsp_o[1]       = snp_rsp_i[0];
-      snp_rsp_pop_o       = 2'(snp_rsp_valid_i[0]);
-    end
-    if (!pack_rsp_ready_i) begin
-      snp_rsp_pop_o = '0;
-    end
-    pack_rdat_valid_o = rdat_out_valid;
-    pack_rdat_o       = rdat_out_head;
-    snp_rdat_pop_o    = '0;
-    if (!rdat_out_valid[0]) begin
-      pack_rdat_valid_o = snp_rdat_valid_i;
-      pack_rdat_o       = snp_rdat_i;
-      snp_rdat_pop_o    = 2'($countones(snp_rdat_valid_i));
-    end else if (!rdat_out_valid[1]) begin
-      pack_rdat_valid_o[1] = snp_rdat_valid_i[0];
-      pack_rdat_o[1]       = snp_rdat_i[0];
-      snp_rdat_pop_o       = 2'(snp_rdat_valid_i[0]);
-    end
-    if (!pack_rdat_ready_i) begin
-      snp_rdat_pop_o = '0;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      int unsigned req_count;
+      int unsigned snp_count;
+      req_count = $countones(req_valid[path]);
+      snp_count = $countones(snp_valid[path]);
+      if (snp_first_q[path]) begin
+        req_count = req_count < TxLanes - snp_count ? req_count : TxLanes - snp_count;
+      end else begin
+        snp_count = snp_count < TxLanes - req_count ? snp_count : TxLanes - req_count;
+      end
+      req_lanes[path] = 2'(req_count);
+      snp_lanes[path] = 2'(snp_count);
     end
   end
+
+  // Ready depends on valid in the response merge, so the turn is formed
+  // apart from the lanes.
+  always_comb begin
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      snp_first_d[path] = snp_first_q[path];
+      if (path_ready[path] && req_valid[path][0] && req_lanes[path] == '0) begin
+        snp_first_d[path] = 1'b0;
+      end
+      if (path_ready[path] && snp_valid[path][0] && snp_lanes[path] == '0) begin
+        snp_first_d[path] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_first_q <= '0;
+    end else begin
+      snp_first_q <= snp_first_d;
+    end
+  end
+
+  assign req_valid[PathRsp]  = rsp_out_valid;
+  assign req_valid[PathRdat] = rdat_out_valid;
+  assign snp_valid[PathRsp]  = snp_rsp_valid_i;
+  assign snp_valid[PathRdat] = snp_rdat_valid_i;
+  assign path_ready          = {pack_rdat_ready_i, pack_rsp_ready_i};
+
+  // Lane 1 carries the second answer of the class on lane 0, or else the
+  // head of the other class.
+  always_comb begin
+    pack_rsp_valid_o[0] = rsp_out_valid[0] || snp_rsp_valid_i[0];
+    pack_rsp_valid_o[1] = req_lanes[PathRsp] + snp_lanes[PathRsp] == 2'd2;
+    if (snp_first_q[PathRsp] ? snp_rsp_valid_i[0] : !rsp_out_valid[0]) begin
+      pack_rsp_o[0] = snp_rsp_i[0];
+      pack_rsp_o[1] = snp_rsp_valid_i[1] ? snp_rsp_i[1] : rsp_out_head[0];
+    end else begin
+      pack_rsp_o[0] = rsp_out_head[0];
+      pack_rsp_o[1] = rsp_out_valid[1] ? rsp_out_head[1] : snp_rsp_i[0];
+    end
+
+    pack_rdat_valid_o[0] = rdat_out_valid[0] || snp_rdat_valid_i[0];
+    pack_rdat_valid_o[1] = req_lanes[PathRdat] + snp_lanes[PathRdat] == 2'd2;
+    if (snp_first_q[PathRdat] ? snp_rdat_valid_i[0] : !rdat_out_valid[0]) begin
+      pack_rdat_o[0] = snp_rdat_i[0];
+      pack_rdat_o[1] = snp_rdat_valid_i[1] ? snp_rdat_i[1] : rdat_out_head[0];
+    end else begin
+      pack_rdat_o[0] = rdat_out_head[0];
+      pack_rdat_o[1] = rdat_out_valid[1] ? rdat_out_head[1] : snp_rdat_i[0];
+    end
+  end
+
+  // pops of the lanes given
+  always_comb begin
+    for (int unsigned lane = 0; lane < TxLanes; lane++) begin
+      rsp_out_ready[lane] = pack_rsp_ready_i && 32'(req_lanes[PathRsp]) > lane;
+    end
+  end
+
+  assign rdat_out_pop = pack_rdat_ready_i ? req_lanes[PathRdat] : 2'd0;
+  assign snp_rsp_pop_o = pack_rsp_ready_i ? snp_lanes[PathRsp] : 2'd0;
+  assign snp_rdat_pop_o = pack_rdat_ready_i ? snp_lanes[PathRdat] : 2'd0;
 
   // nothing in a link queue or in the acknowledgement lanes
   assign idle_o = req_in_count == '0 && snp_in_count == '0 && ack_in_count == '0 &&
@@ -352,5 +417,42 @@ module thc_in_trk_link
   `THC_ASSERT(link_rdat_fits, 32'(rdat_count_o) + $countones(rdat_push_i) <= LinkDatOutDepth,
               clk_i, rst_ni)
   `THC_ASSERT_KNOWN(link_valid_known, {pack_rsp_ready_i, pack_rdat_ready_i}, clk_i, rst_ni)
+  `THC_ASSERT_INIT(link_two_pack_lanes, TxLanes == 2)
+
+`ifdef THC_ASSERTS_ON
+  // classes left without a lane in the last cycle pack was ready on the path
+  logic [NumPaths-1:0] req_waited_q;
+  logic [NumPaths-1:0] snp_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_waited_q <= '0;
+      snp_waited_q <= '0;
+    end else begin
+      for (int unsigned path = 0; path < NumPaths; path++) begin
+        if (cleanup_start_i) begin
+          req_waited_q[path] <= 1'b0;
+          snp_waited_q[path] <= 1'b0;
+        end else if (path_ready[path]) begin
+          req_waited_q[path] <= req_valid[path][0] && req_lanes[path] == '0;
+          snp_waited_q[path] <= snp_valid[path][0] && snp_lanes[path] == '0;
+        end
+      end
+    end
+  end
+
+  for (genvar path = 0; path < NumPaths; path++) begin : g_order_check
+    `THC_ASSERT(link_lanes_fit, 32'(req_lanes[path]) + 32'(snp_lanes[path]) <= TxLanes, clk_i,
+                rst_ni)
+    `THC_ASSERT(
+        link_req_answer_bound,
+        path_ready[path] && req_waited_q[path] && req_valid[path][0] |-> req_lanes[path] != '0,
+        clk_i, rst_ni)
+    `THC_ASSERT(
+        link_snp_answer_bound,
+        path_ready[path] && snp_waited_q[path] && snp_valid[path][0] |-> snp_lanes[path] != '0,
+        clk_i, rst_ni)
+  end
+`endif
 
 endmodule
