@@ -722,6 +722,32 @@ was shown by a failing case or a failing path.
        resend_meets_answer (``make test-top-failover``), pass; unit bench
        round at a direct answer in the flush cycle (``make test-intrk``);
        pipeline model (``make model``).
+   * - F-23
+     - Target-1 traffic with dirty-line writebacks and home snoops of the
+       peer, on one plane: the direction toward socket 1 was 50.7% busy
+       against 85% (target 2), and after a plane kill one of five seeds
+       gave 83.3%. in_trk gave pack its request answers first and its snoop
+       answers only the lanes they left, on the response and the
+       response-data paths. Socket 1's stream-1 request answers never
+       emptied, its SNP_DATA answer queue stayed full, its snoop intake
+       stopped, and one SNP_SHARED reached the die 13,300 cycles after it
+       left the peer. The lines that the peer home held for those snoops
+       then held socket 1's writebacks, its granted writebacks reached the
+       bound of 180, and its request queue held the die request channel.
+     - Target missed
+     - Each pack path of a half has a turn bit, which passes to a class
+       left without a lane in a cycle with pack ready, so the wait of
+       either class at the head is bounded (Inbound tracker and snoop
+       retry, section 2.5).
+     - dv/intrk case "Answer order" (``make test-intrk``): every answer at
+       most two ready cycles at the head of its class in all six runs, and
+       the assertions link_req_answer_bound and link_snp_answer_bound. On
+       the design before the fix the case failed in all six runs, with
+       snoop answers waiting up to 580 ready cycles on the response path
+       and 40 on the response-data path. dv/top runs t2_wb_dirty_p0:113,
+       t2_wb_dirty_p1:117 and wb_dirty_one_plane:118
+       (``make test-top-failover``) pass before and after the fix, 92.3%
+       to 100.0% in each direction, so they do not show this fault.
 
 4 Review of the split intake
 ============================
