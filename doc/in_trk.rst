@@ -401,9 +401,12 @@ Snoop answers out      4      1         Snoop table, one queue for SNP_RSP and
 =====================  =====  ========  ==============================================
 
 Each b2d channel merges the two halves' queues of that channel. Lane 0 takes
-the head of one half's queue, the halves taking turns when both have a
-message, and the lanes above it take the next messages of the same half and
-then of the other, so the valid lanes stay contiguous. The b2d channels keep
+the head of one half's queue, the halves taking turns cycle by cycle when
+both have a message, and the lanes above it take the next messages of the
+same half and then of the other, so the valid lanes stay contiguous. A half
+whose message is passed over in a cycle in which the channel takes a
+message leads in the next such cycle, whatever the turn, so die credits
+that come back in step with the turn cannot hold one half back. The b2d channels keep
 no order between the halves, as the interface specification allows for
 messages of different streams.
 
