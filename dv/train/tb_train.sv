@@ -16,6 +16,10 @@ module tb_train;
   localparam int unsigned TrafficLen = 300;
   localparam int unsigned PhaseLimit = 4000;
   localparam int unsigned LaneTxLatency = 2;  // lane unit stand-in, offer to lane_tx_i
+  localparam int unsigned GoWait = thc_train_pkg::GoWait;
+  localparam int unsigned AckBit = 21;  // block fields, from the specification
+  localparam int unsigned ReadyBit = 22;
+  localparam int unsigned KeptBit = 23;
 
   // ===========================================================================
   // Clock, resets and units
@@ -29,13 +33,14 @@ module tb_train;
   phy_word_t   [1:0]                             lane_rx;
   logic        [1:0]                             lane_rx_valid;
   logic        [1:0]                             enable;
-  phy_word_t                                     offer          [2];
-  phy_word_t                                     lane_pipe      [2] [LaneTxLatency];
+  phy_word_t                                     offer           [2];
+  phy_word_t                                     lane_pipe       [2] [LaneTxLatency];
   logic        [1:0]                             retrain;
   lane_map_t   [1:0]                             rx_map;
   lane_map_t   [1:0]                             peer_rx_map;
   lane_vec_t   [1:0]                             lock_fail;
   logic        [1:0]                             kept;
+  logic        [1:0]                             link_kept;
   logic        [1:0]                             peer_kept;
   logic        [1:0]                             peer_valid;
   logic        [1:0]                             hold;
@@ -46,6 +51,7 @@ module tb_train;
   logic        [1:0]                             up;
   logic        [1:0]                             train_err;
   logic        [1:0]                             train_unaligned;
+  logic        [1:0]                             train_no_go;
   logic        [1:0]                             reversed;
   lane_vec_t   [1:0]                             lane_en;
   logic        [1:0]                             fault;
@@ -57,6 +63,8 @@ module tb_train;
   logic        [1:0][NumLanes-1:0][         2:0] skew;
   logic        [1:0][NumLanes-1:0][LaneIdxW-1:0] source;
   lane_vec_t   [1:0]                             stuck;
+  int unsigned                                   delay           [2];
+  phy_word_t   [1:0]                             chan_out;
 
   // bit flips per 1024 words on each wire, only while both sides are down
   int unsigned                                   noise_level;
@@ -85,6 +93,7 @@ module tb_train;
         .fault_lane_o     (fault_lane[side]),
         .fault_half_o     (fault_half[side]),
         .state_kept_i     (kept[side]),
+        .link_kept_o      (link_kept[side]),
         .peer_state_kept_o(peer_kept[side]),
         .peer_valid_o     (peer_valid[side]),
         .hold_i           (hold[side]),
@@ -95,6 +104,7 @@ module tb_train;
         .up_o             (up[side]),
         .train_err_o      (train_err[side]),
         .train_unaligned_o(train_unaligned[side]),
+        .train_no_go_o    (train_no_go[side]),
         .reversed_o       (reversed[side])
     );
 
@@ -106,9 +116,46 @@ module tb_train;
         .source_i(source[side]),
         .stuck_i (stuck[side]),
         .noise_i ((up == 2'b00) ? noise_level : 0),
-        .out_o   (phy_rx[1-side])
+        .delay_i (delay[side]),
+        .out_o   (chan_out[1-side])
     );
   end
+
+  // ===========================================================================
+  // Peer model
+  // ===========================================================================
+
+  // In place of side 1, the model sends side 0 straight, aligned blocks with
+  // the fields below and never a go block.
+  logic            model_on;
+  logic            model_ready;
+  logic            model_ack;
+  logic            model_kept;
+  logic      [3:0] model_frame_q = '0;
+  phy_word_t       model_tx_q;
+
+  always_ff @(posedge clk) begin
+    model_frame_q <= model_frame_q + 1'b1;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      logic [63:0] word;
+      word           = '0;
+      word[15:0]     = 16'hC5A3;
+      word[20:16]    = 5'(lane);
+      word[AckBit]   = model_ack;
+      word[ReadyBit] = model_ready;
+      word[KeptBit]  = model_kept;
+      word[37:26]    = LaneMapStraight;
+      word[45:38]    = last_good[1][0];
+      word[53:46]    = last_good[1][1];
+      word[54]       = seq_valid[1];
+      word[55]       = (model_frame_q == '0);
+      word[63:56]    = ref_crc8(72'(word[55:0]), 56);
+      model_tx_q[lane] <= word;
+    end
+  end
+
+  assign phy_rx[0] = model_on ? model_tx_q : chan_out[0];
+  assign phy_rx[1] = chan_out[1];
 
   // ===========================================================================
   // Reference functions
@@ -220,17 +267,21 @@ module tb_train;
   // Top-level stand-ins: state kept, cleanup and the retry unit
   // ===========================================================================
 
-  int unsigned       cleanup_left [2];
-  int unsigned       cleanups     [2];
-  int unsigned       undec_run    [2];
-  int unsigned       no_rx_run    [2];
-  int unsigned       llr_retrains [2];
+  int unsigned       cleanup_left  [2];
+  int unsigned       cleanups      [2];
+  int unsigned       undec_run     [2];
+  int unsigned       no_rx_run     [2];
+  int unsigned       llr_retrains  [2];
   logic        [1:0] up_q;
   logic        [1:0] hold_q;
   logic        [1:0] llr_retrain;
   logic        [1:0] tb_retrain;
   logic        [1:0] cleanup_hold;
   logic        [1:0] tb_hold;
+  logic        [1:0] no_rx_retrain;
+
+  // A side whose other plane is up is kept and sees no peer report empty.
+  logic        [1:0] other_up;
 
   assign retrain = llr_retrain | tb_retrain;
   assign hold    = cleanup_hold | tb_hold;
@@ -250,11 +301,12 @@ module tb_train;
         end else begin
           cleanup_left[side] <= cleanup_left[side] - 1;
         end
-      end else if (kept[side] && peer_valid[side] && !peer_kept[side] && !up[side]) begin
+      end else if (kept[side] && peer_valid[side] && !peer_kept[side] && !up[side] &&
+                   !other_up[side]) begin
         cleanup_hold[side] <= 1'b1;
         cleanup_left[side] <= $urandom_range(5, 40);
         cleanups[side]++;
-      end else if (up[side] && !up_q[side]) begin
+      end else if ((up[side] && !up_q[side]) || other_up[side]) begin
         kept[side] <= 1'b1;
       end
     end
@@ -335,7 +387,7 @@ module tb_train;
       // flits at all while up, takes the plane down
       if (up[side] && !lane_rx_valid[side]) no_rx_run[side]++;
       else no_rx_run[side] = 0;
-      if (undec_run[side] == UndecLimit || no_rx_run[side] == NoRxLimit) begin
+      if (undec_run[side] == UndecLimit || (no_rx_retrain[side] && no_rx_run[side] == NoRxLimit)) begin
         llr_retrain[side] <= 1'b1;
         llr_retrains[side]++;
         undec_run[side] = 0;
@@ -355,8 +407,8 @@ module tb_train;
           $error("%s: side %0d went up during cleanup", phase, side);
           errors++;
         end
-        if (peer_kept[side] !== kept[side]) begin
-          $error("%s: side %0d went up with state %0b, peer %0b", phase, side, kept[side],
+        if (peer_kept[side] !== link_kept[side]) begin
+          $error("%s: side %0d went up with state %0b, peer %0b", phase, side, link_kept[side],
                  peer_kept[side]);
           errors++;
         end
@@ -509,8 +561,40 @@ module tb_train;
     enable = 2'b11;
   endtask
 
-  int unsigned err_seen [2];
-  int unsigned unaligned_seen [2];
+  // side's transmitted block, lane 0: a training block with ack_seen
+  function automatic logic acking(int side);
+    return phy_tx[side][0][15:0] == 16'hC5A3 && phy_tx[side][0][AckBit];
+  endfunction
+
+  // side 0 against the peer model, with side 1 off
+  task automatic model_start(logic ready, logic ack, logic state);
+    model_ready = ready;
+    model_ack   = ack;
+    model_kept  = state;
+    model_on    = 1'b1;
+    fresh_start(0, 0, 0, 0);
+    enable[1]       = 1'b0;
+    rx_map[1]       = LaneMapStraight;
+    exp_reversed[0] = 1'b0;
+  endtask
+
+  task automatic wait_side_up(int side, int bound, string what);
+    int cycles;
+    cycles = 0;
+    while (!up[side]) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > bound) begin
+        $error("%s: side %0d not up within %0d cycles %s", phase, side, bound, what);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  int unsigned err_seen[2];
+  int unsigned unaligned_seen[2];
+  int unsigned no_go_seen[2];
   int unsigned rejected;
 
   // offsets that failed their check, read from the lock units for the log
@@ -529,8 +613,9 @@ module tb_train;
     for (int side = 0; side < 2; side++) begin
       if (train_err[side]) err_seen[side]++;
       if (train_unaligned[side]) unaligned_seen[side]++;
-      if (train_unaligned[side] && !train_err[side]) begin
-        $error("side %0d: unaligned flag without a training error", side);
+      if (train_no_go[side]) no_go_seen[side]++;
+      if ((train_unaligned[side] || train_no_go[side]) && !train_err[side]) begin
+        $error("side %0d: error context without a training error", side);
         errors++;
       end
     end
@@ -538,16 +623,23 @@ module tb_train;
 
   initial begin
     int side;
-    errors      = 0;
-    reported    = '0;
-    reports     = '{0, 0};
-    lane_en     = '1;
-    tb_retrain  = '0;
-    tb_hold     = '0;
-    noise_level = 0;
-    rst_n       = 2'b00;
-    enable      = 2'b00;
-    stuck       = '0;
+    errors        = 0;
+    reported      = '0;
+    reports       = '{0, 0};
+    lane_en       = '1;
+    tb_retrain    = '0;
+    tb_hold       = '0;
+    noise_level   = 0;
+    rst_n         = 2'b00;
+    enable        = 2'b00;
+    stuck         = '0;
+    delay         = '{0, 0};
+    model_on      = 1'b0;
+    model_ready   = 1'b0;
+    model_ack     = 1'b0;
+    model_kept    = 1'b0;
+    other_up      = '0;
+    no_rx_retrain = '1;
 
     if (ref_crc8(72'h31_32_33_34_35_36_37_38_39, 72) != 8'hF4) begin
       $error("reference CRC-8 fails its check value");
@@ -666,14 +758,160 @@ module tb_train;
     wait_up(UpBound, "both sides");
     traffic(TrafficLen);
 
-    phase = "three stuck lanes";
+    // The side whose receive channel is slow decides last. Its other plane
+    // comes up and makes it kept after the peer has gone up on its ack. The
+    // llr stand-in's retrain without flits is off, as link retry has none.
+    phase = "kept during ack";
+    no_rx_retrain = '0;
+    for (int wiring = 0; wiring < 4; wiring++) begin
+      int late;
+      int cycles;
+      int retrains;
+      late          = $urandom_range(1);
+      delay[late]   = $urandom_range(3);
+      delay[1-late] = $urandom_range(12, 30);
+      retrains      = llr_retrains[0] + llr_retrains[1];
+      err_seen      = '{0, 0};
+      fresh_start(0, 0, 0, 0);
+      cycles = 0;
+      while (!(up[1-late] && !up[late] && acking(
+          late
+      )) && cycles <= UpBound) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (cycles > UpBound) begin
+        $error("%s: wiring %0d, side %0d was not acking after the peer went up", phase, wiring,
+               late);
+        errors++;
+      end
+      @(negedge clk);
+      other_up[late] = 1'b1;
+      $display("%s: delays %0d and %0d, side %0d kept after %0d cycles", phase, delay[0], delay[1],
+               late, cycles);
+      wait_up(UpBound, "both sides");
+      if (link_kept[late] !== 1'b0 || kept[late] !== 1'b1) begin
+        $error("%s: side %0d linked with state %0b, kept %0b", phase, late, link_kept[late],
+               kept[late]);
+        errors++;
+      end
+      traffic(TrafficLen);
+      if (llr_retrains[0] + llr_retrains[1] != retrains || err_seen[0] + err_seen[1] != 0) begin
+        $error("%s: retrains or training errors on the way up", phase);
+        errors++;
+      end
+      @(negedge clk);
+      other_up = '0;
+    end
+    delay = '{0, 0};
+
+    // A peer that acks and never sends its go block
+    phase = "no go from peer";
     err_seen = '{0, 0};
+    no_go_seen = '{0, 0};
+    model_start(1'b1, 1'b1, 1'b0);
+    wait_side_up(0, UpBound, "on the model's ack");
+    begin
+      int cycles;
+      cycles = 0;
+      while (up[0] && cycles <= GoWait + 40) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (up[0] || cycles < GoWait) begin
+        $error("%s: side 0 up for %0d cycles without the peer's go block", phase, cycles);
+        errors++;
+      end else begin
+        $display("%s: side 0 trained again after %0d cycles up", phase, cycles);
+      end
+      repeat (2) @(posedge clk);
+      if (no_go_seen[0] != 1 || err_seen[0] != 1) begin
+        $error("%s: %0d training errors, %0d for a missing go block, 1 expected", phase,
+               err_seen[0], no_go_seen[0]);
+        errors++;
+      end
+    end
+    // up again once the cleanup has made it empty like the model
+    wait_side_up(0, UpBound + 80, "after the go wait");
+    @(negedge clk);
+    enable[0] = 1'b0;
+    model_on = 1'b0;
+
+    // A held ack stays while the model shows the state it matched and falls
+    // when the model shows another.
+    phase = "peer shows other state";
+    model_start(1'b0, 1'b0, 1'b0);
+    repeat (UpBound) @(posedge clk);
+    if (acking(0)) begin
+      $error("%s: ack without the peer ready", phase);
+      errors++;
+    end
+    model_ready = 1'b1;
+    repeat (20) @(posedge clk);
+    if (!acking(0) || phy_tx[0][0][KeptBit]) begin
+      $error("%s: no ack with state 0 on the model's ready blocks", phase);
+      errors++;
+    end
+    @(negedge clk);
+    other_up[0] = 1'b1;
+    repeat (40) begin
+      @(posedge clk);
+      if (!acking(0) || phy_tx[0][0][KeptBit] || up[0]) begin
+        $error("%s: held ack not kept with state 0 (ack %0b, state %0b, up %0b)", phase, acking(0),
+               phy_tx[0][0][KeptBit], up[0]);
+        errors++;
+        break;
+      end
+    end
+    @(negedge clk);
+    model_kept = 1'b1;
+    begin
+      int cycles;
+      cycles = 0;
+      while (acking(
+          0
+      ) && cycles <= 20) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (cycles > 20) begin
+        $error("%s: ack not withdrawn on the model's other state", phase);
+        errors++;
+      end
+      cycles = 0;
+      while (!(acking(
+          0
+      ) && phy_tx[0][0][KeptBit]) && cycles <= 20) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (cycles > 20) begin
+        $error("%s: no new ack with state 1", phase);
+        errors++;
+      end
+    end
+    model_ack = 1'b1;
+    wait_side_up(0, 40, "on the model's ack with state 1");
+    if (link_kept[0] !== 1'b1) begin
+      $error("%s: side 0 linked with state %0b, 1 expected", phase, link_kept[0]);
+      errors++;
+    end
+    $display("%s: ack held with state 0, withdrawn, up with state %0b", phase, link_kept[0]);
+    @(negedge clk);
+    enable[0]      = 1'b0;
+    model_on       = 1'b0;
+    other_up       = '0;
+    no_rx_retrain  = '1;
+
+    phase          = "three stuck lanes";
+    err_seen       = '{0, 0};
     unaligned_seen = '{0, 0};
     fresh_start(0, 3, 0, 0);
     repeat (PhaseLimit / 4) @(posedge clk);
     if (err_seen[1] == 0 || up != 2'b00 || unaligned_seen[1] != 0) begin
-      $error("%s: expected training errors, none unaligned, and no link (errors %0d, unaligned %0d, up %b)",
-             phase, err_seen[1], unaligned_seen[1], up);
+      $error(
+          "%s: expected training errors, none unaligned, and no link (errors %0d, unaligned %0d, up %b)",
+          phase, err_seen[1], unaligned_seen[1], up);
       errors++;
     end
 

@@ -12,10 +12,12 @@ module tb_train_chan
     input  logic        [NumLanes-1:0][LaneIdxW-1:0] source_i,
     input  lane_vec_t                                stuck_i,
     input  int unsigned                              noise_i,
+    input  int unsigned                              delay_i,
     output phy_word_t                                out_o
 );
 
-  localparam int unsigned HistDepth = 6;
+  localparam int unsigned MaxDelay = 32;
+  localparam int unsigned HistDepth = MaxDelay + 6;
 
   phy_word_t history_q[HistDepth];
 
@@ -38,15 +40,15 @@ module tb_train_chan
     end
   end
 
-  // Wire j carries transmit lane source_i[j], late by skew_i[j] cycles and
-  // offset_i[j] UIs.
+  // Wire j carries transmit lane source_i[j], late by delay_i + skew_i[j]
+  // cycles and offset_i[j] UIs.
   always_comb begin
     for (int unsigned wire_idx = 0; wire_idx < NumLanes; wire_idx++) begin
       logic        [2*UiPerFlit-1:0] pair;
       int unsigned                   lane;
       int unsigned                   skew;
       lane = source_i[wire_idx];
-      skew = skew_i[wire_idx];
+      skew = delay_i + skew_i[wire_idx];
       pair = {history_q[skew][lane], history_q[skew+1][lane]};
       out_o[wire_idx] = pair[UiPerFlit-offset_i[wire_idx]+:UiPerFlit];
       if (stuck_i[wire_idx]) begin

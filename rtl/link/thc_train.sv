@@ -27,6 +27,7 @@ module thc_train
     output logic      [LaneIdxW-1:0] fault_lane_o,
     output logic                     fault_half_o,
     input  logic                     state_kept_i,
+    output logic                     link_kept_o,
     output logic                     peer_state_kept_o,
     output logic                     peer_valid_o,
     input  logic                     hold_i,
@@ -37,6 +38,7 @@ module thc_train
     output logic                     up_o,
     output logic                     train_err_o,
     output logic                     train_unaligned_o,
+    output logic                     train_no_go_o,
     output logic                     reversed_o
 );
 
@@ -54,7 +56,7 @@ module thc_train
     TR_UP
   } train_state_e;
 
-  localparam int unsigned WaitW = $clog2(LockWait + 1);
+  localparam int unsigned WaitW = $clog2(((GoWait > LockWait) ? GoWait : LockWait) + 1);
   localparam int unsigned AckCntW = $clog2(AckLead + 1);
   localparam int unsigned CountW = $clog2(NumLanes + 1);
   localparam int unsigned MissW = $clog2(LockBad);
@@ -83,6 +85,7 @@ module thc_train
   logic                                     too_many;
   logic                                     train_err_q;
   logic                                     train_unaligned_q;
+  logic                                     train_no_go_q;
 
   logic                                     aligned;
   phy_word_t                                skew_word;
@@ -110,11 +113,15 @@ module thc_train
   logic                                     peer_seq_valid_q;
   seq_t        [         1:0]               peer_last_good_q;
 
+  logic                                     link_held;
+  logic                                     link_kept;
+  logic                                     link_kept_q;
+  logic                                     peer_other;
   logic                                     ack_ok;
   logic                                     ack_q;
   logic        [ AckCntW-1:0]               ack_cnt_q;
   logic                                     rx_data_q;
-  logic                                     kept_sent_q;
+  logic                                     go_late;
   logic                                     seq_valid_sent_q;
   seq_t        [         1:0]               last_good_sent_q;
 
@@ -339,16 +346,27 @@ module thc_train
   // ===========================================================================
 
   // The ack is a promise to go up once the peer's ack is seen, so it needs
-  // every condition that this side checks before going up.
-  assign ack_ok = (state_q == TR_READY) && peer_valid_q && peer_ready_q && !hold_i &&
-      (peer_kept_q == state_kept_i);
+  // every condition that this side checks before going up. The peer may go
+  // up on it at once, so the state it matched is held from the first ack
+  // until the plane trains again, and the other plane's link-up cannot
+  // withdraw it. Ready blocks of the peer with another state withdraw a
+  // held ack, because a peer that sent its own ack shows the same state. A
+  // peer-lost hold withdraws it too, and the go wait of a peer that went up
+  // on it takes that peer down.
+  assign link_held = ack_q || (state_q inside {TR_LEAD, TR_GO, TR_UP});
+  assign link_kept = link_held ? link_kept_q : state_kept_i;
+  assign peer_other = peer_valid_q && peer_ready_q && (peer_kept_q != link_kept);
+  assign ack_ok     = (state_q == TR_READY) && !hold_i &&
+      (ack_q ? !peer_other : peer_valid_q && peer_ready_q && (peer_kept_q == link_kept));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_q     <= 1'b0;
-      ack_cnt_q <= '0;
-      rx_data_q <= 1'b0;
+      link_kept_q <= 1'b0;
+      ack_q       <= 1'b0;
+      ack_cnt_q   <= '0;
+      rx_data_q   <= 1'b0;
     end else begin
+      link_kept_q <= link_kept;
       if (state_q inside {TR_LEAD, TR_GO}) begin
         ack_q <= 1'b1;
       end else begin
@@ -414,7 +432,8 @@ module thc_train
       TR_READY: begin
         if (lock_lost || frame_slip || peer_go) begin
           state_d = TR_RESET;
-        end else if (ack_q && ack_ok && peer_ack_q && ack_cnt_q == AckCntW'(AckLead)) begin
+        end else if (ack_q && ack_ok && peer_ack_q && (peer_kept_q == link_kept) &&
+                     ack_cnt_q == AckCntW'(AckLead)) begin
           wait_d  = '0;
           state_d = (TxLead > 1) ? TR_LEAD : TR_GO;
         end
@@ -429,8 +448,21 @@ module thc_train
         end
       end
 
-      TR_GO: state_d = TR_UP;
-      TR_UP: state_d = TR_UP;
+      TR_GO: begin
+        wait_d  = '0;
+        state_d = TR_UP;
+      end
+
+      // A peer that does not follow with its go block leaves this side up
+      // with no flits, which link retry never notices, so training restarts.
+      TR_UP: begin
+        if (!rx_data_q) begin
+          wait_d = wait_q + 1'b1;
+          if (go_late) begin
+            state_d = TR_RESET;
+          end
+        end
+      end
 
       default: state_d = TR_RESET;
     endcase
@@ -443,18 +475,22 @@ module thc_train
     end
   end
 
+  assign go_late = (state_q == TR_UP) && !rx_data_q && (wait_q == WaitW'(GoWait - 1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q           <= TR_OFF;
       wait_q            <= '0;
       train_err_q       <= 1'b0;
       train_unaligned_q <= 1'b0;
+      train_no_go_q     <= 1'b0;
     end else begin
       state_q <= state_d;
       wait_q <= wait_d;
       train_err_q <= ((state_q == TR_MAP) && too_many) ||
-          ((state_q == TR_ALIGN) && !aligned && wait_q == WaitW'(AlignWait - 1));
+          ((state_q == TR_ALIGN) && !aligned && wait_q == WaitW'(AlignWait - 1)) || go_late;
       train_unaligned_q <= (state_q == TR_ALIGN) && !aligned && wait_q == WaitW'(AlignWait - 1);
+      train_no_go_q <= go_late;
     end
   end
 
@@ -465,14 +501,12 @@ module thc_train
   // Transmit
   // ===========================================================================
 
-  // state fields of the blocks hold from the lead to the go block
+  // sequence fields of the blocks hold from the lead to the go block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kept_sent_q      <= 1'b0;
       seq_valid_sent_q <= 1'b0;
       last_good_sent_q <= '0;
     end else if (!(state_q inside {TR_LEAD, TR_GO})) begin
-      kept_sent_q      <= state_kept_i;
       seq_valid_sent_q <= seq_valid_i;
       last_good_sent_q <= last_good_i;
     end
@@ -486,7 +520,7 @@ module thc_train
       .go_i        (state_q == TR_GO),
       .ready_i     (state_q inside {TR_READY, TR_LEAD, TR_GO}),
       .ack_seen_i  (ack_q),
-      .state_kept_i(kept_sent_q),
+      .state_kept_i(link_kept_q),
       .rx_map_i    (adv_map_q),
       .seq_valid_i (seq_valid_sent_q),
       .last_good_i (last_good_sent_q),
@@ -505,19 +539,24 @@ module thc_train
   assign fault_o           = fault_q;
   assign fault_lane_o      = fault_lane_q;
   assign fault_half_o      = fault_half_q;
+  assign link_kept_o       = link_kept;
   assign peer_state_kept_o = peer_kept_q;
   assign peer_valid_o      = peer_valid_q;
   assign peer_seq_valid_o  = peer_seq_valid_q;
   assign peer_last_good_o  = peer_last_good_q;
   assign train_err_o       = train_err_q;
   assign train_unaligned_o = train_unaligned_q;
+  assign train_no_go_o     = train_no_go_q;
   assign reversed_o        = reversed_q;
 
   // handshake rule for the go block
   logic go_start;
   logic go_allowed;
-  assign go_start   = (state_q == TR_READY) && (state_d == TR_GO);
-  assign go_allowed = !hold_i && (peer_kept_q == state_kept_i) && peer_ack_q;
+  logic ack_stays;
+  assign go_start = (state_q == TR_READY) && (state_d inside {TR_LEAD, TR_GO});
+  assign go_allowed = !hold_i && (peer_kept_q == link_kept) && peer_ack_q;
+  assign ack_stays  = ack_q && (state_q == TR_READY) && !(state_d inside {TR_RESET, TR_OFF}) &&
+      !hold_i && !peer_other;
 
   `THC_ASSERT_KNOWN(train_state_known, state_q, clk_i, rst_ni)
   `THC_ASSERT(train_rx_valid_up, lane_rx_valid_o |-> up_o, clk_i, rst_ni)
@@ -528,6 +567,15 @@ module thc_train
     `THC_ASSERT(train_up_lead, $rose(state_q == TR_UP) |-> $past(up_o, TxLead), clk_i, rst_ni)
   end
   `THC_ASSERT(train_go_matched, go_start |-> go_allowed, clk_i, rst_ni)
+  // a held ack falls only on the peer's other state, a hold or a restart
+  `THC_ASSERT(train_ack_held, ack_stays |=> ack_q, clk_i, rst_ni)
+  `THC_ASSERT(train_kept_held, ack_q ##1 ack_q |-> $stable(link_kept_q), clk_i, rst_ni)
+  `THC_ASSERT(train_kept_linked, (state_q inside {TR_LEAD, TR_GO, TR_UP}) |-> $stable(link_kept),
+              clk_i, rst_ni)
+  `THC_ASSERT(train_go_wait, (state_q == TR_UP) && !rx_data_q |-> wait_q < WaitW'(GoWait), clk_i,
+              rst_ni)
+  `THC_ASSERT(train_go_late_restarts, go_late |=> state_q inside {TR_RESET, TR_OFF}, clk_i, rst_ni)
+  `THC_ASSERT(train_no_go_error, train_no_go_o |-> train_err_o, clk_i, rst_ni)
   `THC_ASSERT(train_fail_limit, (state_q == TR_ALIGN) |-> lane_count(lock_fail_q) <= MaxFailLanes,
               clk_i, rst_ni)
   `THC_ASSERT(train_err_pulse, train_err_o |=> !train_err_o, clk_i, rst_ni)

@@ -48,6 +48,7 @@ package thc_train_pkg;
   localparam int unsigned MaxSkew = 6;  // cycles, after the bit shift
   localparam int unsigned AlignWait = 64;  // frame capture time-out
   localparam int unsigned AckLead = 4;  // ack blocks before the go block
+  localparam int unsigned GoWait = 1024;  // own go block to the peer's, at most
   localparam int unsigned MaxFailLanes = 2;
 
   localparam int unsigned FrameCntW = $clog2(FramePeriod);

@@ -53,6 +53,7 @@ module thc_plane
     output down_cause_e                 down_cause_o,
     output logic                        train_err_o,
     output logic                        train_unaligned_o,
+    output logic                        train_no_go_o,
     output logic                        lane_fault_o,
     output logic         [LaneIdxW-1:0] lane_fault_idx_o,
     output logic                        lane_fault_half_o,
@@ -112,6 +113,7 @@ module thc_plane
   logic                     train_fault;
   logic      [LaneIdxW-1:0] train_fault_lane;
   logic                     train_fault_half;
+  logic                     start_kept;
 
   thc_train u_train (
       .clk_i            (clk_i),
@@ -131,6 +133,7 @@ module thc_plane
       .fault_lane_o     (train_fault_lane),
       .fault_half_o     (train_fault_half),
       .state_kept_i     (state_kept_i),
+      .link_kept_o      (start_kept),
       .peer_state_kept_o(peer_state_kept_o),
       .peer_valid_o     (peer_valid_o),
       .hold_i           (hold_i),
@@ -141,10 +144,16 @@ module thc_plane
       .up_o             (up_o),
       .train_err_o      (train_err_o),
       .train_unaligned_o(train_unaligned_o),
+      .train_no_go_o    (train_no_go_o),
       .reversed_o       (reversed_o)
   );
 
   assign training_o  = enable_i && !up_o;
+
+  // A link starts in the state that its handshake held, which stays empty
+  // when the other plane makes the side kept during the handshake. Such a
+  // plane has not linked since the side was empty, so its link retry holds
+  // nothing to resume.
   assign rx_map_init = thc_train_pkg::train_rx_map(rx_map_o, lock_fail_o);
 
   // ===========================================================================
@@ -223,29 +232,6 @@ module thc_plane
       park_q <= 1'b1;
     end else begin
       park_q <= !stream_on_i;
-    end
-  end
-
-  // ===========================================================================
-  // Start mode
-  // ===========================================================================
-
-  // A link starts with the state that its own handshake matched. Training
-  // goes up only from a cycle in which state_kept_i equals the state in the
-  // peer's blocks, and up_o rises in the next cycle. The mode follows
-  // state_kept_i while the plane is down and is held from the link-up edge,
-  // so the other plane's link-up, which makes the side kept, cannot change
-  // it from the cycle before this plane's edge on.
-  logic start_kept;
-  logic start_kept_q;
-
-  assign start_kept = up_o ? start_kept_q : state_kept_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_kept_q <= 1'b0;
-    end else begin
-      start_kept_q <= start_kept;
     end
   end
 

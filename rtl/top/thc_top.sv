@@ -107,6 +107,7 @@ module thc_top
   logic      [  NumPlanes-1:0][         1:0] plane_down_cause;
   logic      [  NumPlanes-1:0]               plane_train_err;
   logic      [  NumPlanes-1:0]               plane_train_unaligned;
+  logic      [  NumPlanes-1:0]               plane_train_no_go;
   logic      [  NumPlanes-1:0]               plane_lane_fault;
   logic      [  NumPlanes-1:0][LaneIdxW-1:0] plane_lane_fault_idx;
   logic      [  NumPlanes-1:0]               plane_lane_fault_half;
@@ -274,6 +275,7 @@ module thc_top
         .down_cause_o      (plane_down_cause[p]),
         .train_err_o       (plane_train_err[p]),
         .train_unaligned_o (plane_train_unaligned[p]),
+        .train_no_go_o     (plane_train_no_go[p]),
         .lane_fault_o      (plane_lane_fault[p]),
         .lane_fault_idx_o  (plane_lane_fault_idx[p]),
         .lane_fault_half_o (plane_lane_fault_half[p]),
@@ -609,6 +611,7 @@ module thc_top
     pl = first_plane(plane_train_err);
     err_info[ETrain].plane = pl;
     err_info[ETrain].ctx[NumLanes-1:0] = plane_lock_fail[pl];
+    err_info[ETrain].ctx[30] = plane_train_no_go[pl];
     err_info[ETrain].ctx[31] = plane_train_unaligned[pl];
 
     err_valid[ELaneFault] = |plane_lane_fault;
