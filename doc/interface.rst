@@ -1189,29 +1189,59 @@ A used lane that loses lock before the plane is up restarts training. The
 plane then comes up through the handshake below.
 
 1. A side sets ack_seen once it is ready, sees the peer's blocks with ready
-   set and the same state_kept value as its own, and has no peer-lost
-   cleanup in progress.
-2. When it has sent ack_seen for at least four cycles and sees ack_seen from
+   set and the same state_kept value as the plane's own, and has no
+   peer-lost cleanup in progress.
+2. The state_kept value of a plane follows the side's state while the plane
+   sends no ack_seen. From the plane's first ack_seen block until the plane
+   withdraws it, is up or trains again, the value is held. The side becoming kept because
+   its other plane has linked does not change it. The held value is sent in
+   the blocks, compared with the peer's, and taken as the start state of the
+   link.
+3. A side withdraws ack_seen only when its deskewed blocks show the peer's
+   ready blocks with a state_kept value other than its held one, when a
+   peer-lost cleanup starts, or when training starts again. A peer that has
+   sent ack_seen in its current handshake shows the same value, so a peer
+   that shows another value has not acted on this side's ack_seen. The
+   training hold of section 5.6 for a report on its way starts only when its
+   own plane links, so it never withdraws a held ack_seen.
+4. When it has sent ack_seen for at least four cycles and sees ack_seen from
    the peer, it sends one go block (marker 0x3A5C, other fields as before) on
    all lanes, and flits from the next cycle on. Its decision cycle is the
    first cycle that has its fourth ack_seen block, or a later one, on its
    transmit lanes and follows a cycle in which its deskewed blocks showed
    the peer's ack_seen. It sends two more ack_seen blocks and then the go
    block, in the third cycle after the decision cycle.
-3. The receiver takes the cycle after the peer's go block as the first flit.
+5. The receiver takes the cycle after the peer's go block as the first flit.
    A side whose deskewed blocks show the peer's go block in or before its
    own decision cycle trains again.
+6. A side that has sent its go block and whose receiver has not seen the
+   peer's go block 1,024 cycles later takes the plane down, logs ERR_TRAIN
+   and trains again. This covers a peer that withdrew its ack_seen for a
+   cleanup, and any other peer that does not follow.
 
 A training error logs ERR_TRAIN and training starts again. Training runs
 without a time limit while the plane is enabled. The peer-lost time of
 section 5.9 bounds the time with both planes down.
 
-When both sides are kept, the training blocks carry seq_valid and both
-last_good values, and link retry on the plane resumes from them. The
-transmitter treats the flits up to the peer's last_good of the plane as
-acknowledged and replays the rest. When both sides are empty, both
-directions start from sequence number 0 with empty replay buffers and full
-class credits, and both sides become kept.
+While a side is kept, its training blocks carry seq_valid and both
+last_good values. A plane that links with the kept value resumes link retry
+from the peer's values. The transmitter treats the flits up to the peer's
+last_good of the plane as acknowledged and replays the rest. A plane that
+links with the empty value starts both directions from sequence number 0
+with empty replay buffers, and both sides become kept.
+
+A plane can link with the empty value while both sides are already kept,
+when the other plane linked during its handshake. Any link-up makes a side
+kept, so that plane has not been up since the side was last empty, and the
+reset or the cleanup left its link retry with nothing to resume. The side
+stays kept, and the class credits of section 4.9, which belong to the
+streams, are not set back. With the other plane up, the new plane takes
+its stream back by the restore of section 5.7. If the other plane goes down
+before this plane's decision cycle, the side has no plane up and takes the
+peer's held empty value as a report of an empty peer (section 5.9). If it
+goes down after that cycle, this plane is the first back after an outage of
+both planes. Because seq_valid follows the side and not the held value, the
+other plane's flits then follow as a tunnel as in section 5.8.
 
 5.4 Lane health
 ---------------
@@ -1647,11 +1677,19 @@ above. Answers are taken again once the die has returned every such
 handle.
 
 Each side reports in its training blocks whether it is kept or empty.
-Reset makes a side empty. A plane links only
-when both sides report the same value, and both become kept at link-up from
-empty. A kept side that sees the peer report empty runs the cleanup first,
-so both sides start with empty trackers. If both sides declare the peer
-lost after a long outage, both are empty and link at once.
+Reset makes a side empty. A plane links only when both sides report the
+same value, and both become kept at link-up from empty. A plane reports the
+side's state until it sends ack_seen and holds that value from then until
+it withdraws ack_seen, is up or trains again (section 5.3). A side that becomes kept when its
+other plane links during this plane's handshake therefore still reports
+empty on this plane, and links it empty. A kept side with no plane up that
+sees such a held empty value takes it as a report of an empty peer. A kept
+side that sees the peer report empty runs the cleanup first, so both sides
+start with empty trackers. If both sides declare the peer lost after a long
+outage, both are empty and link at once. A side that goes up on the peer's
+ack_seen and does not see the peer's go block within 1,024 cycles trains
+again and logs ERR_TRAIN, so a peer that started a cleanup instead of
+following is then seen reporting empty.
 
 5.10 Reset
 ----------
@@ -1732,8 +1770,10 @@ Code  Name                Condition and action                         ERR_CTX a
                                                                        STREAM.
 7     ERR_LINK_DOWN       Plane-down report from the peer. Failover,   [7:0] last good sequence number.
                           retrain.                                     PLANE.
-8     ERR_TRAIN           More than two lanes to exclude, or frame     [17:0] failed lanes, [31] 1 when
-                          blocks that do not line up. Retrain.         the frames did not line up. PLANE.
+8     ERR_TRAIN           More than two lanes to exclude, frame        [17:0] failed lanes, [30] 1 when
+                          blocks that do not line up, or no go block   the peer's go block did not
+                          from the peer within 1,024 cycles of the     follow, [31] 1 when the frames
+                          own go block. Retrain.                       did not line up. PLANE.
 9     ERR_LANE_FAULT      Lane localized by the check or at            [4:0] physical lane, [8] 1 for half
                           training. Spare or half width.               width, [9] 1 at training. PLANE.
 10    ERR_PEER_LOST       Peer lost. Cleanup (section 5.9).            [0] 1 when the peer reported

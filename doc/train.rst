@@ -63,6 +63,7 @@ fault_o             out    logic        Pulse: a lane newly failed at training
 fault_lane_o        out    lane index   Lane of ``fault_o``
 fault_half_o        out    logic        The map of ``fault_o`` is half width
 state_kept_i        in     logic        This side holds transaction state
+link_kept_o         out    logic        State of the handshake, and start state of the link
 peer_state_kept_o   out    logic        Peer's state bit, valid with ``peer_valid_o``
 peer_valid_o        out    logic        Good blocks from the peer are arriving
 hold_i              in     logic        Do not finish training
@@ -73,6 +74,7 @@ peer_last_good_o    out    seq_t [1:0]  Peer's ``last_good`` per plane
 up_o                out    logic        This side sends flits
 train_err_o         out    logic        Pulse: training error
 train_unaligned_o   out    logic        Pulse: the frames did not line up
+train_no_go_o       out    logic        Pulse: the peer's go block did not follow
 reversed_o          out    logic        The peer's lanes arrive reversed
 =================== ====== ============ ==============================================
 
@@ -94,7 +96,7 @@ Bits        Field    Use
 20:16       lane     Sender's physical lane number
 21          ack_seen Sender has seen the peer ready and accepts to go up
 22          ready    Sender's receiver is locked and aligned
-23          kept     Sender's ``state_kept_i``
+23          kept     Sender's ``link_kept_o`` (section 8)
 25:24       rsvd     Zero
 37:26       rx_map   Sender's receive map (section 6)
 45:38       lg0      ``last_good_i[0]``
@@ -209,38 +211,58 @@ by a good block and cleared after 4 cycles in a row without one. The fields
 hold their values in between, so a single bit error cannot withdraw an ack
 just before the exit.
 
+The state that the unit handshakes with is ``link_kept_o``. It follows
+``state_kept_i`` while the unit sends no ``ack_seen``. From the cycle whose
+comparison starts the ack it is held until the ack is withdrawn or training
+starts again, so it stays the same through the ack blocks, the go block and
+the whole link. The ``kept`` field of every block carries it, and the top
+level starts link retry with it.
+
 1. A side sends ``ready`` once its receiver is aligned.
-2. A side sends ``ack_seen`` while its receiver is aligned, the peer shows
+2. A side starts ``ack_seen`` while its receiver is aligned, the peer shows
    ``ready``, ``hold_i`` is low and the peer's ``kept`` equals
-   ``state_kept_i``.
-3. A side that has sent ``ack_seen`` for 4 cycles, still meets rule 2 and sees
-   the peer's ``ack_seen`` sets ``up_o``. It sends ack blocks for TxLead - 1
-   more cycles, then one go block on every lane, and from the next cycle it
-   sends ``lane_tx_i``. The flit that the retry unit presents in the first
-   cycle of ``up_o`` leaves thc_lane in the cycle the mux switches, so it
-   follows the go block on the wire and is flit 0 of that direction.
-4. The receiver sees the go block on its used lanes in one aligned cycle. The
+   ``link_kept_o``.
+3. A side that sends ``ack_seen`` goes on sending it until ``hold_i`` rises,
+   training starts again, or the peer's blocks show ``ready`` with a
+   ``kept`` other than ``link_kept_o``. A peer that has sent its own ack
+   shows the held value, so the peer cannot have gone up on an ack that is
+   withdrawn for its ``kept``. Missing or not-ready peer blocks do not
+   withdraw it.
+4. A side that has sent ``ack_seen`` for 4 cycles, still meets rule 3 and
+   sees the peer's ``ack_seen`` with the same ``kept`` sets ``up_o``. It
+   sends ack blocks for TxLead - 1 more cycles, then one go block on every
+   lane, and from the next cycle it sends ``lane_tx_i``. The flit that the
+   retry unit presents in the first cycle of ``up_o`` leaves thc_lane in the
+   cycle the mux switches, so it follows the go block on the wire and is
+   flit 0 of that direction.
+5. The receiver sees the go block on its used lanes in one aligned cycle. The
    next cycle is flit 0, and ``lane_rx_valid_o`` is set from that cycle on
    while ``up_o`` is set.
+6. A side whose receiver has not seen the go block in the first GoWait
+   (1,024) cycles after its own go block pulses ``train_err_o`` and
+   ``train_no_go_o``, drops ``up_o`` and starts training again.
 
-Once ``up_o`` is set the unit is committed. Only ``retrain_i`` or a low
-``enable_i`` stops it before the go block. The ``kept``, ``seqv``, ``lg0``
-and ``lg1`` fields hold their values from the cycle before ``up_o`` rises
-to the go block, so the go block carries the fields of the blocks before it
-even though the top level sets ``state_kept_i`` when ``up_o`` rises.
+Once ``up_o`` is set the unit is committed. Only ``retrain_i``, a low
+``enable_i`` or the go wait of rule 6 stops it. The ``seqv``, ``lg0`` and
+``lg1`` fields hold their values from the cycle before ``up_o`` rises to the
+go block, so the go block carries the fields of the blocks before it.
 
-Rule 3 makes every side send at least 4 acks before its go block. The peer
+Rule 4 makes every side send at least 4 acks before its go block. The peer
 then sees the ack well before the go block arrives, so it has gone up by the
 time the first flit reaches it, and ``lane_rx_valid_o`` never rises before
 ``up_o``. A go block that arrives at a side that has not gone up means that
-the two sides disagree (for example ``hold_i`` rose after the ack was sent).
+the two sides disagree, as when ``hold_i`` rose after the ack was sent.
 That side starts training again. The peer, which is already up, receives
-training blocks in place of flits until its retry unit takes the plane down.
+training blocks, which its receiver never takes as flits, and link retry
+with no traffic to send never takes the plane down. Rule 6 takes it down.
 
 A side that holds state and sees the peer report an empty state runs peer-lost
 cleanup under ``hold_i`` and clears ``state_kept_i``. The state bits then match
-and the plane can come up. The top level sets ``state_kept_i`` when ``up_o``
-rises.
+and the plane can come up. The top level sets ``state_kept_i`` once a plane
+is up. Because ``link_kept_o`` is held, the other plane's link-up does not
+withdraw an ack that the peer may already have acted on, and a plane that
+started its ack while the side was empty links empty while the side stays
+kept.
 
 9 After up
 ==========
@@ -276,6 +298,10 @@ Alignment                          Up to 16 + 6, plus 2 to settle
 Handshake                          About 2 one-way trips plus 6
 ================================== ===========================================
 
+The go wait of section 8 runs from the go block to the peer's go block and is
+1,024 cycles, far above 2 one-way trips plus the 4 ack blocks of a peer that
+follows.
+
 The testbench requires both sides to be up and receiving flits within 200
 cycles with no failed lane and within 280 cycles with failed lanes. The table
 below gives the times measured by ``make test-train`` (8 seeds).
@@ -299,8 +325,14 @@ testbench's stand-in for the retry unit retrains the far side.
 The testbench (dv/train) joins two units through lane channel models that
 apply a per-lane bit offset of 0 to 63, a per-lane skew of 0 to 4 cycles and a
 lane order, and can hold lanes at zero. The bench also stands in for the top
-level (state bit, cleanup under ``hold_i``) and for the retry unit (retrain
-after 32 undecodable flits, or after 256 cycles up with no flits). Its retry
+level (state bit, cleanup under ``hold_i``, and a kept state from the other
+plane being up, which turns off the cleanup) and for the retry unit (retrain
+after 32 undecodable flits, or after 256 cycles up with no flits). The retrain
+without flits is off in the phases of the handshake rules, because link retry
+has none. Each channel can delay all of its lanes by up to 32 more cycles. A
+peer model can take the place of side 1 toward side 0. It sends straight,
+aligned blocks with its own ``ready``, ``ack_seen`` and ``kept`` and never a go
+block, and side 1 is disabled while it runs. Its retry
 stand-in offers a random word in every cycle of ``up_o``, and its lane
 stand-in passes the word to ``lane_tx_i`` two cycles later, so TxLead is
 checked against a transmit latency of 2. Every received word is checked
@@ -328,11 +360,22 @@ swapped pair          Two lanes fail the order check, half-width map
 lane lost in training A lane stops during alignment, training restarts
 false markers         Marker copy in every block, offsets rejected, both up
 hold                  No side up while one holds, up after release
+kept during ack       Four wirings, one channel 12 to 30 cycles longer than the
+                      other. The side that decides last becomes kept while it
+                      sends its ack and the peer is up. Both up within 200
+                      cycles, that side with ``link_kept_o`` clear, no retrain
+no go from peer       The model acks and never sends a go block. Side 0 is up,
+                      drops after 1,024 to 1,064 cycles with ``train_no_go_o``,
+                      then comes up again after its cleanup
+peer shows other      The model shows ``ready`` without an ack. The side's ack
+state                 and ``kept`` stay while its ``state_kept_i`` rises, the
+                      ack falls when the model shows the other state, and the
+                      side acks and goes up with the new state
 three stuck lanes     Training errors, no side up
 rotated order         Training errors, no side up
 ===================== ========================================================
 
 Noise stops in the cycle the first side goes up, because the testbench checks
 flits exactly. Not covered: noise on flits, a lane that loses lock only
-after the handshake (which is left to thc_llr by design), and the disagreement
-case of section 8.
+after the handshake (which is left to thc_llr by design), and a ``hold_i``
+that rises while an ack is held.
