@@ -748,6 +748,29 @@ was shown by a failing case or a failing path.
        t2_wb_dirty_p1:117 and wb_dirty_one_plane:118
        (``make test-top-failover``) pass before and after the fix, 92.3%
        to 100.0% in each direction, so they do not show this fault.
+   * - F-24
+     - Two bridges reset together with no traffic, with a different wire
+       delay on each plane and direction (plane 0 13 cycles toward socket 1
+       and 3 toward socket 0, plane 1 10 cycles each way). Socket 0 sent
+       ack_seen on plane 1, became kept when its plane 0 linked, and
+       withdrew the ack because the state_kept it sent changed. Socket 1
+       had already gone up on that ack. Socket 0 saw socket 1's go block
+       before its own decision and trained again, and socket 1's plane 1
+       stayed up with no flits for good. In 40 such wirings, 6 left plane 1
+       half up, on both builds.
+     - Protocol broken
+     - Each plane holds the state_kept value it handshakes with from its
+       first ack_seen block until it is up or trains again, and links in
+       that state. A held ack falls only on the peer's ready blocks with
+       another value, a peer-lost hold or a restart. A side that has sent
+       its go block and sees none from the peer within 1,024 cycles trains
+       again and logs ERR_TRAIN with context bit 30 (sections 5.3, 5.9 and
+       6).
+     - dv/train phases "kept during ack", "no go from peer" and "peer
+       shows other state" (``make test-train``). The first two fail on the
+       design before the fix. dv/top runs lost_relink_01, lost_relink_10,
+       lost_relink_both, reset_skew, relink_tunnel and peer_lost
+       (``make test-top-failover``) and smoke (``make test-top``).
    * - F-25
      - A die that gives a b2d channel one credit and returns it in the cycle
        of its message frees that credit every other cycle. in_trk's turn
@@ -1092,26 +1115,3 @@ changed.
        shortest pulse, one rising edge of ``clk_i``.
      - dv/top runs reset_ports_short, reset_mid_traffic and smoke
        (``make test-top``) and ``make test-lane`` pass.
-   * - F-24
-     - Two bridges reset together with no traffic, with a different wire
-       delay on each plane and direction (plane 0 13 cycles toward socket 1
-       and 3 toward socket 0, plane 1 10 cycles each way). Socket 0 sent
-       ack_seen on plane 1, became kept when its plane 0 linked, and
-       withdrew the ack because the state_kept it sent changed. Socket 1
-       had already gone up on that ack. Socket 0 saw socket 1's go block
-       before its own decision and trained again, and socket 1's plane 1
-       stayed up with no flits for good. In 40 such wirings, 6 left plane 1
-       half up, on both builds.
-     - Protocol broken
-     - Each plane holds the state_kept value it handshakes with from its
-       first ack_seen block until it is up or trains again, and links in
-       that state. A held ack falls only on the peer's ready blocks with
-       another value, a peer-lost hold or a restart. A side that has sent
-       its go block and sees none from the peer within 1,024 cycles trains
-       again and logs ERR_TRAIN with context bit 30 (sections 5.3, 5.9 and
-       6).
-     - dv/train phases "kept during ack", "no go from peer" and "peer
-       shows other state" (``make test-train``). The first two fail on the
-       design before the fix. dv/top runs lost_relink_01, lost_relink_10,
-       lost_relink_both, reset_skew, relink_tunnel and peer_lost
-       (``make test-top-failover``) and smoke (``make test-top``).
