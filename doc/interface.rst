@@ -1193,10 +1193,10 @@ plane then comes up through the handshake below.
    peer-lost cleanup in progress.
 2. The state_kept value of a plane follows the side's state while the plane
    sends no ack_seen. From the plane's first ack_seen block until the plane
-   withdraws it, is up or trains again, the value is held. The side becoming kept because
-   its other plane has linked does not change it. The held value is sent in
-   the blocks, compared with the peer's, and taken as the start state of the
-   link.
+   withdraws it, is up or trains again, the value is held. The side
+   becoming kept because its other plane has linked does not change it. The
+   held value is sent in the blocks, compared with the peer's, and taken as
+   the start state of the link.
 3. A side withdraws ack_seen only when its deskewed blocks show the peer's
    ready blocks with a state_kept value other than its held one, when a
    peer-lost cleanup starts, or when training starts again. A peer that has
@@ -1680,9 +1680,9 @@ Each side reports in its training blocks whether it is kept or empty.
 Reset makes a side empty. A plane links only when both sides report the
 same value, and both become kept at link-up from empty. A plane reports the
 side's state until it sends ack_seen and holds that value from then until
-it withdraws ack_seen, is up or trains again (section 5.3). A side that becomes kept when its
-other plane links during this plane's handshake therefore still reports
-empty on this plane, and links it empty. A kept side with no plane up that
+it withdraws ack_seen, is up or trains again (section 5.3). A side that
+becomes kept when its other plane links during this plane's handshake
+therefore still reports empty on this plane, and links it empty. A kept side with no plane up that
 sees such a held empty value takes it as a report of an empty peer. A kept
 side that sees the peer report empty runs the cleanup first, so both sides
 start with empty trackers. If both sides declare the peer lost after a long
