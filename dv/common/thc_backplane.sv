@@ -62,6 +62,9 @@ module thc_backplane
   int unsigned late_lane   = 0;
   int unsigned late_cycles = 0;
   int unsigned delay_now   = Delay;
+  bit          pinned      = 1'b0;
+  int unsigned pin_offset  [NumLanes];
+  int unsigned pin_skew    [NumLanes];
 
   // injected events
   longint unsigned cnt_flip_events;
@@ -185,6 +188,19 @@ module thc_backplane
     late_cycles = (cycles > LateMax) ? LateMax : cycles;
   endfunction
 
+  // Fixed lanes in place of random ones from the next draw on (reset or
+  // reseat). Each lane lags by its count of UIs, split into whole cycles of
+  // skew and a bit offset. Skew is capped at MaxSkew + 2 cycles, which the
+  // ring holds with the late lane at its limit.
+  function automatic void pin_lanes(int unsigned lag_ui[NumLanes]);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      pin_offset[lane] = lag_ui[lane] % UiPerFlit;
+      pin_skew[lane]   = lag_ui[lane] / UiPerFlit;
+      if (pin_skew[lane] > MaxSkew + 2) pin_skew[lane] = MaxSkew + 2;
+    end
+    pinned = 1'b1;
+  endfunction
+
   function automatic void set_crc_spoil(bit on);
     crc_spoil = on;
   endfunction
@@ -291,6 +307,14 @@ module thc_backplane
   task automatic draw_lanes();
     int unsigned low;
     int unsigned high;
+    if (pinned) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        offset[lane] = pin_offset[lane];
+        skew[lane]   = pin_skew[lane];
+      end
+      return;
+    end
+
     for (int lane = 0; lane < NumLanes; lane++) begin
       offset[lane] = shift_bits ? (draw() % UiPerFlit) : 0;
       skew[lane]   = (skew_max == 0) ? 0 : (draw() % (skew_max + 1));
