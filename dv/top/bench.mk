@@ -22,7 +22,9 @@ TOP_MODEL_F  := $(THC_ROOT)/dv/top/tb_top_model_check.f
 # and these runs sit 7 to 37 points below the 90% target. target1 keeps the
 # full window: its socket 1 direction wanders between 89.6% and 98.1% over
 # windows of 5,000 cycles of its measuring window and passes 3.8 points
-# above the target.
+# above the target. The train runs reset the bridges on each of a set of
+# backplane wirings, drawn from the wiring seed, and need both planes up
+# on both sides every time.
 TOP_RUNS ?= full:smoke:1 \
             full:smoke_one_plane:1 \
             full:random:2 \
@@ -66,7 +68,11 @@ TOP_RUNS ?= full:smoke:1 \
             full:sr8_det_zero:93 \
             full:err_log:101 \
             full:latency_all:102 \
-            reduced:latency_all:102
+            reduced:latency_all:102 \
+            full:train_sweep:121:+wiring_seed=121 \
+            reduced:train_sweep:121:+wiring_seed=221 \
+            full:train_traffic:122:+wiring_seed=121:+wiring_first=3 \
+            full:train_relink:123:+wiring_seed=123
 
 # Runs of two minutes or more, longest first, so that make test starts them
 # ahead of the short ones (TEST_LONG, below)
@@ -92,9 +98,11 @@ TOP_KNOWN := $(THC_ROOT)/dv/top/known_failures
 TOP_QUICK_RUNS ?= full:smoke:1 full:random:2 reduced:smoke:11
 
 # written, not yet in the default run; the t2_long runs measure target 2
-# over 100,000 cycles on the survivor
+# over 100,000 cycles on the survivor, and train_sweep 124 is wiring 3 of
+# the full build's train_sweep alone
 TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
-                  full:t2_long_p0:41 full:t2_long_p1:42 full:t2_long_one_way:43
+                  full:t2_long_p0:41 full:t2_long_p1:42 full:t2_long_one_way:43 \
+                  full:train_sweep:124:+wiring_seed=121:+wiring_first=3:+wiring_count=1
 
 # plane failover, restore, outages of both planes and peer lost; the
 # control, snoop_race and prelink runs need no failover. The ft runs are the

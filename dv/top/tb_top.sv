@@ -1481,6 +1481,7 @@ module tb_top;
 `include "tb_top_error_cases.svh"
 `include "tb_top_flood_cases.svh"
 `include "tb_top_relink_cases.svh"
+`include "tb_top_train_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1594,6 +1595,9 @@ module tb_top;
           "ack_hang_both":     test_ack_hang_both();
           "ack_cross":         test_ack_cross();
           "ack_stale_release": test_ack_stale_release();
+          "train_sweep":       test_train_sweep();
+          "train_traffic":     test_train_traffic();
+          "train_relink":      test_train_relink();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
