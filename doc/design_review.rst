@@ -768,6 +768,9 @@ was shown by a failing case or a failing path.
        6).
      - dv/train phases "kept during ack", "no go from peer" and "peer
        shows other state" (``make test-train``). The first two fail on the
+       design before the fix. dv/top runs train_sweep (40 wirings on each
+       build), train_traffic and train_relink (``make test-top``), which
+       failed 16 and 10 of 40 wirings, 3 of 4 and 11 of 12 relinks on the
        design before the fix. dv/top runs lost_relink_01, lost_relink_10,
        lost_relink_both, reset_skew, relink_tunnel and peer_lost
        (``make test-top-failover``) and smoke (``make test-top``).
