@@ -502,6 +502,10 @@ package tb_top_pkg;
     int unsigned start_delay = 4;
     int unsigned since_reset;
 
+    // b2d credits owed 0 to credit_lag_max cycles after their message
+    int unsigned credit_lag_max = 0;
+    longint      lagged [NumChannels][$];
+
     // error injection: messages on any channel, credits above the limit
     forced_msg_t forced     [NumChannels][$];
     int unsigned surplus    [NumChannels];
@@ -531,6 +535,7 @@ package tb_top_pkg;
         surplus[c] = 0;
         rx_given[c] = 0;
         rx_owed[c] = 0;
+        lagged[c].delete();
         sent_per_channel[c] = 0;
         taken_per_channel[c] = 0;
       end
@@ -576,7 +581,14 @@ package tb_top_pkg;
 
     // the die has freed the buffer of one b2d message
     function void release_credit(int unsigned channel);
-      rx_owed[channel]++;
+      int unsigned lag;
+      if (credit_lag_max == 0) begin
+        rx_owed[channel]++;
+        return;
+      end
+      lag = $urandom_range(credit_lag_max);
+      if (lag == 0) rx_owed[channel]++;
+      else lagged[channel].push_back(now + lag);
     endfunction
 
     // credits to return this cycle
@@ -598,6 +610,14 @@ package tb_top_pkg;
 
     function void tick();
       since_reset++;
+      foreach (lagged[c]) begin
+        for (int k = lagged[c].size() - 1; k >= 0; k--) begin
+          if (lagged[c][k] <= now) begin
+            lagged[c].delete(k);
+            rx_owed[c]++;
+          end
+        end
+      end
       if (!started && since_reset >= start_delay) begin
         started = 1'b1;
         foreach (rx_owed[c]) rx_owed[c] += rx_initial[c];
@@ -1073,6 +1093,14 @@ package tb_top_pkg;
     bit          snoop_first   = 1'b0;
     bit          peer_down     = 1'b0;
     int          only_stream   = -1;
+
+    // With head_wait set, a peer request waits in its line's queue and is
+    // served latency cycles after it reaches the head, so a line serves one
+    // request at a time and a busy line adds its whole hold to the wait.
+    bit          head_wait     = 1'b0;
+    int unsigned head_line  [$];
+    longint      head_ready [$];
+
     fab_dat_t    blocked   [int unsigned][$];
     longint unsigned blocked_reads;
     int unsigned open_snoops;
@@ -1131,6 +1159,8 @@ package tb_top_pkg;
       blocked.delete();
       held_requests.delete();
       arrivals.delete();
+      head_line.delete();
+      head_ready.delete();
       free_handles.delete();
       for (int h = 0; h < HomeHandles; h++) begin
         free_handles.push_back(h);
@@ -1148,6 +1178,7 @@ package tb_top_pkg;
       int unsigned count = 0;
       foreach (busy[n]) if (busy[n] != HOME_IDLE) count++;
       foreach (blocked[p]) count += blocked[p].size();
+      if (head_wait) foreach (deferred[n]) if (busy[n] == HOME_IDLE) count += deferred[n].size();
       return count + arrivals.size() + held_requests.size();
     endfunction
 
@@ -1181,9 +1212,42 @@ package tb_top_pkg;
                                   item.hdr.addr));
         return;
       end
+      if (head_wait) begin
+        queue_line(index_of[item.hdr.addr], item);
+        return;
+      end
       entry.msg = item;
       entry.ready = port.now + latency;
       arrivals.push_back(entry);
+    endfunction
+
+    // line queues of the head_wait mode
+    function void head_start(int unsigned n);
+      head_line.push_back(n);
+      head_ready.push_back(port.now + latency);
+    endfunction
+
+    function void queue_line(int unsigned n, fab_dat_t item);
+      deferred[n].push_back(item);
+      if (deferred[n].size() != 1) return;
+      if (busy[n] == HOME_IDLE || (busy[n] == HOME_WAIT_WB && item.hdr.op == FOP_WB))
+        head_start(n);
+    endfunction
+
+    // A head whose line is busy again waits for the line's idle, which
+    // starts its wait anew.
+    function void serve_heads();
+      while (head_ready.size() > 0 && head_ready[0] <= port.now) begin
+        int unsigned n;
+        void'(head_ready.pop_front());
+        n = head_line.pop_front();
+        if (!deferred.exists(n) || deferred[n].size() == 0) continue;
+        if (busy[n] == HOME_IDLE ||
+            (busy[n] == HOME_WAIT_WB && deferred[n][0].hdr.op == FOP_WB)) begin
+          start(n, deferred[n].pop_front());
+          if (deferred[n].size() == 0) deferred.delete(n);
+        end
+      end
     endfunction
 
     // A read may first need dirty data from the peer on another line, as
@@ -1291,6 +1355,10 @@ package tb_top_pkg;
 
     function void idle(int unsigned n);
       busy[n] = HOME_IDLE;
+      if (head_wait) begin
+        if (deferred.exists(n) && deferred[n].size() > 0) head_start(n);
+        return;
+      end
       while (busy[n] == HOME_IDLE && deferred.exists(n) && deferred[n].size() > 0) begin
         start(n, deferred[n].pop_front());
       end
@@ -1436,6 +1504,11 @@ package tb_top_pkg;
       end else if (item.hdr.op == FOP_SNP_RSP && earlier inside {DIR_E, DIR_O}) begin
         dir[n] = DIR_WB_PENDING;
         busy[n] = HOME_WAIT_WB;
+        if (head_wait) begin
+          if (deferred.exists(n) && deferred[n].size() > 0 && deferred[n][0].hdr.op == FOP_WB)
+            head_start(n);
+          return;
+        end
         if (deferred.exists(n)) begin
           for (int k = 0; k < deferred[n].size(); k++) begin
             if (deferred[n][k].hdr.op == FOP_WB) begin
@@ -1459,6 +1532,7 @@ package tb_top_pkg;
         serve(arrivals.pop_front().msg);
         served++;
       end
+      if (head_wait) serve_heads();
       if (!enabled) return;
       for (int l = 0; l < lanes; l++) begin
         int unsigned n;
