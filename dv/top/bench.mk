@@ -153,6 +153,10 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_wb_dirty_p0:116 \
                      full:t2_wb_dirty_p1:117 \
                      full:wb_dirty_one_plane:118 \
+                     full:t2_answer_p0:121 \
+                     full:t2_answer_p0:122 \
+                     full:answer_one_plane:123 \
+                     full:answer_snoop_wait:124 \
                      full:relink_tunnel:101 \
                      full:lost_relink_01:102 \
                      reduced:lost_relink_01:102 \

@@ -1585,6 +1585,9 @@ module tb_top;
           "t2_wb_dirty_p0":    test_t2_wb_dirty(0);
           "t2_wb_dirty_p1":    test_t2_wb_dirty(1);
           "wb_dirty_one_plane": test_wb_dirty_one_plane();
+          "t2_answer_p0":      test_t2_answer(0);
+          "answer_one_plane":  test_answer_one_plane();
+          "answer_snoop_wait": test_answer_snoop_wait();
           "relink_tunnel":     test_relink_tunnel();
           "lost_relink_01":    test_lost_relink(0, 100, 1'b0);
           "lost_relink_10":    test_lost_relink(1, 150, 1'b0);
@@ -1603,5 +1606,7 @@ module tb_top;
       end
     join_any
   end
+
+`include "tb_top_answer_cases.svh"
 
 endmodule
