@@ -747,7 +747,14 @@ was shown by a failing case or a failing path.
        and 40 on the response-data path. dv/top runs t2_wb_dirty_p0:113,
        t2_wb_dirty_p1:117 and wb_dirty_one_plane:118
        (``make test-top-failover``) pass before and after the fix, 92.3%
-       to 100.0% in each direction, so they do not show this fault.
+       to 100.0% in each direction, so they do not show this fault, and so
+       do t2_answer_p0 and answer_one_plane, which add the homes' snoops of
+       the peer. dv/top run answer_snoop_wait (``make test-top-failover``),
+       in which socket 0 reads home 1's lines faster than one plane carries
+       the data while home 0 snoops lines socket 1 holds dirty, failed on
+       the design before the fix (SNP_DATA waited up to 6,587 cycles
+       against a 2,048-cycle SNP_TIMEOUT, 107 retries, then a hang with 64
+       answers held) and passes after it (longest wait 131 cycles).
    * - F-24
      - Two bridges reset together with no traffic, with a different wire
        delay on each plane and direction (plane 0 13 cycles toward socket 1
