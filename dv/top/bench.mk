@@ -110,7 +110,8 @@ TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
 # replay_limit takes a plane down by its replay limit, snoop_retry_planes
 # retries snoops on each plane and two in one cycle, tunnel_p1 kills plane 1.
 # In the t2_wb_dirty runs and wb_dirty_one_plane the caches write back the
-# lines that their own stores made dirty.
+# lines that their own stores made dirty. retry_snoop_hold snoops dirty lines
+# at SNP_TIMEOUT 67 (256 in reduced seed 126), so retries cross SNP_DATA.
 TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_kill_p0:31 \
                      full:t2_kill_p1:32 \
@@ -165,6 +166,9 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_answer_p0:122 \
                      full:answer_one_plane:123 \
                      full:answer_snoop_wait:124 \
+                     full:retry_snoop_hold:125 \
+                     reduced:retry_snoop_hold:125 \
+                     reduced:retry_snoop_hold:126:+snoop_timeout=256 \
                      full:relink_tunnel:101 \
                      full:lost_relink_01:102 \
                      reduced:lost_relink_01:102 \

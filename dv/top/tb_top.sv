@@ -1589,6 +1589,7 @@ module tb_top;
           "t2_answer_p0":      test_t2_answer(0);
           "answer_one_plane":  test_answer_one_plane();
           "answer_snoop_wait": test_answer_snoop_wait();
+          "retry_snoop_hold":  test_retry_snoop_hold();
           "relink_tunnel":     test_relink_tunnel();
           "lost_relink_01":    test_lost_relink(0, 100, 1'b0);
           "lost_relink_10":    test_lost_relink(1, 150, 1'b0);
@@ -1612,5 +1613,6 @@ module tb_top;
   end
 
 `include "tb_top_answer_cases.svh"
+`include "tb_top_retry_cases.svh"
 
 endmodule
