@@ -735,13 +735,17 @@ was shown by a failing case or a failing path.
        then held socket 1's writebacks, its granted writebacks reached the
        bound of 180, and its request queue held the die request channel.
      - Target missed
-     - Each pack path of a half has a turn bit, which passes to a class
-       left without a lane in a cycle with pack ready, so the wait of
-       either class at the head is bounded (Inbound tracker and snoop
-       retry, section 2.5).
-     - dv/intrk case "Answer order" (``make test-intrk``): every answer at
-       most two ready cycles at the head of its class in all six runs, and
-       the assertions link_req_answer_bound and link_snp_answer_bound. On
+     - Request answers still go first on each pack path of a half, but a
+       snoop answer left without a lane in 16 cycles with pack ready goes
+       first in the next one, so the wait of either class at the head is
+       bounded (Inbound tracker and snoop retry, section 2.5). A first
+       version that passed the turn after every cycle a class waited cut
+       even_mix_both from 53.4% to 42.2%, since waiting request answers
+       hold in_trk entries. With the wait of 16 it gives 53.2%.
+     - dv/intrk case "Answer order" (``make test-intrk``): every request
+       answer at most 2 and every snoop answer at most 17 ready cycles at
+       the head of its class in all six runs, and the assertions
+       link_req_answer_bound and link_snp_answer_bound. On
        the design before the fix the case failed in all six runs, with
        snoop answers waiting up to 580 ready cycles on the response path
        and 40 on the response-data path. dv/top runs t2_wb_dirty_p0:113,
@@ -754,7 +758,7 @@ was shown by a failing case or a failing path.
        the data while home 0 snoops lines socket 1 holds dirty, failed on
        the design before the fix (SNP_DATA waited up to 6,587 cycles
        against a 2,048-cycle SNP_TIMEOUT, 107 retries, then a hang with 64
-       answers held) and passes after it (longest wait 131 cycles).
+       answers held) and passes after it (longest wait 508 cycles).
    * - F-24
      - Two bridges reset together with no traffic, with a different wire
        delay on each plane and direction (plane 0 13 cycles toward socket 1

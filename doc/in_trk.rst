@@ -413,15 +413,15 @@ messages of different streams.
 The answers of the request section and of the snoop section of a half share
 the two pack lanes of each path of its stream. The response path carries
 COMP, ERR_RSP and SNP_RSP, and the response-data path carries COMP_DATA and
-SNP_DATA. Each path holds a turn bit that names its favoured class. The
-favoured class takes the lanes from lane 0, one for each answer at its head,
-and the other class takes the lanes left. A class with an answer at its head
-that gets no lane in a cycle in which pack is ready on the path becomes the
-favoured class. An answer at the head of either class therefore goes to pack
-no later than the second cycle in which pack is ready on its path, and when
-both classes are busy each takes half the lanes. A class alone on its path
-takes both lanes whatever the turn, so the order adds no latency at zero
-load. Each class keeps its own order.
+SNP_DATA. Request answers take the lanes from lane 0, one for each answer at
+their head, and snoop answers take the lanes left, because a request answer
+that waits holds an in_trk entry and a snoop answer does not. A snoop answer
+at the head that gets no lane in SnpAnswerWait (16) cycles in which pack is
+ready on its path goes first in the next such cycle, taking the lanes from
+lane 0. A snoop answer therefore goes to pack no later than the 17th cycle
+in which pack is ready on its path, and a request answer no later than the
+second. A class alone on its path takes both lanes, so the order adds no
+latency at zero load. Each class keeps its own order.
 
 The snoop answer queues and the link response queue of each half fall
 through, as do the queues of snp_retry (section 3). While such a queue holds nothing that has

@@ -1087,11 +1087,12 @@ module tb_intrk;
   // Answer order toward pack
   // ===========================================================================
 
-  // An answer at the head of its class goes to pack within this many cycles
-  // in which pack is ready on its path, counting the one it goes in.
-  localparam int OrderBound = 2;
   localparam int ClassReq = 0;
   localparam int ClassSnp = 1;
+
+  // An answer at the head of its class goes to pack within this many cycles
+  // in which pack is ready on its path, counting the one it goes in.
+  localparam int OrderBound[2] = '{2, SnpAnswerWait + 1};
 
   // head lanes of the answer classes, by half, path (response, data) and class
   logic [NumStreams-1:0][1:0][1:0][TxLanes-1:0] order_head;
@@ -1223,14 +1224,14 @@ module tb_intrk;
                            order_full[half][path][waiting], class_name[1-waiting],
                            order_held[half][path][waiting]));
         for (int class_index = 0; class_index < 2; class_index++) begin
-          if (order_max[half][path][class_index] > OrderBound) begin
+          if (order_max[half][path][class_index] > OrderBound[class_index]) begin
             fail($sformatf(
                  "%s answer of half %0d waited %0d ready cycles at the head of the %s path, bound %0d",
                  class_name[class_index],
                  half,
                  order_max[half][path][class_index],
                  path_name[path],
-                 OrderBound
+                 OrderBound[class_index]
                  ));
           end
         end

@@ -69,6 +69,7 @@ module thc_in_trk_link
   localparam int unsigned NumPaths = 2;
   localparam int unsigned PathRsp = 0;
   localparam int unsigned PathRdat = 1;
+  localparam int unsigned SnpWaitW = $clog2(SnpAnswerWait + 1);
 
   logic      [LinkInCntW-1:0]                  req_in_count;
   logic      [LinkInCntW-1:0]                  snp_in_count;
@@ -102,8 +103,9 @@ module thc_in_trk_link
   logic      [  NumPaths-1:0]                  path_ready;
   logic      [  NumPaths-1:0][            1:0] req_lanes;
   logic      [  NumPaths-1:0][            1:0] snp_lanes;
-  logic      [  NumPaths-1:0]                  snp_first_q;
-  logic      [  NumPaths-1:0]                  snp_first_d;
+  logic      [  NumPaths-1:0]                  snp_first;
+  logic      [  NumPaths-1:0][   SnpWaitW-1:0] snp_wait_q;
+  logic      [  NumPaths-1:0][   SnpWaitW-1:0] snp_wait_d;
 
   // ===========================================================================
   // Link inputs
@@ -309,17 +311,18 @@ module thc_in_trk_link
   // Answer order toward pack
   // ===========================================================================
 
-  // The favoured class of a path takes the lanes from lane 0 and the other
-  // class the lanes left. A class that gets no lane in a cycle with pack ready
-  // is favoured from then on, so an answer at the head of either class goes
-  // to pack within two cycles in which pack is ready on its path.
+  // Request answers take the lanes from lane 0 and snoop answers the lanes
+  // left, because a waiting request answer holds an in_trk entry and a
+  // snoop answer does not. A snoop answer left without a lane in
+  // SnpAnswerWait cycles with pack ready on its path goes first in the next
+  // such cycle, so neither class waits without bound.
   always_comb begin
     for (int unsigned path = 0; path < NumPaths; path++) begin
       int unsigned req_count;
       int unsigned snp_count;
       req_count = $countones(req_valid[path]);
       snp_count = $countones(snp_valid[path]);
-      if (snp_first_q[path]) begin
+      if (snp_first[path]) begin
         req_count = req_count < TxLanes - snp_count ? req_count : TxLanes - snp_count;
       end else begin
         snp_count = snp_count < TxLanes - req_count ? snp_count : TxLanes - req_count;
@@ -329,25 +332,29 @@ module thc_in_trk_link
     end
   end
 
-  // Ready depends on valid in the response merge, so the turn is formed
+  // Ready depends on valid in the response merge, so the count is formed
   // apart from the lanes.
   always_comb begin
     for (int unsigned path = 0; path < NumPaths; path++) begin
-      snp_first_d[path] = snp_first_q[path];
-      if (path_ready[path] && req_valid[path][0] && req_lanes[path] == '0) begin
-        snp_first_d[path] = 1'b0;
-      end
-      if (path_ready[path] && snp_valid[path][0] && snp_lanes[path] == '0) begin
-        snp_first_d[path] = 1'b1;
+      snp_first[path]  = snp_wait_q[path] == SnpWaitW'(SnpAnswerWait);
+      snp_wait_d[path] = snp_wait_q[path];
+      if (path_ready[path]) begin
+        if (!snp_valid[path][0] || snp_lanes[path] != '0) begin
+          snp_wait_d[path] = '0;
+        end else if (!snp_first[path]) begin
+          snp_wait_d[path] = snp_wait_q[path] + 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_first_q <= '0;
+      snp_wait_q <= '0;
+    end else if (cleanup_start_i) begin
+      snp_wait_q <= '0;
     end else begin
-      snp_first_q <= snp_first_d;
+      snp_wait_q <= snp_wait_d;
     end
   end
 
@@ -362,7 +369,7 @@ module thc_in_trk_link
   always_comb begin
     pack_rsp_valid_o[0] = rsp_out_valid[0] || snp_rsp_valid_i[0];
     pack_rsp_valid_o[1] = req_lanes[PathRsp] + snp_lanes[PathRsp] == 2'd2;
-    if (snp_first_q[PathRsp] ? snp_rsp_valid_i[0] : !rsp_out_valid[0]) begin
+    if (snp_first[PathRsp] ? snp_rsp_valid_i[0] : !rsp_out_valid[0]) begin
       pack_rsp_o[0] = snp_rsp_i[0];
       pack_rsp_o[1] = snp_rsp_valid_i[1] ? snp_rsp_i[1] : rsp_out_head[0];
     end else begin
@@ -372,7 +379,7 @@ module thc_in_trk_link
 
     pack_rdat_valid_o[0] = rdat_out_valid[0] || snp_rdat_valid_i[0];
     pack_rdat_valid_o[1] = req_lanes[PathRdat] + snp_lanes[PathRdat] == 2'd2;
-    if (snp_first_q[PathRdat] ? snp_rdat_valid_i[0] : !rdat_out_valid[0]) begin
+    if (snp_first[PathRdat] ? snp_rdat_valid_i[0] : !rdat_out_valid[0]) begin
       pack_rdat_o[0] = snp_rdat_i[0];
       pack_rdat_o[1] = snp_rdat_valid_i[1] ? snp_rdat_i[1] : rdat_out_head[0];
     end else begin
@@ -420,22 +427,26 @@ module thc_in_trk_link
   `THC_ASSERT_INIT(link_two_pack_lanes, TxLanes == 2)
 
 `ifdef THC_ASSERTS_ON
-  // classes left without a lane in the last cycle pack was ready on the path
-  logic [NumPaths-1:0] req_waited_q;
-  logic [NumPaths-1:0] snp_waited_q;
+  // request answers left without a lane in the last cycle pack was ready,
+  // and the cycles with pack ready that a snoop answer has gone without one
+  logic        [NumPaths-1:0] req_waited_q;
+  int unsigned                snp_starved_q[NumPaths];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_waited_q <= '0;
-      snp_waited_q <= '0;
+      for (int unsigned path = 0; path < NumPaths; path++) begin
+        snp_starved_q[path] <= 0;
+      end
     end else begin
       for (int unsigned path = 0; path < NumPaths; path++) begin
         if (cleanup_start_i) begin
-          req_waited_q[path] <= 1'b0;
-          snp_waited_q[path] <= 1'b0;
+          req_waited_q[path]  <= 1'b0;
+          snp_starved_q[path] <= 0;
         end else if (path_ready[path]) begin
           req_waited_q[path] <= req_valid[path][0] && req_lanes[path] == '0;
-          snp_waited_q[path] <= snp_valid[path][0] && snp_lanes[path] == '0;
+          snp_starved_q[path] <= (snp_valid[path][0] && snp_lanes[path] == '0) ?
+              snp_starved_q[path] + 1 : 0;
         end
       end
     end
@@ -448,10 +459,7 @@ module thc_in_trk_link
         link_req_answer_bound,
         path_ready[path] && req_waited_q[path] && req_valid[path][0] |-> req_lanes[path] != '0,
         clk_i, rst_ni)
-    `THC_ASSERT(
-        link_snp_answer_bound,
-        path_ready[path] && snp_waited_q[path] && snp_valid[path][0] |-> snp_lanes[path] != '0,
-        clk_i, rst_ni)
+    `THC_ASSERT(link_snp_answer_bound, snp_starved_q[path] <= SnpAnswerWait, clk_i, rst_ni)
   end
 `endif
 

@@ -75,6 +75,7 @@ package thc_in_trk_pkg;
   localparam int unsigned DieDatOutDepth = 4;
   localparam int unsigned LinkMsgOutDepth = 16;
   localparam int unsigned LinkDatOutDepth = 8;
+  localparam int unsigned SnpAnswerWait = 16;  // pack-ready cycles a snoop answer yields
 
   // ===========================================================================
   // Request entries
