@@ -27,11 +27,11 @@ The items below are built and covered by the tests named.
 | Flit of 18 lanes by 64 UI with the parity product code: single flips corrected, every double flagged | `make test-lane`, `make formal-pc` |
 | CRC-32 as zlib's crc32, pipelined; link retry with 8-bit sequence numbers, cumulative ack, NAK only on a failed check, go-back-N from a 256-flit replay RAM | `make test-llr`, `make test-link`, `make formal-llr` |
 | Link retry resumed across a retrain when both sides keep their state | `make test-llr`, `make test-link` (kill runs) |
-| Training: block lock at any bit offset, straight or reversed lane order, deskew, lane maps, kept-or-empty state, lanes failing lock moved to the spare | `make test-train`, `make test-link` |
+| Training: block lock at any bit offset, straight or reversed lane order, deskew, lane maps, kept-or-empty state held by each plane from its first ack_seen, a go wait that trains again when the peer does not follow, lanes failing lock moved to the spare | `make test-train`, `make test-link` |
 | Lane health: statistical detector, raw-copy compare, isolation-and-check, spare steering and half width through the lane-code handshake | `make test-lane`, `make test-link` |
 | Per-stream class queues and credits, flit builder, banked receive queues, two-pool data store | `make test-pack` |
 | Die port with per-channel credits, a 32-entry request queue per stream ahead of out_trk's two banks and a receive buffer per tracker; outbound tracker that grants writebacks on the die and sends each one as a single link message with its line, and peer-lost completion | `make test-outtrk` |
-| Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send | `make test-intrk` |
+| Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send; request answers ahead of snoop answers toward pack with a bounded wait for each, and a b2d merge of the halves that lets a passed-over half lead next | `make test-intrk`, `make test-b2d` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
 | Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap, an abandoned tunnel's header sent again cut to the items taken, and once the receiver has taken that header its items sent again as empty items, the count ended by the carrier's own tunnel header | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
@@ -54,8 +54,8 @@ each part with its log in `build/ci/`. The proofs take three slots of their
 own and the other parts share the rest through one make job server. It
 ends with one line, `N passed, N failed`, over the parts and fails if any
 part fails. On the current design, with an empty HOME, the whole
-script passed in 2,555 s: lint 82 s, elaboration 3 s, the tests 2,526 s,
-coverage 2,298 s, the mutants 2,165 s and the proofs 2,555 s (5,846 s of
+script passed in 2,191 s: lint 122 s, elaboration 2 s, the tests 2,072 s,
+coverage 1,961 s, the mutants 1,693 s and the proofs 2,191 s (4,497 s of
 processor time at 3 jobs), against the half hour aimed at. `CI_PARTS`
 chooses the parts. The tools and their versions are listed in
 `tools/README.rst`.
@@ -96,9 +96,9 @@ run again.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 94.4% and 99.9% (the two directions) | `make test-top` (target1) |
-| Data slots busy, both planes | at least 90% each | 82.8% to 83.2% over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (target1_both) |
-| Data slots busy, even read, writeback and snoop mix | at least 90% | 68.8% and 68.5% on one plane, 52.9% to 53.4% on both, over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (even_mix, even_mix_both) |
+| Data slots busy, one plane, 400 ns round trip, random reads, writebacks and snoops | at least 90% | 99.9% and 95.4% (the two directions) | `make test-top` (target1) |
+| Data slots busy, both planes | at least 90% each | 82.2% to 82.8% over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (target1_both) |
+| Data slots busy, even read, writeback and snoop mix | at least 90% | 68.1% and 68.3% on one plane, 52.9% to 53.3% on both, over 40,000 cycles after a 30,000-cycle warm-up | `make test-top` (even_mix, even_mix_both) |
 | Failover (target 2), resume: plane 0, plane 1 or one direction of plane 0 killed under target-1 traffic; from link-down detection (the first STATUS read over APB that shows the plane down) to the first new message of the dead plane's stream at the peer's PHY (its send on the survivor plus the 64-cycle backplane delay) | within 2,000 cycles | 314 and 318 cycles (plane 0), 314 and 306 (plane 1), 350 and 450 (one direction), one figure per socket | `make test-top-failover` (t2_kill_p0, t2_kill_p1, t2_kill_one_way) |
 | Failover (target 2), every transaction completes exactly once across the kill | reference model sees each once | met, in order and without loss | `make test-top-failover` (same runs) |
 | Rule R9: tunneled copies replayed by the carrier after more than 256 - k new numbers of the copied plane | every flit once, in order | passes: 148 of 159 copies sent as void items after 183 new plane-0 numbers (carrier_wrap); 77 void items and 71 full copies (carrier_part), 78 and 70 with both planes back in one cycle (carrier_both), a second tunnel header held 151 cycles behind held copies (carrier_again); before the fix carrier_wrap lost 73 flits | `make test-llr` |
@@ -110,6 +110,12 @@ run again.
 | Failover (target 2) under a writeback flood: each die writes back its dirty lines at up to 2 a cycle while it reads other lines at up to 2 a cycle, 64-cycle backplane and homes, plane 0 or plane 1 killed; data slots per direction over 16,000 cycles from 2,000 cycles after the handoff | at least 85% each way, every transaction once | 99.9% and 99.9% with each plane killed, about 9,700 to 10,000 reads per socket in the window, resume 321 to 323 cycles; on the design before the writeback grant queue 55.4% and 51.8% in one direction, with 137 to 299 reads on the starved socket | `make test-top-failover` (t2_wb_flood_p0, t2_wb_flood_p1) |
 | Failover (target 2) with every dirty line written back, six operations a cycle (ten on one plane with the other disabled) | at least 85% each way | 98.7% to 99.9%, resume 309 to 320 cycles | `make test-top-failover` (t2_wb_p0, t2_wb_p1, wb_one_plane) |
 | Failover (target 2) with caches that store to lines and write back the lines their stores made dirty: six operations a cycle per die on 768 lines a stream per home, up to 1,100 open, every cache answer 1 to 4 cycles late, home accesses at 0.15 a cycle, plane 0 or plane 1 killed; ten operations and 2,000 open on one plane with the other disabled; data slots per direction over 16,000 cycles from 2,000 cycles after the handoff | at least 85% each way, every transaction once | 91.1% to 99.9% in the short direction with a plane killed (seeds 113 to 117), 91.7% on one plane (seed 118); the same runs gave 91.0% to 99.8% on the design before the writeback bound, so they do not show the fault that the bound mends (design review F-20) | `make test-top-failover` (t2_wb_dirty_p0, t2_wb_dirty_p1, wb_dirty_one_plane) |
+| Two bridges reset together on 40 backplane wirings per build (wire delay 2 to 13 cycles, different on each plane and direction, random reversal per direction, up to six cycles of lane skew and random bit offsets), no traffic; four of them with traffic from reset; twelve with one bridge reset again after link-up | both planes up on both sides within 2,000 cycles and up to the end of the window, no error, every transaction once, no ERR_REPLAY_LIMIT | passes on every wiring (both builds, with traffic, and at the relink); on the design before the held handshake state 16 of 40 (full) and 10 of 40 (reduced) wirings left a plane up on one side and training on the other, 3 of 4 under traffic (with ERR_REPLAY_LIMIT), and 11 of 12 relinks | `make test-top` (train_sweep, train_traffic, train_relink) |
+| Handshake against a model peer: the side made kept by its other plane while it sends ack_seen and the peer has gone up; a peer that sends ack_seen and no go block; a peer that shows another state | links in its held state without training again; trains again after the 1,024-cycle go wait with ERR_TRAIN context bit 30; the held ack_seen withdrawn | pass, 8 seeds (32 wirings of the first case); the first two fail on the design before the change | `make test-train` |
+| Answer order toward pack in one in_trk half, pack ready in 8% to 15% of cycles with one class offering two answers a cycle | a request answer at the head goes within 2 cycles with pack ready, a snoop answer within 17 | 2 and 17 reached and met in each of the six runs; on the design before the change snoop answers waited up to 580 ready cycles | `make test-intrk` (answer order) |
+| b2d merge of in_trk's halves with a die that returns one credit in the cycle of its message, two at once, one two cycles late, or at random | each half passed over at most once between its sends | met; on the merge before the change half 0 was passed over in 1,008 sends in a row | `make test-b2d` |
+| Failover (target 2) with the dirty-line load above and homes that serve each line's queue 64 cycles after a request reaches its head, home accesses at 0.15 a cycle that snoop lines the peer holds and one time in five lines it does not, die credits returned 0 to 1 cycles late, plane 0 killed 4,000 cycles after both streams are on their own planes; ten operations and 2,000 open on one plane with the other disabled | at least 85% each way, every transaction once | 97.5% and 100.0% (seed 121), 100.0% and 94.7% (seed 122), resume 315 to 320 cycles; 94.9% and 100.0% on one plane (seed 123); longest snoop answer, die port to die port, 990 cycles. The same runs passed on the design before the answer order change (92.0% to 95.6% in the short direction), so they do not show that fault | `make test-top-failover` (t2_answer_p0, answer_one_plane) |
+| Snoop answers behind read data: socket 0 reads home 1's lines faster than one plane carries the data while home 0 snoops lines socket 1 holds dirty, SNP_TIMEOUT 2,048 | every SNP_DATA at home 0 within 2,048 cycles of its cache's answer, no retry, no error, drain | longest wait 508 cycles; on the design before the answer order change 6,587 cycles, 107 retries and then a hang (Known issues, retry_snoop_hold) | `make test-top-failover` (answer_snoop_wait) |
 | Plane 0 links again while its tunnel on plane 1 still arrives, relink swept from 120 to 440 cycles after the fault (60 to 200 on the reduced build) | every tunneled flit once and in order, requests and snoops of a stream in order at the dies | passes on both builds; on the design before the fix the relink at 180 cycles delivered a stream-0 RD_SHARED after a later request | `make test-top-failover` (relink_tunnel), `make test-llr` (relink_in_tunnel) |
 | Peer lost by time-out, the planes brought back one after the other (100 to 150 cycles apart), also with both sides losing each other | LAST_GOOD 0xFF after the cleanup, no request from before the loss at a die | passes on both builds (lost_relink_01, lost_relink_10, lost_relink_both) | `make test-top-failover`, `make test-llr` (peer_lost_clear) |
 | Reset of one bridge for 1, 200, 3,000 and 5,800 edges with plane delays d and d + 1 (d = 12, 30, 45), planes linking one cycle apart | no assertion error, traffic as the reference model | passes on both builds (reset_skew) | `make test-top-failover` |
@@ -136,8 +142,8 @@ run again.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, reached its 1,800 s limit on the grant queue without entries on this machine and ended within it on a CI machine (its entry accepts either), once-wait-ack-reach shows the timed die return a COMP_ACK handle, and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.1% of lines (1,179 of 1,202), 97.9% of branches (1,286 of 1,314), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` (in CI) |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -74.7 ps with an ideal clock on 129 endpoints (TNS -5,145.7 ps), +50.8 ps by the layout estimate; 1,301,292 cells. Earlier runs of nearly the same tree gave -66.4 ps on 120 endpoints before snp_retry's commit cycle and -84.7 ps on 3 endpoints with it, before the link retry repair: the fab_port head select ahead of the stream hash varies by about 150 ps from run to run | `make synth` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.1% of lines (1,195 of 1,218), 97.8% of branches (1,317 of 1,346), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` (in CI) |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -228.9 ps with an ideal clock on 876 endpoints (TNS -51,135.8 ps), +58.2 ps by the layout estimate; 1,299,349 cells. The worst paths run from fab_port's request queue into out_trk's intake queue, logic these changes did not touch. The same flow on this tree with the earlier answer order (each class half the lanes) gave -69.9 ps on 75 endpoints and +36.3 ps, and before the answer order and handshake changes -74.7 ps on 129 endpoints and +50.8 ps: the ideal-clock figure on these paths moves by up to 160 ps between nearly equal trees | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | -99.0 ps with an ideal clock on 42 endpoints (TNS -992.1 ps), +0.1 ps by the layout estimate; 1,127,875 cells. The layout flow's synthesis (`make pnr-synth`) gave -213.4 ps on 1,756 endpoints on an earlier design and was not run again | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
@@ -156,7 +162,7 @@ run again.
 | Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 32 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 13.5 minutes at 4 rows at a time | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 32 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 1,693 s within the CI run on a shared machine | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 | Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
 
@@ -175,6 +181,22 @@ that count. The link and mesh benches print no problem count, so a run
 listed there fails.
 
 Data loss and hangs, which a release must not have:
+
+- Snoop retries that cross SNP_DATA answers can stop a stream's snoops for
+  good. The requesting side drops an answer that crosses its retry as stale
+  (specification section 3.5), so the answering side keeps that line
+  retained until the retry arrives. Once every retained line of a stream
+  (32 in the full build) is held that way, a new snoop waits at the head of
+  the stream's snoop queue for a line (section 3.7), the retries that would
+  free the lines wait behind it, and the requester's snoop credits stay
+  held. `retry_snoop_hold` shows it (`make test-top-failover`, listed): full
+  and reduced builds at SNP_TIMEOUT 67 and the reduced build at 256 hang,
+  and the full build also hung at 128 in a sweep outside the run list.
+  Nothing shows it at the default of 16,384, but an outage of both planes
+  longer than SNP_TIMEOUT and shorter than PEER_LOST_TIME under snoop load
+  could reach it (reasoned, not run). One retained line per snoop ID
+  removed the hang in a trial on a copy; that build size, or a side queue
+  for snoops that find no line, needs a specification change first.
 
 - At a peer loss the requesting side's writebacks that have not yet left
   for the lost home (lines in out_trk's outbound queue, and flits in flight
@@ -212,8 +234,8 @@ Data loss and hangs, which a release must not have:
 
 Targets and other items:
 
-- Target 1 on both planes is 82.8% to 83.2% against 90%, and the even mix
-  68.5% to 68.8% on one plane and 52.9% to 53.4% on both, each measured over
+- Target 1 on both planes is 82.2% to 82.8% against 90%, and the even mix
+  68.1% to 68.3% on one plane and 52.9% to 53.3% on both, each measured over
   40,000 cycles after a 30,000-cycle warm-up (within 0.4 points of the
   100,000-cycle window used before). After the window these runs drain,
   check that every transaction completed exactly once and read the error
@@ -248,7 +270,19 @@ Targets and other items:
   requests hold the die request channel, so a sustained writeback flood
   above the rate of the peer's write-data buffers still ends in that hold:
   in t2_wb_flood the die had no request credit, with requests waiting, in
-  about 8,200 of 16,000 cycles.
+  about 8,200 of 16,000 cycles. Under the snoop-answer load of t2_answer_p0
+  and answer_one_plane, which offers more than a plane carries, each die had
+  no request credit with requests waiting in all 16,000 cycles of the
+  window, with 174 to 869 requests waiting on average; the bench does not
+  tell a hold by a full grant queue apart from that backpressure.
+- Found by reasoning and not run: a plane that holds the empty state from
+  its first ack_seen still reports empty after its side has become kept.
+  If the side's other plane goes down before this plane's decision, the
+  side has no plane up and takes that report as an empty peer, so a plane
+  lost in those few cycles after the first link-up costs a peer-lost
+  cleanup instead of a failover. A peer-lost cleanup that starts while a
+  plane holds ack_seen withdraws it, and a peer that has already gone up
+  on it stays up until its 1,024-cycle go wait trains it again.
 - PLANE in the error log of a link message is the plane that carries the
   message's stream when the error is logged, not the plane the message
   arrived on. The two differ only for a message queued across a change of
@@ -272,7 +306,7 @@ Targets and other items:
   except the first-credit cycle after reset, which the specification leaves
   unspecified.
 - Unit synthesis (`make synth SYN_TOP=<unit>`, ideal clock) of the units
-  changed in this release: thc_in_trk +81.2 ps, thc_snp_retry +142.6 ps
+  changed in this release: thc_in_trk +81.2 ps before the answer order and b2d merge changes (+34.0 ps with the earlier answer order, +6.9 ps with the b2d change alone, worst paths not through either change; not measured on the final tree), thc_train +188.4 ps (+197.1 ps before the held handshake state), thc_snp_retry +142.6 ps
   before its commit cycle (not measured alone after it), thc_out_trk
   +18.2 ps and its reduced build -10.2 ps on 34 endpoints, thc_llr +50.8 ps,
   and thc_txn -17.8 ps on 4 endpoints (snp_retry's die response queue from
@@ -364,8 +398,11 @@ Targets and other items:
   whether it is the pessimism of the netlist's X model or a real use of an
   unset value was not found. The RTL with the macro models passes the same
   test from the same start.
-- Synthesis misses 480 MHz with an ideal clock: full size by 74.7 ps on
-  129 endpoints and the reduced build by 99.0 ps on 42. Nearly all of them
+- Synthesis misses 480 MHz with an ideal clock: full size by 228.9 ps on
+  876 endpoints on this tree (74.7 ps on 129 before the answer order and
+  handshake changes, which do not touch these paths, and 69.9 ps on 75 with
+  an earlier answer order), and the reduced build by 99.0 ps on 42 (not
+  rerun on this tree). Nearly all of them
   run from fab_port's request queue through the stream hash into out_trk's
   intake queue; the others run from fab_port's snoop queue into
   snp_retry's die snoop input queue count, from out_trk's free rows into
