@@ -115,6 +115,10 @@ module thc_plane
   logic                     train_fault_half;
   logic                     start_kept;
 
+  // A link starts in the state that its handshake held, which stays empty
+  // when the other plane makes the side kept during the handshake. Such a
+  // plane has not linked since the side was empty, so its link retry holds
+  // nothing to resume.
   thc_train u_train (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -150,10 +154,6 @@ module thc_plane
 
   assign training_o  = enable_i && !up_o;
 
-  // A link starts in the state that its handshake held, which stays empty
-  // when the other plane makes the side kept during the handshake. Such a
-  // plane has not linked since the side was empty, so its link retry holds
-  // nothing to resume.
   assign rx_map_init = thc_train_pkg::train_rx_map(rx_map_o, lock_fail_o);
 
   // ===========================================================================
