@@ -304,7 +304,18 @@ Check                       Covers
                             that trains before its tunnel request (FT-6) followed by the
                             peer's stale report (FT-1), a plane that trains during its
                             tunnel, and a report with the previous outage count for an up
-                            plane. The same target runs tb_report_hold on thc_report_hold:
+                            plane. On each plane the link's own replay or undecodable limit
+                            meets the peer's report at offsets of -3 to +3 cycles. The link
+                            model pulses link-down in the cycle after the limit and drops the
+                            plane one cycle later, so a report at offset 0 is taken before
+                            link-down. Every offset must end in one own report, a tunnel from
+                            the peer's g, release on the carrier and a restore, with the epoch
+                            stepping once at the drop and once at the restore, and with
+                            ERR_LINK_DOWN and a forced retrain only for a report taken before
+                            link-down. The time from the loss of a plane to its report must be
+                            the event cycle and two PL_FREEZE cycles, the same for a drop
+                            through training, a forced drop and a link limit.
+                            The same target runs tb_report_hold on thc_report_hold:
                             plane 0 flaps about every 100 cycles while its reports stay on the
                             carrier for 1 to 40 cycles per stage, or for 30,000 to 40,000 in
                             every second 100,000 cycles. The peer's count match of each

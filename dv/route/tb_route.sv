@@ -126,11 +126,18 @@ module tb_route;
   // ===========================================================================
 
   // A plane is up while it is alive and has trained. A kill or a forced
-  // retrain drops up; link_down pulses the cycle after, as the link does.
-  // The receiver delivers up to one cycle after up falls unless frozen.
+  // retrain drops up, and link_down pulses the cycle after, as the link does.
+  // On its own replay or undecodable limit (limit_hit) the link pulses
+  // link_down first, with up still high, and the plane then retrains, so up
+  // falls one cycle later with no second pulse. The receiver delivers up to
+  // one cycle after up falls unless frozen.
   logic [NumPlanes-1:0] alive;
   logic [NumPlanes-1:0] up_q;
   logic [NumPlanes-1:0] up_prev;
+  logic [NumPlanes-1:0] limit_hit;
+  logic [NumPlanes-1:0] limit_drop;
+  logic [NumPlanes-1:0] link_live;
+  logic [NumPlanes-1:0] live;
   int                   train_cnt   [NumPlanes];
   int                   retrain_wait[NumPlanes];
   logic [NumPlanes-1:0] idle_knob;
@@ -138,6 +145,7 @@ module tb_route;
   logic [NumPlanes-1:0] accept_knob;
 
   assign plane_up = up_q;
+  assign live     = link_live | (up_q & ~up_prev);
   // Link retry is idle an ack round trip after the last flit it took. A
   // plane takes flits while busy_knob is set and a released stream rides it.
   localparam int unsigned AckRtt = 30;
@@ -164,19 +172,33 @@ module tb_route;
       up_q         <= '0;
       up_prev      <= '0;
       link_down    <= '0;
+      limit_drop   <= '0;
+      link_live    <= '0;
       train_cnt    <= '{default: 0};
       retrain_wait <= '{default: 0};
       last_good    <= {NumPlanes{8'hFF}};
     end else begin
       up_prev <= up_q;
       for (int p = 0; p < NumPlanes; p++) begin
-        link_down[p] <= up_prev[p] && !up_q[p];
+        // one link_down per link, from the limit or from the fall of up
+        link_down[p]  <= 1'b0;
+        limit_drop[p] <= 1'b0;
+        link_live[p]  <= live[p];
+        if (live[p] && limit_hit[p] && up_q[p]) begin
+          link_down[p]  <= 1'b1;
+          limit_drop[p] <= 1'b1;
+          link_live[p]  <= 1'b0;
+        end else if (live[p] && up_prev[p] && !up_q[p]) begin
+          link_down[p] <= 1'b1;
+          link_live[p] <= 1'b0;
+        end
+
         if (force_down[p] && up_q[p]) begin
           retrain_wait[p] <= 2;
         end else if (retrain_wait[p] > 0) begin
           retrain_wait[p] <= retrain_wait[p] - 1;
         end
-        if (!alive[p] || retrain_wait[p] == 1) begin
+        if (!alive[p] || retrain_wait[p] == 1 || limit_drop[p]) begin
           up_q[p]      <= 1'b0;
           train_cnt[p] <= 0;
         end else if (!up_q[p]) begin
@@ -308,6 +330,12 @@ module tb_route;
     pdown_rx[1-p] <= '0;
   endtask
 
+  task automatic link_limit(input int p);
+    limit_hit[p] <= 1'b1;
+    @(posedge clk);
+    limit_hit[p] <= 1'b0;
+  endtask
+
   // ===========================================================================
   // Monitors
   // ===========================================================================
@@ -363,6 +391,43 @@ module tb_route;
       down_for[p] <= up_q[p] ? 0 : down_for[p] + 1;
     end
     tunnel_seen <= rst_n ? tunnel_valid : '0;
+  end
+
+  // drop, report and error times of each plane
+  longint                 fall_at        [NumPlanes];
+  longint                 limit_at       [NumPlanes];
+  longint                 link_down_at   [NumPlanes];
+  longint                 report_rx_at   [NumPlanes];
+  longint                 first_offer_at [NumPlanes];
+  int                     link_down_count[NumPlanes];
+  int                     offer_count    [NumPlanes];
+  int                     err_count      [NumPlanes];
+  logic   [         31:0] err_ctx        [NumPlanes];
+  logic   [NumPlanes-1:0] offer_prev;
+
+  always @(posedge clk) begin
+    if (rst_n && monitors_on) begin
+      for (int p = 0; p < NumPlanes; p++) begin
+        if (up_prev[p] && !up_q[p]) fall_at[p] = cycle;
+        if (limit_hit[p]) limit_at[p] = cycle;
+        if (link_down[p]) begin
+          link_down_at[p] = cycle;
+          link_down_count[p]++;
+        end
+        if (pdown_rx_valid[1-p] && pdown_rx[1-p].plane == 1'(p)) report_rx_at[p] = cycle;
+      end
+      for (int a = 0; a < NumPlanes; a++) begin
+        if (pdown_valid[a] && !offer_prev[a]) begin
+          offer_count[pdown[a].plane]++;
+          if (first_offer_at[pdown[a].plane] < 0) first_offer_at[pdown[a].plane] = cycle;
+        end
+      end
+      if (err_link_down) begin
+        err_count[err_link_down_info.plane]++;
+        err_ctx[err_link_down_info.plane] = err_link_down_info.ctx;
+      end
+    end
+    offer_prev <= rst_n ? pdown_valid : '0;
   end
 
   // Tracker model: one open entry and its epoch. Like the trackers, the
@@ -430,6 +495,7 @@ module tb_route;
     peer_last_good   <= '0;
     pdown_rx_valid   <= '0;
     pdown_rx         <= '0;
+    limit_hit        <= '0;
     entry_open       <= 1'b0;
     cfg_recovery_tmo <= tmo;
     sent.delete();
@@ -462,6 +528,16 @@ module tb_route;
     moves = 0;
     done_pulses = 0;
     tmo_pulses = 0;
+    for (int p = 0; p < NumPlanes; p++) begin
+      fall_at[p]         = -1;
+      limit_at[p]        = -1;
+      link_down_at[p]    = -1;
+      report_rx_at[p]    = -1;
+      first_offer_at[p]  = -1;
+      link_down_count[p] = 0;
+      offer_count[p]     = 0;
+      err_count[p]       = 0;
+    end
   endtask
 
   function automatic void expect_map(input logic [1:0] map, input logic [1:0] hold,
@@ -763,6 +839,113 @@ module tb_route;
     if (force_count[p] != 0) fail("plane forced down");
   endtask
 
+  // The link of plane p reaches its own replay or undecodable limit, and the
+  // peer's report for p is taken `offset` cycles from that cycle. A report
+  // taken before link_down rises finds the plane in PL_UP and forces it down
+  // with ERR_LINK_DOWN. One taken with link_down loses to the plane's own
+  // drop, which has priority. Every offset ends in a full handoff and a
+  // restore.
+  task automatic scenario_limit_report(input int p, input int offset);
+    int q = 1 - p;
+    epoch_t e0;
+    seq_t peer_g;
+    logic [1:0] map_after;
+    logic reported_up;
+    start($sformatf("limit on plane %0d, peer report %0d cycles from it", p, offset));
+    e0 = epoch;
+    peer_g = 8'($urandom);
+    map_after = stream_plane;
+    map_after[p] = 1'(q);
+    reported_up = offset <= 0;
+    fork
+      begin
+        wait_cycles(offset < 0 ? -offset : 0);
+        link_limit(p);
+      end
+      begin
+        wait_cycles(offset > 0 ? offset : 0);
+        peer_report(p, peer_g);
+      end
+    join
+    wait_cycles(4);
+
+    // stimulus and link model
+    if (report_rx_at[p] - limit_at[p] != offset)
+      fail($sformatf("report taken %0d cycles from the limit", report_rx_at[p] - limit_at[p]));
+    if (link_down_at[p] != limit_at[p] + 1) fail("link_down not in the cycle after the limit");
+    if (fall_at[p] < 0 || fall_at[p] > limit_at[p] + 2)
+      fail("plane_up not low two cycles after the limit");
+
+    // error and forced retrain only for a report that found the plane up
+    if (err_count[q] != 0) fail("ERR_LINK_DOWN for the carrier");
+    if (err_count[p] != int'(reported_up))
+      fail($sformatf("ERR_LINK_DOWN %0d times, expected %0d", err_count[p], reported_up));
+    else if (reported_up && err_ctx[p] != 32'(peer_g)) fail("ERR_LINK_DOWN context wrong");
+    if (force_count[p] != int'(reported_up))
+      fail($sformatf("plane forced down %0d times, expected %0d", force_count[p], reported_up));
+
+    // handoff
+    `WAIT_UNTIL(offer_count[p] == 1, 40, "own report")
+    `WAIT_UNTIL(tunnel_valid[p], 40, "tunnel request")
+    if (tunnel_valid[p] && tunnel_from[p] != peer_g)
+      fail($sformatf("tunnel from %0d, peer reported %0d", tunnel_from[p], peer_g));
+    expect_map(map_after, 2'b01 << p, "at the tunnel request");
+    `WAIT_UNTIL(tunnel_done[p], 2 * TunnelTime, "tunnel done")
+    wait_cycles(3);
+    expect_map(map_after, 2'b00, "after tunnel_done");
+    if (epoch != epoch_t'(e0 + 1'b1)) fail("epoch not advanced once at the plane-down");
+    if (offer_count[p] != 1 || report_count != 1)
+      fail($sformatf("report offered %0d times, taken %0d times", offer_count[p], report_count));
+    if (tunnel_count[p] != 1) fail($sformatf("%0d tunnels, expected 1", tunnel_count[p]));
+
+    // plane back, stream home
+    `WAIT_UNTIL(both_up_idle, TrainTime + 60, "plane back and stream home")
+    if (epoch != epoch_t'(e0 + 2)) fail("epoch not advanced once at the restore");
+    if (link_down_count[p] != 1)
+      fail($sformatf("%0d link_down pulses, expected 1", link_down_count[p]));
+    if (offer_count[p] > 1) fail("report offered again after the restore");
+    if (err_count[p] != int'(reported_up)) fail("ERR_LINK_DOWN raised during the handoff");
+  endtask
+
+  // The report follows the loss of a plane after the event cycle and two
+  // PL_FREEZE cycles, whether the plane dropped through training, was forced
+  // down by the peer's report or reached its link limit.
+  localparam int unsigned OfferDelay = 3;
+
+  task automatic scenario_drop_delay(input int p);
+    longint own;
+    longint forced;
+    longint limit;
+
+    start($sformatf("plane %0d drops through training", p));
+    alive[p] <= 1'b0;
+    `WAIT_UNTIL(first_offer_at[p] >= 0 && fall_at[p] >= 0, 40, "own report")
+    own = first_offer_at[p] - fall_at[p];
+    if (own != OfferDelay)
+      fail($sformatf("report %0d cycles after plane_up fell, expected %0d", own, OfferDelay));
+
+    start($sformatf("plane %0d forced down by the peer's report", p));
+    peer_report(p, 8'($urandom));
+    `WAIT_UNTIL(first_offer_at[p] >= 0 && fall_at[p] >= 0, 40, "own report")
+    forced = first_offer_at[p] - fall_at[p];
+    if (forced != OfferDelay)
+      fail($sformatf("report %0d cycles after plane_up fell, expected %0d", forced, OfferDelay));
+    if (forced != own)
+      fail($sformatf("report %0d cycles after a forced drop, %0d after its own drop", forced, own));
+
+    start($sformatf("plane %0d reaches its link limit", p));
+    link_limit(p);
+    `WAIT_UNTIL(first_offer_at[p] >= 0 && link_down_at[p] >= 0, 40, "own report")
+    limit = first_offer_at[p] - link_down_at[p];
+    if (limit != OfferDelay)
+      fail($sformatf("report %0d cycles after link_down, expected %0d", limit, OfferDelay));
+    if (link_down_at[p] != limit_at[p] + 1 || fall_at[p] != limit_at[p] + 2)
+      fail("link model: link_down and the fall of plane_up not one and two cycles after the limit");
+    wait_cycles(10);
+    if (link_down_count[p] != 1)
+      fail($sformatf("link model: %0d link_down pulses, expected 1", link_down_count[p]));
+  endtask
+
   task automatic scenario_timeout(input int p);
     longint handoff;
     start($sformatf("recovery time-out, plane %0d", p), 24'd200);
@@ -854,6 +1037,7 @@ module tb_route;
     rst_n <= 1'b0;
     pdown_rx_valid <= '0;
     pdown_rx <= '0;
+    limit_hit <= '0;
     for (int p = 0; p < NumPlanes; p++) begin
       scenario_kill(p);
       scenario_in_flight(p, 0);
@@ -863,6 +1047,8 @@ module tb_route;
       scenario_timeout(p);
       scenario_train_first(p);
       scenario_train_in_tunnel(p);
+      for (int offset = -3; offset <= 3; offset++) scenario_limit_report(p, offset);
+      scenario_drop_delay(p);
     end
     scenario_both(0, 1'b0, 1);
     scenario_both(0, 1'b0, 0);
