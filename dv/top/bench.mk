@@ -185,7 +185,14 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      reduced:ack_stale_release:113 \
                      reduced:relink_tunnel:111:+plane0_delay=32:+relink_first=60:+relink_last=200:+relink_step=10 \
                      reduced:ack_hang:112 \
-                     reduced:reset_skew:105:+skew_delay=12
+                     reduced:reset_skew:105:+skew_delay=12 \
+                     full:report_meets_replay:127 \
+                     reduced:report_meets_replay:128
+
+# socket 1's plane-down report taken at socket 0 in the cycle of socket 0's
+# replay limit, kill offsets swept one cycle a step (the report_meets_replay
+# runs of TOP_FAILOVER_RUNS)
+TOP_LIMIT_REPLAY_RUNS ?= full:report_meets_replay:127 reduced:report_meets_replay:128
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
