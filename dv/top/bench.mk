@@ -3,7 +3,8 @@
 # =============================================================================
 
 TESTS   += test-top test-top-failover
-BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink
+BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink \
+           test-top-limit
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -112,6 +113,7 @@ TOP_EXTRA_RUNS ?= full:failover:21 full:lane_fault:22 \
 # In the t2_wb_dirty runs and wb_dirty_one_plane the caches write back the
 # lines that their own stores made dirty. retry_snoop_hold snoops dirty lines
 # at SNP_TIMEOUT 67 (256 in reduced seed 126), so retries cross SNP_DATA.
+# report_meets_undec sweeps socket 0's UNDEC_LIMIT across the cycle of the peer's report.
 TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:t2_kill_p0:31 \
                      full:t2_kill_p1:32 \
@@ -185,13 +187,20 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      reduced:ack_stale_release:113 \
                      reduced:relink_tunnel:111:+plane0_delay=32:+relink_first=60:+relink_last=200:+relink_step=10 \
                      reduced:ack_hang:112 \
-                     reduced:reset_skew:105:+skew_delay=12
+                     reduced:reset_skew:105:+skew_delay=12 \
+                     full:report_meets_undec:131 \
+                     reduced:report_meets_undec:132
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
 TOP_PRELINK_RUNS ?= full:prelink:46 reduced:prelink:47
 
-.PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink
+# the undecodable limit of one side against the peer's report, for the
+# mutants of route's forced plane-down
+TOP_LIMIT_RUNS ?= full:report_meets_undec:131 reduced:report_meets_undec:132
+
+.PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink \
+        test-top-limit
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -219,7 +228,8 @@ check-test-top-model: $(TOP_MODEL_RC)
 
 # Runs are named build.test.seed, and a run's plusargs are found by its name
 # in the lists, so a name must not appear with two sets of plusargs.
-TOP_LISTS = $(TOP_RUNS) $(TOP_FAILOVER_RUNS) $(TOP_EXTRA_RUNS) $(TOP_QUICK_RUNS) $(TOP_PRELINK_RUNS)
+TOP_LISTS = $(TOP_RUNS) $(TOP_FAILOVER_RUNS) $(TOP_EXTRA_RUNS) $(TOP_QUICK_RUNS) $(TOP_PRELINK_RUNS) \
+            $(TOP_LIMIT_RUNS)
 top_name  = $(subst $(eval) ,.,$(wordlist 1,3,$(subst :, ,$1)))
 top_rc    = $(foreach run,$1,$(TOP_DIR)/$(call top_name,$(run)).rc)
 top_args  = $(wordlist 4,9,$(subst :, ,$(firstword $(foreach run,$(TOP_LISTS),$(if $(filter $1,$(call top_name,$(run))),$(run))))))
@@ -264,3 +274,6 @@ check-test-top-failover: $(call top_rc,$(TOP_FAILOVER_RUNS))
 
 check-test-top-prelink: $(call top_rc,$(TOP_PRELINK_RUNS))
 	$(call top_check,$(TOP_PRELINK_RUNS),test-top-prelink)
+
+check-test-top-limit: $(call top_rc,$(TOP_LIMIT_RUNS))
+	$(call top_check,$(TOP_LIMIT_RUNS),test-top-limit)

@@ -1482,6 +1482,7 @@ module tb_top;
 `include "tb_top_flood_cases.svh"
 `include "tb_top_relink_cases.svh"
 `include "tb_top_train_cases.svh"
+`include "tb_top_limit_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1602,6 +1603,7 @@ module tb_top;
           "train_sweep":       test_train_sweep();
           "train_traffic":     test_train_traffic();
           "train_relink":      test_train_relink();
+          "report_meets_undec": test_report_meets_undec();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
