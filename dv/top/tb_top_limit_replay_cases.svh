@@ -18,8 +18,8 @@
 
   // Kill offsets after socket 0's send. The report met the replay limit at
   // offset 595 on both builds, and the range leaves twelve steps each side.
-  localparam int          LimitFirst       = 583;
-  localparam int          LimitLast        = 607;
+  localparam int          ReplayOffsetFirst = 583;
+  localparam int          ReplayOffsetLast  = 607;
 
   // Bench retraining allowance (TrainWait), then the longest restore of
   // route: a drain back-off of 2,048 cycles and a drain of 2 x 2,048 + 3.
@@ -213,8 +213,8 @@
     int count [3];
     int both_ahead;
     int unsigned from;
-    if (!$value$plusargs("offset_first=%d", first)) first = LimitFirst;
-    if (!$value$plusargs("offset_last=%d", last)) last = LimitLast;
+    if (!$value$plusargs("offset_first=%d", first)) first = ReplayOffsetFirst;
+    if (!$value$plusargs("offset_last=%d", last)) last = ReplayOffsetLast;
     profile_light();
     ref_model.check_order = 1'b1;
     reset_all();
