@@ -76,6 +76,7 @@ Other targets:
 | `make eqcheck` | the routed (or synthesized) netlist against its RTL |
 | `make gls` | the reduced build's synthesized netlist in the two-socket bench (test smoke), started from X, with a check that every control output is known once reset ends |
 | `make test-top-failover` | the top-level failover, restore, outage, reset and peer-lost runs (part of `make test`) |
+| `make test-top-limit` | the top-level runs in which a peer's plane-down report meets the plane's own undecodable or replay limit (also in `make test-top-failover`) |
 | `make test-mesh` | the three-socket mesh bench on short fixed seeds (part of `make test`) |
 | `make test-mesh-long` | the mesh bench on longer seeds, 1% lane faults |
 | `make target3` | the 1,000 two-lane fault cases of target 3, `TARGET3_JOBS` (6) at a time |
@@ -129,6 +130,9 @@ run again.
 | Directed failover tests of the protocol models (Thurso-CCB protocol models, section 4.1) | the expected results given there | FT-2 and FT-4 pass (FT-2 with the nested copy carried exactly 255 flits after its original, FT-4 with the original snoop at socket 1 before its retry); FT-1 (the stale report dropped, stream 0 back on plane 0) and FT-6 (the handoff ends at the training, each RD_UNIQUE completes once) pass; FT-3 passes, checked by the copy wait of rule R9 (specification section 5.6): with 132 copies and the tunnel header left open on plane 0 and 132 plane-1 flits owed when plane 1 retrained, socket 0 sent idle flits only on plane 1 for the 4,804 cycles until plane 0's ack covered the copies, then socket 1 delivered the copies and 400 new plane-1 numbers in 2,000 cycles, every plane-1 number once; FT-3b (plane 0 killed in that wait, 2,127 cycles in) passes: the wait ended at plane 0's link-down, the copies went as nested copies in plane 0's tunnel, and the plane-0 flit that pack had built with 254 plane-0 flits unacknowledged was parked, so that tunnel carried 255 flits (last_good 56, tunnel_last 55) and socket 1 delivered every plane-0 and plane-1 number in order; FT-5 passes (socket 1 answers the retries with epoch 5 and logs no error) | `make test-top-failover` (ft2_nested_copy, ft4_snoop_retry, ft6_early_retrain, ft1_held_report, ft3_stale_copy, ft3b_carrier_down, ft5_retry_order) (earlier design) |
 | Link credits of each class used up on both streams (the receiving die holds its credits) | never exceeded, returned once the hold ends | passes for SNP, RSP, response data and writeback data (credit_snp, credit_rsp, credit_rdat, credit_wdat; credit_snp also on the reduced build); REQ cannot run out (Known issues) | `make test-top` |
 | Error responses, replay limit, lane fault at training, lane spare and half width, snoop retries on plane 1 and two in one cycle, plane 1 tunneled on plane 0 | the specification's outcome at the ports | pass (err_rsp, replay_limit, lane_train, lane_train_report, lane_detect, snoop_retry_planes, tunnel_p1); lane_detect_w512 fails on its own expectation (Known issues) | `make test-top`, `make test-top-failover` |
+| Peer's plane-down report taken in the cycle in which the plane's own undecodable limit is reached: plane 0 killed from socket 0 to socket 1 only, socket 0's UNDEC_LIMIT swept from 8 to 18 under light traffic | the failover completes on both sides (both tunnel headers within 4,000 cycles), plane 0 links again and stream 0 comes home, every transaction once | passes on both builds; the two meet at UNDEC_LIMIT 12, where socket 0 logs ERR_UNDECODABLE and ERR_LINK_DOWN; a copy with route's forced plane-down left only on link-down and up low together (mutant m45) sends no tunnel header at 12 and hangs | `make test-top-limit` (report_meets_undec) |
+| Peer's plane-down report taken in the cycle of the plane's own replay limit: one stream-0 read under failing CRCs (ACK_TIMEOUT 256, REPLAY_LIMIT 2), the kill of plane 0 from socket 0 swept from 583 to 607 cycles after its send | as above, stream 0 home within 10,147 cycles of the revive | passes on both builds; the two meet at offset 595; mutant m45 leaves stream 0 away from plane 0 at 595 | `make test-top-limit` (report_meets_replay) |
+| The same at route alone: the link's limit at -3 to +3 cycles from the peer's report, and the time from a plane's loss to its own report | a complete handoff at every offset; the report three cycles after the loss for a drop through training, a forced drop and a link limit | passes, seeds 1 to 3; mutant m45 fails at offsets 0, -1 and -2 and sends the forced plane's report a cycle late | `make test-route` |
 | Interface outcomes of design review SR-8: interrupt timing, a counter read in its event cycle, prdata outside an access, RETRAIN with PLANE_EN clear, DET_THRESHOLD 0 | as the specification now states | pass (sr8_apb, sr8_det_zero) | `make test-top` |
 | Zero-load latency, die port to die port, backplane excluded, every message kind that crosses the link | 32 cycles | 32 or less for every kind on both builds (SNP_RSP 32, SNP_DATA 31); before the snoop table's direct answer SNP_RSP took 35 and SNP_DATA 34 | `make test-top` (latency, latency_snoop, latency_all) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` (earlier design) |
@@ -162,7 +166,7 @@ run again.
 | Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 44 rows: 32 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31 and m32 chosen by hand; 1,693 s within the CI run on a shared machine | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 45 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31, m32 and m45 chosen by hand (m45 is route's forced plane-down left only on link-down and up low together, killed by `make test-top-limit`); 1,693 s within the CI run on a shared machine, before m45 was added | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 | Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
 
@@ -454,8 +458,9 @@ Targets and other items:
   lane testbench, without training, spares it.
 - The product-code proof is split into an encoder and a decoder proof; the
   parity identity joining them is checked in simulation only.
-- Mutants: m31 and m32 were chosen by hand in the place of gone rows and
-  are not counted among the drawn rows. m17 is waived, because it is
+- Mutants: m31 and m32 were chosen by hand in the place of gone rows, and
+  m45 from a fault that passed every test before the report_meets runs.
+  None of the three is counted among the drawn rows. m17 is waived, because it is
   equivalent only at the level of thc_llr, where run_i follows start_i.
   m39 is proved equivalent at 32 slot bits of the tunnel source, not at the
   full 952, with the argument for the narrowing in its proof file; the
