@@ -1482,8 +1482,6 @@ module tb_top;
 `include "tb_top_flood_cases.svh"
 `include "tb_top_relink_cases.svh"
 `include "tb_top_train_cases.svh"
-`include "tb_top_limit_cases.svh"
-`include "tb_top_limit_replay_cases.svh"
 
   // ===========================================================================
   // Run
@@ -1616,7 +1614,12 @@ module tb_top;
     join_any
   end
 
+  // Later cases are included after the run block, because a process declared
+  // ahead of it would move the seeds of the processes that follow, and with
+  // them the random traffic of every run on its fixed seed.
 `include "tb_top_answer_cases.svh"
 `include "tb_top_retry_cases.svh"
+`include "tb_top_limit_cases.svh"
+`include "tb_top_limit_replay_cases.svh"
 
 endmodule
