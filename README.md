@@ -54,8 +54,8 @@ each part with its log in `build/ci/`. The proofs take three slots of their
 own and the other parts share the rest through one make job server. It
 ends with one line, `N passed, N failed`, over the parts and fails if any
 part fails. On the current design, with an empty HOME, the whole
-script passed in 2,191 s: lint 122 s, elaboration 2 s, the tests 2,072 s,
-coverage 1,961 s, the mutants 1,693 s and the proofs 2,191 s (4,497 s of
+script passed in 2,458 s: lint 95 s, elaboration 5 s, the tests 2,458 s,
+coverage 1,965 s, the mutants 2,226 s and the proofs 2,275 s (5,095 s of
 processor time at 3 jobs), against the half hour aimed at. `CI_PARTS`
 chooses the parts. The tools and their versions are listed in
 `tools/README.rst`.
@@ -166,7 +166,7 @@ run again.
 | Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 45 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31, m32 and m45 chosen by hand (m45 is route's forced plane-down left only on link-down and up low together, killed by `make test-top-limit`); 1,693 s within the CI run on a shared machine, before m45 was added | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 45 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31, m32 and m45 chosen by hand (m45 is route's forced plane-down left only on link-down and up low together, killed by `make test-top-limit`); 2,226 s within the CI run on a shared machine | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 | Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
 
