@@ -211,7 +211,7 @@
     end
 
     // light traffic, then the usual end checks
-    reg_write(0, thc_top_off_undec_limit(), 32'd64);
+    reg_write(0, thc_top_off_undec_limit(), 32'(thc_top_undec_limit_reset()));
     clear_interrupts();
     if (problems.size() > 0) ft_drain("after the sweep");
     repeat (3_000) @(posedge clk);

@@ -9,9 +9,6 @@
   localparam int unsigned LimitAckTimeout  = 256;
   localparam int unsigned LimitReplays     = 2;
   localparam int unsigned LimitUndecHigh   = 255;
-  localparam int unsigned AckTimeoutReset  = 512;
-  localparam int unsigned ReplayLimitReset = 8;
-  localparam int unsigned UndecLimitReset  = 64;
   localparam longint      LimitSendBound   = 500;
   localparam longint      LimitSettle      = 1_000;
   localparam longint      LimitTraffic     = 10_000;
@@ -31,7 +28,7 @@
   localparam int          LimitBoth        = 3;
 
   // ===========================================================================
-  // Probe: socket 0's flits on plane 0, socket 1's report on plane 1
+  // Probe: socket 0's flits on plane 0
   // ===========================================================================
 
   bit     replay_meet_armed;
@@ -39,8 +36,6 @@
   seq_t   replay_meet_send_seq;
   longint replay_meet_replay_at [$];
   int     replay_meet_other_sends;
-  longint replay_meet_train_at;
-  longint replay_meet_report_at;
 
   initial replay_meet_armed = 1'b0;
 
@@ -48,17 +43,15 @@
     replay_meet_send_at = -1;
     replay_meet_replay_at.delete();
     replay_meet_other_sends = 0;
-    replay_meet_train_at = -1;
-    replay_meet_report_at = -1;
     replay_meet_armed = 1'b1;
+    ft_arm();
   endfunction
 
   always @(posedge clk) begin
     if (replay_meet_armed) begin
       payload_t payload;
-      if (replay_meet_send_at >= 0 && replay_meet_train_at < 0 && is_training(phy_tx[0][0]))
-        replay_meet_train_at = cycle;
-      if (replay_meet_train_at < 0 && phy_tx[0][0] != '0 && !is_training(phy_tx[0][0])) begin
+      if (phy_tx[0][0] != '0 && !is_training(phy_tx[0][0]) &&
+          first_after(train_start[0][0], replay_meet_send_at) < 0) begin
         payload = flit_payload(phy_tx[0][0]);
         if (payload.ctrl.seqd) begin
           if (replay_meet_send_at < 0) begin
@@ -69,16 +62,6 @@
           end else begin
             replay_meet_other_sends++;
           end
-        end
-      end
-      if (replay_meet_report_at < 0 && phy_tx[1][1] != '0 && !is_training(phy_tx[1][1])) begin
-        payload = flit_payload(phy_tx[1][1]);
-        for (int slot = 0; slot < NumHdrSlots; slot++) begin
-          hdr_t header;
-          header = payload.slots.hdr[slot];
-          if (payload.ctrl.seqd && header.mtype == MSG_PLANE_DOWN && !header.body.pdown.tunnel &&
-              header.body.pdown.plane == 1'b0 && replay_meet_report_at < 0)
-            replay_meet_report_at = cycle;
         end
       end
     end
@@ -100,6 +83,8 @@
     longint down_at [NumSockets];
     longint home_at;
     longint start;
+    longint train_at;
+    longint report_sent;
     int line;
     string replays;
     kind = -1;
@@ -142,19 +127,19 @@
     if (errors[0] == (32'h1 << ERR_REPLAY_LIMIT)) kind = LimitBelow;
     else if (errors[0] == (32'h1 << ERR_REPLAY_LIMIT | 32'h1 << ERR_LINK_DOWN)) kind = LimitBoth;
     else if (errors[0] == (32'h1 << ERR_LINK_DOWN)) kind = LimitAbove;
+    train_at = first_after(train_start[0][0], replay_meet_send_at);
+    report_sent = report_at[1][1];
     replays = "";
     foreach (replay_meet_replay_at[k])
       replays = {replays, $sformatf(" +%0d", replay_meet_replay_at[k] - replay_meet_send_at)};
     $display("offset %0d: sent at %0d (seq %0d), replays at%s, %0d other sends, killed at %0d, socket 0 training at +%0d, socket 1 report sent at +%0d (at socket 0 +%0d)",
              offset, replay_meet_send_at, replay_meet_send_seq, replays, replay_meet_other_sends,
-             replay_meet_send_at + offset, replay_meet_train_at - replay_meet_send_at,
-             replay_meet_report_at - replay_meet_send_at,
-             replay_meet_report_at + Delay - replay_meet_send_at);
+             replay_meet_send_at + offset, train_at - replay_meet_send_at,
+             report_sent - replay_meet_send_at, report_sent + Delay - replay_meet_send_at);
     $display("offset %0d: INT_STATUS errors %h and %h, %s", offset, errors[0], errors[1],
              kind == LimitBelow ? "replay limit" : kind == LimitBoth ? "both" :
              kind == LimitAbove ? "report" : "neither");
-    trained = (replay_meet_send_at < 0 || replay_meet_train_at < 0) ? -1 :
-              replay_meet_train_at - replay_meet_send_at;
+    trained = (replay_meet_send_at < 0 || train_at < 0) ? -1 : train_at - replay_meet_send_at;
     if (kind < 0) begin
       reg_read(0, thc_top_off_err_log(), log_value);
       problem($sformatf("offset %0d: socket 0 logged errors %h (ERR_LOG %h), ERR_REPLAY_LIMIT or ERR_LINK_DOWN expected",
@@ -270,9 +255,9 @@
                         first, last));
 
     // traffic on both planes after the sweep
-    reg_write(0, thc_top_off_ack_timeout(), AckTimeoutReset);
-    reg_write(0, thc_top_off_replay_limit(), ReplayLimitReset);
-    reg_write(0, thc_top_off_undec_limit(), UndecLimitReset);
+    reg_write(0, thc_top_off_ack_timeout(), 32'(thc_top_ack_timeout_reset()));
+    reg_write(0, thc_top_off_replay_limit(), 32'(thc_top_replay_limit_reset()));
+    reg_write(0, thc_top_off_undec_limit(), 32'(thc_top_undec_limit_reset()));
     stall_limit = FailoverStall;
     clear_interrupts();
     traffic(1'b1);

@@ -28,6 +28,9 @@ int thc_top_off_counter(int plane, int index)
 /* reset values and fields */
 int thc_top_id_reset(void) { return (int)THC_ID_RESET; }
 int thc_top_version_reset(void) { return (int)THC_VERSION_RESET; }
+int thc_top_ack_timeout_reset(void) { return (int)THC_ACK_TIMEOUT_RESET; }
+int thc_top_replay_limit_reset(void) { return (int)THC_REPLAY_LIMIT_RESET; }
+int thc_top_undec_limit_reset(void) { return (int)THC_UNDEC_LIMIT_RESET; }
 int thc_top_version_reduced_mask(void) { return (int)THC_VERSION_REDUCED_MASK; }
 int thc_top_status_plane_up_mask(void) { return (int)THC_STATUS_PLANE_UP_MASK; }
 int thc_top_status_peer_state_mask(void) { return (int)THC_STATUS_PEER_STATE_MASK; }
