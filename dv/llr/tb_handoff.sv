@@ -1230,6 +1230,7 @@ module tb_handoff;
         "relink_in_tunnel": test_relink_sweep();
         "peer_lost_clear": test_peer_lost_clear();
         "carrier_cut_header": test_carrier_cut_sweep();
+        "park_at_once": test_park_at_once_sweep();
         default: begin
           `HANDOFF_FAIL($sformatf("unknown phase %s", only))
         end
@@ -1596,6 +1597,9 @@ module tb_handoff;
 
     finish_run();
   end
+
+  // after the run block, so that the processes above keep their random seeds
+  `include "tb_handoff_park_tunnel.svh"
 
   // ===========================================================================
   // Assertions

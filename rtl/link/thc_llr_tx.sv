@@ -143,6 +143,7 @@ module thc_llr_tx #(
   // tunnel carries it in order. New flits stop one short of MaxOutstanding,
   // so the park always has room and the tunnel count always holds it.
   logic             park;
+  logic             park_due;
   logic             room_q;
   logic             room_d;
   logic             ran_q;
@@ -161,6 +162,7 @@ module thc_llr_tx #(
 
   // The own tunnel holds the transmitter, set ahead of the uses below.
   logic tunnel_busy;
+  logic tsrc_started_q;
 
   // Copies of this plane's flits that the other plane has taken and not yet
   // had acknowledged hold the transmitter as the own tunnel does. New or
@@ -177,8 +179,11 @@ module thc_llr_tx #(
   logic header_next_q;
   logic header_wait;
 
-  assign park = park_i && ran_q && !run_i && !start_i && tx_valid_i && room_q && !replay_q
-                && !tunnel_valid_i;
+  // The own tunnel source starts only once a due park is done, so the
+  // parked flit is at or below its tunnel_last. A request raised in the
+  // cycle the park enable rises therefore delays the start by the park.
+  assign park_due = park_i && ran_q && !run_i && !start_i && tx_valid_i && room_q;
+  assign park = park_due && !replay_q && !tsrc_started_q;
   assign take_ready = ready_q && run_i && up_i && advance && !own_hold;
   assign tx_ready_o = (take_ready || park) && !tunnel_in_hold_i;
   assign tunnel_in_ready_o = take_ready && tunnel_in_hold_i && !header_wait;
@@ -693,8 +698,20 @@ module thc_llr_tx #(
   );
 
   // A replay word in stage 1 keeps the RAM for one more cycle. Waiting on
-  // the stage 1 flag alone keeps the lane pacing select off this path.
-  assign ram_free = (!run_i || tunnel_busy) && !s1_ram;
+  // the stage 1 flag alone keeps the lane pacing select off this path. A
+  // due park writes the RAM first, which also holds the source's start.
+  assign ram_free = (!run_i || tunnel_busy) && !s1_ram && !park_due;
+
+  // tunnel source started on the current request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tsrc_started_q <= 1'b0;
+    end else if (!tunnel_valid_i) begin
+      tsrc_started_q <= 1'b0;
+    end else if (tsrc_start) begin
+      tsrc_started_q <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Counts
@@ -736,6 +753,8 @@ module thc_llr_tx #(
   end
   `THC_ASSERT_KNOWN(llr_tx_ready_known, tx_ready_o, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_park_fits, park |-> (outstanding < MaxOut), clk_i, rst_ni)
+  // no flit waits for its park once the own tunnel has fixed tunnel_last
+  `THC_ASSERT(llr_tx_park_before_tunnel, !(park_due && tsrc_started_q), clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_in_held, tunnel_in_valid_i |-> tunnel_in_hold_i, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_ram_excl, tunnel_read |-> !accept && !replaying, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_payload_known, tx_valid_o |-> !$isunknown(tx_payload_o), clk_i, rst_ni)

@@ -224,7 +224,8 @@ module thc_plane
   // stream. A down plane parks only once it is high. An earlier park would
   // let pack build another flit for the plane in the same cycle, which finds
   // no room in the replay RAM once the park has filled the window, and is
-  // never sent.
+  // never sent. Route can request the plane's tunnel in the cycle this
+  // copy rises, and the link then parks before its tunnel source starts.
   logic park_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,6 +309,8 @@ module thc_plane
   `THC_ASSERT(plane_dlv_needs_up, dlv_wire |-> $past(up_o, 2), clk_i, rst_ni)
   `THC_ASSERT(plane_rx_valid_needs_up, lane_rx_valid |-> up_o, clk_i, rst_ni)
   `THC_ASSERT(plane_fault_one_source, !(check_fault && train_fault), clk_i, rst_ni)
+  // a tunnel is requested only with the park enabled, so a built flit is due at the start
+  `THC_ASSERT(plane_tunnel_park_enabled, tunnel_valid_i |-> park_q, clk_i, rst_ni)
   // the link starts with the state both sides' blocks showed at the go decision
   `THC_ASSERT(plane_start_matched, $rose(up_o) |-> start_kept == $past(peer_state_kept_o), clk_i,
               rst_ni)
