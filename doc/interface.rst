@@ -1415,7 +1415,8 @@ the handoff is target 2 of section 8.
 
 A flit that was built for plane p but had not yet been given a plane-p
 sequence number when plane p went down is numbered as the next plane-p flit
-and sent with the others, in the tunnel or at the resume of plane p. No
+before any tunnel of plane p takes its tunnel_last, and sent with the
+others, in the tunnel or at the resume of plane p. No
 other flit is built for plane p once it is down, so there is at most one
 such flit, and the window of section 5.2 always leaves room for it. Its
 messages therefore keep their place in their streams.

@@ -561,7 +561,7 @@ and carrier_both failed there only by their check for void items, because
 their numbers do not wrap, and carrier_again passed, so these three check
 the mechanism rather than reproduce a loss.
 
-Three more phases run alone in the same way, each from reset.
+Four more phases run alone in the same way, each from reset.
 
 * relink_in_tunnel. Plane 0 dies with about 130 flits of each side
   unacknowledged, its tunnels start on plane 1, and plane 0 trains again on
@@ -600,6 +600,26 @@ Three more phases run alone in the same way, each from reset.
   full fails the phase. In no run does the receiver take every item the
   carrier held, so the end of the count at the carrier's own tunnel header
   is not exercised here (a copy without it passes).
+* park_at_once. Plane 1 fails over and stays down while plane 0 runs at
+  full load. Plane 0 then goes down in the cycle in which plane 1 links
+  again, with a flit offered to it, and the stand-in raises plane 0's
+  ``park_i`` two cycles later, as thc_plane does, and requests plane 0's
+  tunnel over plane 1 in that cycle, as route does for the first plane
+  back, or one cycle later. Each runs once with a tunnel of a round trip
+  (12 flits) and once with side A's last 120 cycles of plane-0 flits lost
+  (130 flits). Two more runs take plane 1 down while it carries plane 0's
+  tunnel and plane 0 has trained again, so route drops that tunnel in the
+  cycle after the loss and requests plane 1's tunnel over plane 0 in the
+  cycle of plane 1's ``park_i``, or one cycle later, with plane 1's flit
+  held out by the plane-0 tunnel until then. The header's tunnel_last must
+  be the last number of the plane that the bench counted with the offered
+  flit, the parked flit must be numbered inside the tunnel and delivered
+  once, through it, and no flit of the carrier given after the request may
+  reach the peer ahead of it. On a copy of the design that parks only until
+  the request, the three runs with the request in the cycle of ``park_i``
+  fail in seeds 1 and 2: tunnel_last is one short, the parked flit reaches
+  the peer only at its plane's resume, and the carrier's flits given after
+  the request reach it first.
 
 The checks are listed below.
 
@@ -625,7 +645,8 @@ The checks are listed below.
 * In relink_in_tunnel, every flit of the tunneled plane that a side had
   numbered when its tunnel was requested reaches the peer before any flit
   that the side gave the carrier after the request (Thurso-CCB interface
-  specification, section 5.6).
+  specification, section 5.6). park_at_once applies the same check and
+  counts the flit offered to the plane at the request among them.
 * The proof's checker (thc_handoff_check) runs as concurrent assertions: the
   tag of each delivery on a plane is the count of that plane's deliveries so
   far, and no tunnel header is ever delivered.
@@ -677,9 +698,9 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      254 in phase 2 of every seed.
                      carrier_wrap, carrier_part,
                      carrier_both, carrier_again,
-                     relink_in_tunnel, peer_lost_clear
-                     and carrier_cut_header pass, seeds
-                     1 and 2
+                     relink_in_tunnel, peer_lost_clear,
+                     carrier_cut_header and park_at_once
+                     pass, seeds 1 and 2
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
@@ -730,8 +751,10 @@ after the start and enters the prefetch ahead of the first RAM word.
 
 The replay RAM is single-port. The plane's own transmitter reads it for a
 replay and writes it for a new flit or a parked one (section 10.2). While
-the request stands (``busy``) the transmitter takes no flit and replays
-none, so the tunnel source has the RAM, and its read selects the address.
+the request stands (``busy``) the transmitter takes no flit from pack and
+replays none. A due park still writes the RAM and holds the start (section
+10.2), so once started the tunnel source has the RAM, and its read selects
+the address.
 The source does not read while stage 1 holds a replay word, which it can
 keep in the RAM output across a lane hold. The request is normally raised
 while the plane is down, but the plane can train again before the tunnel
@@ -811,16 +834,26 @@ in pack's flit register, where neither the tunnel nor the resume would carry
 it. The transmitter of a plane that is down therefore takes that flit into
 its replay RAM as its next sequenced flit (it parks it), when ``park_i`` is
 high and the link has run before. The flit then travels in the tunnel or at
-the resume, behind every earlier flit of the plane. A plane parks only until
-route requests its tunnel, because the tunnel source fixes its last number
-at the start. New flits and tunnel items are taken only while fewer than
-MaxOutstanding - 1 flits (254) are unacknowledged, so the park always finds
-room in the replay RAM and the tunnel count of at most 255 flits always
-holds the parked flit. A link-down that cuts a replay short delays the park
-by one cycle, until the replay flag clears. A resume with the parked flit
-still unacknowledged leaves 255 flits outstanding, and the window stays
-closed until acks bring the count below 254. A link that starts empty, or
-``clear_i``, discards a parked flit with the rest of the buffer.
+the resume, behind every earlier flit of the plane. New flits and tunnel
+items are taken only while fewer than MaxOutstanding - 1 flits (254) are
+unacknowledged, so the park always finds room in the replay RAM and the
+tunnel count of at most 255 flits always holds the parked flit. A resume
+with the parked flit still unacknowledged leaves 255 flits outstanding, and
+the window stays closed until acks bring the count below 254. A link that
+starts empty, or ``clear_i``, discards a parked flit with the rest of the
+buffer.
+
+The tunnel source fixes its last number at the start, so the park must come
+first. A park is due while ``park_i`` is high, pack offers a flit and the
+link is stopped after having run. A plane parks until its own tunnel source
+has started, also while the request already stands, and a due park counts
+as a use of the replay RAM, which holds the start (``ram_free``). When a
+plane goes down in the cycle before the other plane comes back first after
+an outage, route requests its tunnel in the cycle in which its ``park_i``
+rises (Route: stream map, failover, restore, section 7), and the start then
+follows the park by one cycle. A link-down that cuts a replay short delays
+the park by one cycle, until the replay flag clears, and the start with it.
+An assertion checks that no park is due once the source has started.
 
 A carrier that goes down while it takes a tunnel can have the tunnel
 abandoned, when the tunneled plane comes back first, and then park a flit
@@ -861,7 +894,12 @@ raises while a released stream maps to the plane in route. The register is
 high in exactly the cycles in which pack's builder of the plane has no
 stream, so the park takes the last flit built for the plane, and an
 assertion of thc_llr_core checks that pack offers no flit to a down link
-after its park. The unit benches leave ``park_i`` low.
+after its park. Route requests a tunnel at the earliest one cycle after the
+plane has left PL_UP, and no released stream maps to a plane outside PL_UP,
+so the register is high in every cycle of a request, which an assertion of
+thc_plane checks. The retry bench
+leaves ``park_i`` low, and the handoff bench raises it as thc_plane does in
+its phases that park (section 9).
 
 10.3 Tunnel sink and freeze
 ---------------------------

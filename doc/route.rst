@@ -218,7 +218,10 @@ values, route puts o in PL_TUNNEL with ``tunnel_from_o`` equal to the
 peer's last_good of o from r's training, and both streams stay held until
 ``tunnel_done_i`` of o. Otherwise both streams are released at once. The
 plane that did not come back first returns to PL_UP when its tunnel is
-done, and its home stream then comes back by a restore.
+done, and its home stream then comes back by a restore. When o went down in
+the cycle before r came back, the request rises in the cycle in which o's
+park enable does, and the link parks the flit pack built for o before its
+tunnel source starts (Link-level retry, section 10.2).
 
 If both planes come back in one cycle and a tunnel would be due, neither
 plane tunnels, because a tunnel of a running plane holds that plane's own
