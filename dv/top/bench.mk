@@ -4,7 +4,7 @@
 
 TESTS   += test-top test-top-failover
 BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink \
-           test-top-limit
+           test-top-limit test-top-park
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -88,7 +88,8 @@ TOP_LONG ?= full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
             full:retrain_mid:64 full:retrain_replay:39 full:t2_kill_p1:32 \
             full:peer_lost_wb_queue:68 full:reset_ports_alone:71 reduced:random:12 \
             full:hold_stream1_slow:65 reduced:reset_ports_mid:75 full:hold_stream1:65 \
-            full:relink_tunnel:101 full:ack_hang_both:109 full:ack_hang:108
+            full:relink_tunnel:101 full:ack_hang_both:109 full:ack_hang:108 \
+            full:park_meets_link:157 reduced:park_meets_link:158
 
 # Runs that fail on the current design, each with the FAIL line it must
 # print and its reason (format in the file). They still run; a listed run
@@ -192,11 +193,16 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:report_meets_undec:131 \
                      reduced:report_meets_undec:132 \
                      full:report_meets_replay:127 \
-                     reduced:report_meets_replay:128
+                     reduced:report_meets_replay:128 \
+                     full:park_meets_link:157 \
+                     reduced:park_meets_link:158:+park_repeats=8
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
 TOP_PRELINK_RUNS ?= full:prelink:46 reduced:prelink:47
+
+# plane 0 lost in the cycle in which plane 1 links after training
+TOP_PARK_RUNS ?= full:park_meets_link:157 reduced:park_meets_link:158:+park_repeats=8
 
 # the undecodable or replay limit of one side against the peer's report,
 # for the mutants of route's forced plane-down
@@ -204,7 +210,7 @@ TOP_LIMIT_RUNS ?= full:report_meets_undec:131 reduced:report_meets_undec:132 \
                   full:report_meets_replay:127 reduced:report_meets_replay:128
 
 .PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink \
-        test-top-limit
+        test-top-limit test-top-park
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -233,7 +239,7 @@ check-test-top-model: $(TOP_MODEL_RC)
 # Runs are named build.test.seed, and a run's plusargs are found by its name
 # in the lists, so a name must not appear with two sets of plusargs.
 TOP_LISTS = $(TOP_RUNS) $(TOP_FAILOVER_RUNS) $(TOP_EXTRA_RUNS) $(TOP_QUICK_RUNS) $(TOP_PRELINK_RUNS) \
-            $(TOP_LIMIT_RUNS)
+            $(TOP_LIMIT_RUNS) $(TOP_PARK_RUNS)
 top_name  = $(subst $(eval) ,.,$(wordlist 1,3,$(subst :, ,$1)))
 top_rc    = $(foreach run,$1,$(TOP_DIR)/$(call top_name,$(run)).rc)
 top_args  = $(wordlist 4,9,$(subst :, ,$(firstword $(foreach run,$(TOP_LISTS),$(if $(filter $1,$(call top_name,$(run))),$(run))))))
@@ -281,3 +287,6 @@ check-test-top-prelink: $(call top_rc,$(TOP_PRELINK_RUNS))
 
 check-test-top-limit: $(call top_rc,$(TOP_LIMIT_RUNS))
 	$(call top_check,$(TOP_LIMIT_RUNS),test-top-limit)
+
+check-test-top-park: $(call top_rc,$(TOP_PARK_RUNS))
+	$(call top_check,$(TOP_PARK_RUNS),test-top-park)
