@@ -85,6 +85,7 @@ Requester ID vector                512 bits    64 bits        Flops
 Acknowledgement entries (k)        256         256            Flops, 1R1W
 Write-data buffers                 32 lines    32 lines       1R1W
 Snoop table (by peer snoop ID)     128         16             1R1W
+Snoop wait queue (snoop IDs)       128         16             Flops
 Snoop entries (n)                  32          4              Flops
 Retained lines (r)                 32          4              1R1W
 Local snoop IDs (s)                128         16             Flops, 1R1W
@@ -248,8 +249,11 @@ queue of the half's snoop table has room.
 Each half has its own snoop table, indexed by the low bits of the peer's
 snoop ID, held in a 1R1W RAM. A SNP_ACK whose ID top bit does not name the
 stream it arrived in is dropped and flagged (ERR_UNKNOWN_ID), and a snoop
-with such an ID is dropped like one beyond the table. Each word holds a state (free, active, retained), the generation bit, the snoop
-entry n and the retained line r. A snoop entry, in flops, holds its state
+with such an ID is dropped like one beyond the table. Each word holds a
+state (free, active, retained, waiting), the generation bit, the snoop
+entry n and the retained line r, and for a snoop in the wait queue its
+kind, line address and latest epoch and a queued bit. A snoop entry, in
+flops, holds its state
 (free, active, orphan), the snoop ID, the generation, the latest epoch
 received for the snoop, the local epoch and the reserved line. A vector of
 used bits in flops qualifies the RAM words, so that the peer-lost cleanup
@@ -262,9 +266,12 @@ half enters the pipeline a cycle, in the order below:
 1. The oldest cache answer, whose ID and generation are read from its
    entry, while the answer queues toward the peer have room for it.
 2. Else the oldest SNP_ACK.
-3. Else the oldest snoop, unless a snoop is in stage 1 or 2, because that
-   snoop is still at the head of its queue. A snoop taken in stage 3 in the
-   same cycle lets the next snoop enter at once.
+3. Else the oldest snoop of the link snoop queue or the head of the wait
+   queue, unless a snoop is in stage 1 or 2, because that snoop is still at
+   the head of its queue. A snoop taken in stage 3 in the same cycle lets
+   the next snoop enter at once. The head of the wait queue is picked only
+   while a snoop entry, a retained line and die snoop room are free, and
+   when both are ready the two queues take turns.
 
 A snoop that arrives at an empty link snoop queue is picked in the cycle it
 is pushed. It is written into its queue all the same and leaves it in stage
@@ -291,7 +298,8 @@ model``).
   ID, stages 1 and 2 stall for a cycle, stage 3 empties and stage 2 takes
   its word from the write of that cycle.
 * Stage 3 decides, writes the RAM and updates the entries, the free lists
-  and the epochs. A snoop leaves its queue here, unless it waits.
+  and the epochs. A snoop leaves its queue here, unless it waits, and a
+  snoop moved to the wait queue is pushed there.
 * One cycle later the die snoop or the answer to the peer is queued, and a
   retained line read in stage 3 returns.
 
@@ -311,30 +319,65 @@ and sends SNP_RSP again with that final state and its own epoch instead of
 snooping the caches again. Without this the answer, which carries the older
 epoch, is dropped as stale by the peer.
 
-The outcomes of a snoop (s, g, e) in stage 3 are listed below.
+A new snoop that cannot go to the caches at once moves to the wait queue
+of the half, which holds snoop IDs in arrival order. The snoop leaves the
+link snoop queue, and its kind, line address and epoch are written into its
+table word, which becomes waiting. From then on every new snoop of the
+stream is queued behind it until the queue is empty, so the snoops reach
+the caches in arrival order, while retries are decided at once. The head
+of the wait queue enters the pipeline like a snoop, and stage 3 sends it
+to the caches with the word's kind, address and epoch. An ID enters the
+queue only from a free word or a retained word without the queued bit, and
+its word stays waiting or queued until it leaves, so the queue holds at
+most one entry per ID and never fills.
+
+The outcomes of a snoop (s, g, e) from the link in stage 3 are listed
+below.
 
 ===============================  ==================================================
 Word state                       Outcome
 ===============================  ==================================================
-Free                             New snoop. Entry n and a retained line are
+Free, wait queue empty           New snoop. Entry n and a retained line are
                                  reserved, the word becomes active with g, n and
-                                 r, snp (tag n) goes to the caches. Without a free
-                                 entry, line or die snoop room, the snoop waits.
+                                 r, snp (tag n) goes to the caches.
+Free, wait queue not empty, or   New snoop, queued. The word becomes waiting with
+no free entry, line or die       g and the snoop's kind, address and e, and s is
+snoop room                       pushed into the wait queue.
 Free, clean answer of g in the   Retry. SNP_RSP with the answer's final state and
 bypass                           e goes to the peer.
 Active, generation g             Retry. Taken, entry n records e, nothing is sent.
-Active, other generation         Waits at the head of its queue.
+Waiting, generation g            Retry. Taken, the word records e, nothing is
+                                 sent.
+Active or waiting, other         Waits at the head of its queue.
+generation
 Retained, generation g           Retry. SNP_DATA with e and the retained line goes
                                  to the peer.
-Retained, other generation       Waits at the head of its queue until SNP_ACK.
+Retained, other generation,      New snoop, queued. The word keeps the line and
+queued bit clear                 sets the queued bit with the snoop's kind, address
+                                 and e, and s is pushed into the wait queue.
+Retained, other generation,      Retry of the queued snoop. Taken, the word
+queued bit set                   records e, nothing is sent.
+===============================  ==================================================
+
+The head of the wait queue is decided as below.
+
+===============================  ==================================================
+Word state                       Outcome
+===============================  ==================================================
+Waiting, entry, line and die     Entry n and a retained line are reserved, the
+snoop room free                  word becomes active, snp (tag n) goes to the
+                                 caches, and s leaves the wait queue.
+Waiting, no entry, line or       Stays at the head.
+room, or retained and queued
 ===============================  ==================================================
 
 A cache answer frees entry n. SNP_RSP frees the word and the reserved line
 and sends SNP_RSP (s, g, latest e). SNP_DATA writes the line, its final
 state and address into r, makes the word retained and sends SNP_DATA (s, g,
 latest e). SNP_ACK (s, g) frees a retained word of generation g and its
-line. Any other SNP_ACK, and a cache answer for a free entry, is dropped and
-flagged (ERR_UNKNOWN_ID).
+line, and a word with the queued bit set becomes waiting for the other
+generation. Any other SNP_ACK, and a cache answer for a free entry, is
+dropped and flagged (ERR_UNKNOWN_ID).
 
 A snoop entry keeps the epoch of the last snoop received for its ID, with
 no comparison. The copies of one snoop arrive in the order they were sent,
@@ -358,6 +401,9 @@ The design differs from the model in the points below.
 * The model treats an active word of the other generation as an error. A
   home side that reuses an ID only after an answer never sends such a
   snoop, and the design lets it wait.
+* The model has no wait queue. Its new snoop waits for a line at the head
+  of its queue, and its retained word of the other generation holds the
+  snoop there as well.
 * The model has one half. The halves share no table, and the sharing of the
   retained-line ports only adds stall cycles, which the model's stall
   covers.
@@ -383,6 +429,8 @@ Die data in            4      2         fab_port, sorted by tag
 Link requests in       4      2         unpack, ready for lane k with k+1 free
 Link snoops in         4      2         unpack, ready for lane k with k+1 free
 Link acks in           4      2         unpack, ready for lane k with k+1 free
+Snoop wait queue       128    1         Snoop table, snoop IDs (16 in the reduced
+                                        build)
 Cache answers at the   8      3         Die answer lanes
 snoop table
 SNP_ACK at the snoop   4      1         Link acknowledgement lanes
@@ -449,8 +497,8 @@ compare in the cycle of use.
 A pulse on ``peer_lost_i`` starts the cleanup of both halves one cycle
 later, in the flush cycle. In that cycle the link input and output queues
 are flushed together with every push of the same cycle, the requester ID
-vectors and the snoop tables are cleared, snoops and SNP_ACK in the table
-pipelines are dropped, active snoop entries become orphans, and
+vectors and the snoop tables and wait queues are cleared, snoops and
+SNP_ACK in the table pipelines are dropped, active snoop entries become orphans, and
 ``keep_flush_o`` frees every retained line. No acknowledgement is taken
 from the link in the flush cycle, and one taken in the pulse cycle is
 looked up in the flush cycle, before the walk below reads its first row.
@@ -621,13 +669,15 @@ the snoop table, which maps a peer snoop ID to its line, and makes every
 decision. snp_retry holds the line RAM (RetainLines lines of 555 bits:
 final state, address and data) and the free lists of its two banks. in_trk
 reserves a line with every new snoop entry, so a SNP_DATA from a cache always
-finds its line, and a snoop waits when no line is free. The lines are
-released by SNP_RSP, by SNP_ACK and by ``keep_flush_i``.
+finds its line, and a new snoop waits in the wait queue when no line is
+free. The lines are released by SNP_RSP, by SNP_ACK and by
+``keep_flush_i``.
 
-A snoop that waits for a line holds only the snoop queue of its stream.
-The SNP_ACK that frees a line arrives through the acknowledgement lanes and
-is picked ahead of every snoop, so the wait always ends once the home side
-acknowledges the data answer.
+A snoop that waits for a line holds only its place in the wait queue. The
+retries that lead the home side to acknowledge a retained line are decided
+without waiting, and the SNP_ACK that frees a line arrives through the
+acknowledgement lanes and is picked ahead of every snoop, so the wait ends
+once the home side acknowledges the data answer.
 
 3.5 Peer lost
 -------------
@@ -894,7 +944,8 @@ The limits of this version are listed below.
   not flagged.
 * The stale count is charged to the plane that carries the stream when the
   answer is taken, because unpack does not give the plane of delivery.
-* A snoop whose ID is active under the other generation waits (section 2.4).
+* A snoop whose ID is active or waiting under the other generation waits at
+  the head of the link snoop queue (section 2.4).
 * A home snoop that has been retried 15 times waits for its answer without
   a bound. It is closed only by an answer or by the peer-lost cleanup.
 * A retry that the wheel does not send (SNP_TIMEOUT below SnpIds/4 + 3 or

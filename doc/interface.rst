@@ -402,7 +402,8 @@ socket B.
    snoop with id_a = s, gen = g, epoch = e.
 3. Bridge B looks up s in its snoop table (section 3.7 gives the outcomes
    for a repeated ID). For a new snoop it allocates snoop entry n and sends
-   snp (tag n) to its caches.
+   snp (tag n) to its caches, at once or after a wait (section 3.7, new
+   snoop that cannot go to the caches).
 4. The caches answer rsp SNP_RSP (tag n, final state) or dat SNP_DATA
    (tag n, final state, data).
 5. Bridge B frees n and sends SNP_RSP or SNP_DATA with id_a = s, gen = g and
@@ -591,26 +592,34 @@ Retry meeting a late response    A response in the same cycle as the timer expir
                                  retry is sent. A response with an epoch other than the entry's,
                                  or for an ID no longer active or of the other generation, is
                                  dropped and counted (ERR_STALE_EPOCH).
-Repeated snoop ID, (s, g)        Retry. Suppressed. The entry records the new epoch and answers
-active                           with it.
+Repeated snoop ID, (s, g)        Retry. Suppressed. The entry, or the word of the waiting snoop,
+active or waiting                records the new epoch, and the answer carries it.
 Repeated snoop ID, (s, g)        Retry. Answered again from the retained line with the new epoch.
 retained
 Repeated snoop ID, (s, g)        Taken as a new snoop. The caches are snooped again and the answer
 answered without data            carries the new epoch.
-Snoop ID s retained under the    The new snoop waits at the head of its stream's snoop queue
-other generation                 until the SNP_ACK for the old generation frees the line.
-Snoop ID s active under the      Does not occur with a peer that follows section 3.5. The peer
-other generation                 reuses an ID only after it has accepted the answer to the latest
+Snoop ID s retained under the    The new snoop is taken into its stream's wait queue, as below,
+other generation                 and goes to the caches no earlier than the SNP_ACK for the old
+                                 generation frees the line.
+Snoop ID s active or waiting     Does not occur with a peer that follows section 3.5. The peer
+under the other generation       reuses an ID only after it has accepted the answer to the latest
                                  send of its last use, which the bridge sends only after it has
                                  freed the entry. The bridge holds such a snoop at the head of
-                                 its stream's snoop queue until the die's answer frees the old
-                                 entry, and logs no error.
-New snoop while every retained   The snoop waits at the head of its stream's snoop queue, and the
-line is held                     snoops behind it wait too, until a SNP_RSP from the die or a
-                                 SNP_ACK from the peer frees a line. Their SNP credits return only
-                                 when they are taken. Every snoop sent to the die holds a line
-                                 reserved for its answer, so a SNP_DATA from the die does not
-                                 wait for a line.
+                                 its stream's snoop queue until the old snoop is answered, and
+                                 logs no error.
+New snoop that cannot go to the  A new snoop that finds no free snoop entry, retained line or room
+caches                           toward the die, or finds snoops of its stream already waiting, is
+                                 taken from the stream's snoop queue into the stream's wait queue,
+                                 so the snoops behind it are taken and their SNP credits return
+                                 as usual (section 4.9). The waiting snoops go to the caches in
+                                 arrival order as a SNP_RSP or SNP_DATA from the die or a SNP_ACK
+                                 from the peer frees an entry and a line. Retries and the
+                                 repeated IDs of the rows above, other than an ID open under the
+                                 other generation, are decided at once, so a retry never waits
+                                 behind a waiting snoop. The wait queue holds at most one snoop
+                                 per snoop ID of the stream and never fills. Every snoop sent to
+                                 the die holds a line reserved for its answer, so a SNP_DATA from
+                                 the die does not wait for a line.
 SNP_ACK for a (s, g) that is     Dropped and logged (ERR_UNKNOWN_ID). This includes a SNP_ACK of
 not retained                     the right generation for an ID that holds no retained line.
 Request or WB_DATA with the      Dropped and logged (ERR_DUP_REQ). The requester ID of a WB_DATA

@@ -154,7 +154,8 @@ package thc_in_trk_pkg;
   typedef enum logic [1:0] {
     SID_FREE     = 2'd0,
     SID_ACTIVE   = 2'd1,  // snoop entry n at the caches
-    SID_RETAINED = 2'd2   // data answer kept in line r until SNP_ACK
+    SID_RETAINED = 2'd2,  // data answer kept in line r until SNP_ACK
+    SID_WAITING  = 2'd3   // new snoop in the wait queue, not yet at the caches
   } sid_state_e;
 
   typedef enum logic [1:0] {

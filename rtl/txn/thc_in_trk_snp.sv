@@ -5,7 +5,10 @@
 `include "thc_assert.svh"
 
 // One table operation enters a cycle: a cache answer, else a SNP_ACK, else
-// a snoop when no snoop is in flight. Stage 1 drives the table RAM read,
+// a snoop from the link or the head of the wait queue when no snoop is in
+// flight. A new snoop that cannot go to the caches at once, or finds older
+// snoops waiting, moves to the wait queue, so the snoops behind it in the
+// link queue are never held up by it. Stage 1 drives the table RAM read,
 // stage 2 takes the read data and merges the write of the last cycle, stage 3
 // decides and writes. A cache answer needs no table word, so it enters stage 3
 // at once when stages 1 and 2 are empty. An operation in stage 2 whose ID is
@@ -70,19 +73,27 @@ module thc_in_trk_snp
 
   localparam int unsigned AnsDepth = 4;
   localparam int unsigned AnsCntW = $clog2(AnsDepth + 1);
+  localparam int unsigned WaitCntW = $clog2(HalfSnpIds + 1);
 
   typedef enum logic [1:0] {
-    OP_SNOOP = 2'd0,
-    OP_ACK   = 2'd1,
-    OP_RESP  = 2'd2
+    OP_SNOOP  = 2'd0,
+    OP_ACK    = 2'd1,
+    OP_RESP   = 2'd2,
+    OP_QUEUED = 2'd3   // head of the wait queue
   } op_kind_e;
 
-  // table word, in RAM
+  // table word, in RAM. A waiting snoop keeps its kind, line address and
+  // latest epoch in the word: a word in SID_WAITING for its own generation,
+  // a retained word with queued set for the other generation.
   typedef struct packed {
     sid_state_e             state;
     logic                   gen;
     logic [HalfSnpEntW-1:0] entry;
     logic [KeepW-1:0]       line;
+    logic                   queued;
+    epoch_t                 epoch;
+    logic                   inv;
+    line_addr_t             addr;
   } word_t;
 
   // clean: the word was freed by a clean answer with final state fstate, a
@@ -121,7 +132,9 @@ module thc_in_trk_snp
     V_DROP     = 4'd5,
     V_RELEASE  = 4'd6,
     V_REPLY    = 4'd7,  // cache answer: retain or free
-    V_RESEND   = 4'd8   // retry met its clean answer in the bypass
+    V_RESEND   = 4'd8,  // retry met its clean answer in the bypass
+    V_QUEUE    = 4'd9,  // new snoop into the wait queue
+    V_RECORD   = 4'd10  // retry of a waiting snoop, epoch into the word
   } verdict_e;
 
   // tables
@@ -155,6 +168,21 @@ module thc_in_trk_snp
   logic                                               in_flight;
   logic                                               head_valid;
   txn_msg_t                                           head_msg;
+
+  // wait queue
+  logic                                               wait_push;
+  logic      [               1:0]                     wait_pop;
+  logic      [               1:0]                     wait_head_valid;
+  logic      [               1:0][    HalfSnpIdW-1:0] wait_head;
+  logic      [      WaitCntW-1:0]                     wait_count;
+  logic                                               wake_valid;
+  logic      [    HalfSnpIdW-1:0]                     wake_index;
+  logic                                               wake_ready;
+  logic                                               wake_turn_q;
+  logic                                               alloc_ready;
+  logic                                               alloc_gen;
+  epoch_t                                             alloc_epoch;
+  txn_msg_t                                           alloc_msg;
 
   // input queues
   logic                                               resp_head_valid;
@@ -240,8 +268,15 @@ module thc_in_trk_snp
   // A SNP_ACK passes a cache answer that waits for answer queue room. That
   // room waits for the peer's response credits, and the peer may return them
   // only once this SNP_ACK leaves the head of its response queue.
-  assign in_flight = (st1_q.valid && st1_q.kind == OP_SNOOP) ||
-                     (st2_q.valid && st2_q.kind == OP_SNOOP);
+  assign in_flight = (st1_q.valid && st1_q.kind inside {OP_SNOOP, OP_QUEUED}) ||
+                     (st2_q.valid && st2_q.kind inside {OP_SNOOP, OP_QUEUED});
+
+  // The head of the wait queue is tried only while an entry, a line and die
+  // snoop room are free, and takes turns with the link snoops, so a head
+  // that waits for a SNP_ACK cannot keep the retries out of the table.
+  assign wake_valid = wait_pop != '0 ? wait_head_valid[1] : wait_head_valid[0];
+  assign wake_index = wait_pop != '0 ? wait_head[1] : wait_head[0];
+  assign wake_ready = wake_valid && entry_avail != '0 && keep_avail_i && die_snp_room_i;
 
   // A snoop ID or entry of the other half, or beyond the table, is unknown.
   function automatic logic sid_known(msg_id_t id);
@@ -273,6 +308,11 @@ module thc_in_trk_snp
       pick.gen   = ack_head.body.gen;
       pick.msg   = ack_head;
       ack_pop    = 1'b1;
+    end else if (wake_ready && !in_flight && ans_room && (wake_turn_q || !head_valid)) begin
+      pick.valid = 1'b1;
+      pick.kind  = OP_QUEUED;
+      pick.known = 1'b1;
+      pick.sid   = SnpIdW'({1'(Stream), wake_index});
     end else if (head_valid && !in_flight && ans_room) begin
       pick.valid = 1'b1;
       pick.kind  = OP_SNOOP;
@@ -361,6 +401,20 @@ module thc_in_trk_snp
 
   assign entry_bank = !entry_avail[0];
   assign new_entry = {entry_row[entry_bank], entry_bank};
+  assign alloc_ready = entry_avail[entry_bank] && keep_avail_i && die_snp_room_i;
+
+  // a queued snoop goes to the caches as the word holds it
+  always_comb begin
+    alloc_gen   = st3_q.gen;
+    alloc_epoch = st3_q.msg.body.epoch;
+    alloc_msg   = st3_q.msg;
+    if (st3_q.kind == OP_QUEUED) begin
+      alloc_gen           = st3_q.word.gen;
+      alloc_epoch         = st3_q.word.epoch;
+      alloc_msg.mtype     = st3_q.word.inv ? MSG_SNP_INV : MSG_SNP_SHARED;
+      alloc_msg.body.addr = st3_q.word.addr;
+    end
+  end
 
   always_comb begin
     decide       = V_NONE;
@@ -379,23 +433,32 @@ module thc_in_trk_snp
                 if (st3_q.clean && st3_q.word.gen == st3_q.gen) begin
                   decide       = V_RESEND;
                   answer_epoch = st3_q.msg.body.epoch;
-                end else if (entry_avail[entry_bank] && keep_avail_i && die_snp_room_i) begin
+                end else if (wait_count == '0 && alloc_ready) begin
                   decide = V_ALLOC;
                 end else begin
-                  decide = V_WAIT;
+                  decide = V_QUEUE;
                 end
               end
-              // An active ID of the other generation also waits. A home side
-              // that reuses an ID only after an answer never sends it.
-              SID_ACTIVE: decide = (st3_q.word.gen == st3_q.gen) ? V_SUPPRESS : V_WAIT;
+              // An ID open under the other generation waits at the head of
+              // the link queue. A home side that reuses an ID only after an
+              // answer never sends it.
+              SID_ACTIVE:  decide = (st3_q.word.gen == st3_q.gen) ? V_SUPPRESS : V_WAIT;
+              SID_WAITING: decide = (st3_q.word.gen == st3_q.gen) ? V_RECORD : V_WAIT;
               SID_RETAINED: begin
-                decide       = (st3_q.word.gen == st3_q.gen) ? V_ANSWER : V_WAIT;
-                answer_epoch = st3_q.msg.body.epoch;
+                if (st3_q.word.gen == st3_q.gen) begin
+                  decide       = V_ANSWER;
+                  answer_epoch = st3_q.msg.body.epoch;
+                end else begin
+                  decide = st3_q.word.queued ? V_RECORD : V_QUEUE;
+                end
               end
-              default:    decide = V_WAIT;
+              default:     decide = V_WAIT;
             endcase
           end
         end
+        // A queued snoop whose ID is still retained under the other
+        // generation stays at the head until the SNP_ACK.
+        OP_QUEUED: decide = (st3_q.word.state == SID_WAITING && alloc_ready) ? V_ALLOC : V_WAIT;
         OP_ACK: begin
           if (st3_q.known && st3_q.word.state == SID_RETAINED && st3_q.word.gen == st3_q.gen) begin
             decide = V_RELEASE;
@@ -438,13 +501,40 @@ module thc_in_trk_snp
       V_ALLOC: begin
         write.valid      = 1'b1;
         write.word.state = SID_ACTIVE;
-        write.word.gen   = st3_q.gen;
+        write.word.gen   = alloc_gen;
         write.word.entry = new_entry;
         write.word.line  = keep_line_i;
       end
-      V_RELEASE: begin
+      V_QUEUE: begin
         write.valid      = 1'b1;
-        write.word.state = SID_FREE;
+        write.word       = st3_q.word;
+        write.word.epoch = st3_q.msg.body.epoch;
+        write.word.inv   = st3_q.msg.mtype == MSG_SNP_INV;
+        write.word.addr  = st3_q.msg.body.addr;
+        if (st3_q.word.state == SID_RETAINED) begin
+          write.word.queued = 1'b1;
+        end else begin
+          write.word.state = SID_WAITING;
+          write.word.gen   = st3_q.gen;
+        end
+      end
+      V_RECORD: begin
+        write.valid      = 1'b1;
+        write.word       = st3_q.word;
+        write.word.epoch = st3_q.msg.body.epoch;
+      end
+      // a snoop of the other generation queued behind the line now waits
+      // for the caches
+      V_RELEASE: begin
+        write.valid = 1'b1;
+        if (st3_q.word.queued) begin
+          write.word        = st3_q.word;
+          write.word.state  = SID_WAITING;
+          write.word.gen    = !st3_q.word.gen;
+          write.word.queued = 1'b0;
+        end else begin
+          write.word.state = SID_FREE;
+        end
       end
       V_REPLY: begin
         write.valid      = 1'b1;
@@ -459,9 +549,42 @@ module thc_in_trk_snp
 
   always_comb begin
     snoop_pop = st3_q.valid && st3_q.kind == OP_SNOOP &&
-                verdict inside {V_ALLOC, V_SUPPRESS, V_ANSWER, V_DROP, V_RESEND};
+                verdict inside {V_ALLOC, V_SUPPRESS, V_ANSWER, V_DROP, V_RESEND, V_QUEUE, V_RECORD};
     link_snp_ready_o = '0;
     link_snp_ready_o[0] = snoop_pop;
+    wait_push = st3_q.valid && st3_q.kind == OP_SNOOP && verdict == V_QUEUE;
+    wait_pop = 2'(st3_q.valid && st3_q.kind == OP_QUEUED && verdict == V_ALLOC);
+  end
+
+  // Every ID in the queue has its word in SID_WAITING or retained with
+  // queued set, and a snoop of that ID is not queued again, so the queue
+  // holds at most one entry per ID of the half and never overflows.
+  thc_in_trk_queue #(
+      .Depth   (HalfSnpIds),
+      .Width   (HalfSnpIdW),
+      .InLanes (1),
+      .OutLanes(2)
+  ) u_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_start_i),
+      .push_i      (wait_push),
+      .push_data_i (st3_q.sid[HalfSnpIdW-1:0]),
+      .head_valid_o(wait_head_valid),
+      .head_o      (wait_head),
+      .pop_i       (wait_pop),
+      .count_o     (wait_count)
+  );
+
+  // the link snoops and the wait queue take turns
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_turn_q <= 1'b1;
+    end else if (pick.valid && pick.kind == OP_QUEUED) begin
+      wake_turn_q <= 1'b0;
+    end else if (pick.valid && pick.kind == OP_SNOOP) begin
+      wake_turn_q <= 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -576,8 +699,8 @@ module thc_in_trk_snp
   // generation and latest peer epoch of each entry
   always_ff @(posedge clk_i) begin
     if (verdict == V_ALLOC) begin
-      sne_gen_q[new_entry]        <= st3_q.gen;
-      sne_peer_epoch_q[new_entry] <= st3_q.msg.body.epoch;
+      sne_gen_q[new_entry]        <= alloc_gen;
+      sne_peer_epoch_q[new_entry] <= alloc_epoch;
     end
     if (verdict == V_SUPPRESS) begin
       sne_peer_epoch_q[st3_q.word.entry] <= st3_q.msg.body.epoch;
@@ -635,7 +758,7 @@ module thc_in_trk_snp
   end
 
   always_ff @(posedge clk_i) begin
-    snp_msg_q <= st3_q.msg;
+    snp_msg_q <= alloc_msg;
     snp_entry_q <= new_entry;
     ans_msg_q <= '0;
     ans_msg_q.msg.mtype <= (verdict == V_ANSWER ||
@@ -737,7 +860,7 @@ module thc_in_trk_snp
 
   assign empty_o = &entry_empty && !st1_q.valid && !st2_q.valid && !st3_q.valid &&
       !resp_head_valid && ack_count_o == '0 && !ans_q && !snp_q && rsp_count == '0 &&
-      rdat_count == '0;
+      rdat_count == '0 && wait_count == '0;
 
   always_comb begin
     unknown      = st3_q.valid && verdict == V_DROP &&
@@ -757,7 +880,7 @@ module thc_in_trk_snp
     end
   end
 
-  assign err_unknown_o      = unknown && !(st3_q.kind == OP_SNOOP);
+  assign err_unknown_o      = unknown && st3_q.kind inside {OP_ACK, OP_RESP};
   assign err_unknown_info_o = unknown_info;
 
   // ===========================================================================
@@ -770,6 +893,12 @@ module thc_in_trk_snp
       st3_q.valid && st3_q.kind == OP_RESP && st3_q.known && sne_q[st3_q.entry].state == SNE_FREE |-> err_unknown_o || hold,
       clk_i, rst_ni)
   `THC_ASSERT(snp_hold_keeps_table, hold |-> !write.valid, clk_i, rst_ni)
+  `THC_ASSERT(
+      snp_queued_word,
+      st3_q.valid && st3_q.kind == OP_QUEUED && !cleanup_i |-> st3_q.word.state == SID_WAITING || (st3_q.word.state == SID_RETAINED && st3_q.word.queued),
+      clk_i, rst_ni)
+  `THC_ASSERT(snp_queue_once,
+              wait_push |-> !(st3_q.word.state == SID_RETAINED && st3_q.word.queued), clk_i, rst_ni)
   `THC_ASSERT(snp_resend_clean,
               verdict == V_RESEND |-> st3_q.word.state == SID_FREE && st3_q.clean, clk_i, rst_ni)
   // a direct answer carries no table word, only its used bit to check
