@@ -818,6 +818,15 @@ Lines held             Every retained line is held by an unacknowledged data
                        answer. A new snoop does not reach the caches within
                        200 cycles, and reaches them within 100 cycles of one
                        SNP_ACK.
+Retries behind a       Every retained line of stream 0 holds a data answer
+waiting snoop          whose SNP_ACK waits for a retry. Two new snoops, then
+                       the retries, the reuse of one held ID and a retry of
+                       each waiting snoop arrive. Every retry is answered
+                       from its line while the new snoops wait, no snoop
+                       reaches the caches before a SNP_ACK, the SNP_ACKs free
+                       the lines, and the waiting snoops reach the caches
+                       once each, in arrival order, and are answered with
+                       their latest epochs.
 Expiry race            The peer's answer is checked in the expiry cycle of its
                        ID. It is delivered and no retry is sent.
 Snoop rate             Home snoops of the two streams alternate on the die

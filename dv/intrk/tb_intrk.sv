@@ -274,6 +274,8 @@ module tb_intrk;
   fab_msg_t loop_cache[$];
   int loop_cases;
   int lines_held_cases;
+  int queued_cases;
+  int caches_order[$];  // snoop IDs in the order they reach the caches
 
   // ===========================================================================
   // Queues toward the units
@@ -835,6 +837,7 @@ module tb_intrk;
     psnp[sid] = entry;
     cache_due[msg.tag] = entry.cache_hold ? -1 : cycle + $urandom_range(1, answer_delay * 2 / 3);
     if (entry.cache_hold) peer_snoop_retry(sid);
+    caches_order.push_back(sid);
   endtask
 
   task automatic cache_answer(int tag);
@@ -2708,6 +2711,85 @@ module tb_intrk;
     quiesce();
 
     // -------------------------------------------------------------------------
+    // Every retained line of stream 0 holds a data answer that the peer
+    // dropped as stale, so its SNP_ACK waits for the retry to be answered
+    // from the line. Two new snoops arrive ahead of those retries, then the
+    // reuse of one held ID before its SNP_ACK, and a retry of each waiting
+    // snoop. The retries must be answered while the new snoops wait, and
+    // the new snoops must reach the caches in arrival order once the
+    // SNP_ACKs free the lines, each answered with its latest epoch.
+    phase = "retries behind a waiting snoop";
+    force_data = 1;
+    retained_auto = 0;
+    begin
+      int   held       [$];
+      int   fresh      [$];
+      int   expected   [$];
+      int   reused;
+      logic reused_gen;
+      for (int count = 0; count < RetainLines / NumStreams; count++) begin
+        held.push_back(pop_sid(0));
+        #2 issue_peer_snoop(held[count], 0);
+        @(posedge clk);
+      end
+      foreach (held[index]) begin
+        while (psnp[held[index]].phase != S_RETAINED) @(posedge clk);
+      end
+      if (keep_avail[0]) fail("a retained line of stream 0 is free with every line held");
+      caches_order.delete();
+      for (int count = 0; count < 2; count++) begin
+        fresh.push_back(pop_sid(0));
+        #2 issue_peer_snoop(fresh[count], 0);
+        @(posedge clk);
+      end
+      #2;
+      foreach (held[index]) peer_snoop_retry(held[index]);
+      // the reused ID waits behind its retained line and the new snoops
+      reused     = held[0];
+      old_addr   = psnp[reused].addr;
+      reused_gen = psnp[reused].gen;
+      repeat (2) @(posedge clk);
+      #2;
+      foreach (held[index]) begin
+        while (psnp[held[index]].retained_retries != 0) @(posedge clk);
+      end
+      if (caches_order.size() != 0) fail("a snoop reached the caches with every line held");
+      #2 issue_peer_snoop(reused, 0, 1);
+      @(posedge clk);
+      #2;
+      foreach (fresh[index]) peer_snoop_retry(fresh[index]);
+      peer_snoop_retry(reused);
+      repeat (100) @(posedge clk);
+      if (caches_order.size() != 0) fail("a waiting snoop reached the caches before a SNP_ACK");
+      #2;
+      begin
+        txn_msg_t msg;
+        msg          = link_msg(MSG_SNP_ACK, reused, 0, old_addr);
+        msg.body.gen = reused_gen;
+        q_ack[0].push_back(msg);
+      end
+      for (int index = 1; index < held.size(); index++) peer_snoop_ack(held[index]);
+      expected = {fresh, reused};
+      while (caches_order.size() < expected.size()) @(posedge clk);
+      if (caches_order != expected) begin
+        fail($sformatf("waiting snoops reached the caches as %p, sent as %p", caches_order, expected
+             ));
+      end
+      foreach (expected[index]) begin
+        while (psnp[expected[index]].phase != S_RETAINED) @(posedge clk);
+      end
+      foreach (held[index]) begin
+        if (index > 0 && psnp[held[index]].phase != S_FREE) begin
+          fail($sformatf("retained line of snoop ID %0d not freed by its SNP_ACK", held[index]));
+        end
+      end
+      queued_cases++;
+    end
+    force_data = 0;
+    retained_auto = 1;
+    quiesce();
+
+    // -------------------------------------------------------------------------
     phase = "race";
     race_mode = 1;
     race_sid = -1;
@@ -2793,6 +2875,7 @@ module tb_intrk;
     quiesce();
     if (loop_cases != 3) fail("retry loop cases did not all run");
     if (lines_held_cases != 1) fail("held retained line case did not run");
+    if (queued_cases != 1) fail("waiting snoop case did not run");
 
     phase = "backpressure";
     pct_ready = 35;
