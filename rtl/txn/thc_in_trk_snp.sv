@@ -442,8 +442,10 @@ module thc_in_trk_snp
               // An ID open under the other generation waits at the head of
               // the link queue. A home side that reuses an ID only after an
               // answer never sends it.
-              SID_ACTIVE:  decide = (st3_q.word.gen == st3_q.gen) ? V_SUPPRESS : V_WAIT;
-              SID_WAITING: decide = (st3_q.word.gen == st3_q.gen) ? V_RECORD : V_WAIT;
+              SID_ACTIVE: decide = (st3_q.word.gen == st3_q.gen) ? V_SUPPRESS : V_WAIT;
+              SID_WAITING: begin
+                decide = (st3_q.word.gen == st3_q.gen) ? V_RECORD : V_WAIT;
+              end
               SID_RETAINED: begin
                 if (st3_q.word.gen == st3_q.gen) begin
                   decide       = V_ANSWER;
@@ -452,7 +454,7 @@ module thc_in_trk_snp
                   decide = st3_q.word.queued ? V_RECORD : V_QUEUE;
                 end
               end
-              default:     decide = V_WAIT;
+              default:    decide = V_WAIT;
             endcase
           end
         end
