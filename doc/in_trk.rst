@@ -955,6 +955,11 @@ The limits of this version are listed below.
   answer is taken, because unpack does not give the plane of delivery.
 * A snoop whose ID is active or waiting under the other generation waits at
   the head of the link snoop queue (section 2.4).
+* The wait queue is served in arrival order, so a snoop at its head whose
+  ID is still retained under the other generation holds the snoops behind
+  it until that SNP_ACK arrives.
+* A snoop in the wait queue holds no snoop entry, so it is not counted as
+  an entry of an older epoch (section 2.7).
 * A home snoop that has been retried 15 times waits for its answer without
   a bound. It is closed only by an answer or by the peer-lost cleanup.
 * A retry that the wheel does not send (SNP_TIMEOUT below SnpIds/4 + 3 or
