@@ -251,10 +251,9 @@ snoop ID, held in a 1R1W RAM. A SNP_ACK whose ID top bit does not name the
 stream it arrived in is dropped and flagged (ERR_UNKNOWN_ID), and a snoop
 with such an ID is dropped like one beyond the table. Each word holds a
 state (free, active, retained, waiting), the generation bit, the snoop
-entry n and the retained line r, and for a snoop in the wait queue its
-kind, line address and latest epoch and a queued bit. A snoop entry, in
-flops, holds its state
-(free, active, orphan), the snoop ID, the generation, the latest epoch
+entry n, the retained line r, a queued bit, and the kind, line address and
+latest epoch of a snoop in the wait queue. A snoop entry, in flops, holds
+its state (free, active, orphan), the snoop ID, the generation, the latest epoch
 received for the snoop, the local epoch and the reserved line. A vector of
 used bits in flops qualifies the RAM words, so that the peer-lost cleanup
 can empty the table in one cycle.
