@@ -266,11 +266,13 @@ half enters the pipeline a cycle, in the order below:
    entry, while the answer queues toward the peer have room for it.
 2. Else the oldest SNP_ACK.
 3. Else the oldest snoop of the link snoop queue or the head of the wait
-   queue, unless a snoop is in stage 1 or 2, because that snoop is still at
-   the head of its queue. A snoop taken in stage 3 in the same cycle lets
-   the next snoop enter at once. The head of the wait queue is picked only
-   while a snoop entry, a retained line and die snoop room are free, and
-   when both are ready the two queues take turns.
+   queue. A queue whose snoop is in stage 1 or 2 is passed over, because
+   that snoop is still at the head of its queue, so one snoop of each
+   queue can be in the pipeline. A snoop taken in stage 3 in the same
+   cycle lets the next snoop of its queue enter at once. The head of the
+   wait queue is picked only while a snoop entry, a retained line and die
+   snoop room are free, and after it has found its ID retained only once a
+   SNP_ACK has freed a line. When both queues are ready they take turns.
 
 A snoop that arrives at an empty link snoop queue is picked in the cycle it
 is pushed. It is written into its queue all the same and leaves it in stage
@@ -902,8 +904,9 @@ Answer order           Pack is ready in 15% of cycles on both paths while
                        both peers send two upgrades a cycle and a snoop every
                        four cycles, and then in 8% of cycles on one path at a
                        time while they send two snoops a cycle and an
-                       upgrade every eight cycles. Each run lasts 4,000
-                       cycles. Every answer meets the bound of section 2.5,
+                       upgrade every eight cycles. The first run lasts
+                       6,000 cycles and the others 4,000 cycles. Every
+                       answer meets the bound of section 2.5,
                        and on each loaded path the waiting class meets two
                        answers of the busy class at least 50 times with
                        pack ready. The peer sends each COMP_ACK at least 16
@@ -931,9 +934,10 @@ The limits of this version are listed below.
 * Each half takes up to two die responses and one die line a cycle, and
   allocates one writeback from the link a cycle.
 * Each half's snoop table takes one operation a cycle, cache answers first,
-  and has one snoop in the pipeline at a time, so a stream takes at most
-  one snoop every two cycles, and fewer while cache answers and SNP_ACK are
-  handled.
+  and has one snoop of each queue in the pipeline at a time, so a stream
+  takes at most one snoop from the link every two cycles, and fewer while
+  cache answers and SNP_ACK are handled. A snoop that waits takes the table
+  twice.
 * The halves share the retained-line ports (one write, read and release a
   cycle), so a half can stall for a cycle when both need one port.
 * A request or WB_DATA whose requester ID is active in the other half is

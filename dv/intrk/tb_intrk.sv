@@ -1186,7 +1186,9 @@ module tb_intrk;
     order_full    = '{default: 0};
     order_held    = '{default: 0};
     order_mode    = 1;
-    for (int step = 0; step < 4000; step++) begin
+    // The snoop data answers of the requests-busy run are few, so it runs
+    // longer to meet the busy class often enough on the data path.
+    for (int step = 0; step < (requests_busy ? 6000 : 4000); step++) begin
       #2;
       // Upgrades, answered with COMP or COMP_DATA. The streams take turns
       // going first, because they share the requester IDs.

@@ -179,6 +179,8 @@ module thc_in_trk_snp
   logic      [    HalfSnpIdW-1:0]                     wake_index;
   logic                                               wake_ready;
   logic                                               wake_turn_q;
+  logic                                               wake_in_flight;
+  logic                                               wake_blocked_q;
   logic                                               alloc_ready;
   logic                                               alloc_gen;
   epoch_t                                             alloc_epoch;
@@ -261,22 +263,25 @@ module thc_in_trk_snp
 
   // Answers first, then acknowledgements, then snoops, so the die's answer
   // enters ahead of a retry of its snoop that waits in the same cycle. A
-  // snoop in stage 1 or 2 is still the head of its queue, so no snoop is
-  // picked then. A snoop taken in stage 3 this cycle makes room for the next
-  // one at once.
+  // snoop in stage 1 or 2 is still the head of its queue, so no snoop of
+  // that queue is picked then, but the other queue's head may be. A snoop
+  // taken in stage 3 this cycle makes room for the next one at once.
   //
   // A SNP_ACK passes a cache answer that waits for answer queue room. That
   // room waits for the peer's response credits, and the peer may return them
   // only once this SNP_ACK leaves the head of its response queue.
-  assign in_flight = (st1_q.valid && st1_q.kind inside {OP_SNOOP, OP_QUEUED}) ||
-                     (st2_q.valid && st2_q.kind inside {OP_SNOOP, OP_QUEUED});
+  assign in_flight = (st1_q.valid && st1_q.kind == OP_SNOOP) ||
+                     (st2_q.valid && st2_q.kind == OP_SNOOP);
+  assign wake_in_flight = (st1_q.valid && st1_q.kind == OP_QUEUED) ||
+                          (st2_q.valid && st2_q.kind == OP_QUEUED);
 
   // The head of the wait queue is tried only while an entry, a line and die
-  // snoop room are free, and takes turns with the link snoops, so a head
-  // that waits for a SNP_ACK cannot keep the retries out of the table.
+  // snoop room are free, and after it found its ID retained only once a
+  // SNP_ACK has freed a line. It takes turns with the link snoops.
   assign wake_valid = wait_pop != '0 ? wait_head_valid[1] : wait_head_valid[0];
   assign wake_index = wait_pop != '0 ? wait_head[1] : wait_head[0];
-  assign wake_ready = wake_valid && entry_avail != '0 && keep_avail_i && die_snp_room_i;
+  assign wake_ready = wake_valid && !wake_in_flight && !wake_blocked_q && entry_avail != '0 &&
+                      keep_avail_i && die_snp_room_i;
 
   // A snoop ID or entry of the other half, or beyond the table, is unknown.
   function automatic logic sid_known(msg_id_t id);
@@ -308,7 +313,7 @@ module thc_in_trk_snp
       pick.gen   = ack_head.body.gen;
       pick.msg   = ack_head;
       ack_pop    = 1'b1;
-    end else if (wake_ready && !in_flight && ans_room && (wake_turn_q || !head_valid)) begin
+    end else if (wake_ready && ans_room && (wake_turn_q || !head_valid || in_flight)) begin
       pick.valid = 1'b1;
       pick.kind  = OP_QUEUED;
       pick.known = 1'b1;
@@ -433,8 +438,12 @@ module thc_in_trk_snp
                 if (st3_q.clean && st3_q.word.gen == st3_q.gen) begin
                   decide       = V_RESEND;
                   answer_epoch = st3_q.msg.body.epoch;
-                end else if (wait_count == '0 && alloc_ready) begin
+                end else if (wait_count == '0 && alloc_ready && !snp_q) begin
                   decide = V_ALLOC;
+                end else if (wait_count == '0 && alloc_ready) begin
+                  // the last waiting snoop went to the caches a cycle ago,
+                  // and the die gets one snoop every two cycles at most
+                  decide = V_WAIT;
                 end else begin
                   decide = V_QUEUE;
                 end
@@ -586,6 +595,17 @@ module thc_in_trk_snp
       wake_turn_q <= 1'b0;
     end else if (pick.valid && pick.kind == OP_SNOOP) begin
       wake_turn_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_blocked_q <= 1'b0;
+    end else if (cleanup_start_i || verdict == V_RELEASE) begin
+      wake_blocked_q <= 1'b0;
+    end else if (st3_q.valid && st3_q.kind == OP_QUEUED && verdict == V_WAIT &&
+                 st3_q.word.state == SID_RETAINED) begin
+      wake_blocked_q <= 1'b1;
     end
   end
 
@@ -899,6 +919,7 @@ module thc_in_trk_snp
       snp_queued_word,
       st3_q.valid && st3_q.kind == OP_QUEUED && !cleanup_i |-> st3_q.word.state == SID_WAITING || (st3_q.word.state == SID_RETAINED && st3_q.word.queued),
       clk_i, rst_ni)
+  `THC_ASSERT(snp_die_one_in_two, snp_q |-> verdict != V_ALLOC, clk_i, rst_ni)
   `THC_ASSERT(snp_queue_once,
               wait_push |-> !(st3_q.word.state == SID_RETAINED && st3_q.word.queued), clk_i, rst_ni)
   `THC_ASSERT(snp_resend_clean,
