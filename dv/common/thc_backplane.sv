@@ -7,9 +7,10 @@
 module thc_backplane
   import thc_pkg::*;
 #(
-    parameter int unsigned Delay   = 64,
-    parameter int unsigned MaxSkew = 4,
-    parameter int unsigned Salt    = 0
+    parameter int unsigned Delay    = 64,
+    parameter int unsigned MaxDelay = Delay,
+    parameter int unsigned MaxSkew  = 4,
+    parameter int unsigned Salt     = 0
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
@@ -22,7 +23,7 @@ module thc_backplane
   // ===========================================================================
 
   localparam int unsigned LateMax = 16;
-  localparam int unsigned Depth   = Delay + MaxSkew + LateMax + 2;
+  localparam int unsigned Depth   = MaxDelay + MaxSkew + LateMax + 2;
   localparam int unsigned Million = 1_000_000;
 
   localparam int unsigned FaultNone       = 0;
@@ -205,10 +206,10 @@ module thc_backplane
     crc_spoil = on;
   endfunction
 
-  // A shorter delay than the parameter, from 1 up. Set before the channel
-  // carries flits, because a change reorders the words in the ring.
+  // Another delay than the parameter, from 1 up to MaxDelay. Set before the
+  // channel carries flits, because a change reorders the words in the ring.
   function automatic void set_delay(int unsigned cycles);
-    delay_now = (cycles == 0) ? 1 : (cycles > Delay) ? Delay : cycles;
+    delay_now = (cycles == 0) ? 1 : (cycles > MaxDelay) ? MaxDelay : cycles;
   endfunction
 
   // mode: 0 zeros, 1 noise
@@ -476,5 +477,6 @@ module thc_backplane
   end
 
   `THC_ASSERT_INIT(delay_at_least_one, Delay >= 1)
+  `THC_ASSERT_INIT(delay_within_ring, MaxDelay >= Delay)
 
 endmodule

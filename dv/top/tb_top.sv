@@ -36,6 +36,7 @@ module tb_top;
   // ===========================================================================
 
   localparam int unsigned Delay          = 64;
+  localparam int unsigned DelayMax       = 256;
   localparam int unsigned LineCount      = 16384;
   localparam int unsigned LatencyBudget  = 32;
   localparam int unsigned WarmUp         = 20_000;
@@ -249,28 +250,28 @@ module tb_top;
   // Backplane, one model per plane and direction
   // ===========================================================================
 
-  thc_backplane #(.Delay(Delay), .Salt(1)) u_bp_p0_ab (
+  thc_backplane #(.Delay(Delay), .MaxDelay(DelayMax), .Salt(1)) u_bp_p0_ab (
       .clk_i (clk),
       .rst_ni(por_n),
       .tx_i  (phy_tx[0][0]),
       .rx_o  (phy_rx[1][0])
   );
 
-  thc_backplane #(.Delay(Delay), .Salt(2)) u_bp_p0_ba (
+  thc_backplane #(.Delay(Delay), .MaxDelay(DelayMax), .Salt(2)) u_bp_p0_ba (
       .clk_i (clk),
       .rst_ni(por_n),
       .tx_i  (phy_tx[1][0]),
       .rx_o  (phy_rx[0][0])
   );
 
-  thc_backplane #(.Delay(Delay), .Salt(3)) u_bp_p1_ab (
+  thc_backplane #(.Delay(Delay), .MaxDelay(DelayMax), .Salt(3)) u_bp_p1_ab (
       .clk_i (clk),
       .rst_ni(por_n),
       .tx_i  (phy_tx[0][1]),
       .rx_o  (phy_rx[1][1])
   );
 
-  thc_backplane #(.Delay(Delay), .Salt(4)) u_bp_p1_ba (
+  thc_backplane #(.Delay(Delay), .MaxDelay(DelayMax), .Salt(4)) u_bp_p1_ba (
       .clk_i (clk),
       .rst_ni(por_n),
       .tx_i  (phy_tx[1][1]),
