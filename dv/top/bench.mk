@@ -4,7 +4,7 @@
 
 TESTS   += test-top test-top-failover
 BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink \
-           test-top-limit
+           test-top-limit test-top-snoop
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -194,6 +194,17 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:report_meets_replay:127 \
                      reduced:report_meets_replay:128
 
+# Snoops of dirty lines from both homes over a 96-cycle wire, SNP_TIMEOUT from
+# the smallest that section 3.5 allows to three snoop round trips, and an
+# outage of both planes longer than the reset SNP_TIMEOUT under that load.
+TOP_SNOOP_RUNS ?= full:snoop_long_wire:141 full:snoop_long_wire:142:+snoop_timeout=120 \
+                  full:snoop_long_wire:143:+snoop_timeout=176 full:snoop_long_wire:144:+snoop_timeout=256 \
+                  full:snoop_long_wire:145:+snoop_timeout=768 reduced:snoop_long_wire:146 \
+                  reduced:snoop_long_wire:147:+snoop_timeout=40 reduced:snoop_long_wire:148:+snoop_timeout=96 \
+                  reduced:snoop_long_wire:149:+snoop_timeout=256 reduced:snoop_long_wire:150:+snoop_timeout=768 \
+                  full:snoop_long_outage:151
+TOP_FAILOVER_RUNS += $(TOP_SNOOP_RUNS)
+
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
 TOP_PRELINK_RUNS ?= full:prelink:46 reduced:prelink:47
@@ -204,7 +215,7 @@ TOP_LIMIT_RUNS ?= full:report_meets_undec:131 reduced:report_meets_undec:132 \
                   full:report_meets_replay:127 reduced:report_meets_replay:128
 
 .PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink \
-        test-top-limit
+        test-top-limit test-top-snoop
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -281,3 +292,6 @@ check-test-top-prelink: $(call top_rc,$(TOP_PRELINK_RUNS))
 
 check-test-top-limit: $(call top_rc,$(TOP_LIMIT_RUNS))
 	$(call top_check,$(TOP_LIMIT_RUNS),test-top-limit)
+
+check-test-top-snoop: $(call top_rc,$(TOP_SNOOP_RUNS))
+	$(call top_check,$(TOP_SNOOP_RUNS),test-top-snoop)

@@ -1608,6 +1608,8 @@ module tb_top;
           "train_relink":      test_train_relink();
           "report_meets_undec":  test_report_meets_undec();
           "report_meets_replay": test_report_meets_replay();
+          "snoop_long_wire":   test_snoop_long_wire();
+          "snoop_long_outage": test_snoop_long_outage();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
@@ -1625,5 +1627,6 @@ module tb_top;
 `include "tb_top_retry_cases.svh"
 `include "tb_top_limit_cases.svh"
 `include "tb_top_limit_replay_cases.svh"
+`include "tb_top_snoop_cases.svh"
 
 endmodule
