@@ -34,6 +34,7 @@
 
   int unsigned snoop_long_delay;
   int unsigned snoop_long_timeout;
+  int unsigned snoop_long_sends;
 
   // Zero-load snoop round trip: the bridge latency budget (section 8) twice,
   // the wire each way and the slowest cache answer of this load.
@@ -43,9 +44,12 @@
 
   // A snoop is sent at most 16 times, each send within T + SnpIds/4 + 1
   // cycles of the one before while no pass of the sweep is lost (section
-  // 3.5), and the answer to the last send is accepted when it arrives.
+  // 3.5), and the answer to the last send is accepted when it arrives. After
+  // an outage on a sound wire every send already made is delivered and
+  // answered, so a snoop then ends within one more send.
   function automatic longint snoop_long_life();
-    return 16 * (longint'(snoop_long_timeout) + SnpIds / 4 + 1) + snoop_long_round_trip();
+    return snoop_long_sends * (longint'(snoop_long_timeout) + SnpIds / 4 + 1) +
+           snoop_long_round_trip();
   endfunction
 
   // Once new traffic stops a stream holds at most SnpIds/2 open snoops, and
@@ -117,6 +121,7 @@
   // reset, then the answer load of both homes and both dies.
   task automatic snoop_long_setup();
     if (!$value$plusargs("wire_delay=%d", snoop_long_delay)) snoop_long_delay = SnoopLongDelay;
+    snoop_long_sends = 16;
     set_plane_delays(snoop_long_delay, snoop_long_delay);
     if (u_bp_p0_ab.delay_now != snoop_long_delay || u_bp_p1_ba.delay_now != snoop_long_delay)
       problem($sformatf("wire delay %0d not taken by the backplane (%0d)", snoop_long_delay,
@@ -286,6 +291,7 @@
     snoop_long_setup();
     reg_read(0, thc_top_off_snp_timeout(), value);
     snoop_long_timeout = value;
+    snoop_long_sends = 1;
     answer_limit = snoop_long_timeout;
     snoop_long_start();
     repeat (SnoopLongWarmUp) @(posedge clk);
