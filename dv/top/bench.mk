@@ -204,6 +204,8 @@ TOP_SNOOP_RUNS ?= full:snoop_long_wire:141 full:snoop_long_wire:142:+snoop_timeo
                   reduced:snoop_long_wire:149:+snoop_timeout=256 reduced:snoop_long_wire:150:+snoop_timeout=768 \
                   full:snoop_long_outage:151
 TOP_FAILOVER_RUNS += $(TOP_SNOOP_RUNS)
+TOP_LONG += full:snoop_long_outage:151 full:snoop_long_wire:143 full:snoop_long_wire:144 \
+            full:snoop_long_wire:141 reduced:snoop_long_wire:148 full:snoop_long_wire:142
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
