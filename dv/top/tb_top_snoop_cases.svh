@@ -6,8 +6,8 @@
   // Settings
   // ===========================================================================
 
-  // in_trk snoop entries and retained lines of one stream (in_trk design,
-  // section 1, one half per stream)
+  // in_trk snoop entries and retained lines of one stream (Inbound tracker
+  // and snoop retry, section 1, sizes per half)
 `ifdef THC_REDUCED
   localparam int unsigned SnoopLongLines = 4;
 `else
