@@ -4,7 +4,7 @@
 
 TESTS   += test-top test-top-failover
 BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink \
-           test-top-limit test-top-park
+           test-top-limit test-top-park test-top-snoop
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -197,6 +197,19 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:park_meets_link:157 \
                      reduced:park_meets_link:158:+park_repeats=8
 
+# Snoops of dirty lines from both homes over a 96-cycle wire, SNP_TIMEOUT from
+# the smallest that section 3.5 allows to three snoop round trips, and an
+# outage of both planes longer than the reset SNP_TIMEOUT under that load.
+TOP_SNOOP_RUNS ?= full:snoop_long_wire:141 full:snoop_long_wire:142:+snoop_timeout=120 \
+                  full:snoop_long_wire:143:+snoop_timeout=176 full:snoop_long_wire:144:+snoop_timeout=256 \
+                  full:snoop_long_wire:145:+snoop_timeout=768 reduced:snoop_long_wire:146 \
+                  reduced:snoop_long_wire:147:+snoop_timeout=40 reduced:snoop_long_wire:148:+snoop_timeout=96 \
+                  reduced:snoop_long_wire:149:+snoop_timeout=256 reduced:snoop_long_wire:150:+snoop_timeout=768 \
+                  full:snoop_long_outage:151
+TOP_FAILOVER_RUNS += $(TOP_SNOOP_RUNS)
+TOP_LONG += full:snoop_long_outage:151 full:snoop_long_wire:143 full:snoop_long_wire:144 \
+            full:snoop_long_wire:141 reduced:snoop_long_wire:148 full:snoop_long_wire:142
+
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
 TOP_PRELINK_RUNS ?= full:prelink:46 reduced:prelink:47
@@ -210,7 +223,7 @@ TOP_LIMIT_RUNS ?= full:report_meets_undec:131 reduced:report_meets_undec:132 \
                   full:report_meets_replay:127 reduced:report_meets_replay:128
 
 .PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink \
-        test-top-limit test-top-park
+        test-top-limit test-top-park test-top-snoop
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -290,3 +303,5 @@ check-test-top-limit: $(call top_rc,$(TOP_LIMIT_RUNS))
 
 check-test-top-park: $(call top_rc,$(TOP_PARK_RUNS))
 	$(call top_check,$(TOP_PARK_RUNS),test-top-park)
+check-test-top-snoop: $(call top_rc,$(TOP_SNOOP_RUNS))
+	$(call top_check,$(TOP_SNOOP_RUNS),test-top-snoop)
