@@ -10,6 +10,7 @@ module thc_fab_port_queue #(
     parameter  int unsigned InLanes  = 2,
     parameter  int unsigned OutLanes = 2,
     parameter  bit          Packed   = 1'b0,
+    parameter  bit          HeadReg  = 1'b0,
     localparam int unsigned CntW     = $clog2(Depth + 1),
     localparam int unsigned PopW     = $clog2(OutLanes + 1)
 ) (
@@ -113,7 +114,74 @@ module thc_fab_port_queue #(
   always_comb begin
     for (int unsigned lane = 0; lane < OutLanes; lane++) begin
       head_valid_o[lane] = CntW'(lane) < count_q;
-      head_o[lane]       = mem_q[head_slot[lane]];
+    end
+  end
+
+  // With HeadReg set the window is a copy of the oldest entries in flops, so
+  // the consumer's decode and ready start from registers. Its next value is
+  // formed for every pop count from the array, the window and the pushes,
+  // and the late pop only selects one.
+  if (HeadReg) begin : g_head_reg
+    logic [  OutLanes-1:0][Width-1:0] window_q;
+    logic [  OutLanes-1:0][Width-1:0] window_d;
+    logic [   InLanes-1:0][Width-1:0] pushed;
+    logic [2*OutLanes-1:0][Width-1:0] ahead;
+
+    // pushes of the cycle in queue order
+    always_comb begin
+      logic [CntW-1:0] rank;
+      rank   = '0;
+      pushed = '0;
+      for (int unsigned lane = 0; lane < InLanes; lane++) begin
+        if (Packed) begin
+          pushed[lane] = push_data_i[lane];
+        end else if (push_i[lane]) begin
+          pushed[rank] = push_data_i[lane];
+          rank         = rank + 1'b1;
+        end
+      end
+    end
+
+    // entries from the read pointer on, as they stand after the pushes
+    always_comb begin
+      for (int unsigned place = 0; place < 2 * OutLanes; place++) begin
+        ahead[place] = (place < OutLanes) ? window_q[place % OutLanes]
+                                          : mem_q[PtrMask & (rd_ptr_q + PtrW'(place))];
+        for (int unsigned rank = 0; rank < InLanes; rank++) begin
+          if (32'(count_q) + rank == place) begin
+            ahead[place] = pushed[rank];
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      window_d = window_q;
+      for (int unsigned pop = 0; pop <= OutLanes; pop++) begin
+        if (32'(pop_i) == pop) begin
+          for (int unsigned lane = 0; lane < OutLanes; lane++) begin
+            window_d[lane] = ahead[pop+lane];
+          end
+        end
+      end
+    end
+
+    // payload needs no reset, the count guards it
+    always_ff @(posedge clk_i) begin
+      window_q <= window_d;
+    end
+
+    assign head_o = window_q;
+
+    for (genvar lane = 0; lane < OutLanes; lane++) begin : g_check
+      `THC_ASSERT(fab_queue_window_copy,
+                  CntW'(lane) < count_q |-> window_q[lane] == mem_q[head_slot[lane]], clk_i, rst_ni)
+    end
+  end else begin : g_head_array
+    always_comb begin
+      for (int unsigned lane = 0; lane < OutLanes; lane++) begin
+        head_o[lane] = mem_q[head_slot[lane]];
+      end
     end
   end
 
