@@ -41,7 +41,10 @@ arrives, which keeps completion data within the 32-cycle latency budget
 
 Each channel has a buffer with one slot per credit for each tracker it
 feeds, so the response and data channels have two. The request and snoop
-buffers are flops. The response buffers (32 slots) and the data buffers (16
+buffers are flops, and a copy of their two oldest slots is kept in
+registers beside them, so the trackers read the head window straight from
+flops. The copy is loaded in the same cycles as the buffer, so it adds no
+cycle. The response buffers (32 slots) and the data buffers (16
 lines) are thc_ram_1r1w banks, one per lane, with slot s in bank s modulo
 the lane count, so the pushes or reads of one cycle never meet in one bank.
 A buffer in flops of two entries per lane in front of the banks gives the head window from a short mux. While
@@ -74,6 +77,11 @@ that buffer, and its credit is returned then. No lane is
 taken while in reset or before ``ready_i``, because the die then holds no
 credits.
 
+A request slot also holds the stream of its line (``stream_of`` of the
+address), formed as the request is written. It leaves on
+``out_trk_req_stream_o`` beside the request, so out_trk sorts requests by
+stream without the address hash on its ready path.
+
 Each buffer is read in order. A message goes to the next free lane of its
 tracker port and is offered only when every older message of its buffer has
 been taken in the same cycle. A message therefore waits only for its own
@@ -103,7 +111,7 @@ older. Messages are ``fab_msg_t``, or ``fab_dat_t`` on the dat ports.
 =============================  =====  =============================================
 Port group (prefix)            Lanes  Direction and contents
 =============================  =====  =============================================
-``out_trk_req_``               2      To out_trk, requests
+``out_trk_req_``               2      To out_trk, requests, each with its stream
 ``out_trk_ack_``               4      To out_trk, COMP_ACK
 ``out_trk_wb_``                2      To out_trk, WB_DATA
 ``in_trk_rsp_``                4      To in_trk, COMP, WB_GRANT, SNP_RSP, ERR
@@ -198,15 +206,15 @@ index.
 --------------
 
 Requests from fab_port are sorted by stream into two queues of 32 entries
-(thc_out_trk_intake, one per stream). Their streams and planes are taken
-from route's lookup ports as they enter, and the epoch is taken from
-``epoch_i`` at allocation. Lane k of the request port is ready while the
-queue of its stream has room for it and for the older lanes of the same
-stream. Each stream looks at its two oldest requests every cycle. A request
-is taken when its bank has a free entry and the stream's request queue to
-pack has room, and the second only when the first is taken. Two requests of
-one bank take the even and the odd half, so up to four entries are
-allocated in a cycle.
+(thc_out_trk_intake, one per stream). Each request's stream comes with it
+from fab_port's request buffer, its plane is taken from route's lookup port
+as it enters, and the epoch is taken from ``epoch_i`` at allocation. Lane k
+of the request port is ready while the queue of its stream has room for it
+and for the older lanes of the same stream. Each stream looks at its two
+oldest requests every cycle. A request is taken when its bank has a free
+entry and the stream's request queue to pack has room, and the second only
+when the first is taken. Two requests of one bank take the even and the odd
+half, so up to four entries are allocated in a cycle.
 
 A request whose bank is full waits at the head of its stream's queue and
 holds up only the requests of that stream. The other stream keeps being
@@ -399,7 +407,8 @@ Port                          Dir    Meaning
                                      Only lane 0 is taken.
 ``unpack_rdat_*``             in     COMP_DATA per stream
 ``lookup_addr_o``             out    Addresses of the requests from fab_port
-``lookup_stream_i``           in     Their streams, from route
+``lookup_stream_i``           in     Their streams, from route (checked
+                                     against ``req_stream_i`` only)
 ``lookup_plane_i``            in     Their planes, from route
 ``epoch_i``                   in     Current epoch
 ``old_open_o``                out    Entries open from an older epoch

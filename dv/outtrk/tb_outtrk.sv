@@ -117,6 +117,7 @@ module tb_outtrk;
 
   logic [ReqLanes-1:0] ot_req_valid;
   fab_msg_t [ReqLanes-1:0] ot_req;
+  logic [ReqLanes-1:0] ot_req_stream;
   logic [ReqLanes-1:0] ot_req_ready;
   logic [RspLanes-1:0] ot_ack_valid;
   fab_msg_t [RspLanes-1:0] ot_ack;
@@ -214,6 +215,7 @@ module tb_outtrk;
       .b2d_dat_crd_i            (b2d_dat_crd),
       .out_trk_req_valid_o      (ot_req_valid),
       .out_trk_req_o            (ot_req),
+      .out_trk_req_stream_o     (ot_req_stream),
       .out_trk_req_ready_i      (ot_req_ready),
       .out_trk_ack_valid_o      (ot_ack_valid),
       .out_trk_ack_o            (ot_ack),
@@ -266,6 +268,7 @@ module tb_outtrk;
       .rst_ni             (rst_n),
       .req_valid_i        (ot_req_valid),
       .req_i              (ot_req),
+      .req_stream_i       (ot_req_stream),
       .req_ready_o        (ot_req_ready),
       .ack_valid_i        (ot_ack_valid),
       .ack_i              (ot_ack),

@@ -135,6 +135,7 @@ module thc_once_formal
       .rst_ni             (rst_ni),
       .req_valid_i        (req_valid_i),
       .req_i              (req),
+      .req_stream_i       (lookup_stream),
       .req_ready_o        (req_ready),
       .ack_valid_i        (ack_valid),
       .ack_i              (ack),

@@ -283,6 +283,7 @@ module thc_txn
 
   logic     [ReqLanes-1:0]      out_req_valid;
   fab_msg_t [ReqLanes-1:0]      out_req;
+  logic     [ReqLanes-1:0]      out_req_stream;
   logic     [ReqLanes-1:0]      out_req_ready;
   logic     [RspLanes-1:0]      out_ack_valid;
   fab_msg_t [RspLanes-1:0]      out_ack;
@@ -355,6 +356,7 @@ module thc_txn
       .b2d_dat_crd_i            (b2d_dat_crd_i),
       .out_trk_req_valid_o      (out_req_valid),
       .out_trk_req_o            (out_req),
+      .out_trk_req_stream_o     (out_req_stream),
       .out_trk_req_ready_i      (out_req_ready),
       .out_trk_ack_valid_o      (out_ack_valid),
       .out_trk_ack_o            (out_ack),
@@ -419,6 +421,7 @@ module thc_txn
       .rst_ni             (rst_ni),
       .req_valid_i        (out_req_valid),
       .req_i              (out_req),
+      .req_stream_i       (out_req_stream),
       .req_ready_o        (out_req_ready),
       .ack_valid_i        (out_ack_valid),
       .ack_i              (out_ack),

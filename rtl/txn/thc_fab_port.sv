@@ -39,6 +39,7 @@ module thc_fab_port
     // out_trk: requests, COMP_ACK and WB_DATA from local caches
     output logic     [ReqLanes-1:0]      out_trk_req_valid_o,
     output fab_msg_t [ReqLanes-1:0]      out_trk_req_o,
+    output logic     [ReqLanes-1:0]      out_trk_req_stream_o,
     input  logic     [ReqLanes-1:0]      out_trk_req_ready_i,
     output logic     [RspLanes-1:0]      out_trk_ack_valid_o,
     output fab_msg_t [RspLanes-1:0]      out_trk_ack_o,
@@ -109,12 +110,16 @@ module thc_fab_port
   localparam logic [15:0] DatToInTrk = 16'h1800;  // all but WB_DATA
 
   // The request and snoop channels have one destination, so their second
-  // destination ports stay unread.
+  // destination ports stay unread. Only requests carry their stream.
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [1:0][ReqLanes-1:0] req_valid;
   fab_msg_t [1:0][ReqLanes-1:0] req_msg;
   logic     [1:0][SnpLanes-1:0] snp_valid;
   fab_msg_t [1:0][SnpLanes-1:0] snp_msg;
+  logic     [1:0][ReqLanes-1:0] req_stream;
+  logic     [1:0][SnpLanes-1:0] snp_stream;
+  logic     [1:0][RspLanes-1:0] rsp_stream;
+  logic     [1:0][DatLanes-1:0] dat_stream;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [1:0][RspLanes-1:0] rsp_valid;
   fab_msg_t [1:0][RspLanes-1:0] rsp_msg;
@@ -130,7 +135,9 @@ module thc_fab_port
       .Width     (MsgW),
       .Credits   (ReqCredits),
       .AllowedOps(ReqOps),
-      .SecondOps (16'h0000)
+      .SecondOps (16'h0000),
+      .StreamHash(1'b1),
+      .HeadReg   (1'b1)
   ) u_rx_req (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -140,6 +147,7 @@ module thc_fab_port
       .crd_o        (d2b_req_crd_o),
       .dest_valid_o (req_valid),
       .dest_o       (req_msg),
+      .dest_stream_o(req_stream),
       .dest_ready_i ({{ReqLanes{1'b0}}, out_trk_req_ready_i}),
       .err_bad_op_o (err_bad_op_o[0]),
       .err_op_o     (err_op_o[0]),
@@ -152,7 +160,8 @@ module thc_fab_port
       .Width     (MsgW),
       .Credits   (SnpCredits),
       .AllowedOps(SnpOps),
-      .SecondOps (16'h0000)
+      .SecondOps (16'h0000),
+      .HeadReg   (1'b1)
   ) u_rx_snp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -162,6 +171,7 @@ module thc_fab_port
       .crd_o        (d2b_snp_crd_o),
       .dest_valid_o (snp_valid),
       .dest_o       (snp_msg),
+      .dest_stream_o(snp_stream),
       .dest_ready_i ({{SnpLanes{1'b0}}, snp_retry_snp_ready_i}),
       .err_bad_op_o (err_bad_op_o[1]),
       .err_op_o     (err_op_o[1]),
@@ -184,6 +194,7 @@ module thc_fab_port
       .crd_o        (d2b_rsp_crd_o),
       .dest_valid_o (rsp_valid),
       .dest_o       (rsp_msg),
+      .dest_stream_o(rsp_stream),
       .dest_ready_i ({in_trk_rsp_ready_i, out_trk_ack_ready_i}),
       .err_bad_op_o (err_bad_op_o[2]),
       .err_op_o     (err_op_o[2]),
@@ -207,6 +218,7 @@ module thc_fab_port
       .crd_o        (d2b_dat_crd_o),
       .dest_valid_o (dat_valid),
       .dest_o       (dat_msg),
+      .dest_stream_o(dat_stream),
       .dest_ready_i ({in_trk_dat_ready_i, out_trk_wb_ready_i}),
       .err_bad_op_o (err_bad_op_o[3]),
       .err_op_o     (err_op_o[3]),
@@ -216,6 +228,7 @@ module thc_fab_port
 
   assign out_trk_req_valid_o   = req_valid[0];
   assign out_trk_req_o         = req_msg[0];
+  assign out_trk_req_stream_o  = req_stream[0];
   assign snp_retry_snp_valid_o = snp_valid[0];
   assign snp_retry_snp_o       = snp_msg[0];
   assign out_trk_ack_valid_o   = rsp_valid[0];

@@ -15,6 +15,8 @@ module thc_fab_port_rx
     parameter  logic        [15:0] AllowedOps = 16'h0000,
     parameter  logic        [15:0] SecondOps  = 16'h0000,
     parameter  bit                 PortReg    = 1'b1,
+    parameter  bit                 StreamHash = 1'b0,
+    parameter  bit                 HeadReg    = 1'b0,
     localparam int unsigned        OpW        = $bits(fab_op_e)
 ) (
     input  logic                                   clk_i,
@@ -27,6 +29,7 @@ module thc_fab_port_rx
     // trackers, destination 0 and 1
     output logic [      1:0][Lanes-1:0]            dest_valid_o,
     output logic [      1:0][Lanes-1:0][Width-1:0] dest_o,
+    output logic [      1:0][Lanes-1:0]            dest_stream_o,
     input  logic [      1:0][Lanes-1:0]            dest_ready_i,
     // errors
     output logic                                   err_bad_op_o,
@@ -45,6 +48,7 @@ module thc_fab_port_rx
   typedef struct packed {
     logic             drop;
     logic             second;
+    logic             stream;
     logic [Width-1:0] msg;
   } slot_t;
 
@@ -57,6 +61,7 @@ module thc_fab_port_rx
 
   logic  [   Lanes-1:0]                          in_valid;
   logic  [   Lanes-1:0][   Width-1:0]            in_msg;
+  logic  [   Lanes-1:0]                          in_stream;
   logic  [   Lanes-1:0]                          credited;
   logic  [   Lanes-1:0]                          bad;
   slot_t [   Lanes-1:0]                          push_slot;
@@ -102,6 +107,27 @@ module thc_fab_port_rx
   end
 
   // ===========================================================================
+  // Stream of a request
+  // ===========================================================================
+
+  // The stream hash of a request is formed on the way into the buffer and
+  // kept with its slot, which keeps the hash off the tracker's ready path.
+  if (StreamHash) begin : g_stream
+    always_comb begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        // only the address is hashed
+        /* verilator lint_off UNUSEDSIGNAL */
+        fab_msg_t request;
+        /* verilator lint_on UNUSEDSIGNAL */
+        request         = fab_msg_t'(in_msg[lane]);
+        in_stream[lane] = stream_of(request.addr);
+      end
+    end
+  end else begin : g_no_stream
+    assign in_stream = '0;
+  end
+
+  // ===========================================================================
   // Credit check and opcode check
   // ===========================================================================
 
@@ -113,11 +139,14 @@ module thc_fab_port_rx
     take_count = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic [OpW-1:0] op;
-      op              = in_msg[lane][Width-1-:OpW];
-      prefix          = prefix && in_valid[lane];
-      credited[lane]  = prefix && (CntW'(lane) < held_q);
-      bad[lane]       = credited[lane] && !AllowedOps[op];
-      push_slot[lane] = '{drop: !AllowedOps[op], second: SecondOps[op], msg: in_msg[lane]};
+      op                     = in_msg[lane][Width-1-:OpW];
+      prefix                 = prefix && in_valid[lane];
+      credited[lane]         = prefix && (CntW'(lane) < held_q);
+      bad[lane]              = credited[lane] && !AllowedOps[op];
+      push_slot[lane].drop   = !AllowedOps[op];
+      push_slot[lane].second = SecondOps[op];
+      push_slot[lane].stream = in_stream[lane];
+      push_slot[lane].msg    = in_msg[lane];
       if (credited[lane]) begin
         take_count = take_count + 1'b1;
       end
@@ -188,7 +217,8 @@ module thc_fab_port_rx
             .Width   ($bits(slot_t)),
             .InLanes (Lanes),
             .OutLanes(Lanes),
-            .Packed  (1'b0)
+            .Packed  (1'b0),
+            .HeadReg (HeadReg)
         ) u_queue (
             .clk_i       (clk_i),
             .rst_ni      (rst_ni),
@@ -218,15 +248,17 @@ module thc_fab_port_rx
   // Trackers give ready from their own room. Its lane at the tracker follows
   // from the drop marks alone, which keeps the message off the ready path.
   always_comb begin
-    dest_o = '0;
+    dest_o        = '0;
+    dest_stream_o = '0;
     for (int unsigned dest = 0; dest < 2; dest++) begin
       logic [LaneW-1:0] used;
       used = '0;
       for (int unsigned slot = 0; slot < Lanes; slot++) begin
         dest_lane[dest][slot] = used;
         if (!head[dest][slot].drop) begin
-          dest_o[dest][used] = head[dest][slot].msg;
-          used = used + 1'b1;
+          dest_o[dest][used]        = head[dest][slot].msg;
+          dest_stream_o[dest][used] = head[dest][slot].stream;
+          used                      = used + 1'b1;
         end
       end
     end
@@ -287,6 +319,7 @@ module thc_fab_port_rx
   assign crd_o = crd_q;
 
   `THC_ASSERT_INIT(rx_return_fits, MaxReturn < 2 ** CrdW && Lanes >= 2)
+  `THC_ASSERT_INIT(rx_stream_of_requests, !StreamHash || Width == $bits(fab_msg_t))
   `THC_ASSERT(rx_credit_conserved, 32'(held_q) + 32'(owed_q) + 32'(crd_q) + 32'(count) == Credits,
               clk_i, rst_ni)
   `THC_ASSERT(

@@ -14,6 +14,7 @@ module thc_out_trk
     // die side, from fab_port
     input  logic       [  ReqLanes-1:0]              req_valid_i,
     input  fab_msg_t   [  ReqLanes-1:0]              req_i,
+    input  logic       [  ReqLanes-1:0]              req_stream_i,
     output logic       [  ReqLanes-1:0]              req_ready_o,
     input  logic       [  RspLanes-1:0]              ack_valid_i,
     input  fab_msg_t   [  RspLanes-1:0]              ack_i,
@@ -193,22 +194,23 @@ module thc_out_trk
   // Requests from the die
   // ===========================================================================
 
-  // Stream and plane are looked up on the way in, so the allocation starts
-  // from registers. Each stream has its own queue, and a lane is ready while
-  // its stream's queue has room for it and for the older lanes of the stream.
+  // The stream of a request comes with it from fab_port's buffer, and its
+  // plane is looked up on the way in, so the allocation starts from
+  // registers. Each stream has its own queue, and a lane is ready while its
+  // stream's queue has room for it and for the older lanes of the stream.
   always_comb begin
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
       logic [InReqCntW-1:0] ahead;
       ahead = '0;
       for (int unsigned older = 0; older < lane; older++) begin
-        if (lookup_stream_i[older] == lookup_stream_i[lane]) begin
+        if (req_stream_i[older] == req_stream_i[lane]) begin
           ahead = ahead + 1'b1;
         end
       end
-      req_ready_o[lane] = req_space[lookup_stream_i[lane]] > ahead;
+      req_ready_o[lane] = req_space[req_stream_i[lane]] > ahead;
       lookup_addr_o[lane] = req_i[lane].addr;
       req_entry[lane] = '{
-          stream: lookup_stream_i[lane],
+          stream: req_stream_i[lane],
           plane: lookup_plane_i[lane],
           msg: req_i[lane]
       };
@@ -218,7 +220,7 @@ module thc_out_trk
   always_comb begin
     req_push = '0;
     for (int unsigned lane = 0; lane < ReqLanes; lane++) begin
-      req_push[lookup_stream_i[lane]][lane] = req_valid_i[lane] && req_ready_o[lane];
+      req_push[req_stream_i[lane]][lane] = req_valid_i[lane] && req_ready_o[lane];
     end
   end
 
@@ -706,8 +708,13 @@ module thc_out_trk
   // Assertions
   // ===========================================================================
 
-  `THC_ASSERT(out_trk_stream_hash, req_valid_i[0] |-> lookup_stream_i[0] == stream_of(req_i[0].addr
-                                   ), clk_i, rst_ni)
+  for (genvar lane = 0; lane < ReqLanes; lane++) begin : g_lane_check
+    `THC_ASSERT(out_trk_stream_carried,
+                req_valid_i[lane] |-> req_stream_i[lane] == lookup_stream_i[lane], clk_i, rst_ni)
+    `THC_ASSERT(out_trk_stream_hash,
+                req_valid_i[lane] |-> req_stream_i[lane] == stream_of(req_i[lane].addr), clk_i,
+                rst_ni)
+  end
   `THC_ASSERT(
       out_trk_b2d_in_order,
       (b2d_rsp_ready_i & (b2d_rsp_ready_i + 1'b1)) == '0 && (b2d_dat_ready_i & (b2d_dat_ready_i + 1'b1)) == '0,
