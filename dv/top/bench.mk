@@ -303,5 +303,6 @@ check-test-top-limit: $(call top_rc,$(TOP_LIMIT_RUNS))
 
 check-test-top-park: $(call top_rc,$(TOP_PARK_RUNS))
 	$(call top_check,$(TOP_PARK_RUNS),test-top-park)
+
 check-test-top-snoop: $(call top_rc,$(TOP_SNOOP_RUNS))
 	$(call top_check,$(TOP_SNOOP_RUNS),test-top-snoop)

@@ -10,6 +10,14 @@
   localparam longint      RetryWindow       = 8_000;
   localparam longint      RetrySettle       = 4_000;
 
+  // retained lines of one stream at the peer (Inbound tracker and snoop
+  // retry, section 1, sizes per half)
+`ifdef THC_REDUCED
+  localparam int unsigned RetryLines        = 4;
+`else
+  localparam int unsigned RetryLines        = 32;
+`endif
+
   // ===========================================================================
   // Retries of data answers at a short timeout
   // ===========================================================================
@@ -78,10 +86,15 @@
     if (retries == 0) problem("socket 0 sent no snoop retry");
 
     // A snoop sends at most 15 retries, each within T + SnpIds/4 + 1 cycles
-    // of the send before it while no pass of the sweep is lost, so the last
-    // answer of every snoop is due within 16 such windows.
+    // of the send before it while no pass of the sweep is lost, and the
+    // answer to its last send arrives within one round trip. A SNP_DATA
+    // answer holds one of the peer's retained lines for that whole life. Once
+    // the load stops a stream holds at most SnpIds/2 open snoops, so they
+    // pass the peer's lines in SnpIds/2 divided by RetryLines rounds.
     traffic(1'b0);
-    settle = RetrySettle + 16 * (longint'(answer_limit) + SnpIds / 4 + 1);
+    settle = RetrySettle + longint'((SnpIds / 2 + RetryLines - 1) / RetryLines) *
+             (16 * (longint'(answer_limit) + SnpIds / 4 + 1) + 2 * (Delay + LatencyBudget) +
+              DirtyAnswerMax);
     start = cycle;
     while (open_total() != 0 && cycle - start < settle) @(posedge clk);
     if (open_total() != 0) begin
