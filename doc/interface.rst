@@ -1509,10 +1509,12 @@ q. The cases are covered as follows.
 
 * Plane q is tunneled over p (step 3 for plane q, or section 5.8). The
   items travel in q's tunnel behind p's own replay on p. If the receiver
-  had not taken their tunnel header, they go as q read them from its replay
-  buffer, and the receiver counts them on q and drops them as nested copies
-  after that header. If it had, they go as empty items, and the header of
-  q's tunnel ends the count of them that the receiver holds (section 5.8).
+  had not taken their tunnel header, they follow that header as q's replay
+  buffer holds them, except that an item that is a tunnel header of plane q
+  goes as an empty item of plane p (section 5.8). The receiver counts them
+  on q as the nested run of that header and drops them. If it had, they go
+  as empty items, and the header of q's tunnel ends the count of them that
+  the receiver holds (section 5.8).
   Every flit of p that the receive count of p does not cover is still in
   p's replay buffer, so nothing is lost or repeated.
 * Plane q trains before its tunnel is requested, or comes back first after
@@ -1610,8 +1612,12 @@ that q had taken.
   count the receiver takes it as a header of no flits. Inside a count it is
   counted on q as the next item, delivered nowhere, and ends the count,
   because every item left is sent the same way. No other item of a count
-  of p's items is a non-void header of plane p, since a copy of a flit of p
-  that is a tunnel header names q.
+  of p's items is a non-void header of plane p. A flit of p's own that is a
+  tunnel header names q, and a tunnel header of plane p in p's replay
+  buffer is a copy of an item that p carried for q (a header or an empty
+  item of an earlier tunnel of p). A tunnel of p's flits sends such a copy
+  as an empty item of plane q, and the receiver counts it on p like any
+  other tunneled flit.
 * A carrying plane that has parked a flit behind items it holds, and does
   not send them as empty items, sends the abandoned tunnel's header,
   wherever it sends it again, with tunnel_last set to the number of the
@@ -1620,8 +1626,11 @@ that q had taken.
 
 A tunnel header found among these tunneled flits, and the flits it
 announces, are counted on the other plane and not delivered, because they
-are flits of the returned plane that its resume has already delivered. The
-last flit of the enclosing tunnel ends such a run.
+are flits of the returned plane that its resume has already delivered.
+Every tunneled flit of such a nested run is counted as the next flit that
+the header announces, whatever it holds, since a copy can itself be a
+tunnel header or an empty item of either plane. Only the last flit the
+header announces, or the end of the enclosing count, ends the run.
 
 5.9 Peer lost
 -------------

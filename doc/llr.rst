@@ -728,6 +728,17 @@ with the plane-down message of the interface specification in header slot 0
 to the last number) and all other slot bits zero. It is built in the cycle
 after the start and enters the prefetch ahead of the first RAM word.
 
+A plane's own tunnel headers name the other plane, so a RAM word that is a
+tunnel header of the source's own plane is a copy of an item that the
+plane carried for the other plane (a header or an empty item of an earlier
+tunnel of this plane). The source sends such a word as an empty item of the
+other plane (section 10.2), because the carrier's receiver would take it as
+one of the carrier's own empty items and end its count of the tunnel there.
+The plane's receiver counts it in the nested run of the header before it
+(section 10.3). The compare sits between the RAM output and the prefetch,
+and an assertion checks that no item but the header names the source's
+plane.
+
 The replay RAM is single-port. The plane's own transmitter reads it for a
 replay and writes it for a new flit or a parked one (section 10.2). While
 the request stands (``busy``) the transmitter takes no flit and replays
@@ -896,13 +907,22 @@ An assertion checks that every flit taken from ``tunnel_rx_i`` outside a
 clear is counted. A tunneled flit that is itself a
 tunnel header (only possible after an outage of both planes, section 10.4) is
 counted and not delivered, and so are the flits it announces, since the other
-plane has replayed them directly since. The last flit of the enclosing
-tunnel ends such a run, as does a tunnel header taken on the other plane.
+plane has replayed them directly since. Inside such a nested run every
+tunneled flit counts as the next announced flit and none is decoded, because
+a copy can itself be a header or an empty item of either plane, so no item
+of the run starts or ends a count. The last announced
+flit ends the run, and so does the end of the enclosing tunnel's count on
+the other plane (``sink_o.last``), which also comes with a tunnel header
+taken there. An assertion checks that each tunneled flit inside a run counts
+as one. The run numbers its flits on the other plane from the header's
+last_good + 1, so a part of it that this plane sends again on its own link
+is forwarded with the numbers of those flits.
 
 An empty item is a tunnel header that names the other plane and has a zero
-outage field. Met inside a run, on the wire or from ``tunnel_rx_i``, it is
-counted as the next item, is not passed on and ends the run, which pulses
-``sink_o.last``. Outside a run it is a header of no flits. The receiver
+outage field. Met inside a run on the wire, it is counted as the next item,
+is not passed on and ends the run, which pulses ``sink_o.last``. No item
+that a carrier took from the other plane's tunnel source is such a header
+(section 10.1). Outside a run it is a header of no flits. The receiver
 takes the plane it belongs to from its parameter Plane, which
 thc_llr_core passes down. An assertion checks that an empty item ends the
 run it meets. The tunnel count follows the tunneled flits in the
@@ -912,7 +932,9 @@ by a link that starts empty and by ``clear_i``.
 A void item in the tunnel run (a tunnel header whose outage field is not
 zero) counts as the next item, advances the number on the other plane and
 ends the run if it is the last, but ``sink_o.valid`` stays low for it. An
-assertion checks that no void item arrives outside a tunnel run.
+assertion checks that no void item arrives outside a tunnel run. A void
+item is formed in the carrier's transmit stage 2 and never written to a
+replay RAM, so no copy is a void item.
 
 ``freeze_i`` stops deliveries from the wire, so ``last_good_o`` changes only
 with tunneled flits while it is high. A tunneled flit that arrives in the

@@ -204,9 +204,7 @@ module thc_llr_rx #(
   logic forward;
   logic void_take;
   logic cut_take;
-  logic [WideW-1:0] tunnel_word;
-  logic tunnel_other;
-  logic tunnel_cut;
+  seq_t tunnel_first;
   logic item_take;
   logic header;
   logic tunnel_take;
@@ -239,7 +237,9 @@ module thc_llr_rx #(
   // A header of the tunneled plane among its items is a held item that the
   // carrier sent again after its own tunnel had started. It is counted, not
   // passed on, and ends the count, because every held item left goes the
-  // same way and the flits after them are this plane's own.
+  // same way and the flits after them are this plane's own. A copy is never
+  // such a header, because a tunnel source sends a header of its own plane
+  // read from its replay RAM as an empty item of the other plane.
   assign cut_take      = deliver && in_tunnel && r2_cut_q;
   assign item_take     = forward || void_take || cut_take;
   assign header        = deliver && !in_tunnel && r2_header_q;
@@ -248,13 +248,14 @@ module thc_llr_rx #(
   // A tunneled flit of this plane counts only as the next expected one. One
   // that is itself a tunnel header, and the flits it announces, belong to the
   // other plane, which has replayed them directly since, so they are counted
-  // and dropped. The end of the tunnel ends any such nested run, and so does
-  // a header of the other plane met inside it, as on the wire.
+  // and dropped. Inside such a nested run every tunneled flit is one item of
+  // it, whatever it holds, since a copy may itself be a header of either
+  // plane. Only the run's own length or the end of the enclosing tunnel ends
+  // it. The run keeps the other plane's numbers of its items, so a part of it
+  // that this plane later sends again on its own link is forwarded by number.
   assign tunnel_take   = tunnel_rx_valid_i && !deliver && (tunnel_rx_seq_i == exp_q);
   assign nested_header = tunnel_take && !in_tunnel && tunnel_rx_header_i;
-  assign tunnel_word   = WideW'(tunnel_rx_slots_i);
-  assign tunnel_other  = tunnel_word[PlaneBit] != 1'(Plane);
-  assign tunnel_cut    = tunnel_take && in_tunnel && tunnel_rx_header_i && tunnel_other;
+  assign tunnel_first  = seq_t'(WideW'(tunnel_rx_slots_i) >> GoodLo) + SeqOne;
   assign local_tunnel  = tunnel_take && !in_tunnel && !tunnel_rx_header_i;
   assign count_up      = deliver || tunnel_take;
   assign count_seq     = deliver ? r2_ctrl_q.seq : tunnel_rx_seq_i;
@@ -272,10 +273,10 @@ module thc_llr_rx #(
       sink_seq_d  = sink_seq_q + SeqOne;
     end else if (nested_header) begin
       sink_left_d = tunnel_rx_count_i;
-    end else if (tunnel_cut) begin
-      sink_left_d = '0;
+      sink_seq_d  = tunnel_first;
     end else if (tunnel_take && in_tunnel) begin
       sink_left_d = sink_left_q - SeqOne;
+      sink_seq_d  = sink_seq_q + SeqOne;
     end
     if (tunnel_rx_end_i) begin
       sink_left_d = '0;
@@ -462,7 +463,10 @@ module thc_llr_rx #(
   `THC_ASSERT(llr_rx_void_in_tunnel, deliver && r2_void_q |-> in_tunnel, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_void_kept, sink_valid_o |-> !r2_void_q, clk_i, rst_ni)
   // a held item sent again ends the count it meets
-  `THC_ASSERT(llr_rx_cut_ends, (cut_take || tunnel_cut) && !header && !clear |=> !in_tunnel_q,
-              clk_i, rst_ni)
+  `THC_ASSERT(llr_rx_cut_ends, cut_take && !clear |=> !in_tunnel_q, clk_i, rst_ni)
+  // every tunneled flit inside a nested run is one item of it
+  `THC_ASSERT(llr_rx_nested_counted,
+              tunnel_take && in_tunnel && !tunnel_rx_end_i && !clear |=> sink_left_q == $past
+              (sink_left_q) - SeqOne, clk_i, rst_ni)
 
 endmodule

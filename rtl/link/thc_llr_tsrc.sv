@@ -148,6 +148,11 @@ module thc_llr_tsrc #(
 
   logic   [SlotW-1:0] header_slots;
   logic   [WideW-1:0] header_word;
+  logic   [WideW-1:0] empty_word;
+  logic   [WideW-1:0] read_word;
+  logic               read_copy;
+  logic   [SlotW-1:0] item_slots;
+  logic   [WideW-1:0] out_word;
   entry_t             push_entry;
   logic               push;
   logic               fifo_valid;
@@ -163,11 +168,30 @@ module thc_llr_tsrc #(
     header_slots              = header_word[SlotW-1:0];
   end
 
+  // A tunnel header of this plane in the replay RAM is never a flit of this
+  // plane's own. It is an item that this plane carried for the other plane,
+  // a copy of that plane's header or empty item of a tunnel of this plane.
+  // It goes as an empty item of the other plane, so the carrier's receiver
+  // cannot take it for one of the carrier's own empty items, which end the
+  // count of this tunnel. This plane's receiver counts it in the nested run
+  // of the tunnel header that comes before it.
+  always_comb begin
+    empty_word            = '0;
+    empty_word[TypeW-1:0] = TypePlaneDown;
+    empty_word[PlaneBit]  = 1'(1 - Plane);
+    empty_word[TunnelBit] = 1'b1;
+  end
+
+  assign read_word = WideW'(ram_rdata_i);
+  assign read_copy  = (read_word[TypeW-1:0] == TypePlaneDown) && read_word[TunnelBit]
+                      && (read_word[PlaneBit] == 1'(Plane));
+  assign item_slots = read_copy ? empty_word[SlotW-1:0] : ram_rdata_i;
+
   // the header goes in the cycle after the start, before any read returns
   assign push = active_q && tunnel_valid_i && (header_q || inflight_q);
   assign push_entry = header_q ?
       '{header: 1'b1, last: (from_q == last_q), slots: header_slots}
-      : '{header: 1'b0, last: inflight_last_q, slots: ram_rdata_i};
+      : '{header: 1'b0, last: inflight_last_q, slots: item_slots};
 
   thc_fifo #(
       .Depth(FifoDepth),
@@ -191,6 +215,7 @@ module thc_llr_tsrc #(
   assign finish      = pop && fifo_out.last;
   assign done_o      = done_q;
   assign high_o      = high_q;
+  assign out_word    = WideW'(out_slots_o);
   assign start_o     = start;
   assign from_o      = tunnel_from_i;
   assign last_o      = next_seq_i - SeqOne;
@@ -208,5 +233,10 @@ module thc_llr_tsrc #(
               out_valid_o && !out_ready_i |=> !tunnel_valid_i || (out_valid_o && $stable
               (out_slots_o)), clk_i, rst_ni)
   `THC_ASSERT(tsrc_done_once, done_o |=> !done_o, clk_i, rst_ni)
+  // no item but the own header is a tunnel header of this plane
+  `THC_ASSERT(
+      tsrc_no_own_copy,
+      out_valid_o && !fifo_out.header |-> !((out_word[TypeW-1:0] == TypePlaneDown) && out_word[TunnelBit] && (out_word[PlaneBit] == 1'(Plane))),
+      clk_i, rst_ni)
 
 endmodule
