@@ -600,6 +600,28 @@ Three more phases run alone in the same way, each from reset.
   full fails the phase. In no run does the receiver take every item the
   carrier held, so the end of the count at the carrier's own tunnel header
   is not exercised here (a copy without it passes).
+* nested_empty. Plane 1 dies with flits of both sides unacknowledged and
+  is tunneled over plane 0. Once each side's plane 0 has taken more than 20
+  items, plane 0's flits are dropped both ways, so each receiver holds the
+  header and part of the items and each carrier holds them all. Plane 0
+  dies after the tunnel. Plane 1 comes back first with its flits still
+  dropped and carries plane 0's tunnel, which starts after the held header,
+  so the held items go in it as empty items, and plane 1 keeps them in its
+  replay RAM. Plane 1 takes new flits and dies. Plane 0 comes back first
+  and resumes, which sends the held items as empty items into the count
+  the peer still holds, and then carries plane 1's flits from the peer's
+  last good number: the plane-0 tunnel header, its items with the stored
+  empty items among them, and plane 1's new flits. Plane 1 then comes back
+  and both planes carry traffic. The phase fails unless each side's
+  plane-1 tunnel carries empty items behind a plane-0 tunnel header and
+  each plane-0 receiver ends exactly one count at an empty item (seed 1:
+  86 and 81 empty items, seed 2: 75 and 79). On the design before the
+  source changed these copies, the receiver ended the plane-1 tunnel at
+  the first of them and delivered plane 1's new flits as plane-0 flits,
+  and llr_rx_void_in_tunnel fired when plane 1 resumed (seed 1: 102
+  plane-0 deliveries never sent, 174 assertion failures). A copy with
+  the source changed and the receiver still ending a nested run at a
+  header of the other plane delivers the rest of the run as plane-1 flits.
 
 The checks are listed below.
 
@@ -677,9 +699,9 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      254 in phase 2 of every seed.
                      carrier_wrap, carrier_part,
                      carrier_both, carrier_again,
-                     relink_in_tunnel, peer_lost_clear
-                     and carrier_cut_header pass, seeds
-                     1 and 2
+                     relink_in_tunnel, peer_lost_clear,
+                     carrier_cut_header and
+                     nested_empty pass, seeds 1 and 2
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit

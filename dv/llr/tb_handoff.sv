@@ -1230,6 +1230,7 @@ module tb_handoff;
         "relink_in_tunnel": test_relink_sweep();
         "peer_lost_clear": test_peer_lost_clear();
         "carrier_cut_header": test_carrier_cut_sweep();
+        "nested_empty": test_nested_empty();
         default: begin
           `HANDOFF_FAIL($sformatf("unknown phase %s", only))
         end
@@ -1742,6 +1743,9 @@ module tb_handoff;
       close_run();
     end
   end
+
+  // after every process above, so their random streams stay as they were
+  `include "tb_handoff_nested_empty.svh"
 
 endmodule
 

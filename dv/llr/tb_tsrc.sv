@@ -24,6 +24,7 @@ module tb_tsrc;
   int unsigned finished = 0;
   int unsigned abandoned = 0;
   int unsigned items_seen = 0;
+  int unsigned copies_seen = 0;
 
   always #1.04 clk = ~clk;
 
@@ -117,6 +118,16 @@ module tb_tsrc;
     return word;
   endfunction
 
+  // A tunnel header of the source's own plane in the RAM is a copy of an
+  // item carried for the other plane, and goes as an empty item of that
+  // plane (interface specification, section 5.8).
+  function automatic slot_bits_t expected_item(input int unsigned plane, input slot_bits_t word);
+    if (word[4:0] == 5'd2 && word[16] && word[7] == 1'(plane)) begin
+      return tunnel_header(1 - plane, '0, '0);
+    end
+    return word;
+  endfunction
+
   function automatic slot_bits_t random_slots();
     slot_bits_t word;
     for (int unsigned w = 0; w < WordsPerSlot; w++) begin
@@ -165,13 +176,16 @@ module tb_tsrc;
                    other_bits
                    ));
             end
-          end else if (out_slots[p] !== ram[p][from_of[p]+seq_t'(taken[p])]) begin
+          end else if (out_slots[p] !== expected_item(p, ram[p][from_of[p]+seq_t'(taken[p])])) begin
             fail($sformatf(
                  "plane %0d: tunnel item %0d is not flit %0d",
                  p,
                  taken[p],
                  from_of[p] + seq_t'(taken[p])
                  ));
+          end
+          if (taken[p] != 0 && out_slots[p] !== ram[p][from_of[p]+seq_t'(taken[p])]) begin
+            copies_seen++;
           end
           taken[p]++;
           items_seen++;
@@ -203,6 +217,10 @@ module tb_tsrc;
     count = ($urandom_range(9) == 0) ? $urandom_range(255, 180) : $urandom_range(24);
     for (int unsigned entry = 0; entry < ReplayDepth; entry++) begin
       ram[p][entry] = random_slots();
+      // tunnel headers of either plane, as a carrier's RAM holds them
+      if ($urandom_range(15) == 0) begin
+        ram[p][entry] = tunnel_header($urandom_range(1), seq_t'($urandom()), seq_t'($urandom()));
+      end
     end
 
     @(negedge clk);
@@ -261,8 +279,12 @@ module tb_tsrc;
       end
     join
 
-    $display("tunnels %0d finished, %0d abandoned, %0d items checked, %0d cycles", finished,
-             abandoned, items_seen, cycle);
+    $display(
+        "tunnels %0d finished, %0d abandoned, %0d items checked, %0d of them own-plane headers, %0d cycles",
+        finished, abandoned, items_seen, copies_seen, cycle);
+    if (copies_seen == 0) begin
+      fail("no RAM word was a tunnel header of its own plane");
+    end
     if (errors == 0 && finished != 0) begin
       $display("PASS test-tsrc");
     end else begin
