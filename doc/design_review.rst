@@ -804,6 +804,36 @@ was shown by a failing case or a failing path.
        latency_all, latency_snoop, smoke, random, wb_dirty_one_plane and
        t2_wb_dirty_p0 (seed 113) pass with the assertion, and the
        latencies are unchanged.
+   * - F-26
+     - Plane 0 carried a tunnel of plane 1 and died holding its items after
+       the receiver had taken the header. Plane 1 came back first and
+       carried plane 0's tunnel, in which those items went as empty items
+       naming plane 1, and kept them in its replay RAM. Both planes went
+       down, plane 0 came back first and tunneled plane 1's flits, and
+       these stored items followed the nested header of plane 0's tunnel.
+       The plane-0 receiver took the first of them for an empty item of
+       plane 0's own, ended the tunnel count there and delivered plane 1's
+       later flits as plane-0 flits. Plane 1 resumed from the short count,
+       sent void items that met no count (llr_rx_void_in_tunnel) and then
+       the same flits again.
+     - Order broken, duplicate delivery
+     - A tunnel source sends a replay RAM word that is a tunnel header of
+       its own plane, which is always a copy of an item carried for the
+       other plane, as an empty item of the other plane, so no item of a
+       tunnel is a non-void header of the tunneled plane at any depth. The
+       tunneled plane's receiver counts every flit of a nested run without
+       decoding it (section 5.8). Assertions tsrc_no_own_copy and
+       llr_rx_nested_counted check both sides.
+     - dv/llr phase nested_empty (``make test-llr``) passes on seeds 1 and
+       2 and fails on both without the fix (102 and 83 plane-0 deliveries
+       of flits never sent). With the source fix alone the receiver ends
+       the nested run at the copy and the phase still fails. The dv/top
+       runs t2_kill_p0, t2_kill_p1, t2_kill_one_way,
+       both_down_01, both_down_10, ft2_nested_copy, ft3_stale_copy,
+       ft3b_carrier_down, both_back_cut0, both_back_cut1, tunnel_p1,
+       relink_tunnel, lost_relink_01, lost_relink_10 and lost_relink_both
+       pass on the full build, and lost_relink_01 and relink_tunnel on the
+       reduced build (``make test-top-failover``).
 
 4 Review of the split intake
 ============================

@@ -930,13 +930,13 @@ clear is counted. A tunneled flit that is itself a
 tunnel header (only possible after an outage of both planes, section 10.4) is
 counted and not delivered, and so are the flits it announces, since the other
 plane has replayed them directly since. Inside such a nested run every
-tunneled flit counts as the next announced flit and none is decoded, because
-a copy can itself be a header or an empty item of either plane, so no item
-of the run starts or ends a count. The last announced
-flit ends the run, and so does the end of the enclosing tunnel's count on
-the other plane (``sink_o.last``), which also comes with a tunnel header
-taken there. An assertion checks that each tunneled flit inside a run counts
-as one. The run numbers its flits on the other plane from the header's
+tunneled flit counts as the next announced flit and its slots are not
+decoded, since a copy can itself be a header or an empty item of either
+plane. No flit of the run starts or ends a count. The last announced flit
+ends the run, and so does the end of the enclosing tunnel's count on the
+other plane (``sink_o.last``), which also comes with a tunnel header taken
+there. An assertion checks that each tunneled flit inside a run counts as
+one. The run numbers its flits on the other plane from the header's
 last_good + 1, so a part of it that this plane sends again on its own link
 is forwarded with the numbers of those flits.
 
