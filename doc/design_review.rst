@@ -833,7 +833,9 @@ was shown by a failing case or a failing path.
        ft3b_carrier_down, both_back_cut0, both_back_cut1, tunnel_p1,
        relink_tunnel, lost_relink_01, lost_relink_10 and lost_relink_both
        pass on the full build, and lost_relink_01 and relink_tunnel on the
-       reduced build (``make test-top-failover``).
+       reduced build. The rest of ``make test-top-failover`` passes, with
+       the three retry_snoop_hold runs failing as listed in the known
+       failures.
 
 4 Review of the split intake
 ============================
