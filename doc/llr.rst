@@ -620,6 +620,28 @@ Four more phases run alone in the same way, each from reset.
   fail in seeds 1 and 2: tunnel_last is one short, the parked flit reaches
   the peer only at its plane's resume, and the carrier's flits given after
   the request reach it first.
+* nested_empty. Plane 1 dies with flits of both sides unacknowledged and
+  is tunneled over plane 0. Once each side's plane 0 has taken more than 20
+  items, plane 0's flits are dropped both ways, so each receiver holds the
+  header and part of the items and each carrier holds them all. Plane 0
+  dies after the tunnel. Plane 1 comes back first with its flits still
+  dropped and carries plane 0's tunnel, which starts after the held header,
+  so the held items go in it as empty items, and plane 1 keeps them in its
+  replay RAM. Plane 1 takes new flits and dies. Plane 0 comes back first
+  and resumes, which sends the held items as empty items into the count
+  the peer still holds, and then carries plane 1's flits from the peer's
+  last good number: the plane-0 tunnel header, its items with the stored
+  empty items among them, and plane 1's new flits. Plane 1 then comes back
+  and both planes carry traffic. The phase fails unless each side's
+  plane-1 tunnel carries empty items behind a plane-0 tunnel header and
+  each plane-0 receiver ends exactly one count at an empty item (seed 1:
+  86 and 81 empty items, seed 2: 75 and 79). On the design before the
+  source changed these copies, the receiver ended the plane-1 tunnel at
+  the first of them and delivered plane 1's new flits as plane-0 flits,
+  and llr_rx_void_in_tunnel fired when plane 1 resumed (seed 1: 102
+  plane-0 deliveries never sent, 174 assertion failures). A copy with
+  the source changed and the receiver still ending a nested run at a
+  header of the other plane delivers the rest of the run as plane-1 flits.
 
 The checks are listed below.
 
@@ -699,8 +721,8 @@ test-llr             tb_llr and tb_handoff, seeds 1, 2 and  Assertions on
                      carrier_wrap, carrier_part,
                      carrier_both, carrier_again,
                      relink_in_tunnel, peer_lost_clear,
-                     carrier_cut_header and park_at_once
-                     pass, seeds 1 and 2
+                     carrier_cut_header, park_at_once and
+                     nested_empty pass, seeds 1 and 2
 formal-llr           Proved (unbounded), all 3 covers hit   abc pdr, 40 min
 formal-handoff       No failure within 25 cycles, all 5     abc bmc3, 2 min
                      covers hit
@@ -748,6 +770,17 @@ with the plane-down message of the interface specification in header slot 0
 (plane, last_good equal to ``tunnel_from_i``, tunnel set, tunnel_last equal
 to the last number) and all other slot bits zero. It is built in the cycle
 after the start and enters the prefetch ahead of the first RAM word.
+
+A plane's own tunnel headers name the other plane, so a RAM word that is a
+tunnel header of the source's own plane is a copy of an item that the
+plane carried for the other plane (a header or an empty item of an earlier
+tunnel of this plane). The source sends such a word as an empty item of the
+other plane (section 10.2), because the carrier's receiver would take it as
+one of the carrier's own empty items and end its count of the tunnel there.
+The plane's receiver counts it in the nested run of the header before it
+(section 10.3). The compare sits between the RAM output and the prefetch,
+and an assertion checks that no item but the header names the source's
+plane.
 
 The replay RAM is single-port. The plane's own transmitter reads it for a
 replay and writes it for a new flit or a parked one (section 10.2). While
@@ -934,13 +967,22 @@ An assertion checks that every flit taken from ``tunnel_rx_i`` outside a
 clear is counted. A tunneled flit that is itself a
 tunnel header (only possible after an outage of both planes, section 10.4) is
 counted and not delivered, and so are the flits it announces, since the other
-plane has replayed them directly since. The last flit of the enclosing
-tunnel ends such a run, as does a tunnel header taken on the other plane.
+plane has replayed them directly since. Inside such a nested run every
+tunneled flit counts as the next announced flit and its slots are not
+decoded, since a copy can itself be a header or an empty item of either
+plane. No flit of the run starts or ends a count. The last announced flit
+ends the run, and so does the end of the enclosing tunnel's count on the
+other plane (``sink_o.last``), which also comes with a tunnel header taken
+there. An assertion checks that each tunneled flit inside a run counts as
+one. The run numbers its flits on the other plane from the header's
+last_good + 1, so a part of it that this plane sends again on its own link
+is forwarded with the numbers of those flits.
 
 An empty item is a tunnel header that names the other plane and has a zero
-outage field. Met inside a run, on the wire or from ``tunnel_rx_i``, it is
-counted as the next item, is not passed on and ends the run, which pulses
-``sink_o.last``. Outside a run it is a header of no flits. The receiver
+outage field. Met inside a run on the wire, it is counted as the next item,
+is not passed on and ends the run, which pulses ``sink_o.last``. No item
+that a carrier took from the other plane's tunnel source is such a header
+(section 10.1). Outside a run it is a header of no flits. The receiver
 takes the plane it belongs to from its parameter Plane, which
 thc_llr_core passes down. An assertion checks that an empty item ends the
 run it meets. The tunnel count follows the tunneled flits in the
@@ -950,7 +992,9 @@ by a link that starts empty and by ``clear_i``.
 A void item in the tunnel run (a tunnel header whose outage field is not
 zero) counts as the next item, advances the number on the other plane and
 ends the run if it is the last, but ``sink_o.valid`` stays low for it. An
-assertion checks that no void item arrives outside a tunnel run.
+assertion checks that no void item arrives outside a tunnel run. A void
+item is formed in the carrier's transmit stage 2 and never written to a
+replay RAM, so no copy is a void item.
 
 ``freeze_i`` stops deliveries from the wire, so ``last_good_o`` changes only
 with tunneled flits while it is high. A tunneled flit that arrives in the

@@ -1231,6 +1231,7 @@ module tb_handoff;
         "peer_lost_clear": test_peer_lost_clear();
         "carrier_cut_header": test_carrier_cut_sweep();
         "park_at_once": test_park_at_once_sweep();
+        "nested_empty": test_nested_empty();
         default: begin
           `HANDOFF_FAIL($sformatf("unknown phase %s", only))
         end
@@ -1746,6 +1747,9 @@ module tb_handoff;
       close_run();
     end
   end
+
+  // after every process above, so their random streams stay as they were
+  `include "tb_handoff_nested_empty.svh"
 
 endmodule
 
