@@ -4,7 +4,7 @@
 
 TESTS   += test-top test-top-failover
 BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink \
-           test-top-limit
+           test-top-limit test-top-storm
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -74,6 +74,10 @@ TOP_RUNS ?= full:smoke:1 \
             reduced:train_sweep:121:+wiring_seed=221 \
             full:train_traffic:122:+wiring_seed=121:+wiring_first=3 \
             full:train_relink:123:+wiring_seed=123
+
+# random storms of plane events under heavy traffic (cuts of one or both
+# ways, lanes back, noise and drop bursts), drawn from the seed
+TOP_STORM_RUNS ?= full:plane_storm:201
 
 # Runs of two minutes or more, longest first, so that make test starts them
 # ahead of the short ones (TEST_LONG, below)
@@ -192,7 +196,8 @@ TOP_FAILOVER_RUNS ?= full:t2_control:31 \
                      full:report_meets_undec:131 \
                      reduced:report_meets_undec:132 \
                      full:report_meets_replay:127 \
-                     reduced:report_meets_replay:128
+                     reduced:report_meets_replay:128 \
+                     $(TOP_STORM_RUNS)
 
 # the prelink runs alone (a request before the first link-up, then a short
 # outage of both planes), for the mutants of the peer state
@@ -204,7 +209,7 @@ TOP_LIMIT_RUNS ?= full:report_meets_undec:131 reduced:report_meets_undec:132 \
                   full:report_meets_replay:127 reduced:report_meets_replay:128
 
 .PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink \
-        test-top-limit
+        test-top-limit test-top-storm
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -233,7 +238,7 @@ check-test-top-model: $(TOP_MODEL_RC)
 # Runs are named build.test.seed, and a run's plusargs are found by its name
 # in the lists, so a name must not appear with two sets of plusargs.
 TOP_LISTS = $(TOP_RUNS) $(TOP_FAILOVER_RUNS) $(TOP_EXTRA_RUNS) $(TOP_QUICK_RUNS) $(TOP_PRELINK_RUNS) \
-            $(TOP_LIMIT_RUNS)
+            $(TOP_LIMIT_RUNS) $(TOP_STORM_RUNS)
 top_name  = $(subst $(eval) ,.,$(wordlist 1,3,$(subst :, ,$1)))
 top_rc    = $(foreach run,$1,$(TOP_DIR)/$(call top_name,$(run)).rc)
 top_args  = $(wordlist 4,9,$(subst :, ,$(firstword $(foreach run,$(TOP_LISTS),$(if $(filter $1,$(call top_name,$(run))),$(run))))))
@@ -281,3 +286,6 @@ check-test-top-prelink: $(call top_rc,$(TOP_PRELINK_RUNS))
 
 check-test-top-limit: $(call top_rc,$(TOP_LIMIT_RUNS))
 	$(call top_check,$(TOP_LIMIT_RUNS),test-top-limit)
+
+check-test-top-storm: $(call top_rc,$(TOP_STORM_RUNS))
+	$(call top_check,$(TOP_STORM_RUNS),test-top-storm)

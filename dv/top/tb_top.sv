@@ -1607,6 +1607,7 @@ module tb_top;
           "train_relink":      test_train_relink();
           "report_meets_undec":  test_report_meets_undec();
           "report_meets_replay": test_report_meets_replay();
+          "plane_storm":       test_plane_storm();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
@@ -1624,5 +1625,6 @@ module tb_top;
 `include "tb_top_retry_cases.svh"
 `include "tb_top_limit_cases.svh"
 `include "tb_top_limit_replay_cases.svh"
+`include "tb_top_storm_cases.svh"
 
 endmodule
