@@ -127,10 +127,35 @@
   longint unsigned storm_empties [NumSockets][NumPlanes];
   longint unsigned storm_headers [NumSockets][NumPlanes];
 
+  // +storm_dump_from and +storm_dump_to print every sequenced flit sent
+  // between the two cycles, for the hand-back of a failing run
+  longint storm_dump_from;
+  longint storm_dump_to;
+
   initial begin
     storm_armed = 1'b0;
     storm_trace_all = $test$plusargs("storm_trace");
+    if (!$value$plusargs("storm_dump_from=%d", storm_dump_from)) storm_dump_from = -1;
+    if (!$value$plusargs("storm_dump_to=%d", storm_dump_to)) storm_dump_to = -1;
   end
+
+  function automatic void storm_dump(int unsigned s, int unsigned p, payload_t payload);
+    string text;
+    int unsigned txns;
+    hdr_t header;
+    header = payload.slots.hdr[0];
+    txns = 0;
+    for (int slot = 0; slot < NumHdrSlots; slot++)
+      if (is_txn(payload.slots.hdr[slot])) txns++;
+    text = $sformatf("socket %0d plane %0d seq %0d ack %0d: %0d messages, slot 0 %s", s, p,
+                     payload.ctrl.seq, payload.ctrl.ack, txns, header.mtype.name());
+    if (header.mtype == MSG_PLANE_DOWN)
+      text = {text, $sformatf(" plane %0d tunnel %0d last_good %0d tunnel_last %0d outage %0d",
+                              header.body.pdown.plane, header.body.pdown.tunnel,
+                              header.body.pdown.last_good, header.body.pdown.tunnel_last,
+                              header.body.pdown.outage)};
+    $display("dump %0d: %s", cycle, text);
+  endfunction
 
   function automatic void storm_note(string text);
     if (storm_lines >= StormTraceMax && !storm_trace_all) return;
@@ -155,6 +180,7 @@
           if (training || phy_tx[s][p] == '0) continue;
           payload = flit_payload(phy_tx[s][p]);
           if (!payload.ctrl.seqd) continue;
+          if (cycle >= storm_dump_from && cycle <= storm_dump_to) storm_dump(s, p, payload);
           header = payload.slots.hdr[0];
           if (header.mtype != MSG_PLANE_DOWN || !header.body.pdown.tunnel) continue;
           if (header.body.pdown.outage == 8'hFF) begin
