@@ -77,9 +77,9 @@ TOP_RUNS ?= full:smoke:1 \
 
 # Random storms of plane events under heavy traffic (cuts of one or both
 # ways, planes back, noise and drop bursts), drawn from the seed, 60,000
-# cycles long unless a run sets storm_cycles. Seeds 202, 207, 208, 209,
-# 232 and 331 pass, the others are known failures. Each takes 2 to 10
-# minutes with two runs at once.
+# cycles long unless a run sets storm_cycles. Full seeds 202, 207, 208,
+# 209 and 232 and reduced seeds 302 and 331 pass, the others are known
+# failures. Each takes 2 to 10 minutes with two runs at once.
 TOP_STORM_RUNS ?= full:plane_storm:201 \
                   full:plane_storm:202 \
                   full:plane_storm:203 \
@@ -90,13 +90,16 @@ TOP_STORM_RUNS ?= full:plane_storm:201 \
                   full:plane_storm:208 \
                   full:plane_storm:209 \
                   full:plane_storm:232:+storm_cycles=20000 \
+                  reduced:plane_storm:301 \
+                  reduced:plane_storm:302 \
                   reduced:plane_storm:331:+storm_cycles=20000
 
 # Runs of two minutes or more, longest first, so that make test starts them
 # ahead of the short ones (TEST_LONG, below)
 TOP_LONG ?= full:plane_storm:204 full:plane_storm:206 full:plane_storm:203 full:plane_storm:201 \
             full:plane_storm:205 full:plane_storm:202 full:plane_storm:207 full:plane_storm:208 \
-            full:plane_storm:209 full:plane_storm:232 reduced:plane_storm:331 \
+            full:plane_storm:209 full:plane_storm:232 reduced:plane_storm:301 reduced:plane_storm:302 \
+            reduced:plane_storm:331 \
             full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
             full:even_mix_both:6 full:target1_both:5 full:even_mix:6 full:plane_disable_mid:69 \
             full:random:2 full:random:3 full:reset_mid_traffic:7 full:retry_meets_answer:66 \
