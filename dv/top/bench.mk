@@ -4,7 +4,7 @@
 
 TESTS   += test-top test-top-failover
 BENCHES += test-top test-top-failover test-top-extra test-top-model test-top-quick test-top-prelink \
-           test-top-limit test-top-park test-top-snoop
+           test-top-limit test-top-park test-top-snoop test-top-storm
 
 TOP_DIR      := $(THC_ROOT)/build/test/top
 TOP_FULL_F   := $(THC_ROOT)/dv/top/tb_top.f
@@ -75,9 +75,34 @@ TOP_RUNS ?= full:smoke:1 \
             full:train_traffic:122:+wiring_seed=121:+wiring_first=3 \
             full:train_relink:123:+wiring_seed=123
 
+# Random storms of plane events under heavy traffic (cuts of one or both
+# ways, planes back, noise and drop bursts), drawn from the seed, 60,000
+# cycles long unless a run sets storm_cycles. Full seeds 202, 207, 208,
+# 209 and 232 and reduced seeds 302 and 331 pass, the others are known
+# failures. Each takes 2 to 10 minutes with two runs at once. The storm
+# runs are not part of make test, because runs 201, 204 and 206 end on a
+# design assertion, which no known-failure entry covers.
+TOP_STORM_RUNS ?= full:plane_storm:201 \
+                  full:plane_storm:202 \
+                  full:plane_storm:203 \
+                  full:plane_storm:204 \
+                  full:plane_storm:205 \
+                  full:plane_storm:206 \
+                  full:plane_storm:207 \
+                  full:plane_storm:208 \
+                  full:plane_storm:209 \
+                  full:plane_storm:232:+storm_cycles=20000 \
+                  reduced:plane_storm:301 \
+                  reduced:plane_storm:302 \
+                  reduced:plane_storm:331:+storm_cycles=20000
+
 # Runs of two minutes or more, longest first, so that make test starts them
 # ahead of the short ones (TEST_LONG, below)
-TOP_LONG ?= full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
+TOP_LONG ?= full:plane_storm:204 full:plane_storm:206 full:plane_storm:203 full:plane_storm:201 \
+            full:plane_storm:205 full:plane_storm:202 full:plane_storm:207 full:plane_storm:208 \
+            full:plane_storm:209 full:plane_storm:232 reduced:plane_storm:301 reduced:plane_storm:302 \
+            reduced:plane_storm:331 \
+            full:target1:5 full:dr1_wb_burst:8 full:snoop_race_dirty:35 \
             full:even_mix_both:6 full:target1_both:5 full:even_mix:6 full:plane_disable_mid:69 \
             full:random:2 full:random:3 full:reset_mid_traffic:7 full:retry_meets_answer:66 \
             full:reset_peer_mid:62 full:restore:34 full:dr2_snp_id_reuse:9 full:reset_ports_mid:72 \
@@ -223,7 +248,7 @@ TOP_LIMIT_RUNS ?= full:report_meets_undec:131 reduced:report_meets_undec:132 \
                   full:report_meets_replay:127 reduced:report_meets_replay:128
 
 .PHONY: test-top test-top-extra test-top-model test-top-quick test-top-failover test-top-prelink \
-        test-top-limit test-top-park test-top-snoop
+        test-top-limit test-top-park test-top-snoop test-top-storm
 
 # Faults 1 to 5 are deliberate errors of the transaction-level stand-in that
 # the reference model must report; fault 6 is a legal snoop retry.
@@ -252,7 +277,7 @@ check-test-top-model: $(TOP_MODEL_RC)
 # Runs are named build.test.seed, and a run's plusargs are found by its name
 # in the lists, so a name must not appear with two sets of plusargs.
 TOP_LISTS = $(TOP_RUNS) $(TOP_FAILOVER_RUNS) $(TOP_EXTRA_RUNS) $(TOP_QUICK_RUNS) $(TOP_PRELINK_RUNS) \
-            $(TOP_LIMIT_RUNS) $(TOP_PARK_RUNS)
+            $(TOP_LIMIT_RUNS) $(TOP_PARK_RUNS) $(TOP_SNOOP_RUNS) $(TOP_STORM_RUNS)
 top_name  = $(subst $(eval) ,.,$(wordlist 1,3,$(subst :, ,$1)))
 top_rc    = $(foreach run,$1,$(TOP_DIR)/$(call top_name,$(run)).rc)
 top_args  = $(wordlist 4,9,$(subst :, ,$(firstword $(foreach run,$(TOP_LISTS),$(if $(filter $1,$(call top_name,$(run))),$(run))))))
@@ -306,3 +331,6 @@ check-test-top-park: $(call top_rc,$(TOP_PARK_RUNS))
 
 check-test-top-snoop: $(call top_rc,$(TOP_SNOOP_RUNS))
 	$(call top_check,$(TOP_SNOOP_RUNS),test-top-snoop)
+
+check-test-top-storm: $(call top_rc,$(TOP_STORM_RUNS))
+	$(call top_check,$(TOP_STORM_RUNS),test-top-storm)

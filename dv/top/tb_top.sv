@@ -1611,6 +1611,7 @@ module tb_top;
           "park_meets_link":   test_park_meets_link();
           "snoop_long_wire":   test_snoop_long_wire();
           "snoop_long_outage": test_snoop_long_outage();
+          "plane_storm":       test_plane_storm();
           default:             finish_test($sformatf("no test named %s", test_name));
         endcase
       end
@@ -1630,5 +1631,6 @@ module tb_top;
 `include "tb_top_limit_replay_cases.svh"
 `include "tb_top_park_cases.svh"
 `include "tb_top_snoop_cases.svh"
+`include "tb_top_storm_cases.svh"
 
 endmodule
