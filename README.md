@@ -31,7 +31,7 @@ The items below are built and covered by the tests named.
 | Lane health: statistical detector, raw-copy compare, isolation-and-check, spare steering and half width through the lane-code handshake | `make test-lane`, `make test-link` |
 | Per-stream class queues and credits, flit builder, banked receive queues, two-pool data store | `make test-pack` |
 | Die port with per-channel credits, a 32-entry request queue per stream ahead of out_trk's two banks and a receive buffer per tracker; outbound tracker that grants writebacks on the die and sends each one as a single link message with its line, and peer-lost completion | `make test-outtrk` |
-| Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send; request answers ahead of snoop answers toward pack with a bounded wait for each, and a b2d merge of the halves that lets a passed-over half lead next | `make test-intrk`, `make test-b2d` |
+| Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; a snoop wait queue per stream for new snoops that find no snoop entry, retained line or die room, so retries and acknowledgements never wait behind them; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send; request answers ahead of snoop answers toward pack with a bounded wait for each, and a b2d merge of the halves that lets a passed-over half lead next | `make test-intrk`, `make test-b2d` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
 | Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap, an abandoned tunnel's header sent again cut to the items taken, and once the receiver has taken that header its items sent again as empty items, the count ended by the carrier's own tunnel header | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
@@ -76,6 +76,9 @@ Other targets:
 | `make eqcheck` | the routed (or synthesized) netlist against its RTL |
 | `make gls` | the reduced build's synthesized netlist in the two-socket bench (test smoke), started from X, with a check that every control output is known once reset ends |
 | `make test-top-failover` | the top-level failover, restore, outage, reset and peer-lost runs (part of `make test`) |
+| `make test-top-park` | the top-level runs in which plane 0 is lost in the cycle in which plane 1 links after training (also in `make test-top-failover`) |
+| `make test-top-snoop` | snoop retries crossing SNP_DATA answers over a 96-cycle wire, and an outage of both planes longer than SNP_TIMEOUT under that load (also in `make test-top-failover`) |
+| `make test-top-storm` | random storms of plane events under heavy traffic on fixed seeds (not part of `make test`, see Known issues) |
 | `make test-top-limit` | the top-level runs in which a peer's plane-down report meets the plane's own undecodable or replay limit (also in `make test-top-failover`) |
 | `make test-mesh` | the three-socket mesh bench on short fixed seeds (part of `make test`) |
 | `make test-mesh-long` | the mesh bench on longer seeds, 1% lane faults |
@@ -116,7 +119,7 @@ run again.
 | Answer order toward pack in one in_trk half, pack ready in 8% to 15% of cycles with one class offering two answers a cycle | a request answer at the head goes within 2 cycles with pack ready, a snoop answer within 17 | 2 and 17 reached and met in each of the six runs; on the design before the change snoop answers waited up to 580 ready cycles | `make test-intrk` (answer order) |
 | b2d merge of in_trk's halves with a die that returns one credit in the cycle of its message, two at once, one two cycles late, or at random | each half passed over at most once between its sends | met; on the merge before the change half 0 was passed over in 1,008 sends in a row | `make test-b2d` |
 | Failover (target 2) with the dirty-line load above and homes that serve each line's queue 64 cycles after a request reaches its head, home accesses at 0.15 a cycle that snoop lines the peer holds and one time in five lines it does not, die credits returned 0 to 1 cycles late, plane 0 killed 4,000 cycles after both streams are on their own planes; ten operations and 2,000 open on one plane with the other disabled | at least 85% each way, every transaction once | 97.5% and 100.0% (seed 121), 100.0% and 94.7% (seed 122), resume 315 to 320 cycles; 94.9% and 100.0% on one plane (seed 123); longest snoop answer, die port to die port, 990 cycles. The same runs passed on the design before the answer order change (92.0% to 95.6% in the short direction), so they do not show that fault | `make test-top-failover` (t2_answer_p0, answer_one_plane) |
-| Snoop answers behind read data: socket 0 reads home 1's lines faster than one plane carries the data while home 0 snoops lines socket 1 holds dirty, SNP_TIMEOUT 2,048 | every SNP_DATA at home 0 within 2,048 cycles of its cache's answer, no retry, no error, drain | longest wait 508 cycles; on the design before the answer order change 6,587 cycles, 107 retries and then a hang (Known issues, retry_snoop_hold) | `make test-top-failover` (answer_snoop_wait) |
+| Snoop answers behind read data: socket 0 reads home 1's lines faster than one plane carries the data while home 0 snoops lines socket 1 holds dirty, SNP_TIMEOUT 2,048 | every SNP_DATA at home 0 within 2,048 cycles of its cache's answer, no retry, no error, drain | longest wait 508 cycles; on the design before the answer order change 6,587 cycles, 107 retries and then a hang | `make test-top-failover` (answer_snoop_wait) |
 | Plane 0 links again while its tunnel on plane 1 still arrives, relink swept from 120 to 440 cycles after the fault (60 to 200 on the reduced build) | every tunneled flit once and in order, requests and snoops of a stream in order at the dies | passes on both builds; on the design before the fix the relink at 180 cycles delivered a stream-0 RD_SHARED after a later request | `make test-top-failover` (relink_tunnel), `make test-llr` (relink_in_tunnel) |
 | Peer lost by time-out, the planes brought back one after the other (100 to 150 cycles apart), also with both sides losing each other | LAST_GOOD 0xFF after the cleanup, no request from before the loss at a die | passes on both builds (lost_relink_01, lost_relink_10, lost_relink_both) | `make test-top-failover`, `make test-llr` (peer_lost_clear) |
 | Reset of one bridge for 1, 200, 3,000 and 5,800 edges with plane delays d and d + 1 (d = 12, 30, 45), planes linking one cycle apart | no assertion error, traffic as the reference model | passes on both builds (reset_skew) | `make test-top-failover` |
@@ -133,6 +136,13 @@ run again.
 | Peer's plane-down report taken in the cycle in which the plane's own undecodable limit is reached: plane 0 killed from socket 0 to socket 1 only, socket 0's UNDEC_LIMIT swept from 8 to 18 under light traffic | the failover completes on both sides (both tunnel headers within 4,000 cycles), plane 0 links again and stream 0 comes home, every transaction once | passes on both builds; the two meet at UNDEC_LIMIT 12, where socket 0 logs ERR_UNDECODABLE and ERR_LINK_DOWN; a copy with route's forced plane-down left only on link-down and up low together (mutant m45) sends no tunnel header at 12 and hangs | `make test-top-limit` (report_meets_undec) |
 | Peer's plane-down report taken in the cycle of the plane's own replay limit: one stream-0 read under failing CRCs (ACK_TIMEOUT 256, REPLAY_LIMIT 2), the kill of plane 0 from socket 0 swept from 583 to 607 cycles after its send | as above, stream 0 home within 10,147 cycles of the revive | passes on both builds; the two meet at offset 595; mutant m45 leaves stream 0 away from plane 0 at 595 | `make test-top-limit` (report_meets_replay) |
 | The same at route alone: the link's limit at -3 to +3 cycles from the peer's report, and the time from a plane's loss to its own report | a complete handoff at every offset; the report three cycles after the loss for a drop through training, a forced drop and a link limit | passes, seeds 1 to 3; mutant m45 fails at offsets 0, -1 and -2 and sends the forced plane's report a cycle late | `make test-route` |
+| Plane lost as the other plane links after training: plane 1 lost and recovered from, then plane 0 cut into each socket at a gap from plane 1's go block swept from -4 to 4, the last two gaps without a plane-0 report repeated, stream-0 requests and home snoops at every credit | every transaction once, each stream's requests and snoops in order at both dies, streams home and recovery done each round | passes on both builds (window met 5 times a gap on the full build, 9 on the reduced); the design before the park repair fails at gaps -1 and 0 (an UPGRADE delivered after a later stream-0 request, then a recovery that never ends) | `make test-top-park` (park_meets_link) |
+| The same at the link: plane 0 lost in the cycle plane 1 links with a flit offered to it and its tunnel requested in the cycle of its park enable or one later, tunnels of 12 and 130 flits; and the carrier lost after the tunneled plane trained | the flit numbered inside the tunnel (tunnel_last includes it), delivered once through it, ahead of the carrier's later flits | passes, seeds 1 and 2; the design before the repair fails the three runs with the request in the park-enable cycle (tunnel_last one short, the flit delivered at its plane's resume) | `make test-llr` (park_at_once) |
+| Snoop retries crossing SNP_DATA answers over a 96-cycle wire: both homes snoop the peer's dirty copies while both dies read, upgrade and write back, SNP_TIMEOUT 67 to 768 (full) and 11 to 768 (reduced) | every snoop answered and every transaction once within a drain bound derived from section 3.5 and the retained lines a stream, every snoop entry and retained line free afterwards, only ERR_SNP_TIMEOUT and ERR_STALE_EPOCH | passes: drain 2,707 to 5,219 cycles (full, SNP_TIMEOUT 67 to 256), 1,801 at 768, 7,290 to 15,698 (reduced); the design before the snoop wait queue hangs in every run but full at 768 | `make test-top-snoop` (snoop_long_wire) |
+| Outage of both planes for SNP_TIMEOUT + 4,000 cycles under that snoop load, reset SNP_TIMEOUT | as above | passes, drain 1,394 cycles; before the snoop wait queue it hangs with 168 snoops open | `make test-top-snoop` (snoop_long_outage) |
+| Snoop retries of dirty lines from one home at SNP_TIMEOUT 67 (and 256 on the reduced build), 64-cycle wire | every snoop answered within the drain bound (SnpIds/2 open snoops passing the peer's retained lines, one snoop life each) | passes on both builds (three runs); before the snoop wait queue each hung with every retained line of a stream held | `make test-top-failover` (retry_snoop_hold) |
+| New snoops that find every retained line of a stream held, with the retries that free those lines behind them, an early reuse of a held ID, and a retry of each waiting snoop | every snoop answered, retries answered from the retained lines, waiting snoops at the die in arrival order, nothing lost or doubled | passes, six runs; the design before the wait queue stops at the cycle watchdog (seed 1, reduced seed 4) | `make test-intrk` (retries behind a waiting snoop) |
+| Empty items stored by a carrier and tunneled back behind a nested header after four plane losses | every flit once, in order, both directions | passes, seeds 1 and 2; before the repair both seeds delivered plane-1 flits as plane-0 flits (102 and 83) and fired llr_rx_void_in_tunnel | `make test-llr` (nested_empty) |
 | Interface outcomes of design review SR-8: interrupt timing, a counter read in its event cycle, prdata outside an access, RETRAIN with PLANE_EN clear, DET_THRESHOLD 0 | as the specification now states | pass (sr8_apb, sr8_det_zero) | `make test-top` |
 | Zero-load latency, die port to die port, backplane excluded, every message kind that crosses the link | 32 cycles | 32 or less for every kind on both builds (SNP_RSP 32, SNP_DATA 31); before the snoop table's direct answer SNP_RSP took 35 and SNP_DATA 34 | `make test-top` (latency, latency_snoop, latency_all) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` (earlier design) |
@@ -185,22 +195,6 @@ that count. The link and mesh benches print no problem count, so a run
 listed there fails.
 
 Data loss and hangs, which a release must not have:
-
-- Snoop retries that cross SNP_DATA answers can stop a stream's snoops for
-  good. The requesting side drops an answer that crosses its retry as stale
-  (specification section 3.5), so the answering side keeps that line
-  retained until the retry arrives. Once every retained line of a stream
-  (32 in the full build) is held that way, a new snoop waits at the head of
-  the stream's snoop queue for a line (section 3.7), the retries that would
-  free the lines wait behind it, and the requester's snoop credits stay
-  held. `retry_snoop_hold` shows it (`make test-top-failover`, listed): full
-  and reduced builds at SNP_TIMEOUT 67 and the reduced build at 256 hang,
-  and the full build also hung at 128 in a sweep outside the run list.
-  Nothing shows it at the default of 16,384, but an outage of both planes
-  longer than SNP_TIMEOUT and shorter than PEER_LOST_TIME under snoop load
-  could reach it (reasoned, not run). One retained line per snoop ID
-  removed the hang in a trial on a copy; that build size, or a side queue
-  for snoops that find no line, needs a specification change first.
 
 - At a peer loss the requesting side's writebacks that have not yet left
   for the lost home (lines in out_trk's outbound queue, and flits in flight
@@ -305,6 +299,14 @@ Targets and other items:
   derivation of the wait bound B leaves out the hold after the eighth peer
   loss while the die still holds handles of the wrapped generation (argued,
   no trace).
+- A snoop in in_trk's wait queue is served in arrival order, so one whose
+  ID is still retained under the other generation holds the waiting snoops
+  behind it until that SNP_ACK arrives. A snoop whose ID is active or
+  waiting under the other generation still waits at the head of the link
+  snoop queue, which only a peer that breaks section 3.5 can cause. A
+  waiting snoop holds no snoop entry, so the recovery count of section 5.6
+  does not include it. The in_trk pipeline model of `make model` has no
+  wait queue (Inbound tracker and snoop retry, model differences).
 - The error-log case has no row for a die snoop sent without an SNP
   credit, because the die holds credits in every cycle the bench can reach
   except the first-credit cycle after reset, which the specification leaves
