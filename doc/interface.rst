@@ -927,8 +927,9 @@ Bits      Field             Meaning
 24:17     ``tunnel_last``   Tunnel header: sequence number of the last
                             tunneled flit
 32:25     ``outage``        Report: outage count of the plane (section
-                            5.6). Tunnel header: zero, or 0xFF for a void
-                            item (section 5.6).
+                            5.6). Tunnel header: zero, 0xFF for a void
+                            item (section 5.6) or 0xFE for an empty item
+                            (section 5.8).
 109:33    ``rsvd``          Zero
 ========  ================  =============================================
 
@@ -1504,7 +1505,7 @@ p's next number.
   tunnel_last zero and the outage field 0xFF, the other slots zero. A void
   item is never sent outside a replay.
 * Within a tunnel, the receiver takes a tunnel header whose outage field
-  is not zero as a void item. It counts it on plane q as the next item of
+  is 0xFF as a void item. It counts it on plane q as the next item of
   the tunnel (it ends the tunnel if it is the last) and delivers nothing.
 * Plane q takes the header of a new tunnel of p only after its ack covers
   every item of p's previous tunnel.
@@ -1612,22 +1613,35 @@ that q had taken.
 * A receiver that takes the header of q's tunnel on p ends any count it
   holds on q of items of a tunnel of p. Plane p carries q's flits only once
   it has resumed its own, so every such item that q still holds is a copy
-  that p has delivered or replays itself.
+  that p has delivered or replays itself. An empty item is not such a
+  header.
 * A tunnel of q whose last_good is at or after the header of p's tunnel
-  that q holds shows that the receiver has taken that header. From the
+  that q holds shows that the receiver has taken that header, and so does
+  q's own ack covering that header when the tunnel starts. The last_good of
+  a tunnel can be older than the receiver's count, and a tunnel from before
+  the header then still meets a receiver that has taken it. From the
   start of such a tunnel on, q sends every item of p's tunnel that it still
   holds as an empty item, in its tunnel and in any replay on its own link.
-  An empty item is a tunnel header of plane p with last_good, tunnel_last
-  and outage zero in header slot 0 and the other slots zero. Outside a
-  count the receiver takes it as a header of no flits. Inside a count it is
+  An empty item is a tunnel header of plane p with last_good and
+  tunnel_last zero and the outage field 0xFE in header slot 0, and the
+  other slots zero. Outside a count the receiver counts it as the next
+  flit of its link and delivers nothing. It starts no count, and it ends
+  no count on the other plane, because q can replay it on its own link
+  while p still carries the rest of a tunnel of q. Inside a count it is
   counted on q as the next item, delivered nowhere, and ends the count,
-  because every item left is sent the same way. No other item of a count
-  of p's items is a non-void header of plane p. A flit of p's own that is a
+  because every item left is sent the same way. No item of a count of p's
+  items is a copy of a header of plane p. A flit of p's own that is a
   tunnel header names q, and a tunnel header of plane p in p's replay
   buffer is a copy of an item that p carried for q (a header or an empty
   item of an earlier tunnel of p). A tunnel of p's flits sends such a copy
   as an empty item of plane q, and the receiver counts it on p like any
   other tunneled flit.
+* A header of plane p that is neither a void nor an empty item, met inside
+  a count of p's items on q, is the header of a new tunnel of p. Plane q
+  takes it only once its ack covers every item of p's previous tunnel that
+  it carried, so the rest of the count are items of an abandoned tunnel
+  that q never carried. The receiver ends that count and starts the count
+  of the new tunnel at the header, as outside a count.
 * A carrying plane that has parked a flit behind items it holds, and does
   not send them as empty items, sends the abandoned tunnel's header,
   wherever it sends it again, with tunnel_last set to the number of the

@@ -561,7 +561,7 @@ and carrier_both failed there only by their check for void items, because
 their numbers do not wrap, and carrier_again passed, so these three check
 the mechanism rather than reproduce a loss.
 
-Four more phases run alone in the same way, each from reset.
+Six more phases run alone in the same way, each from reset.
 
 * relink_in_tunnel. Plane 0 dies with about 130 flits of each side
   unacknowledged, its tunnels start on plane 1, and plane 0 trains again on
@@ -642,6 +642,24 @@ Four more phases run alone in the same way, each from reset.
   plane-0 deliveries never sent, 174 assertion failures). A copy with
   the source changed and the receiver still ending a nested run at a
   header of the other plane delivers the rest of the run as plane-1 flits.
+* empty_replay. Plane 0 dies with flits of both sides unacknowledged and
+  is tunneled over plane 1. Once each receiver has taken an item, plane
+  1's flits are dropped both ways, so each carrier holds most of the
+  items. Plane 1 takes new flits and dies. Plane 0 comes back first,
+  resumes and carries plane 1's flits from the peer's last good number, so
+  plane 1's held items go in it as empty items. Once each receiver has
+  taken an item of that tunnel, plane 0's flits are dropped. Plane 1 links
+  and waits for its copies until plane 0 dies, and then replays its own
+  flits, the held items as empty items on its own link, while the peer
+  still counts plane 1's tunnel on plane 0. Plane 0 then links and resumes
+  the rest of that tunnel. The phase fails unless each side's plane 1
+  sends an empty item on its own link while the peer counts its tunnel,
+  and unless that count is still open when plane 0 links (seed 1: 108 and
+  94 empty items, 147 and 145 items still counted; seed 2: 113 and 89,
+  155 and 139). On the design before the empty items had their own outage
+  value, the first of them ended the peer's count, which was empty when
+  plane 0 linked, and llr_rx_void_in_tunnel fired on the void items that
+  followed (292 failures in seed 1, 294 in seed 2).
 
 The checks are listed below.
 
@@ -904,11 +922,12 @@ since the hold keeps pack's flit out, so its header is sent as written.
 The cut header does not help a receiver that took the header before the
 carrier died, because the header is not sent again. The carrier therefore
 marks its held items as dropped when its own tunnel source starts from a
-number at or after the held header, which is the case in which the peer
-took it. From then on every read of a held item, for its tunnel or for a
+number at or after the held header, or while its own ack covers the held
+header, which are the cases in which the peer took it. The second covers a
+tunnel whose last_good is older than the peer's count. From then on every read of a held item, for its tunnel or for a
 replay, returns an empty item in place of the RAM word: a tunnel header of
-the other plane with last_good, tunnel_last and outage zero (interface
-specification, section 5.8). The read flag is registered with the read,
+the other plane with last_good and tunnel_last zero and the outage field
+0xFE (interface specification, section 5.8). The read flag is registered with the read,
 like the header's, and the select sits on the RAM output ahead of both
 readers. A dropped item is never sent as a void item. The mark is cleared
 with the held items by the next tunnel header taken, a link that starts
@@ -978,19 +997,30 @@ one. The run numbers its flits on the other plane from the header's
 last_good + 1, so a part of it that this plane sends again on its own link
 is forwarded with the numbers of those flits.
 
-An empty item is a tunnel header that names the other plane and has a zero
-outage field. Met inside a run on the wire, it is counted as the next item,
-is not passed on and ends the run, which pulses ``sink_o.last``. No item
-that a carrier took from the other plane's tunnel source is such a header
-(section 10.1). Outside a run it is a header of no flits. The receiver
+An empty item is a tunnel header that names the other plane and has the
+outage field 0xFE. Met inside a run on the wire, it is counted as the next
+item, is not passed on and ends the run, which pulses ``sink_o.last``. No
+item that a carrier took from the other plane's tunnel source is such a
+header (section 10.1). Any other tunnel header of the other plane met
+inside a run, void items aside, is the header of a new tunnel, which the
+carrier takes only once every item it carried of the last tunnel is
+acknowledged. The rest of the run are then items of an abandoned tunnel
+that were never carried, so the receiver starts the new run at that header
+in place of the old one, and pulses ``sink_o.last`` as for any header
+taken. Outside a run an empty item is counted and
+dropped like a header of no flits, but ``sink_o.last`` stays low for it.
+It is a held item that the carrier replays on its own link, and the other
+plane can still be carrying the rest of this plane's tunnel, whose count
+must stay open. The receiver
 takes the plane it belongs to from its parameter Plane, which
-thc_llr_core passes down. An assertion checks that an empty item ends the
-run it meets. The tunnel count follows the tunneled flits in the
+thc_llr_core passes down. Assertions check that an empty item ends the
+run it meets, that one outside a run starts no run and ends none, and that
+a new header inside a run replaces its count. The tunnel count follows the tunneled flits in the
 cycle of a resumed start too, is kept across a resumed link, and is cleared
 by a link that starts empty and by ``clear_i``.
 
-A void item in the tunnel run (a tunnel header whose outage field is not
-zero) counts as the next item, advances the number on the other plane and
+A void item in the tunnel run (a tunnel header whose outage field is
+0xFF) counts as the next item, advances the number on the other plane and
 ends the run if it is the last, but ``sink_o.valid`` stays low for it. An
 assertion checks that no void item arrives outside a tunnel run. A void
 item is formed in the carrier's transmit stage 2 and never written to a

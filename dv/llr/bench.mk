@@ -31,7 +31,8 @@ LLR_PHASE_RUNS ?= carrier_wrap:1 carrier_wrap:2 carrier_part:1 carrier_part:2 \
                   carrier_both:1 carrier_both:2 carrier_again:1 carrier_again:2 \
                   relink_in_tunnel:1 relink_in_tunnel:2 peer_lost_clear:1 peer_lost_clear:2 \
                   carrier_cut_header:1 carrier_cut_header:2 park_at_once:1 park_at_once:2 \
-                  nested_empty:1 nested_empty:2
+                  nested_empty:1 nested_empty:2 empty_replay:1 empty_replay:2 \
+                  abandoned_renew:1 abandoned_renew:2
 LLR_KNOWN      := $(THC_ROOT)/dv/llr/known_failures
 LLR_PHASE_RC    = $(foreach run,$(LLR_PHASE_RUNS),$(LLR_DIR)/phase.$(subst :,.,$(run)).rc)
 

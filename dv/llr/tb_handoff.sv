@@ -299,7 +299,7 @@ module tb_handoff;
           if (out_valid[s][p] && lane_ready[s][p] && out_payload[s][p].ctrl.seqd
               && out_payload[s][p].slots.hdr[0].mtype == MSG_PLANE_DOWN
               && out_payload[s][p].slots.hdr[0].body.pdown.tunnel
-              && out_payload[s][p].slots.hdr[0].body.pdown.outage != '0) begin
+              && out_payload[s][p].slots.hdr[0].body.pdown.outage == 8'hFF) begin
             voided[s][p]++;
           end
 
@@ -1232,6 +1232,8 @@ module tb_handoff;
         "carrier_cut_header": test_carrier_cut_sweep();
         "park_at_once": test_park_at_once_sweep();
         "nested_empty": test_nested_empty();
+        "empty_replay": test_empty_replay();
+        "abandoned_renew": test_abandoned_renew();
         default: begin
           `HANDOFF_FAIL($sformatf("unknown phase %s", only))
         end
@@ -1750,6 +1752,8 @@ module tb_handoff;
 
   // after every process above, so their random streams stay as they were
   `include "tb_handoff_nested_empty.svh"
+  `include "tb_handoff_empty_replay.svh"
+  `include "tb_handoff_renew.svh"
 
 endmodule
 

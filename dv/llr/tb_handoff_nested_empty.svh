@@ -18,7 +18,7 @@
   function automatic bit nest_is_empty(slots_t slots);
     return slots.hdr[0].mtype == MSG_PLANE_DOWN && slots.hdr[0].body.pdown.tunnel
         && slots.hdr[0].body.pdown.last_good == '0 && slots.hdr[0].body.pdown.tunnel_last == '0
-        && slots.hdr[0].body.pdown.outage == '0;
+        && slots.hdr[0].body.pdown.outage == 8'hFE;
   endfunction
 
   always @(posedge clk) begin

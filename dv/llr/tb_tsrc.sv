@@ -123,7 +123,10 @@ module tb_tsrc;
   // plane (interface specification, section 5.8).
   function automatic slot_bits_t expected_item(input int unsigned plane, input slot_bits_t word);
     if (word[4:0] == 5'd2 && word[16] && word[7] == 1'(plane)) begin
-      return tunnel_header(1 - plane, '0, '0);
+      slot_bits_t empty;
+      empty = tunnel_header(1 - plane, '0, '0);
+      empty[32:25] = 8'hFE;
+      return empty;
     end
     return word;
   endfunction

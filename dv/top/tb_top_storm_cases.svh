@@ -188,8 +188,7 @@
             if (storm_trace_all)
               storm_note($sformatf("socket %0d plane %0d seq %0d: void item of plane %0d", s, p,
                                    payload.ctrl.seq, header.body.pdown.plane));
-          end else if (header.body.pdown.last_good == 0 && header.body.pdown.tunnel_last == 0 &&
-                       header.body.pdown.outage == 0) begin
+          end else if (header.body.pdown.outage == 8'hFE) begin
             storm_empties[s][p]++;
             if (storm_trace_all)
               storm_note($sformatf("socket %0d plane %0d seq %0d: empty item of plane %0d", s, p,

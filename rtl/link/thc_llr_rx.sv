@@ -84,6 +84,9 @@ module thc_llr_rx #(
   localparam int unsigned VoidLo = LastLo + SeqW;
   localparam int unsigned OutageW = 8;
   localparam int unsigned VoidW = VoidLo + OutageW;
+  // outage field of a tunnel header: zero, void item or empty item
+  localparam logic [OutageW-1:0] OutageVoid = 8'hFF;
+  localparam logic [OutageW-1:0] OutageEmpty = 8'hFE;
   // Slots narrower than a void item only occur in the proofs, whose carrier
   // is never told of a cover and so sends none.
   localparam int unsigned WideW = (SlotW > VoidW) ? SlotW : VoidW;
@@ -138,7 +141,9 @@ module thc_llr_rx #(
   logic  [SlotW-1:0] r2_slots_q;
   logic              r2_header_q;
   logic              r2_void_q;
+  logic              r2_empty_q;
   logic              r2_cut_q;
+  logic              r2_renew_q;
   seq_t              r2_count_q;
   seq_t              r2_first_q;
   logic  [SlotW-1:0] r1_slots;
@@ -185,9 +190,14 @@ module thc_llr_rx #(
     r2_slots_q <= r1_slots;
     r2_header_q <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit];
     r2_void_q   <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
-                   && (r1_word[VoidLo+:OutageW] != '0);
+                   && (r1_word[VoidLo+:OutageW] == OutageVoid);
+    r2_empty_q  <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
+                   && (r1_word[VoidLo+:OutageW] == OutageEmpty);
     r2_cut_q    <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
-                   && (r1_word[VoidLo+:OutageW] == '0) && (r1_word[PlaneBit] != 1'(Plane));
+                   && (r1_word[VoidLo+:OutageW] == OutageEmpty) && (r1_word[PlaneBit] != 1'(Plane));
+    r2_renew_q  <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
+                   && (r1_word[VoidLo+:OutageW] != OutageVoid)
+                   && (r1_word[VoidLo+:OutageW] != OutageEmpty) && (r1_word[PlaneBit] != 1'(Plane));
     r2_count_q <= r1_word[LastLo+:SeqW] - r1_word[GoodLo+:SeqW];
     r2_first_q <= r1_word[GoodLo+:SeqW] + SeqOne;
   end
@@ -230,19 +240,23 @@ module thc_llr_rx #(
   // next sink_left flits belong to the other plane, numbered from sink_seq.
   // Header and flits are withheld from this plane's delivery.
   assign in_tunnel     = in_tunnel_q;
-  assign forward       = deliver && in_tunnel && !r2_void_q && !r2_cut_q;
+  assign forward       = deliver && in_tunnel && !r2_void_q && !r2_cut_q && !r2_renew_q;
   // A void item stands for a copy already delivered on its own plane. It is
   // counted as the next item and not passed on.
   assign void_take     = deliver && in_tunnel && r2_void_q;
-  // A header of the tunneled plane among its items is a held item that the
-  // carrier sent again after its own tunnel had started. It is counted, not
-  // passed on, and ends the count, because every held item left goes the
-  // same way and the flits after them are this plane's own. A copy is never
-  // such a header, because a tunnel source sends a header of its own plane
-  // read from its replay RAM as an empty item of the other plane.
+  // An empty item of the tunneled plane among its items is a held item that
+  // the carrier sent again after its own tunnel had started. It is counted,
+  // not passed on, and ends the count, because every held item left goes
+  // the same way and the flits after them are this plane's own. A copy is
+  // never such a header, because a tunnel source sends a header of its own
+  // plane read from its replay RAM as an empty item of the other plane.
   assign cut_take      = deliver && in_tunnel && r2_cut_q;
   assign item_take     = forward || void_take || cut_take;
-  assign header        = deliver && !in_tunnel && r2_header_q;
+  // Any other header of the tunneled plane among its items starts a new
+  // tunnel. The carrier takes it only once every item it carried of the
+  // last tunnel is acknowledged, so the rest of the count are items of an
+  // abandoned tunnel that it never carried, and the new count replaces it.
+  assign header        = deliver && (!in_tunnel || r2_renew_q) && r2_header_q;
   assign local_direct  = deliver && !in_tunnel && !r2_header_q;
 
   // A tunneled flit of this plane counts only as the next expected one. One
@@ -355,6 +369,7 @@ module thc_llr_rx #(
   logic                 corrected_q;
   logic                 wire_valid_q;
   logic                 sink_last;
+  logic                 header_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,6 +416,9 @@ module thc_llr_rx #(
     end
   end
 
+  // an empty item outside a count is no tunnel start
+  assign header_end      = header && !r2_empty_q;
+
   // A forwarded flit leaves from the decision stage, its slots on
   // dlv_slots_o in the same cycle, so the other plane delivers the copy a
   // cycle before this plane can deliver the flit that followed it. A copy
@@ -408,8 +426,11 @@ module thc_llr_rx #(
   // holds no delivery of this plane while the tunnel count is open, so the
   // slot select comes straight from a register.
   // Every tunnel header taken ends the other plane's count of items that
-  // this plane's carrier held, as the end of a tunnel does.
-  assign sink_last       = (item_take && sink_left_q == SeqOne) || cut_take || header;
+  // this plane's carrier held, as the end of a tunnel does. An empty item
+  // outside a count is a held item that the carrier sends again on its own
+  // link, not the start of a tunnel, and the other plane may still be
+  // carrying the rest of this plane's tunnel, so it ends nothing there.
+  assign sink_last       = (item_take && sink_left_q == SeqOne) || cut_take || header_end;
   assign dlv_slots_o     = in_tunnel_q ? r2_slots_q : dlv_slots_q;
   assign sink_valid_o    = forward && !start_i;
   assign sink_seq_o      = sink_seq_q;
@@ -462,6 +483,14 @@ module thc_llr_rx #(
   // a void item comes only inside a tunnel and is never passed on
   `THC_ASSERT(llr_rx_void_in_tunnel, deliver && r2_void_q |-> in_tunnel, clk_i, rst_ni)
   `THC_ASSERT(llr_rx_void_kept, sink_valid_o |-> !r2_void_q, clk_i, rst_ni)
+  // an empty item outside a count starts none and ends none on the other plane
+  `THC_ASSERT(llr_rx_empty_alone, header && r2_empty_q && !clear |=> !in_tunnel_q && !$past
+                                  (sink_end_o), clk_i, rst_ni)
+  // a new tunnel header replaces the count it meets
+  `THC_ASSERT(
+      llr_rx_renew_counts,
+      deliver && in_tunnel && r2_renew_q && !tunnel_rx_end_i && !clear |=> sink_left_q == $past
+      (r2_count_q), clk_i, rst_ni)
   // a held item sent again ends the count it meets
   `THC_ASSERT(llr_rx_cut_ends, cut_take && !clear |=> !in_tunnel_q, clk_i, rst_ni)
   // every tunneled flit inside a nested run is one item of it

@@ -45,7 +45,10 @@ module thc_llr_tsrc #(
   localparam int unsigned GoodLo = 8;
   localparam int unsigned TunnelBit = GoodLo + SeqW;
   localparam int unsigned LastLo = TunnelBit + 1;
-  localparam int unsigned HeaderW = LastLo + SeqW;
+  localparam int unsigned OutageLo = LastLo + SeqW;
+  localparam int unsigned OutageW = 8;
+  localparam logic [OutageW-1:0] OutageEmpty = 8'hFE;
+  localparam int unsigned HeaderW = OutageLo + OutageW;
   // slots narrower than a header only occur in the retry proof, which never tunnels
   localparam int unsigned WideW = (SlotW > HeaderW) ? SlotW : HeaderW;
 
@@ -176,10 +179,11 @@ module thc_llr_tsrc #(
   // count of this tunnel. This plane's receiver counts it in the nested run
   // of the tunnel header that comes before it.
   always_comb begin
-    empty_word            = '0;
-    empty_word[TypeW-1:0] = TypePlaneDown;
-    empty_word[PlaneBit]  = 1'(1 - Plane);
-    empty_word[TunnelBit] = 1'b1;
+    empty_word                    = '0;
+    empty_word[TypeW-1:0]         = TypePlaneDown;
+    empty_word[PlaneBit]          = 1'(1 - Plane);
+    empty_word[TunnelBit]         = 1'b1;
+    empty_word[OutageLo+:OutageW] = OutageEmpty;
   end
 
   assign read_word = WideW'(ram_rdata_i);

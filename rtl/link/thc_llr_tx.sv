@@ -410,7 +410,9 @@ module thc_llr_tx #(
   // keeps pack's flit out.
   localparam int unsigned GoodLo = 8;
   localparam int unsigned LastLo = GoodLo + SeqW + 1;
-  localparam int unsigned HeaderW = LastLo + SeqW;
+  localparam int unsigned OutageLo = LastLo + SeqW;
+  localparam int unsigned OutageW = 8;
+  localparam int unsigned HeaderW = OutageLo + OutageW;
   localparam int unsigned HeaderWideW = (SlotW > HeaderW) ? SlotW : HeaderW;
 
   seq_t carry_tlast_q;
@@ -560,9 +562,12 @@ module thc_llr_tx #(
   // and delivers nothing, and a first one that meets a count still open
   // ends it, so a flit parked behind the items is delivered as this plane's
   // own. A tunnel that starts before the header carries it and its items as
-  // nested copies.
+  // nested copies, unless this link has the header acknowledged: the peer
+  // then took it all the same, and a last_good from before the header is
+  // only older than the peer's count.
   seq_t from_index;
   logic from_held;
+  logic header_taken;
   seq_t read_seq;
   seq_t read_dist;
   seq_t read_index;
@@ -575,6 +580,7 @@ module thc_llr_tx #(
 
   assign from_index = tsrc_from - carry_hdr_q;
   assign from_held = carry_held_q && (from_index <= item_count);
+  assign header_taken = carry_window && !header_unacked;
 
   assign read_held  = carry_window && (read_dist != '0) && (read_dist <= carry_dist)
                       && (read_index <= item_count);
@@ -586,7 +592,7 @@ module thc_llr_tx #(
     end else begin
       if (clear || carry_header) begin
         carry_dropped_q <= 1'b0;
-      end else if (tsrc_start && from_held) begin
+      end else if (tsrc_start && (from_held || header_taken)) begin
         carry_dropped_q <= 1'b1;
       end
       if (ram_req && !accept) begin
@@ -610,10 +616,11 @@ module thc_llr_tx #(
 
   function automatic logic [SlotW-1:0] empty_header();
     logic [HeaderWideW-1:0] word;
-    word            = '0;
-    word[TypeW-1:0] = TypePlaneDown;
-    word[PlaneBit]  = 1'(1 - Plane);
-    word[TunnelBit] = 1'b1;
+    word                    = '0;
+    word[TypeW-1:0]         = TypePlaneDown;
+    word[PlaneBit]          = 1'(1 - Plane);
+    word[TunnelBit]         = 1'b1;
+    word[OutageLo+:OutageW] = 8'hFE;
     return word[SlotW-1:0];
   endfunction
 
