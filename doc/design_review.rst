@@ -836,6 +836,68 @@ was shown by a failing case or a failing path.
        reduced build. The rest of ``make test-top-failover`` passes, with
        the three retry_snoop_hold runs failing as listed in the known
        failures.
+   * - F-27
+     - Plane 1 carried a tunnel of plane 0, and the items it held went as
+       empty items once plane 1's own tunnel started after their header.
+       Plane 0 then carried plane 1's tunnel and was lost part way through
+       it, so the receiver still counted plane 1's items on plane 0. Plane
+       1 linked and replayed its own flits, the held items among them as
+       empty items. The plane-1 receiver took each as a tunnel header of no
+       flits, which ended the plane-0 count. When plane 0 linked again, the
+       rest of plane 1's tunnel met no count: void items fired
+       llr_rx_void_in_tunnel and items sent in full reached the die a
+       second time.
+     - Duplicate delivery
+     - An empty item has its own outage value (0xFE), so a receiver tells
+       it from a tunnel header of no flits. Outside a count it is counted
+       and dropped and ends no count on the other plane (sections 5.6 and
+       5.8). Assertion llr_rx_empty_alone checks it.
+     - dv/llr phase empty_replay (``make test-llr``) passes on seeds 1 and
+       2 and fails on both without the fix, with the peer's count empty
+       when plane 0 links and 292 and 294 llr_rx_void_in_tunnel failures.
+       dv/top run full plane_storm seed 201 passes (it fired the same
+       assertion at cycle 31,526 before).
+   * - F-28
+     - A tunnel of plane 1 on plane 0 was abandoned when plane 0 was lost
+       and plane 1 linked, with most of its items never carried, while the
+       receiver still counted them. Plane 0 came back, and its next tunnel
+       of plane 1 put a new header right behind the carried items. The
+       receiver took that header, which named the tunneled plane, for an
+       empty item and ended the count, so the new tunnel's void items met
+       no count (llr_rx_void_in_tunnel).
+     - Duplicate delivery
+     - A header of the tunneled plane that is neither void nor empty, met
+       inside a count, ends that count and starts the new tunnel's count
+       (section 5.8). The carrier takes a new header only once every item
+       it carried of the last tunnel is acknowledged, so the rest of the
+       old count were never carried. Assertion llr_rx_renew_counts checks
+       it.
+     - dv/llr phase abandoned_renew (``make test-llr``) passes on seeds 1
+       and 2 and fails on both with the receiver ending the count at the
+       header (17 plane-0 deliveries of flits never sent, order broken).
+       dv/top run full plane_storm seed 213 no longer fires the assertion
+       at cycle 10,543.
+   * - F-29
+     - A tunnel took a last_good older than the receiver's count of the
+       tunneled plane (seed 213: plane-0 last_good 219 against a count of
+       104, seed 301 reduced: plane-1 last_good 132 against 50). The
+       carrier held items of the other plane's tunnel whose header the
+       receiver had taken on the carrier's own link, and because the
+       tunnel started before that header it carried the header and items
+       as nested copies. The tunnel header ended the receiver's count of
+       those items, the nested header fell below the receiver's next
+       number and was dropped, and the copies after it were delivered by
+       number as flits of the tunneled plane.
+     - Duplicate delivery
+     - The carrier also marks its held items as dropped, so they go as
+       empty items, when its own ack covers their header at the start of
+       its tunnel (section 5.8). Where the stale last_good comes from is
+       not mended here.
+     - No link-level phase builds this sequence yet. dv/top run reduced
+       plane_storm seed 301 passes (die 0 got requests a second time from
+       cycle 45,822 before), and full seed 213 no longer delivers stale
+       COMP_DATA at cycle 33,470. Seed 213 still hangs with one writeback
+       lost (sent at cycle 16,604), which is not analysed.
 
 4 Review of the split intake
 ============================

@@ -561,7 +561,7 @@ and carrier_both failed there only by their check for void items, because
 their numbers do not wrap, and carrier_again passed, so these three check
 the mechanism rather than reproduce a loss.
 
-Six more phases run alone in the same way, each from reset.
+Seven more phases run alone in the same way, each from reset.
 
 * relink_in_tunnel. Plane 0 dies with about 130 flits of each side
   unacknowledged, its tunnels start on plane 1, and plane 0 trains again on
@@ -660,6 +660,19 @@ Six more phases run alone in the same way, each from reset.
   value, the first of them ended the peer's count, which was empty when
   plane 0 linked, and llr_rx_void_in_tunnel fired on the void items that
   followed (292 failures in seed 1, 294 in seed 2).
+* abandoned_renew. Plane 1 dies with flits of both sides unacknowledged
+  and is tunneled over plane 0. Once each receiver has forwarded 8 items,
+  plane 0 dies and plane 1 links again, so the stand-in drops the tunnel
+  with most of its items never carried while each receiver still counts
+  them. Plane 1 resumes, carries new flits and dies. Plane 0 comes back,
+  resumes, and carries a new tunnel of plane 1 from the peer's last good
+  number, taking no new flit of its own until that tunnel ends, as route
+  holds both streams for the first plane back. The new header meets the
+  open count of the abandoned tunnel. The phase fails unless each side
+  sends that header into the peer's open count (once on each side in
+  seeds 1 and 2). On a copy of the design whose receiver ends the count
+  at that header, as it did before, side 0 delivers 17 flits that plane 0
+  never sent on plane 0 and plane-0 order breaks, in both seeds.
 
 The checks are listed below.
 
