@@ -59,6 +59,10 @@
     end
     repeat (150) @(posedge clk);
     kill_plane(1, 8);
+    for (int s = 0; s < 2; s++) begin
+      resume[s][0] <= 1'b1;
+      resume[s][1] <= 1'b1;
+    end
     waited = 0;
     while ((forwarded[0][0] < 8 || forwarded[1][0] < 8) && waited < 2000) begin
       @(posedge clk);
@@ -72,8 +76,6 @@
       offering_on[s][0]  <= 1'b0;
       up[s][0]           <= 1'b0;
       freeze[s][0]       <= 1'b1;
-      resume[s][0]       <= 1'b1;
-      resume[s][1]       <= 1'b1;
       tunnel_valid[s][1] <= 1'b0;
       set_drop(s, 1, 0);
       freeze[s][1]       <= 1'b0;
