@@ -917,7 +917,11 @@ an outage, route requests its tunnel in the cycle in which its ``park_i``
 rises (Route: stream map, failover, restore, section 7), and the start then
 follows the park by one cycle. A link-down that cuts a replay short delays
 the park by one cycle, until the replay flag clears, and the start with it.
-An assertion checks that no park is due once the source has started.
+An assertion checks that no park is due in the cycle the source starts. A
+plane that links again inside its tunnel and goes down again before the
+request ends can be offered a flit after the start. That flit parks once
+the request has ended and goes at the plane's resume, behind every flit
+the tunnel carried.
 
 A carrier that goes down while it takes a tunnel can have the tunnel
 abandoned, when the tunneled plane comes back first, and then park a flit

@@ -760,8 +760,8 @@ module thc_llr_tx #(
   end
   `THC_ASSERT_KNOWN(llr_tx_ready_known, tx_ready_o, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_park_fits, park |-> (outstanding < MaxOut), clk_i, rst_ni)
-  // no flit waits for its park once the own tunnel has fixed tunnel_last
-  `THC_ASSERT(llr_tx_park_before_tunnel, !(park_due && tsrc_started_q), clk_i, rst_ni)
+  // no flit waits for its park when the own tunnel fixes tunnel_last
+  `THC_ASSERT(llr_tx_park_before_tunnel, tsrc_start |-> !park_due, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_in_held, tunnel_in_valid_i |-> tunnel_in_hold_i, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_tunnel_ram_excl, tunnel_read |-> !accept && !replaying, clk_i, rst_ni)
   `THC_ASSERT(llr_tx_payload_known, tx_valid_o |-> !$isunknown(tx_payload_o), clk_i, rst_ni)
