@@ -77,11 +77,10 @@ TOP_RUNS ?= full:smoke:1 \
 
 # Random storms of plane events under heavy traffic (cuts of one or both
 # ways, planes back, noise and drop bursts), drawn from the seed, 60,000
-# cycles long unless a run sets storm_cycles. Full seeds 202, 207, 208,
-# 209 and 232 and reduced seeds 302 and 331 pass, the others are known
-# failures. Each takes 2 to 10 minutes with two runs at once. The storm
-# runs are not part of make test, because runs 201, 204 and 206 end on a
-# design assertion, which no known-failure entry covers.
+# cycles long unless a run sets storm_cycles. Each takes 2 to 10 minutes
+# with two runs at once. Seed 203 is a known failure. Seed 204 ends on a
+# design assertion, which no known-failure entry covers, so it runs only
+# in make test-top-storm and the other runs are also in test-top-failover.
 TOP_STORM_RUNS ?= full:plane_storm:201 \
                   full:plane_storm:202 \
                   full:plane_storm:203 \
@@ -232,6 +231,7 @@ TOP_SNOOP_RUNS ?= full:snoop_long_wire:141 full:snoop_long_wire:142:+snoop_timeo
                   reduced:snoop_long_wire:149:+snoop_timeout=256 reduced:snoop_long_wire:150:+snoop_timeout=768 \
                   full:snoop_long_outage:151
 TOP_FAILOVER_RUNS += $(TOP_SNOOP_RUNS)
+TOP_FAILOVER_RUNS += $(filter-out full:plane_storm:204,$(TOP_STORM_RUNS))
 TOP_LONG += full:snoop_long_outage:151 full:snoop_long_wire:143 full:snoop_long_wire:144 \
             full:snoop_long_wire:141 reduced:snoop_long_wire:148 full:snoop_long_wire:142
 
