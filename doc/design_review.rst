@@ -898,6 +898,47 @@ was shown by a failing case or a failing path.
        cycle 45,822 before), and full seed 213 no longer delivers stale
        COMP_DATA at cycle 33,470. Seed 213 still hangs with one writeback
        lost (sent at cycle 16,604), which is not analysed.
+   * - F-30
+     - Plane 0 went down in the cycle before plane 1 came back first after
+       an outage, with a flit that pack had built for plane 0. Route
+       requested plane 0's tunnel in the cycle in which plane 0's park
+       enable rose, the park was refused while the tunnel was requested,
+       and the tunnel source fixed tunnel_last without the flit. The flit
+       was parked after the tunnel and reached the peer only at plane 0's
+       resume, behind later requests and snoops of its stream. A carrier
+       lost after the tunneled plane had trained again met the same
+       refusal.
+     - Order broken
+     - A down plane parks its built flit until its own tunnel source has
+       started, and a due park counts as a use of the replay RAM, which
+       holds the start (section 5.6). Assertions llr_tx_park_before_tunnel
+       and plane_tunnel_park_enabled check the order and the park enable
+       at the request.
+     - dv/llr phase park_at_once (``make test-llr``) passes on seeds 1 and
+       2 and fails on both with the previous transmitter (tunnel_last one
+       short, the flit delivered at its plane's resume). dv/top runs
+       park_meets_link on both builds (``make test-top-park``) pass and
+       fail at the gaps -1 and 0 with the previous design.
+   * - F-31
+     - A SNP_DATA answer that crossed its retry was dropped as stale by the
+       home side, so the answering side kept its retained line until the
+       retry was answered again. Once every retained line of a stream was
+       held that way, a new snoop waited at the head of the stream's snoop
+       queue for a line, the retries that would free the lines waited
+       behind it, and the stream's snoops stopped for good
+       (retry_snoop_hold at SNP_TIMEOUT 67 and 256).
+     - Hang
+     - A new snoop that finds no snoop entry, retained line or die room, or
+       finds snoops of its stream already waiting, moves to a wait queue of
+       its stream and reaches the caches in arrival order, while retries of
+       active, waiting and retained IDs are decided at once (sections 3.5
+       and 3.7). The table word of a waiting snoop records a retry's epoch.
+     - dv/intrk case "retries behind a waiting snoop" (``make
+       test-intrk``) passes and stops at the cycle watchdog on the previous
+       design. dv/top runs retry_snoop_hold (full 125, reduced 125 and 126)
+       and the snoop_long runs (``make test-top-snoop``) pass, and hung on
+       the previous design in all but full snoop_long_wire at SNP_TIMEOUT
+       768.
 
 4 Review of the split intake
 ============================
