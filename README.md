@@ -34,7 +34,7 @@ The items below are built and covered by the tests named.
 | Inbound tracker split by stream, each half taking two die responses and one line a cycle, with duplicate suppression, acknowledgement table and peer-lost cleanup; a snoop wait queue per stream for new snoops that find no snoop entry, retained line or die room, so retries and acknowledgements never wait behind them; snoop retry with snoop IDs per stream, generation bits, retained responses and an expiry wheel that sends a retry exactly SNP_TIMEOUT + 1 cycles after its send; request answers ahead of snoop answers toward pack with a bounded wait for each, and a b2d merge of the halves that lets a passed-over half lead next | `make test-intrk`, `make test-b2d` |
 | APB4 registers, first-error log, interrupts, counters; C header `sw/thc_regs.h` generated from the register tables | `make test-csr` |
 | Two bridges end to end over the backplane model with MOESI fabric models and a reference model | `make test-top` |
-| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap, an abandoned tunnel's header sent again cut to the items taken, and once the receiver has taken that header its items sent again as empty items, the count ended by the carrier's own tunnel header | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
+| Plane failover: receiver freeze, plane-down report, tunneled replay of the dead plane's flits over the survivor, copies that their own plane has had acknowledged replayed as void items (rule R9), restore with drain, outage of both planes, both planes training in one cycle with a tunnel open, training held before the outage count could wrap, an abandoned tunnel's header sent again cut to the items taken, and once the receiver has taken that header its items sent again as empty items (with an outage value of their own, so outside a count they end nothing), the count ended by the carrier's own tunnel header, a new tunnel header that replaces an abandoned tunnel's count, held items dropped once the carrier's own ack covers their header, copies of a plane's own tunnel headers sent as empty items of the other plane, nested runs counted whole, and a flit built for a plane as it goes down parked before its own tunnel source starts | `make test-route`, `make test-llr`, `make test-top-failover`, `make formal-route`, `make formal-handoff` |
 | Three sockets in a full mesh (six bridges) with a fabric model per socket and one reference model of every line's value and holders: snoops to both peers, die backpressure, socket reset with peer-lost cleanup, writebacks already in the receive queues completed with the home | `make test-mesh` |
 
 Plane failover, restore and the outage of both planes run end to end at the
@@ -143,6 +143,9 @@ run again.
 | Snoop retries of dirty lines from one home at SNP_TIMEOUT 67 (and 256 on the reduced build), 64-cycle wire | every snoop answered within the drain bound (SnpIds/2 open snoops passing the peer's retained lines, one snoop life each) | passes on both builds (three runs); before the snoop wait queue each hung with every retained line of a stream held | `make test-top-failover` (retry_snoop_hold) |
 | New snoops that find every retained line of a stream held, with the retries that free those lines behind them, an early reuse of a held ID, and a retry of each waiting snoop | every snoop answered, retries answered from the retained lines, waiting snoops at the die in arrival order, nothing lost or doubled | passes, six runs; the design before the wait queue stops at the cycle watchdog (seed 1, reduced seed 4) | `make test-intrk` (retries behind a waiting snoop) |
 | Empty items stored by a carrier and tunneled back behind a nested header after four plane losses | every flit once, in order, both directions | passes, seeds 1 and 2; before the repair both seeds delivered plane-1 flits as plane-0 flits (102 and 83) and fired llr_rx_void_in_tunnel | `make test-llr` (nested_empty) |
+| Held items of a tunnel replayed as empty items on the carrier's own link while the other plane still carries the rest of the tunnel | every flit once, in order | passes, seeds 1 and 2; with empty items coded as headers of no flits the count was ended early (292 and 294 llr_rx_void_in_tunnel failures) | `make test-llr` (empty_replay) |
+| An abandoned tunnel's count still open when the carrier sends a new tunnel header of the same plane | the new header replaces the count, every flit once | passes, seeds 1 and 2; without the change side 0 delivers 17 plane-0 flits that were never sent | `make test-llr` (abandoned_renew) |
+| Random storms of plane events under heavy traffic: one- or two-way cuts by zeros or noise lasting 20 to 12,000 cycles, planes back early, noise and drop bursts, events tens to thousands of cycles apart, both planes never down more than 15,000 cycles, SNP_TIMEOUT 1,000,000 | every transaction once with the right data, request and snoop order per stream, streams home, only the errors the events explain, no assertion | 11 of 13 seeds pass (full 201, 202, 205 to 209, 232; reduced 301, 302, 331); full 203 breaks stream order and full 204 ends on llr_tx_cover_in_range (Known issues). Before the copy, empty item and renewed-count repairs, full 201, 204 to 206, 208, 209, 232 and reduced 301 failed with lost order, duplicates or stale data | `make test-top-storm`, `make test-top-failover` (all but 204) |
 | Interface outcomes of design review SR-8: interrupt timing, a counter read in its event cycle, prdata outside an access, RETRAIN with PLANE_EN clear, DET_THRESHOLD 0 | as the specification now states | pass (sr8_apb, sr8_det_zero) | `make test-top` |
 | Zero-load latency, die port to die port, backplane excluded, every message kind that crosses the link | 32 cycles | 32 or less for every kind on both builds (SNP_RSP 32, SNP_DATA 31); before the snoop table's direct answer SNP_RSP took 35 and SNP_DATA 34 | `make test-top` (latency, latency_snoop, latency_all) |
 | Single-lane fault at 1% of flits, either kind, each of the 17 code lanes | on the spare within 65,536 flits | 4,124 to 4,153 flits | `make test-lane-sweep` (earlier design) |
@@ -195,6 +198,33 @@ that count. The link and mesh benches print no problem count, so a run
 listed there fails.
 
 Data loss and hangs, which a release must not have:
+
+- Two plane storm runs fail. In full seed 203 the carrier's own replay
+  sends held items of the other plane's tunnel as empty items before the
+  returned plane, lost again, has delivered them, so requests of both
+  streams reach die 1 out of order (specification section 5.8 states the
+  rule only for a returned plane that has delivered them). In full seed 204
+  a plane that trained during its tunnel comes back first after its
+  carrier dies and tunnels the carrier's flits from the last_good of its
+  own older training blocks, and llr_tx_cover_in_range fires (sections 5.6
+  and 5.8 give no rule for a carrier lost while the tunneled plane's link
+  runs). A retraining of that plane at the carrier's loss hung another
+  seed and was taken out. Seed 204 ends on a design assertion, which no
+  known-failure entry covers, so it runs only in `make test-top-storm`.
+  Full seed 213, outside the run list, hangs with one writeback lost and
+  was not analysed. Where the stale last_good of a tunnel comes from (seeds
+  213 and reduced 301, mended at the carrier, design review F-29) was not
+  found.
+
+- Found by reasoning and not tested: a carrier that trains again before
+  its tunnel is requested and then takes new flits could have them counted
+  by an abandoned tunnel's open count. A nested run continued on the
+  tunneled plane's own link after its carrier died forwards its items
+  numbered from the nested header, which no bench phase reaches. A plane
+  that links again inside its tunnel and goes down again while the request
+  stands parks the flit it was offered only after the request ends, so it
+  goes at the plane's resume. The carrier-lost case of the park repair is
+  tested at link level with a stand-in for route only.
 
 - At a peer loss the requesting side's writebacks that have not yet left
   for the lost home (lines in out_trk's outbound queue, and flits in flight
@@ -351,7 +381,9 @@ Targets and other items:
   out of reach, and the k-induction invariants are not written; abc pdr
   proved the no_header assertions unbounded and was stopped with the order
   assertions open after 42 minutes. An outage of both planes, a second
-  outage of one plane and side B's own tunnels are not in the harness.
+  outage of one plane and side B's own tunnels are not in the harness. Its
+  cover of a void item tests a non-zero outage field, which empty items now
+  also have, so it no longer shows a void item alone.
 - `make formal` is part of CI and runs every task, the listed once-wait
   and once-tags to their limits. In CI at 3 jobs it took 2,189 s of wall
   time and 4,433 s of processor time, past the 20 to 25 minutes aimed at,
