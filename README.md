@@ -87,7 +87,7 @@ Other targets:
 
 The full build has 512 out_trk entries, 256 in_trk entries, 64 snoop entries
 and 256 snoop IDs. `rtl/thc_reduced.f` selects the reduced build (64, 32, 8
-and 32). It is 904,137 cells after synthesis, past what the flow here placed
+and 32). It is 1,124,756 cells after synthesis, past what the flow here placed
 in the time available, so place and route runs unit by unit from the same
 settings (`syn/config.mk`, `syn/thc_top.sdc`).
 
@@ -160,8 +160,8 @@ run again.
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, reached its 1,800 s limit on the grant queue without entries on this machine and ended within it on a CI machine (its entry accepts either), once-wait-ack-reach shows the timed die return a COMP_ACK handle, and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
 | Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.1% of lines (1,195 of 1,218), 97.8% of branches (1,317 of 1,346), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` (in CI) |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -228.9 ps with an ideal clock on 876 endpoints (TNS -51,135.8 ps), +58.2 ps by the layout estimate; 1,299,349 cells. The worst paths run from fab_port's request queue into out_trk's intake queue, logic these changes did not touch. The same flow on this tree with the earlier answer order (each class half the lanes) gave -69.9 ps on 75 endpoints and +36.3 ps, and before the answer order and handshake changes -74.7 ps on 129 endpoints and +50.8 ps: the ideal-clock figure on these paths moves by up to 160 ps between nearly equal trees | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | -99.0 ps with an ideal clock on 42 endpoints (TNS -992.1 ps), +0.1 ps by the layout estimate; 1,127,875 cells. The layout flow's synthesis (`make pnr-synth`) gave -213.4 ps on 1,756 endpoints on an earlier design and was not run again | `make synth SYN_F=rtl/thc_reduced.f` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -96.0 ps with an ideal clock on 39 endpoints (TNS -1,205.6 ps), +26.4 ps by the layout estimate; 1,291,153 cells. fab_port's request buffer carries each request's stream to out_trk and keeps its head window in flops, which took the 873 failing out_trk intake endpoints of the tree before (-228.9 ps on 876) off the list. The worst paths run from in_trk's die response queue count through fab_port's response arbiter into snp_retry's and out_trk's die response queues (-96.0 ps), from fab_port's response receive into in_trk's response lanes (-54.4 ps) and from the link's ack into route's drain count (-59.0 ps) | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | met: +2.9 ps with an ideal clock, no failing endpoint, +33.9 ps by the layout estimate; 1,124,756 cells. The layout flow's synthesis (`make pnr-synth`) gave -213.4 ps on 1,756 endpoints on an earlier design and was not run again | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) (earlier design) |
@@ -174,7 +174,7 @@ run again.
 | Mesh, plane 0 between sockets 0 and 1 killed, then a ones-only fault at 1% of flits on a lane of plane 1 from socket 0 to 1 once plane 1 carries both streams, plane 0 restored once the lane is on the spare | as above | passed; resume 283 and 289 cycles, spared after 3,125 cycles | `make test-mesh-long` (kill_fault_ones:43) (earlier design) |
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) (earlier design) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) (earlier design) |
-| Link units alone, same corner and clock | no negative slack | thc_llr +50.8 ps (+12.3 ps by the layout estimate) with the empty items of the tunnel repair; thc_train +206 ps and thc_lane +158 ps on an earlier design (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
+| Link units alone, same corner and clock | no negative slack | thc_llr +170.3 ps (+5.2 ps by the layout estimate) with the nested-copy repair, not measured after the empty-item and renewed-count changes; thc_train +206 ps and thc_lane +158 ps on an earlier design (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
 | Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps (earlier design). The slacks were read by the earlier report check, which judged only the first path group of each corner and check, so they may be recovery and removal slack or clk-group slack alone, without the port paths (clk_io); not measured again with the corrected check | `make pnr PNR_TOP=...` |
 | Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
@@ -243,9 +243,12 @@ Data loss and hangs, which a release must not have:
   plane losses inside one handoff, and carrier_cut_header never has the
   receiver take every held item.
 
-- The intake timing change described under synthesis below, applied to
-  this tree, gave a stale line value in reset_ports_mid seed 72, while the
-  tree without it and the change on the earlier tree both pass that run.
+- An earlier intake timing change (registered intake grants, the stream
+  bit carried from fab_port and in_trk's error sources registered), applied
+  to the tree of an earlier release, gave a stale line value in
+  reset_ports_mid seed 72, while that tree without it and the change on a
+  still earlier tree both passed that run. The run passes on the current
+  design, which carries the stream bit without the other two changes.
   The cause was not found, so it may be a latent fault of the current
   design that other timing can expose, as the hang it caused earlier in
   ft2_nested_copy was (design review F-10). Granting every writeback one
@@ -344,7 +347,7 @@ Targets and other items:
 - Unit synthesis (`make synth SYN_TOP=<unit>`, ideal clock) of the units
   changed in this release: thc_in_trk +81.2 ps before the answer order and b2d merge changes (+34.0 ps with the earlier answer order, +6.9 ps with the b2d change alone, worst paths not through either change; not measured on the final tree), thc_train +188.4 ps (+197.1 ps before the held handshake state), thc_snp_retry +142.6 ps
   before its commit cycle (not measured alone after it), thc_out_trk
-  +18.2 ps and its reduced build -10.2 ps on 34 endpoints, thc_llr +50.8 ps,
+  +18.2 ps and its reduced build -10.2 ps on 34 endpoints, thc_llr +170.3 ps (with the nested-copy repair),
   and thc_txn -17.8 ps on 4 endpoints (snp_retry's die response queue from
   in_trk's response queue count). Unit figures do not predict the paths fed
   by fab_port: on them unit and full-size slack differed by 150 to 320 ps.
@@ -436,23 +439,19 @@ Targets and other items:
   whether it is the pessimism of the netlist's X model or a real use of an
   unset value was not found. The RTL with the macro models passes the same
   test from the same start.
-- Synthesis misses 480 MHz with an ideal clock: full size by 228.9 ps on
-  876 endpoints on this tree (74.7 ps on 129 before the answer order and
-  handshake changes, which do not touch these paths, and 69.9 ps on 75 with
-  an earlier answer order), and the reduced build by 99.0 ps on 42 (not
-  rerun on this tree). Nearly all of them
-  run from fab_port's request queue through the stream hash into out_trk's
-  intake queue; the others run from fab_port's snoop queue into
-  snp_retry's die snoop input queue count, from out_trk's free rows into
-  its die response queue, from snp_retry's held answer into the die
-  response queues, and in the link retry window compare. snp_retry's commit
-  cycle took 104 failing endpoints of its home record writes off the
-  snoop path. Carrying the stream bit from fab_port would take the hash off
-  both intake paths. Registering the intake's grants, carrying the stream
-  bit and registering in_trk's error sources closed the reduced build on an
-  earlier tree (+43.6 ps), but with that tree's other changes it made
-  top-level run reset_ports_mid (seed 72) deliver a stale line to cache 1,
-  so it was taken out again; the cause was not found.
+- Full-size synthesis misses 480 MHz with an ideal clock by 96.0 ps on 39
+  endpoints (TNS -1,205.6 ps), +26.4 ps by the layout estimate; the
+  reduced build meets it (+2.9 ps). Most failing paths run from in_trk's
+  die response queue count through fab_port's response arbiter and its
+  credits into snp_retry's and out_trk's die response queues, and the
+  others from fab_port's response receive into in_trk's response lanes and
+  from the link's ack into route's drain count. A trial that queued every
+  held snp_retry answer with a drop mark, placed fab_port's output lanes
+  from the kept lanes and kept the intake queues' heads in flops gave
+  -85.6 ps on 7 endpoints at full size but -39.8 ps on 45 on the reduced
+  build, and changed the die response path further, so it was not taken.
+  Between nearly equal netlists the ideal-clock slack of these paths moves
+  by up to about 60 ps.
 - Two top-level runs fail on their own expectations and are listed in
   `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
   out, but out_trk holds 256 entries a stream (specification section 1.3)
