@@ -366,8 +366,11 @@
     end
 
     // A snoop of stream 1 into a full snoop queue. Die 0 gives one snoop
-    // credit, which a snoop of home 1 takes, and returns none, so in_trk's
-    // snoops of stream 1 wait and the injected ones fill its queue.
+    // credit, which a snoop of home 1 takes, and returns none. The first
+    // injected snoop therefore waits for die room in the wait queue, and
+    // every later one names the same ID under the other generation, so it
+    // waits at the head of the link snoop queue (section 3.7) and the ones
+    // behind it fill the queue.
     begin
       longint at;
       wait_map_home(LinkBound, at);
@@ -398,8 +401,10 @@
       value = '0;
       sent = 0;
       while (!value[0] && sent < SnoopFill) begin
-        el_inject(1, el_txn(MSG_SNP_SHARED, 1'b0, el_line(1, 1),
-                            32'h1 << (SnpIdW - 1) | (sent % (SnpIds / 2)), 0), placed);
+        hdr_t snoop;
+        snoop = el_txn(MSG_SNP_SHARED, 1'b0, el_line(1, 1), 32'h1 << (SnpIdW - 1), 0);
+        snoop.body.txn.gen = (sent != 0);
+        el_inject(1, snoop, placed);
         if (placed) sent++;
         reg_read(0, thc_top_off_err_log(), value);
       end
