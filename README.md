@@ -159,7 +159,7 @@ run again.
 | Credit conservation, 4-entry pools | proved | proved unbounded (2-induction, 1,771 s within `make formal`); narrowed covers show a request credit returned at step 18 (stream 0 requests, first header slot) and a write line's credit returned at step 17 (stream 1 write lines) | `make formal-credit`, `make formal-credit-cover` |
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, reached its 1,800 s limit on the grant queue without entries on this machine and ended within it on a CI machine (its entry accepts either), once-wait-ack-reach shows the timed die return a COMP_ACK handle, and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.1% of lines (1,195 of 1,218), 97.8% of branches (1,317 of 1,346), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` (in CI) |
+| Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.2% of lines (1,228 of 1,250), 97.9% of branches (1,351 of 1,380), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` (in CI) |
 | Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -96.0 ps with an ideal clock on 39 endpoints (TNS -1,205.6 ps), +26.4 ps by the layout estimate; 1,291,153 cells. fab_port's request buffer carries each request's stream to out_trk and keeps its head window in flops, which took the 873 failing out_trk intake endpoints of the tree before (-228.9 ps on 876) off the list. The worst paths run from in_trk's die response queue count through fab_port's response arbiter into snp_retry's and out_trk's die response queues (-96.0 ps), from fab_port's response receive into in_trk's response lanes (-54.4 ps) and from the link's ack into route's drain count (-59.0 ps) | `make synth` |
 | Reduced-build synthesis, same corner and clock | no negative slack | met: +2.9 ps with an ideal clock, no failing endpoint, +33.9 ps by the layout estimate; 1,124,756 cells. The layout flow's synthesis (`make pnr-synth`) gave -213.4 ps on 1,756 endpoints on an earlier design and was not run again | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
@@ -179,7 +179,7 @@ run again.
 | Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
-| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 45 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31, m32 and m45 chosen by hand (m45 is route's forced plane-down left only on link-down and up low together, killed by `make test-top-limit`); 2,226 s within the CI run on a shared machine | `make mutants` |
+| One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 45 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31, m32 and m45 chosen by hand (m45 is route's forced plane-down left only on link-down and up low together, killed by `make test-top-limit`); 4,404 s within the CI run on a shared machine | `make mutants` |
 | Mutant m25, lane control reset value of go_seq_q | equivalent at every output | proved from reset | `make formal-equiv-lane` |
 | Mutants m36 (route) and m39 (tunnel source), reset values | equivalent at every output | m36 proved on thc_route; m39 proved at 32 slot bits (Known issues) | `make formal-equiv-m36`, `make formal-equiv-m39` |
 
@@ -388,13 +388,13 @@ Targets and other items:
   cover of a void item tests a non-zero outage field, which empty items now
   also have, so it no longer shows a void item alone.
 - `make formal` is part of CI and runs every task, the listed once-wait
-  and once-tags to their limits. In CI at 3 jobs it took 2,189 s of wall
-  time and 4,433 s of processor time, past the 20 to 25 minutes aimed at,
-  and it sets the length of the whole CI run. llr-prove took 640 s in that
-  run (2,615 s in an earlier, more loaded one) and has no inductive
+  and once-tags to their limits. In CI at 3 jobs it took 3,712 s of wall
+  time and 9,485 s of processor time on a machine also running synthesis,
+  past the 20 to 25 minutes aimed at. llr-prove took 640 s in an earlier
+  run (2,615 s in a more loaded one) and has no inductive
   invariants of its own (section 7 of that document lists them), and the
   credit tasks 5 to 8 minutes each.
-- Coverage (`make coverage`) passes, in CI in 2,298 s. Five files were
+- Coverage (`make coverage`) passes, in CI in 2,260 s. Five files were
   below 90% on their own in the run before its last merges: thc_top and thc_in_trk_link in lines (88.9% and
   86.7%), and thc_report_hold, thc_in_trk_half and thc_rsp_dispatch in
   branches (87.5%, 75.0% and 50.0%). One cover point is excluded with its
