@@ -53,11 +53,14 @@ coverage, the proofs (`make formal`) and the mutants side by side on an 8-core m
 each part with its log in `build/ci/`. The proofs take three slots of their
 own and the other parts share the rest through one make job server. It
 ends with one line, `N passed, N failed`, over the parts and fails if any
-part fails. On the current design, with an empty HOME, the whole
-script passed in 2,458 s: lint 95 s, elaboration 5 s, the tests 2,458 s,
-coverage 1,965 s, the mutants 2,226 s and the proofs 2,275 s (5,095 s of
-processor time at 3 jobs), against the half hour aimed at. `CI_PARTS`
-chooses the parts. The tools and their versions are listed in
+part fails. On the current design, with an empty HOME, the parts were
+last run in two pieces on a machine also running synthesis: lint (356 s),
+elaboration (8 s), the proofs (3,712 s) and the mutants (4,404 s) passed in
+one run, and the tests (2,858 s) and coverage (2,260 s) in a run of those
+two parts after a change to the error-log case. In that run the tests
+failed only on the known-failure entry of plane storm seed 203, whose
+expected lines were then corrected and checked against the run's log.
+These times are past the half hour aimed at. `CI_PARTS` chooses the parts. The tools and their versions are listed in
 `tools/README.rst`.
 Other targets:
 
