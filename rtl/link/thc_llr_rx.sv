@@ -152,6 +152,17 @@ module thc_llr_rx #(
   assign r1_slots = r1_payload_q.slots;
   assign r1_word  = WideW'(r1_slots);
 
+  // tunnel header kinds in slot 0
+  logic r1_tunnel;
+  logic r1_void;
+  logic r1_empty;
+  logic r1_other;
+
+  assign r1_tunnel = (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit];
+  assign r1_void   = r1_tunnel && (r1_word[VoidLo+:OutageW] == OutageVoid);
+  assign r1_empty  = r1_tunnel && (r1_word[VoidLo+:OutageW] == OutageEmpty);
+  assign r1_other  = r1_word[PlaneBit] != 1'(Plane);
+
   thc_crc32 #(
       .EarlyBits(SlotW),
       .LateBits (CtrlW),
@@ -188,16 +199,11 @@ module thc_llr_rx #(
   always_ff @(posedge clk_i) begin
     r2_ctrl_q <= r1_payload_q.ctrl;
     r2_slots_q <= r1_slots;
-    r2_header_q <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit];
-    r2_void_q   <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
-                   && (r1_word[VoidLo+:OutageW] == OutageVoid);
-    r2_empty_q  <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
-                   && (r1_word[VoidLo+:OutageW] == OutageEmpty);
-    r2_cut_q    <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
-                   && (r1_word[VoidLo+:OutageW] == OutageEmpty) && (r1_word[PlaneBit] != 1'(Plane));
-    r2_renew_q  <= (r1_word[TypeW-1:0] == TypePlaneDown) && r1_word[TunnelBit]
-                   && (r1_word[VoidLo+:OutageW] != OutageVoid)
-                   && (r1_word[VoidLo+:OutageW] != OutageEmpty) && (r1_word[PlaneBit] != 1'(Plane));
+    r2_header_q <= r1_tunnel;
+    r2_void_q   <= r1_void;
+    r2_empty_q  <= r1_empty;
+    r2_cut_q    <= r1_empty && r1_other;
+    r2_renew_q  <= r1_tunnel && !r1_void && !r1_empty && r1_other;
     r2_count_q <= r1_word[LastLo+:SeqW] - r1_word[GoodLo+:SeqW];
     r2_first_q <= r1_word[GoodLo+:SeqW] + SeqOne;
   end

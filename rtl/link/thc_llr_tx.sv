@@ -412,6 +412,7 @@ module thc_llr_tx #(
   localparam int unsigned LastLo = GoodLo + SeqW + 1;
   localparam int unsigned OutageLo = LastLo + SeqW;
   localparam int unsigned OutageW = 8;
+  localparam logic [OutageW-1:0] OutageEmpty = 8'hFE;
   localparam int unsigned HeaderW = OutageLo + OutageW;
   localparam int unsigned HeaderWideW = (SlotW > HeaderW) ? SlotW : HeaderW;
 
@@ -620,7 +621,7 @@ module thc_llr_tx #(
     word[TypeW-1:0]         = TypePlaneDown;
     word[PlaneBit]          = 1'(1 - Plane);
     word[TunnelBit]         = 1'b1;
-    word[OutageLo+:OutageW] = 8'hFE;
+    word[OutageLo+:OutageW] = OutageEmpty;
     return word[SlotW-1:0];
   endfunction
 
