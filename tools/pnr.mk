@@ -5,11 +5,16 @@
 # Included at the end of tools.mk, before the Makefile sets BUILD, so every
 # path here is deferred or built from THC_ROOT.
 
-# The reduced build by default; a unit takes PNR_TOP, PNR_F and PNR_NAME, for
-# example PNR_TOP=thc_llr PNR_NAME=thc_llr PNR_F="rtl/common/common.f rtl/link/thc_llr.f".
+# The reduced build is laid out unit by unit: make pnr runs every unit of
+# PNR_UNITS through synthesis, the flow, the report check and equivalence,
+# PNR_JOBS units at a time, and fails if any unit fails. make pnr-one takes
+# one unit by PNR_TOP and PNR_NAME (PNR_F picks the file list).
+PNR_UNITS   ?= thc_plane thc_pack thc_unpack thc_fab_port thc_snp_retry \
+               thc_out_trk thc_in_trk
+PNR_JOBS    ?= 2
 PNR_TOP     ?= thc_top
 PNR_F       ?= $(THC_ROOT)/rtl/thc_reduced.f
-PNR_NAME    ?= thc_top_reduced
+PNR_NAME    ?= $(PNR_TOP)
 
 PNR_DIR      = $(THC_ROOT)/build/pnr/$(PNR_NAME)
 PNR_NETLIST  = $(PNR_DIR)/synth/$(PNR_TOP).v
@@ -26,7 +31,7 @@ EQ_DIR       = $(PNR_DIR)/eqcheck
 EQ_WALL_S   ?= 3000
 EQ_NETLIST  ?= $(PNR_RESULTS)/6_final.v
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report eqcheck
+.PHONY: pnr pnr-one pnr-synth pnr-flow pnr-report eqcheck
 
 # -----------------------------------------------------------------------------
 # Synthesis of the reduced build
@@ -57,7 +62,7 @@ pnr-flow: $(PNR_NETLIST)
 	@rm -rf $(PNR_FLOW) && mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(THC_ROOT)/syn/thc_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	$(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(THC_ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
 	  DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) \
 	  FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
@@ -69,8 +74,43 @@ pnr-flow: $(PNR_NETLIST)
 pnr-report:
 	python3 $(THC_ROOT)/syn/pnr_report.py $(PNR_REPORTS)
 
-pnr: pnr-flow
+# -----------------------------------------------------------------------------
+# Every unit, and one unit from netlist to equivalence
+# -----------------------------------------------------------------------------
+
+PNR_STATUS = $(THC_ROOT)/build/pnr/status
+
+pnr:
+	@rm -rf $(PNR_STATUS) && mkdir -p $(PNR_STATUS)
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  if [ -f $(PNR_STATUS)/$$unit ]; then line=$$(cat $(PNR_STATUS)/$$unit); \
+	  else line="FAIL no result"; fi; \
+	  printf '%-16s %s\n' $$unit "$$line"; \
+	  case "$$line" in PASS*) ;; *) failed=1 ;; esac; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "FAIL pnr"; exit 1; fi; echo "PASS pnr"
+
+pnr-unit-%:
+	@mkdir -p $(THC_ROOT)/build/pnr/$*
+	@echo "pnr: $* started, log build/pnr/$*/pnr.log"
+	@$(MAKE) --no-print-directory -S pnr-one PNR_TOP=$* PNR_NAME=$* \
+	  > $(THC_ROOT)/build/pnr/$*/pnr.log 2>&1; status=$$?; \
+	  tail -n 30 $(THC_ROOT)/build/pnr/$*/pnr.log; exit $$status
+
+# Each step writes the unit's status before it runs, so a crash leaves the
+# step that did not finish.
+pnr-one:
+	@mkdir -p $(PNR_STATUS)
+	@echo "FAIL synthesis" > $(PNR_STATUS)/$(PNR_NAME)
+	$(MAKE) --no-print-directory pnr-synth
+	@echo "FAIL layout flow" > $(PNR_STATUS)/$(PNR_NAME)
+	$(MAKE) --no-print-directory pnr-flow
+	@echo "FAIL report check" > $(PNR_STATUS)/$(PNR_NAME)
 	$(MAKE) --no-print-directory pnr-report
+	@echo "FAIL equivalence" > $(PNR_STATUS)/$(PNR_NAME)
+	$(MAKE) --no-print-directory eqcheck
+	@echo "PASS" > $(PNR_STATUS)/$(PNR_NAME)
 
 # -----------------------------------------------------------------------------
 # Equivalence of the routed netlist and the RTL
