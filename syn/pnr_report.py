@@ -56,6 +56,8 @@ GROUP_HEAD = re.compile(r"^Group\s+Slack$")
 GROUP_ROW = re.compile(r"^(\S+)\s+(-?\d+\.\d+)$")
 RULE = re.compile(r"^-+$")
 PATH_FIELD = re.compile(r"^(Startpoint|Endpoint|Path Group|Path Type|Corner|Scene): (\S+)(?: \(.*\))?$")
+# A long start or end name puts its description on the next line.
+WRAPPED = re.compile(r"^\s+\(.*\)$")
 TABLE_HEAD = re.compile(r"^Fanout\s+Delay\s+Time\s+Description$")
 TABLE_ROW = re.compile(r"^\s*(?:\d+\s+)?(?:-?\d+\.\d+\s+){1,2}(?:[\^v]\s+)?\S.*$")
 SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
@@ -66,8 +68,13 @@ def group_slacks(lines, section, corner, path_type):
     table = {}
     paths = []
     path = None
+    after_point = False
     for number, line in enumerate(lines, 1):
+        if after_point and WRAPPED.match(line):
+            after_point = False
+            continue
         field = PATH_FIELD.match(line)
+        after_point = bool(field) and field.group(1) in ("Startpoint", "Endpoint")
         slack = SLACK.match(line)
         row = GROUP_ROW.match(line)
         if not line.strip() or RULE.match(line) or GROUP_HEAD.match(line) or TABLE_HEAD.match(line):
