@@ -50,12 +50,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-# Placement by wire length alone, and no repair after global routing, so that
-# the reduced build gets through in one pass. Setup and hold are repaired
-# after the clock tree.
-export GPL_TIMING_DRIVEN       = 0
-export GPL_ROUTABILITY_DRIVEN  = 0
-export SKIP_INCREMENTAL_REPAIR = 1
+# Timed and routability-driven placement, and a second setup and hold repair
+# on the global routes. The port clock takes its early latency from the fast
+# corner and its late one from the slow corner, so the short paths at the
+# ports need many hold buffers, more than the repair after the clock tree
+# adds on its own.
+export GPL_TIMING_DRIVEN       = 1
+export GPL_ROUTABILITY_DRIVEN  = 1
+export SKIP_INCREMENTAL_REPAIR = 0
 
 # Recovery and removal checks start at the clock tree, once the reset net
 # has its buffers.
