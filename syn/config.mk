@@ -59,6 +59,10 @@ export GPL_TIMING_DRIVEN       = 1
 export GPL_ROUTABILITY_DRIVEN  = 1
 export SKIP_INCREMENTAL_REPAIR = 0
 
+# The last repair runs on the global routes, and on the routed wires hold
+# ended a few picoseconds either side of zero, so it is repaired to 10 ps.
+export HOLD_SLACK_MARGIN = 10
+
 # Recovery and removal checks start at the clock tree, once the reset net
 # has its buffers.
 export PRE_FLOORPLAN_TCL = $(THC_ROOT)/syn/pnr_reset_pins.tcl
