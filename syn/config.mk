@@ -68,3 +68,40 @@ export PRE_CTS_TCL       = $(THC_ROOT)/syn/pnr_reset_pins_on.tcl
 
 # routed nets and slack at each corner, read by syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(THC_ROOT)/syn/pnr_signoff.tcl
+
+# -----------------------------------------------------------------------------
+# Units laid out alone
+# -----------------------------------------------------------------------------
+
+# A unit's die must hold its ports, at most one pin on every second track of
+# M4 and M5 along the edges (about 10 pins a micron). Units with more ports
+# than cells for that perimeter get a die sized from their port count, so
+# their utilization ends well under the target.
+ifeq ($(DESIGN_NAME),thc_pack)
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 250 250
+export CORE_AREA        = 2 2 248 248
+endif
+ifeq ($(DESIGN_NAME),thc_fab_port)
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 330 330
+export CORE_AREA        = 2 2 328 328
+endif
+
+# The RAM columns of thc_unpack (92 register files) need a taller and wider
+# die than its cell area gives, or they meet in the middle of the core.
+ifeq ($(DESIGN_NAME),thc_unpack)
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 380 460
+export CORE_AREA        = 2 2 378 458
+endif
+
+# Link and packing units: timed and routability-driven placement, and a
+# second repair on the global routes.
+ifneq ($(filter $(DESIGN_NAME),thc_plane thc_pack thc_unpack thc_fab_port),)
+export GPL_TIMING_DRIVEN       = 1
+export GPL_ROUTABILITY_DRIVEN  = 1
+export SKIP_INCREMENTAL_REPAIR = 0
+export HOLD_SLACK_MARGIN       = 10
+export POST_CTS_TCL            = $(THC_ROOT)/syn/pnr_hold_repair.tcl
+endif
