@@ -104,4 +104,5 @@ export GPL_ROUTABILITY_DRIVEN  = 1
 export SKIP_INCREMENTAL_REPAIR = 0
 export HOLD_SLACK_MARGIN       = 10
 export POST_CTS_TCL            = $(THC_ROOT)/syn/pnr_hold_repair.tcl
+export IO_CONSTRAINTS          = $(THC_ROOT)/syn/pnr_clock_pin.tcl
 endif
