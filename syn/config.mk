@@ -106,3 +106,9 @@ export HOLD_SLACK_MARGIN       = 10
 export POST_CTS_TCL            = $(THC_ROOT)/syn/pnr_hold_repair.tcl
 export IO_CONSTRAINTS          = $(THC_ROOT)/syn/pnr_clock_pin.tcl
 endif
+
+# Output hold slack of thc_fab_port fell by up to 25 ps between the repair on
+# the global routes and the routed wires, so it is repaired to 40 ps.
+ifeq ($(DESIGN_NAME),thc_fab_port)
+export HOLD_SLACK_MARGIN = 40
+endif
