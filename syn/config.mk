@@ -102,13 +102,9 @@ export DIE_AREA         = 0 0 380 460
 export CORE_AREA        = 2 2 378 458
 endif
 
-# Link and packing units: timed and routability-driven placement, and a
-# second repair on the global routes.
-ifneq ($(filter $(DESIGN_NAME),thc_plane thc_pack thc_unpack thc_fab_port),)
-export GPL_TIMING_DRIVEN       = 1
-export GPL_ROUTABILITY_DRIVEN  = 1
-export SKIP_INCREMENTAL_REPAIR = 0
-export HOLD_SLACK_MARGIN       = 10
+# Link and packing units: a hold repair without the buffer cap behind the
+# clock tree, and the clock input at the middle of the bottom edge.
+ifneq ($(filter $(DESIGN_NAME),thc_plane thc_plane_1 thc_pack thc_unpack thc_fab_port),)
 export POST_CTS_TCL            = $(THC_ROOT)/syn/pnr_hold_repair.tcl
 export IO_CONSTRAINTS          = $(THC_ROOT)/syn/pnr_clock_pin.tcl
 endif
