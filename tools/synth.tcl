@@ -4,8 +4,10 @@
 
 # usage: gatesyn tools/synth.tcl TOP OUT_DIR SDC LIB_DIR LIST.f [LIST.f ..]
 # Defines come from SYN_DEFINES and the macro shapes from ASAP7_MACROS in the
-# environment. SYN_SLACK_GATE=0 reports a negative slack without failing, for
-# a netlist that layout repairs and judges.
+# environment, and parameters of the top (NAME=VALUE) from SYN_PARAMETERS.
+# SYN_BLACKBOX names modules that stay black boxes. SYN_SLACK_GATE=0
+# reports a negative slack without failing, for a netlist that layout repairs
+# and judges.
 
 lassign $argv top out_dir sdc_file lib_dir
 set lists [lrange $argv 4 end]
@@ -91,6 +93,18 @@ if {[info exists ::env(SYN_DEFINES)]} {
   lappend defines {*}$::env(SYN_DEFINES)
 }
 foreach name $defines { lappend rtl_options -define $name }
+
+# A unit laid out with other than its default parameters
+if {[info exists ::env(SYN_PARAMETERS)]} {
+  foreach setting $::env(SYN_PARAMETERS) { lappend rtl_options -parameter $setting }
+}
+
+# Units that are laid out on their own stay black boxes, one for each set of
+# parameters, so that the netlist instantiates each unit by its own name.
+if {[info exists ::env(SYN_BLACKBOX)] && $::env(SYN_BLACKBOX) ne ""} {
+  foreach module $::env(SYN_BLACKBOX) { lappend rtl_options -blackbox $module }
+  lappend rtl_options -boxes_by_parameters
+}
 
 # Registers keep their polarity so that the equivalence check can pair them.
 set_design_rules -same_polarity
