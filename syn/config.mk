@@ -68,3 +68,22 @@ export PRE_CTS_TCL       = $(THC_ROOT)/syn/pnr_reset_pins_on.tcl
 
 # routed nets and slack at each corner, read by syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(THC_ROOT)/syn/pnr_signoff.tcl
+
+# -----------------------------------------------------------------------------
+# Top with the units as blocks
+# -----------------------------------------------------------------------------
+
+# THC_BLOCKS is the folder of the unit abstracts: a LEF and a Liberty view at
+# each corner for every unit, named as the top netlist's cells. The die is
+# sized around the blocks, so the utilization target does not apply.
+ifeq ($(DESIGN_NAME),thc_top)
+ifneq ($(THC_BLOCKS),)
+export ADDITIONAL_LEFS += $(sort $(wildcard $(THC_BLOCKS)/*.lef))
+export WC_LIB_FILES    += $(sort $(wildcard $(THC_BLOCKS)/*_WC.lib))
+export BC_LIB_FILES    += $(sort $(wildcard $(THC_BLOCKS)/*_BC.lib))
+
+export PRE_FLOORPLAN_TCL   = $(THC_ROOT)/syn/pnr_top_floorplan.tcl
+export MACRO_PLACEMENT_TCL = $(THC_ROOT)/syn/pnr_blocks.tcl
+export PDN_TCL             = $(THC_ROOT)/syn/pnr_top_pdn.tcl
+endif
+endif
