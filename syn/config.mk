@@ -63,13 +63,6 @@ export PRE_FLOORPLAN_TCL = $(THC_ROOT)/syn/pnr_reset_pins.tcl
 export PRE_CTS_TCL       = $(THC_ROOT)/syn/pnr_reset_pins_on.tcl
 
 # -----------------------------------------------------------------------------
-# Reports
-# -----------------------------------------------------------------------------
-
-# routed nets and slack at each corner, read by syn/pnr_report.py
-export POST_FINAL_REPORT_TCL = $(THC_ROOT)/syn/pnr_signoff.tcl
-
-# -----------------------------------------------------------------------------
 # Top with the units as blocks
 # -----------------------------------------------------------------------------
 
@@ -85,5 +78,21 @@ export BC_LIB_FILES    += $(sort $(wildcard $(THC_BLOCKS)/*_BC.lib))
 export PRE_FLOORPLAN_TCL   = $(THC_ROOT)/syn/pnr_top_floorplan.tcl
 export MACRO_PLACEMENT_TCL = $(THC_ROOT)/syn/pnr_blocks.tcl
 export PDN_TCL             = $(THC_ROOT)/syn/pnr_top_pdn.tcl
+
+# The clock tree balances the unit clock pins against the registers with the
+# delay cells HB1xp67 to HB4xp67, so these are taken off the platform's list
+# of cells not to use. Without them the tree builder fails (CTS-0900). The
+# platform sets its list after this file, hence the override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* SDF* ICG* \
+                                 A*xp*_ASAP7* F*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* \
+                                 M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7*
 endif
 endif
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+# routed nets and slack at each corner, read by syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(THC_ROOT)/syn/pnr_signoff.tcl
+
