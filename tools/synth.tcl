@@ -119,8 +119,10 @@ read_sdc $sdc_file
 set_thread_count [expr {[info exists ::env(SYN_THREADS)] ? $::env(SYN_THREADS) : 2}]
 
 # Nets into four or more register and macro data pins get their buffers here
-# rather than in layout, so the ideal-clock timing sees them.
-set_layout_estimate -figures {pin_trees 4}
+# rather than in layout, so the ideal-clock timing sees them. The aim of nine
+# tenths of the period leaves room for the wider nets that layout buffers,
+# which the ideal-clock check times unbuffered.
+set_layout_estimate -figures {pin_trees 4 aim 0.90}
 synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
