@@ -74,8 +74,8 @@ Other targets:
 | `make formal` | every SymbiYosys and eqy proof task, `FORMAL_JOBS` (4) at a time, one line per task with its time; a task listed in `formal/known_failures` reports XFAIL only if it ends as its entry expects |
 | `make model` | the rumur models of the protocol and of the in_trk pipeline |
 | `make mutants` | the one-line RTL mutants of the units in `dv/mutants/units_in_ci`, `MUTANT_JOBS` rows at a time (2 by default) |
-| `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz |
-| `make pnr-synth`, `make pnr`, `make pnr-report` | synthesis, place and route under the stock flow and the report check of the reduced build, or of one unit with `PNR_TOP`, `PNR_F` and `PNR_NAME`; the report check judges the worst slack of every path group (asynchronous, clk, clk_io) at each corner, setup and hold, and `syn/report_case` holds a small case that it fails on a port path |
+| `make synth` | full-size synthesis at the ASAP7 slow corner, 480 MHz; fails if the ideal-clock slack or the layout estimate's slack is negative |
+| `make pnr` | the reduced build laid out unit by unit, then as a whole: each unit of `PNR_UNITS` (thc_plane with Plane 0, thc_plane_1 with Plane 1, thc_pack, thc_unpack, thc_fab_port, thc_snp_retry, thc_out_trk, thc_in_trk) through synthesis, the stock flow, its abstract (LEF and a timing model per corner), the report check and equivalence, then thc_top with every unit as a block and its own logic (thc_top, thc_txn, thc_csr, thc_route, thc_peer, thc_report_hold, thc_rsp_merge, thc_rsp_dispatch, thc_rst_sync) placed and routed between them; `PNR_JOBS` (2) units at a time; a status line per unit in `build/pnr/status` and a failure if any fails. `make pnr-one PNR_TOP=<unit>` runs one unit, and `make pnr-synth`, `pnr-flow`, `pnr-report` and `eqcheck` its steps. The report check judges every net routed, the router's DRC count and the worst slack of every path group (asynchronous, clk, clk_io) at each corner, setup and hold, and `syn/report_case` holds a small case that it fails on a port path |
 | `make eqcheck` | the routed (or synthesized) netlist against its RTL |
 | `make gls` | the reduced build's synthesized netlist in the two-socket bench (test smoke), started from X, with a check that every control output is known once reset ends |
 | `make test-top-failover` | the top-level failover, restore, outage, reset and peer-lost runs (part of `make test`) |
@@ -163,8 +163,8 @@ run again.
 | Every accepted transaction completes once, within a stated bound after recovery (4-entry out_trk, one watched tag, per-stream request queues) | proved | not proved whole: counts and epoch proved by k-induction, and the link group by 1-induction in five tasks that each take the others' invariants from the cycle before (window, out, rows, die and grant: 44 s to 151 s in one run of these tasks); the tags task, proved on the earlier grant queue, reached its 1,800 s limit on the grant queue without entries on this machine and ended within it on a CI machine (its entry accepts either), once-wait-ack-reach shows the timed die return a COMP_ACK handle, and the wait bound is undecided (Known issues) | `make formal-once` |
 | Protocol models | pass | the in_trk pipeline model with the peer-lost flush and cleanup and the snoop table's direct answer passes (2,240,280 states, 75 s); on the current design the failover model passes (312,356 states, 56 s) and its carrier-loss variant with the void items of rule R9, cut down to the snoop flow, passes (1,023,447 states, 161 s), both on two threads; the plane model stopped at its 300 s limit after about 4.78 million states on a loaded machine, and the retry, writeback and message-pipeline models were not rerun | `make model` |
 | Line and branch coverage of `rtl/`, test plan cover points | 90% of lines, 90% of branches, every cover point | 98.2% of lines (1,228 of 1,250), 97.9% of branches (1,351 of 1,380), 146 of 147 cover points with 1 excluded with its reason; top-level and mesh runs on the reduced build | `make coverage` (in CI) |
-| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | -96.0 ps with an ideal clock on 39 endpoints (TNS -1,205.6 ps), +26.4 ps by the layout estimate; 1,291,153 cells. fab_port's request buffer carries each request's stream to out_trk and keeps its head window in flops, which took the 873 failing out_trk intake endpoints of the tree before (-228.9 ps on 876) off the list. The worst paths run from in_trk's die response queue count through fab_port's response arbiter into snp_retry's and out_trk's die response queues (-96.0 ps), from fab_port's response receive into in_trk's response lanes (-54.4 ps) and from the link's ack into route's drain count (-59.0 ps) | `make synth` |
-| Reduced-build synthesis, same corner and clock | no negative slack | met: +2.9 ps with an ideal clock, no failing endpoint, +33.9 ps by the layout estimate; 1,124,756 cells. The layout flow's synthesis (`make pnr-synth`) gave -213.4 ps on 1,756 endpoints on an earlier design and was not run again | `make synth SYN_F=rtl/thc_reduced.f` |
+| Full-size synthesis, ASAP7 slow corner, 480 MHz | no negative slack | met: +95.5 ps with an ideal clock, no failing endpoint; by the layout estimate 290 ps to spare at the clock (+81.8 ps against the 1,874.7 ps that synthesis aims at); 1,294,081 cells. Synthesis aims at nine tenths of the period (`tools/synth.tcl`), which took the ideal-clock miss of -155.2 ps on 20 endpoints at the full period to a pass with no RTL change; the worst paths now run from out_trk's intake queue into its die response queue (+95.5 ps) and from fab_port's response credits into in_trk's b2d response count (+124.3 ps) | `make synth` |
+| Reduced-build synthesis, same corner and clock | no negative slack | +2.9 ps with an ideal clock and +33.9 ps by the layout estimate, 1,124,756 cells, at the full period before the nine-tenths aim; not run again with the aim | `make synth SYN_F=rtl/thc_reduced.f` |
 | Mesh, random reads, writebacks and snoops over three sockets, die backpressure | every transaction completes once, every line's value as the reference model | passed, 47,898 transactions in 21,559 cycles | `make test-mesh-long` (random:11) (earlier design) |
 | Mesh, the same on another seed | as above | passed, 47,991 transactions in 21,442 cycles | `make test-mesh-long` (random:12) (earlier design) |
 | Mesh, plane 0 between sockets 0 and 1 killed and restored under traffic | target 2, every transaction completes once | met: no message owed after the handoff, all transactions complete once, resume 297 and 284 cycles after link-down detection (measured as in the failover rows above, one figure per socket), RECOVERY_DONE 1,078 and 968 cycles after the move back was seen | `make test-mesh-long` (plane_kill:13) (earlier design) |
@@ -178,8 +178,8 @@ run again.
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) (earlier design) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) (earlier design) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +170.3 ps (+5.2 ps by the layout estimate) with the nested-copy repair, not measured after the empty-item and renewed-count changes; thc_train +206 ps and thc_lane +158 ps on an earlier design (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
-| Place and route, units thc_llr and thc_train, reduced-build settings, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | thc_llr: 101,222 of 101,222 nets routed, 0 DRC, setup +358.4 / +875.2 ps, hold +30.4 / +1.2 ps; thc_train: 116,202 of 116,202 nets, 0 DRC, setup +536.6 / +999.8 ps, hold +43.7 / +8.5 ps (earlier design). The slacks were read by the earlier report check, which judged only the first path group of each corner and check, so they may be recovery and removal slack or clk-group slack alone, without the port paths (clk_io); not measured again with the corrected check | `make pnr PNR_TOP=...` |
-| Place and route, whole reduced build, same settings, macros fixed in columns by `syn/pnr_macros.tcl` | as above | not finished: 1,076,661 cells and 195 macros on a 704.4 um square die at 45% utilization; detailed placement reached (WC, before the clock tree: WNS -1,127.4 ps, worst path the port-to-port APB read from penable_i to prdata_o); the clock tree step was stopped after 12 minutes when the machine's swap passed 8 GB, 1 h 44 min into the run; this WNS was not read by the corrected report check, which has not been run on any layout | `make pnr-synth`, `make pnr` |
+| Place and route of the reduced build's units, 480 MHz, slow (WC) and fast (BC) corners, `syn/config.mk` and `syn/thc_top.sdc` | every net routed, no DRC violation, no negative setup or hold slack in any path group, each routed netlist equal to its RTL | each unit alone by `make pnr-one PNR_TOP=<unit>`, on netlists synthesized at the full period before the nine-tenths aim (setup / hold slack, WC and BC, ps). thc_snp_retry: 93,898 of 93,898 nets, 0 DRC, setup +272.7 / +686.3, hold +15.5 / +6.0, equivalent. thc_out_trk: 295,872 nets, 0 DRC, +362.7 / +716.8, +32.6 / +7.3, equivalent. thc_in_trk: 422,214 nets, 0 DRC, +33.7 / +504.3, +8.6 / +1.7, equivalent. thc_plane (Plane 0): 237,443 nets, 0 DRC, +265.2 / +676.7, +26.1 / +8.1, equivalent. thc_fab_port: 227,769 nets, 0 DRC, +34.1 / +539.1, +29.1 / +22.4, equivalent. thc_pack: 193,666 nets, 0 DRC, +183.7 / +757.4, +18.6 / +2.9, equivalent, run before the clock input was moved to the middle of the bottom edge and by the flow's targets, not `pnr-one`. thc_unpack fails: 5,951 router DRC violations and no sign-off report. thc_plane_1 (Plane 1) was not laid out. See Known issues | `make pnr-one PNR_TOP=<unit>` |
+| Place and route of the reduced build's top with every unit as a block | as above | fails: run only on stand-in unit abstracts taken after pin placement. Die 928.5 by 1,354.0 um with the eight blocks in four rows; placement and the clock tree were reached only with the delay cells HB1xp67 to HB4xp67 allowed, and global routing did not converge (some 27 million tracks over capacity). With the committed settings the clock tree builder stops before it reaches the root. No routed result, no report check. The top's equivalence check ends with no answer on the reset synchronizer | `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
 | One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 45 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31, m32 and m45 chosen by hand (m45 is route's forced plane-down left only on link-down and up low together, killed by `make test-top-limit`); 4,404 s within the CI run on a shared machine | `make mutants` |
@@ -417,21 +417,42 @@ Targets and other items:
   (seed 36, a snoop never answered). `make test` runs them on the full
   build only, where they pass. Whether the testbench or the RTL at the
   reduced sizes is at fault was not found.
-- Place and route of the reduced build has not been completed. With its
-  195 RAM macros fixed in columns by a script, the flow reached detailed
-  placement (1,076,661 cells, 47% utilization, WNS -1,127.4 ps at the slow
-  corner before the clock tree, worst path the port-to-port APB read) after
-  1 h 44 min, and the clock tree step was stopped when the shared machine's
-  swap passed 8 GB. Two units, thc_llr and thc_train, were placed and
-  routed from the same settings on an earlier design with every net
-  routed, no DRC violation and positive setup and hold slack at both
-  corners. Those slacks were read by the earlier report check, which
-  judged only the first path group of each corner and check, so they may
-  be recovery and removal slack or clk-group slack alone, and the port
-  paths were not judged. The layouts were not run again with the corrected
-  check. Every unit of the reduced build is proved equal to its RTL on
-  its own, but the logic of thc_top, thc_plane and thc_txn between them is
-  not, and whole-block equivalence ended with no answer after 3,000 s.
+- `make pnr` fails. The reduced build is laid out unit by unit and then as
+  a top with every unit as a block (Tools, section 6). Six units passed
+  `make pnr-one` alone (Results), on netlists synthesized at the full period
+  before synthesis aimed at nine tenths of it; with the aim their netlists
+  change, and no unit was laid out again on this tree. thc_pack's pass
+  predates the clock input placement that its settings now carry.
+  thc_unpack fails: on a 340 by 420 um die with hold repaired to 40 ps its
+  route ended with 5,951 DRC violations (mostly spacing and shorts), and
+  extraction then stopped on 488 layout faults, so no sign-off report was
+  written; hold repair after the clock tree had reached its buffer limit
+  212 ps short, and the repair on the global routes left -13.6 ps of setup
+  at wdat_o. The committed 380 by 460 um die was not tried. thc_plane_1
+  (plane 1, whose logic differs from plane 0's by the Plane parameter) has
+  not been laid out. The top has run only on stand-in abstracts taken from
+  each unit after pin placement: die 928.5 by 1,354.0 um, the eight blocks
+  in four rows with 24 um channels, 264,279 buffers added between the
+  blocks, worst slack after the clock tree -9,381 ps setup and -6,853 ps
+  hold, and global routing left some 27 million tracks over capacity. The
+  abstracts close M1 to M6 over every block, so only the channels and M7
+  carry the buses between units. That run took the delay cells HB1xp67 to
+  HB4xp67 off the platform's list of cells not to use; with the list as the
+  platform gives it, which the settings keep, the clock tree builder stops
+  short of its root on the block clock pins. The grid's M7 straps land on the
+  stand-ins' M6 straps, but a routed unit that uses M7 blocks them in its
+  abstract, and the flow does not check supply to the blocks. The top's
+  equivalence check ends with no answer (exit 2), because the reset
+  synchronizer's register has no partner in the reference under the job's
+  control rule; with that rule off it is equivalent in 20 s, which leaves
+  pulses on clocks and resets unchecked, so the target keeps the rule.
+- The layout gives the port clock `clk_io` one latency for both corners,
+  the early one from the fast corner's tree and the late one from the slow
+  corner's. Every short path at a port must cover the gap (150 to 230 ps),
+  so hold repair adds tens of thousands of buffers a unit (about 109,000 in
+  thc_in_trk and 69,000 in thc_pack) and squeezes port-to-port paths
+  between hold at BC and setup at WC: thc_in_trk ends with +33.7 ps setup
+  and +1.7 ps hold. A timing mode for each corner was not tried.
 - The gate-level run (`make gls`) fails on the current design: started from
   X, socket 0's replay RAMs get an unknown enable or address about 717
   cycles after reset and phy_tx_o goes unknown at 722. The first register
@@ -442,19 +463,19 @@ Targets and other items:
   whether it is the pessimism of the netlist's X model or a real use of an
   unset value was not found. The RTL with the macro models passes the same
   test from the same start.
-- Full-size synthesis misses 480 MHz with an ideal clock by 96.0 ps on 39
-  endpoints (TNS -1,205.6 ps), +26.4 ps by the layout estimate; the
-  reduced build meets it (+2.9 ps). Most failing paths run from in_trk's
-  die response queue count through fab_port's response arbiter and its
-  credits into snp_retry's and out_trk's die response queues, and the
-  others from fab_port's response receive into in_trk's response lanes and
-  from the link's ack into route's drain count. A trial that queued every
-  held snp_retry answer with a drop mark, placed fab_port's output lanes
-  from the kept lanes and kept the intake queues' heads in flops gave
-  -85.6 ps on 7 endpoints at full size but -39.8 ps on 45 on the reduced
-  build, and changed the die response path further, so it was not taken.
-  Between nearly equal netlists the ideal-clock slack of these paths moves
-  by up to about 60 ps.
+- Full-size synthesis meets 480 MHz because it aims at nine tenths of the
+  period: at the full period it missed by 155.2 ps with an ideal clock on
+  20 endpoints, since synthesis trades all spare time for area by its own
+  layout estimate and leaves wide nets to be buffered in layout, which the
+  ideal-clock timing does not count. The deepest path, from fab_port's
+  response credits through the response arbiter into the three trackers'
+  die response queues, is not shortened in the RTL and has +124.3 ps. A
+  skid buffer for each response source ahead of fab_port's arbiter, with
+  the payload selected by each source's place, gave +50.0 ps at full size,
+  but with it full plane storm seeds 201 and 205 to 207 ended on
+  llr_tx_cover_in_range (the fault of seed 204), so it was not taken and
+  whether it caused that or only moved the timing was not found. The
+  reduced build was not synthesized again with the aim.
 - Two top-level runs fail on their own expectations and are listed in
   `dv/top/known_failures`. credit_req expects a stream's REQ credits to run
   out, but out_trk holds 256 entries a stream (specification section 1.3)
