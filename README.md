@@ -53,13 +53,10 @@ coverage, the proofs (`make formal`) and the mutants side by side on an 8-core m
 each part with its log in `build/ci/`. The proofs take three slots of their
 own and the other parts share the rest through one make job server. It
 ends with one line, `N passed, N failed`, over the parts and fails if any
-part fails. On the current design, with an empty HOME, the parts were
-last run in two pieces on a machine also running synthesis: lint (356 s),
-elaboration (8 s), the proofs (3,712 s) and the mutants (4,404 s) passed in
-one run, and the tests (2,858 s) and coverage (2,260 s) in a run of those
-two parts after a change to the error-log case. In that run the tests
-failed only on the known-failure entry of plane storm seed 203, whose
-expected lines were then corrected and checked against the run's log.
+part fails. On the current design, with an empty HOME, the whole script
+passed in 5,966 s on a machine also running layouts: lint (186 s),
+elaboration (9 s), the proofs (3,139 s, two listed tasks XFAIL), the
+mutants, the tests (5,965 s) and coverage (5,138 s).
 These times are past the half hour aimed at. `CI_PARTS` chooses the parts. The tools and their versions are listed in
 `tools/README.rst`.
 Other targets:
@@ -178,7 +175,7 @@ run again.
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) (earlier design) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) (earlier design) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +170.3 ps (+5.2 ps by the layout estimate) with the nested-copy repair, not measured after the empty-item and renewed-count changes; thc_train +206 ps and thc_lane +158 ps on an earlier design (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
-| Place and route of the reduced build's units, 480 MHz, slow (WC) and fast (BC) corners, `syn/config.mk` and `syn/thc_top.sdc` | every net routed, no DRC violation, no negative setup or hold slack in any path group, each routed netlist equal to its RTL | each unit alone by `make pnr-one PNR_TOP=<unit>`, on netlists synthesized at the full period before the nine-tenths aim (setup / hold slack, WC and BC, ps). thc_snp_retry: 93,898 of 93,898 nets, 0 DRC, setup +272.7 / +686.3, hold +15.5 / +6.0, equivalent. thc_out_trk: 295,872 nets, 0 DRC, +362.7 / +716.8, +32.6 / +7.3, equivalent. thc_in_trk: 422,214 nets, 0 DRC, +33.7 / +504.3, +8.6 / +1.7, equivalent. thc_plane (Plane 0): 237,443 nets, 0 DRC, +265.2 / +676.7, +26.1 / +8.1, equivalent. thc_fab_port: 227,769 nets, 0 DRC, +34.1 / +539.1, +29.1 / +22.4, equivalent. thc_pack: 193,666 nets, 0 DRC, +183.7 / +757.4, +18.6 / +2.9, equivalent, run before the clock input was moved to the middle of the bottom edge and by the flow's targets, not `pnr-one`. thc_unpack fails: 5,951 router DRC violations and no sign-off report. thc_plane_1 (Plane 1) was not laid out. See Known issues | `make pnr-one PNR_TOP=<unit>` |
+| Place and route of the reduced build's units, 480 MHz, slow (WC) and fast (BC) corners, `syn/config.mk` and `syn/thc_top.sdc` | every net routed, no DRC violation, no negative setup or hold slack in any path group, each routed netlist equal to its RTL | `make pnr` from a clean clone of this design, two units at a time (setup / hold slack, WC and BC, ps). Pass: thc_plane (Plane 0) 236,936 of 236,936 nets, 0 DRC, +153.8 / +600.6, +10.0 / +8.4; thc_plane_1 (Plane 1) 245,317 nets, 0 DRC, +150.6 / +606.8, +29.4 / +8.6; thc_pack 179,453 nets, 0 DRC, +251.8 / +768.5, +28.4 / +19.0; thc_snp_retry 94,628 nets, 0 DRC, +228.7 / +658.7, +38.9 / +8.6; thc_out_trk 304,116 nets, 0 DRC, +303.1 / +697.4, +24.0 / +8.7; each equivalent. Fail: thc_fab_port, 233,212 nets, 0 DRC, setup +40.9 / +549.1, hold +48.5 / -38.2 (BC, d2b_dat_valid_i to err_d2b_stream_o); thc_unpack, 8,512 router DRC violations and unrouted nets. thc_in_trk and the top had not finished when this table was written; on an earlier netlist of the same RTL (synthesized at the full period) thc_in_trk passed alone with 422,214 nets, 0 DRC, +33.7 / +504.3, +8.6 / +1.7, equivalent. See Known issues | `make pnr` |
 | Place and route of the reduced build's top with every unit as a block | as above | fails: run only on stand-in unit abstracts taken after pin placement. Die 928.5 by 1,354.0 um with the eight blocks in four rows; placement and the clock tree were reached only with the delay cells HB1xp67 to HB4xp67 allowed, and global routing did not converge (some 27 million tracks over capacity). With the committed settings the clock tree builder stops before it reaches the root. No routed result, no report check. The top's equivalence check ends with no answer on the reset synchronizer | `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
@@ -418,19 +415,17 @@ Targets and other items:
   build only, where they pass. Whether the testbench or the RTL at the
   reduced sizes is at fault was not found.
 - `make pnr` fails. The reduced build is laid out unit by unit and then as
-  a top with every unit as a block (Tools, section 6). Six units passed
-  `make pnr-one` alone (Results), on netlists synthesized at the full period
-  before synthesis aimed at nine tenths of it; with the aim their netlists
-  change, and no unit was laid out again on this tree. thc_pack's pass
-  predates the clock input placement that its settings now carry.
-  thc_unpack fails: on a 340 by 420 um die with hold repaired to 40 ps its
-  route ended with 5,951 DRC violations (mostly spacing and shorts), and
-  extraction then stopped on 488 layout faults, so no sign-off report was
-  written; hold repair after the clock tree had reached its buffer limit
-  212 ps short, and the repair on the global routes left -13.6 ps of setup
-  at wdat_o. The committed 380 by 460 um die was not tried. thc_plane_1
-  (plane 1, whose logic differs from plane 0's by the Plane parameter) has
-  not been laid out. The top has run only on stand-in abstracts taken from
+  a top with every unit as a block (Tools, section 6). In the run of this
+  design (Results) thc_plane, thc_plane_1, thc_pack, thc_snp_retry and
+  thc_out_trk passed. thc_fab_port missed hold at BC by 38.2 ps on the
+  port-to-port path from d2b_dat_valid_i to err_d2b_stream_o, although its
+  hold is repaired to 40 ps: output paths lose up to some 80 ps between the
+  repair on the global routes and the routed wires, and the flow has no
+  repair after detailed routing (on an earlier netlist it passed with +22.4
+  ps). thc_unpack did not route: 8,512 DRC violations were left on its 380
+  by 460 um die with 92 register-file columns, and on a 340 by 420 um die
+  5,951. thc_in_trk and the top had not finished when this was written.
+  The top has run only on stand-in abstracts taken from
   each unit after pin placement: die 928.5 by 1,354.0 um, the eight blocks
   in four rows with 24 um channels, 264,279 buffers added between the
   blocks, worst slack after the clock tree -9,381 ps setup and -6,853 ps
