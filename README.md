@@ -175,8 +175,8 @@ run again.
 | Mesh, the same with a transition-only fault | as above | passed; resume 281 and 275 cycles (seed 24), 282 and 284 (seed 44); spared after 3,633 and 3,135 cycles | `make test-mesh` (kill_fault_trans:24), `make test-mesh-long` (kill_fault_trans:44) (earlier design) |
 | Mesh, a ones-only fault on plane 0 from socket 1 to 2 and a transition-only fault on plane 1 from socket 2 to 0, both at 1% of flits, while plane 0 between sockets 0 and 1 is killed and restored | each lane on the spare within 65,536 flits, target 2 on the killed pair, every transaction once | passed; resume 283 and 271 cycles, spared after 3,370 and 3,629 cycles | `make test-mesh-long` (kill_among_faults:45) (earlier design) |
 | Link units alone, same corner and clock | no negative slack | thc_llr +170.3 ps (+5.2 ps by the layout estimate) with the nested-copy repair, not measured after the empty-item and renewed-count changes; thc_train +206 ps and thc_lane +158 ps on an earlier design (ideal clock) | `make synth SYN_TOP=<unit> SYN_F=<lists>` |
-| Place and route of the reduced build's units, 480 MHz, slow (WC) and fast (BC) corners, `syn/config.mk` and `syn/thc_top.sdc` | every net routed, no DRC violation, no negative setup or hold slack in any path group, each routed netlist equal to its RTL | `make pnr` from a clean clone of this design, two units at a time (setup / hold slack, WC and BC, ps). Pass: thc_plane (Plane 0) 236,936 of 236,936 nets, 0 DRC, +153.8 / +600.6, +10.0 / +8.4; thc_plane_1 (Plane 1) 245,317 nets, 0 DRC, +150.6 / +606.8, +29.4 / +8.6; thc_pack 179,453 nets, 0 DRC, +251.8 / +768.5, +28.4 / +19.0; thc_snp_retry 94,628 nets, 0 DRC, +228.7 / +658.7, +38.9 / +8.6; thc_out_trk 304,116 nets, 0 DRC, +303.1 / +697.4, +24.0 / +8.7; each equivalent. Fail: thc_fab_port, 233,212 nets, 0 DRC, setup +40.9 / +549.1, hold +48.5 / -38.2 (BC, d2b_dat_valid_i to err_d2b_stream_o); thc_unpack, 8,512 router DRC violations and unrouted nets. thc_in_trk and the top had not finished when this table was written; on an earlier netlist of the same RTL (synthesized at the full period) thc_in_trk passed alone with 422,214 nets, 0 DRC, +33.7 / +504.3, +8.6 / +1.7, equivalent. See Known issues | `make pnr` |
-| Place and route of the reduced build's top with every unit as a block | as above | fails: run only on stand-in unit abstracts taken after pin placement. Die 928.5 by 1,354.0 um with the eight blocks in four rows; placement and the clock tree were reached only with the delay cells HB1xp67 to HB4xp67 allowed, and global routing did not converge (some 27 million tracks over capacity). With the committed settings the clock tree builder stops before it reaches the root. No routed result, no report check. The top's equivalence check ends with no answer on the reset synchronizer | `make pnr` |
+| Place and route of the reduced build's units, 480 MHz, slow (WC) and fast (BC) corners, `syn/config.mk` and `syn/thc_top.sdc` | every net routed, no DRC violation, no negative setup or hold slack in any path group, each routed netlist equal to its RTL | `make pnr` from a clean clone of this design, two units at a time (setup / hold slack, WC and BC, ps). Pass: thc_plane (Plane 0) 236,936 of 236,936 nets, 0 DRC, +153.8 / +600.6, +10.0 / +8.4; thc_plane_1 (Plane 1) 245,317 nets, 0 DRC, +150.6 / +606.8, +29.4 / +8.6; thc_pack 179,453 nets, 0 DRC, +251.8 / +768.5, +28.4 / +19.0; thc_snp_retry 94,628 nets, 0 DRC, +228.7 / +658.7, +38.9 / +8.6; thc_out_trk 304,116 nets, 0 DRC, +303.1 / +697.4, +24.0 / +8.7; each equivalent. Fail: thc_fab_port, 233,212 nets, 0 DRC, setup +40.9 / +549.1, hold +48.5 / -38.2 (BC, d2b_dat_valid_i to err_d2b_stream_o); thc_unpack, 8,512 router DRC violations and unrouted nets; thc_in_trk, 560 router DRC violations left and 148 shorts found by extraction, so no sign-off report (on an earlier netlist of the same RTL, synthesized at the full period, it passed alone with 422,214 nets, 0 DRC, +33.7 / +504.3, +8.6 / +1.7, equivalent). See Known issues | `make pnr` |
+| Place and route of the reduced build's top with every unit as a block | as above | fails: in `make pnr` it stops for want of thc_unpack's abstract; run only on stand-in unit abstracts taken after pin placement. Die 928.5 by 1,354.0 um with the eight blocks in four rows; placement and the clock tree were reached only with the delay cells HB1xp67 to HB4xp67 allowed, and global routing did not converge (some 27 million tracks over capacity). With the committed settings the clock tree builder stops before it reaches the root. No routed result, no report check. The top's equivalence check ends with no answer on the reset synchronizer | `make pnr` |
 | Equivalence of synthesized netlists with their RTL | proved | every unit of the reduced build synthesized on its own and proved equivalent: in_trk (262,263 cells, 766 s), out_trk, unpack, pack, fab_port, train, llr (plane 0), snp_retry, lane, and the small units (csr and route at their default parameters only); the logic of thc_top, thc_plane and thc_txn joining them is not checked, and the whole reduced build ended with no answer after 3,000 s (earlier run) | `make eqcheck` |
 | Gate-level run of the reduced build's synthesized netlist from X | passes one top-level test, every control output known after reset | fails on the current design after 452 s: phy_tx_o goes unknown about 722 cycles after reset (Known issues); it passed on an earlier design (987 completions matched, 321 to 350 s) | `make gls` |
 | One-line RTL mutants of every unit in `dv/mutants/units_in_ci` (train, llr, csr, fab, in_trk, pack, lane, top, route) | every mutant killed, proved equivalent by eqy or mcy, or its line gone, at most two waived | 45 rows: 33 killed, 4 proved equivalent (m24, m25, m36, m39), 1 waived (m17), 6 lines gone (m10, m13, m19, m20, m26, m29; m13's in_trk line went with snp_retry's commit cycle), 1 does not build (m34); 36 live drawn rows, m31, m32 and m45 chosen by hand (m45 is route's forced plane-down left only on link-down and up low together, killed by `make test-top-limit`); 4,404 s within the CI run on a shared machine | `make mutants` |
@@ -424,8 +424,12 @@ Targets and other items:
   repair after detailed routing (on an earlier netlist it passed with +22.4
   ps). thc_unpack did not route: 8,512 DRC violations were left on its 380
   by 460 um die with 92 register-file columns, and on a 340 by 420 um die
-  5,951. thc_in_trk and the top had not finished when this was written.
-  The top has run only on stand-in abstracts taken from
+  5,951. thc_in_trk (426,000 cells with its repair buffers on a 323 um
+  die) was left with 560 DRC violations by the router, and extraction found
+  148 nets touching others, so no sign-off report was written; on the
+  netlist synthesized at the full period it had routed clean. The top then
+  stopped for want of thc_unpack's abstract. The top has run only on
+  stand-in abstracts taken from
   each unit after pin placement: die 928.5 by 1,354.0 um, the eight blocks
   in four rows with 24 um channels, 264,279 buffers added between the
   blocks, worst slack after the clock tree -9,381 ps setup and -6,853 ps
